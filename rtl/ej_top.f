@@ -1,0 +1,16 @@
++incdir+rtl/include
+rtl/ej_ram_1r1w.v
+rtl/ej_rst_sync.v
+rtl/ej_reg.v
+rtl/ej_jobq.v
+rtl/ej_dma.v
+rtl/ej_prep.v
+rtl/ej_cov.v
+rtl/ej_mstore.v
+rtl/ej_cordic.v
+rtl/ej_jac.v
+rtl/ej_rot.v
+rtl/ej_mdl.v
+rtl/ej_spec.v
+rtl/ej_res.v
+rtl/ej_top.v

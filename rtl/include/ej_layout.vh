@@ -1,0 +1,65 @@
+// descriptor, bit offsets in the 256-bit little-endian image
+localparam EJ_D_ADDR_LSB = 0;
+localparam EJ_D_ADDR_W = 64;
+localparam EJ_D_TAG_LSB = 64;
+localparam EJ_D_TAG_W = 32;
+localparam EJ_D_L_LSB = 96;
+localparam EJ_D_M_LSB = 104;
+localparam EJ_D_K_LSB = 112;
+localparam EJ_D_CALSET_LSB = 120;
+localparam EJ_D_BYTE_W = 8;
+localparam EJ_D_START_LSB = 128;
+localparam EJ_D_STEP_LSB = 144;
+localparam EJ_D_COUNT_LSB = 160;
+localparam EJ_D_HALF_W = 16;
+localparam EJ_D_RSVD_LSB = 176;
+localparam EJ_D_RSVD_W = 80;
+
+// record, bit offsets in the 512-bit little-endian image
+localparam EJ_R_TAG_LSB = 0;
+localparam EJ_R_STATUS_LSB = 32;
+localparam EJ_R_K_LSB = 40;
+localparam EJ_R_SWEEPS_LSB = 48;
+localparam EJ_R_EXP_LSB = 56;
+localparam EJ_R_SAT_LSB = 64;
+localparam EJ_R_NOISE_LSB = 96;
+localparam EJ_R_ANGLE_LSB = 128;
+localparam EJ_R_PEAKM_LSB = 192;
+localparam EJ_R_PEAKE_LSB = 256;
+localparam EJ_R_EIG_LSB = 320;
+localparam EJ_R_EIG_W = 32;
+
+// status byte
+localparam EJ_ST_CODE_LSB = 0;
+localparam EJ_ST_FLAG_LSB = 4;
+
+// tag of a record whose descriptor read failed
+localparam EJ_DESC_ERR_RING_BIT = 31;
+
+// job context, passed along the chain
+localparam EJ_X_TAG_LSB = 0;
+localparam EJ_X_L_LSB = EJ_X_TAG_LSB + 32;
+localparam EJ_X_M_LSB = EJ_X_L_LSB + EJ_L_W;
+localparam EJ_X_KREQ_LSB = EJ_X_M_LSB + EJ_M_W;
+localparam EJ_X_START_LSB = EJ_X_KREQ_LSB + EJ_K_W;
+localparam EJ_X_STEP_LSB = EJ_X_START_LSB + EJ_Q15_W;
+localparam EJ_X_COUNT_LSB = EJ_X_STEP_LSB + EJ_Q15_W;
+localparam EJ_X_CALSET_LSB = EJ_X_COUNT_LSB + EJ_BIN_W;
+localparam EJ_X_RING_LSB = EJ_X_CALSET_LSB + EJ_CALSET_W;
+localparam EJ_X_INDEX_LSB = EJ_X_RING_LSB + 1;
+localparam EJ_X_BUF_LSB = EJ_X_INDEX_LSB + EJ_RING_IDX_W;
+localparam EJ_X_CODE_LSB = EJ_X_BUF_LSB + 1;
+localparam EJ_X_FLAG_LSB = EJ_X_CODE_LSB + EJ_CODE_W;
+localparam EJ_X_EXP_LSB = EJ_X_FLAG_LSB + EJ_FLAG_W;
+localparam EJ_X_SWEEPS_LSB = EJ_X_EXP_LSB + EJ_EXP_W;
+localparam EJ_X_SAT_LSB = EJ_X_SWEEPS_LSB + EJ_SWEEP_W;
+localparam EJ_X_TRACE_LSB = EJ_X_SAT_LSB + EJ_SAT_W;
+localparam EJ_X_TRACE_W = EJ_A_W + EJ_IDX_W;
+localparam EJ_X_K_LSB = EJ_X_TRACE_LSB + EJ_X_TRACE_W;
+localparam EJ_X_NOISE_LSB = EJ_X_K_LSB + EJ_K_W;
+localparam EJ_X_EIG_LSB = EJ_X_NOISE_LSB + EJ_NOISE_W;
+localparam EJ_X_EIGIDX_LSB = EJ_X_EIG_LSB + EJ_K_MAX * EJ_A_W;
+localparam EJ_X_ANGLE_LSB = EJ_X_EIGIDX_LSB + EJ_K_MAX * EJ_IDX_W;
+localparam EJ_X_PEAKM_LSB = EJ_X_ANGLE_LSB + EJ_K_MAX * EJ_Q15_W;
+localparam EJ_X_PEAKE_LSB = EJ_X_PEAKM_LSB + EJ_K_MAX * EJ_PEAK_W;
+localparam EJ_CTX_W = EJ_X_PEAKE_LSB + EJ_K_MAX * EJ_PEAK_EXP_W;
