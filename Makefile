@@ -9,23 +9,36 @@ RTL_INC := rtl/include
 RTL_F := rtl/ej_top.f
 RTL_SRC := $(filter %.v,$(shell cat $(RTL_F)))
 
-# verilator options shared by every testbench
+# options shared by every testbench
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-UNUSEDPARAM \
   -I$(RTL_INC) --x-assign unique --x-initial unique
 VRUN := +verilator+rand+reset+2
 
 TESTS :=
+MUTANTS :=
 
-.PHONY: all lint test elab clean
+.PHONY: all ci lint lint-verilator lint-slang test elab clean
 all: lint test elab
 
 include $(sort $(wildcard dv/*/rules.mk))
 
 test: $(TESTS)
 
-lint:
-	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -I$(RTL_INC) -f $(RTL_F) --top-module ej_top
-	$(SLANG) -f $(RTL_F) --top ej_top -Wextra
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall -I$(RTL_INC) rtl/lint.vlt -f $(RTL_F) --top-module ej_top
+
+lint-slang:
+	$(SLANG) -f $(RTL_F) --top ej_top -Wextra --error-limit 50
+
+# no latch, no loop, no undriven or multiply driven net in the whole design
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+
+ci:
+	@dv/ci.sh lint elab $(TESTS) $(MUTANTS)
 
 clean:
 	rm -rf $(BUILD)
