@@ -42,3 +42,16 @@ ci:
 
 clean:
 	rm -rf $(BUILD)
+
+# synthesis and layout in the OpenROAD flow, outside continuous integration
+FLOW_HOME ?= /opt/orfs/flow
+FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) EJ_ROOT=$(abspath .) \
+  WORK_HOME=$(abspath $(BUILD)/flow) NUM_CORES=$(shell nproc)
+
+.PHONY: synth pnr
+synth:
+	$(FLOW) synth
+	@grep -A3 "Chip area" $(BUILD)/flow/reports/asap7/esja_doa/base/synth_stat.txt
+
+pnr:
+	$(FLOW)
