@@ -178,3 +178,11 @@ The prepared snapshot ``prep_snap_o`` holds virtual channel m in bits
 ``jac_eig_o`` holds the diagonal of A sorted in descending order, entry r in
 bits 24 r + 23 down to 24 r, and ``jac_eig_idx_o`` the original index of each
 entry, so that entry r is column ``jac_eig_idx_o[r]`` of V.
+
+``ej_res`` offers a record on ``res_rec_valid_o`` and ``dma_rec_ready_i``
+with its 64-byte aligned slot address and the 512-bit image, bytes 0 to 15 in
+bits 127 down to 0. It holds ``res_rec_data_o`` unchanged from the handshake
+until ``dma_rec_done_valid_i``, because ``ej_dma`` takes the write beats from
+it. ``dma_desc_rsp_valid_o``, ``dma_snap_done_valid_o`` and
+``dma_rec_done_valid_o`` are one-cycle pulses without a ready. Snapshot beats
+that reach the buffer while ``jobq_abort_i`` is high are dropped.

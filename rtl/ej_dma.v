@@ -87,7 +87,10 @@ module ej_dma (
   output wire axi_wlast_o;
   output wire axi_wvalid_o;
   input wire axi_wready_i;
+  // bid is not checked because one write id is used
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [EJ_AXI_ID_W-1:0] axi_bid_i;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [1:0] axi_bresp_i;
   input wire axi_bvalid_i;
   output wire axi_bready_o;
@@ -102,7 +105,10 @@ module ej_dma (
   output wire [3:0] axi_arqos_o;
   output wire axi_arvalid_o;
   input wire axi_arready_i;
+  // rid is not checked because read data returns in issue order
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [EJ_AXI_ID_W-1:0] axi_rid_i;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [EJ_AXI_DATA_W-1:0] axi_rdata_i;
   input wire [1:0] axi_rresp_i;
   input wire axi_rlast_i;
@@ -135,43 +141,417 @@ module ej_dma (
   output wire dma_rec_done_valid_o;
   output wire dma_rec_done_err_o;
 
-  assign axi_awid_o = 0;
-  assign axi_awaddr_o = 0;
-  assign axi_awlen_o = 0;
-  assign axi_awsize_o = 0;
-  assign axi_awburst_o = 0;
-  assign axi_awlock_o = 0;
-  assign axi_awcache_o = 0;
-  assign axi_awprot_o = 0;
-  assign axi_awqos_o = 0;
-  assign axi_awvalid_o = 0;
-  assign axi_wdata_o = 0;
-  assign axi_wstrb_o = 0;
-  assign axi_wlast_o = 0;
-  assign axi_wvalid_o = 0;
-  assign axi_bready_o = 0;
-  assign axi_arid_o = 0;
-  assign axi_araddr_o = 0;
-  assign axi_arlen_o = 0;
-  assign axi_arsize_o = 0;
-  assign axi_arburst_o = 0;
-  assign axi_arlock_o = 0;
-  assign axi_arcache_o = 0;
-  assign axi_arprot_o = 0;
-  assign axi_arqos_o = 0;
-  assign axi_arvalid_o = 0;
-  assign axi_rready_o = 0;
-  assign dma_desc_req_ready_o = 0;
-  assign dma_desc_rsp_valid_o = 0;
-  assign dma_desc_rsp_data_o = 0;
-  assign dma_desc_rsp_err_o = 0;
-  assign dma_snap_req_ready_o = 0;
-  assign dma_snap_done_valid_o = 0;
-  assign dma_snap_done_buf_o = 0;
-  assign dma_snap_done_err_o = 0;
-  assign dma_snap_rd_data_o = 0;
-  assign dma_rec_ready_o = 0;
-  assign dma_rec_done_valid_o = 0;
-  assign dma_rec_done_err_o = 0;
+  localparam BEAT_LSB = 4;
+  localparam PAGE_LSB = 12;
+  localparam PAGE_BEAT_W = PAGE_LSB - BEAT_LSB;
+  localparam BEATS_W = EJ_SNAP_WORD_W + 1;
+  localparam SNAP_ADDR_W = 1 + EJ_SNAP_WORD_W;
+  localparam SNAP_DEPTH = 2 * EJ_SNAP_BEATS_MAX;
+
+  // read tracker entry
+  localparam TRK_DESC = 0;
+  localparam TRK_FINAL = 1;
+  localparam TRK_BUF = 2;
+  localparam TRK_WORD_LSB = 3;
+  localparam TRK_W = TRK_WORD_LSB + EJ_SNAP_WORD_W;
+  localparam TRK_ADDR_W = 3;
+  localparam TRK_PTR_W = TRK_ADDR_W + 1;
+  localparam TRK_CNT_W = TRK_ADDR_W + 1;
+
+  localparam REC_BEAT_W = 2;
+  localparam [REC_BEAT_W-1:0] REC_BEAT_LAST = {REC_BEAT_W{1'b1}};
+  localparam [EJ_AXI_LEN_W-1:0] DESC_LEN = EJ_DESC_BEATS - 1;
+  localparam [EJ_AXI_LEN_W-1:0] REC_LEN = EJ_REC_BEATS - 1;
+
+  reg dma_live_q;
+
+  reg ar_valid_q;
+  reg [EJ_ADDR_W-1:0] ar_addr_q;
+  reg [EJ_AXI_LEN_W-1:0] ar_len_q;
+  reg [3:0] ar_cache_q;
+  reg [2:0] ar_prot_q;
+
+  reg split_valid_q;
+  reg [EJ_ADDR_W-1:0] split_addr_q;
+  reg [BEATS_W-1:0] split_beats_q;
+  reg split_buf_q;
+  reg [EJ_SNAP_WORD_W-1:0] split_word_q;
+
+  reg [TRK_PTR_W-1:0] trk_wr_ptr_q;
+  reg [TRK_PTR_W-1:0] trk_rd_ptr_q;
+  reg [TRK_CNT_W-1:0] trk_cnt_q;
+  reg trk_head_valid_q;
+  wire [TRK_W-1:0] trk_head;
+
+  reg [EJ_SNAP_WORD_W-1:0] r_beat_q;
+  reg r_valid_s1;
+  reg [EJ_AXI_DATA_W-1:0] r_data_s1;
+  reg r_err_s1;
+  reg r_last_s1;
+  reg r_desc_s1;
+  reg r_final_s1;
+  reg r_buf_s1;
+  reg [EJ_SNAP_WORD_W-1:0] r_word_s1;
+
+  reg [EJ_AXI_DATA_W-1:0] desc_low_q;
+  reg desc_err_q;
+  reg snap_err_q;
+
+  reg rec_busy_q;
+  reg aw_valid_q;
+  reg [EJ_ADDR_W-1:0] aw_addr_q;
+  reg [3:0] aw_cache_q;
+  reg [2:0] aw_prot_q;
+  reg w_valid_q;
+  reg w_last_q;
+  reg [REC_BEAT_W-1:0] w_beat_q;
+  reg [EJ_AXI_DATA_W-1:0] w_data_q;
+  reg rec_done_valid_q;
+  reg rec_done_err_q;
+
+  // read request arbitration
+  wire ar_room;
+  wire split_take;
+  wire desc_take;
+  wire snap_take;
+  wire ar_load;
+  wire ar_done;
+
+  assign ar_room = dma_live_q & ~ar_valid_q & ~trk_cnt_q[TRK_CNT_W-1];
+  assign split_take = ar_room & split_valid_q;
+  assign dma_desc_req_ready_o = ar_room & ~split_valid_q;
+  assign dma_snap_req_ready_o = ar_room & ~split_valid_q & ~jobq_desc_req_valid_i;
+  assign desc_take = dma_desc_req_ready_o & jobq_desc_req_valid_i;
+  assign snap_take = dma_snap_req_ready_o & jobq_snap_req_valid_i;
+  assign ar_load = split_take | desc_take | snap_take;
+  assign ar_done = ar_valid_q & axi_arready_i;
+
+  // snapshot split at the 4 KB page end
+  wire [PAGE_BEAT_W-1:0] snap_page_beat;
+  wire [PAGE_BEAT_W:0] snap_end;
+  wire snap_cross;
+  wire [BEATS_W-1:0] snap_first_beats;
+  wire [BEATS_W-1:0] snap_beats;
+  wire [EJ_ADDR_W-PAGE_LSB-1:0] snap_next_page;
+
+  assign snap_page_beat = jobq_snap_req_addr_i[PAGE_LSB-1:BEAT_LSB];
+  assign snap_end = {1'b0, snap_page_beat} + {{(PAGE_BEAT_W + 1 - BEATS_W) {1'b0}}, jobq_snap_req_beats_i};
+  assign snap_cross = snap_end[PAGE_BEAT_W] & (|snap_end[PAGE_BEAT_W-1:0]);
+  assign snap_first_beats = ~snap_page_beat[BEATS_W-1:0] + 1'b1;
+  assign snap_beats = snap_cross ? snap_first_beats : jobq_snap_req_beats_i;
+  assign snap_next_page = jobq_snap_req_addr_i[EJ_ADDR_W-1:PAGE_LSB] + 1'b1;
+
+  reg [EJ_ADDR_W-1:0] ar_addr_d;
+  reg [EJ_AXI_LEN_W-1:0] ar_len_d;
+  reg [TRK_W-1:0] trk_entry_d;
+
+  always @(*) begin
+    ar_addr_d = jobq_snap_req_addr_i;
+    ar_len_d = {{(EJ_AXI_LEN_W - BEATS_W) {1'b0}}, snap_beats - 1'b1};
+    trk_entry_d = {{EJ_SNAP_WORD_W{1'b0}}, jobq_snap_req_buf_i, ~snap_cross, 1'b0};
+    if (split_take) begin
+      ar_addr_d = split_addr_q;
+      ar_len_d = {{(EJ_AXI_LEN_W - BEATS_W) {1'b0}}, split_beats_q - 1'b1};
+      trk_entry_d = {split_word_q, split_buf_q, 1'b1, 1'b0};
+    end else if (desc_take) begin
+      ar_addr_d = jobq_desc_req_addr_i;
+      ar_len_d = DESC_LEN;
+      trk_entry_d = {{EJ_SNAP_WORD_W{1'b0}}, 1'b0, 1'b1, 1'b1};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_live_q <= 1'b0;
+    end else begin
+      dma_live_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+      ar_addr_q  <= {EJ_ADDR_W{1'b0}};
+      ar_len_q   <= {EJ_AXI_LEN_W{1'b0}};
+      ar_cache_q <= 4'd0;
+      ar_prot_q  <= 3'd0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+      ar_addr_q  <= ar_addr_d;
+      ar_len_q   <= ar_len_d;
+      ar_cache_q <= reg_axi_cache_i;
+      ar_prot_q  <= reg_axi_prot_i;
+    end else if (ar_done) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_valid_q <= 1'b0;
+      split_addr_q  <= {EJ_ADDR_W{1'b0}};
+      split_beats_q <= {BEATS_W{1'b0}};
+      split_buf_q   <= 1'b0;
+      split_word_q  <= {EJ_SNAP_WORD_W{1'b0}};
+    end else if (snap_take) begin
+      split_valid_q <= snap_cross;
+      split_addr_q  <= {snap_next_page, {PAGE_LSB{1'b0}}};
+      split_beats_q <= snap_end[BEATS_W-1:0];
+      split_buf_q   <= jobq_snap_req_buf_i;
+      split_word_q  <= snap_first_beats[EJ_SNAP_WORD_W-1:0];
+    end else if (split_take) begin
+      split_valid_q <= 1'b0;
+    end
+  end
+
+  // read tracker
+  wire r_take;
+  wire r_end;
+  wire trk_load;
+
+  assign axi_rready_o = trk_head_valid_q;
+  assign r_take = axi_rvalid_i & trk_head_valid_q;
+  assign r_end = r_take & axi_rlast_i;
+  assign trk_load = (trk_rd_ptr_q != trk_wr_ptr_q) & (~trk_head_valid_q | r_end);
+
+  ej_ram_1r1w #(
+      .DEPTH (EJ_AXI_OUTSTANDING),
+      .WIDTH (TRK_W),
+      .ADDR_W(TRK_ADDR_W)
+  ) u_trk_ram (
+      .clk(clk),
+      .rd_en_i(trk_load),
+      .rd_addr_i(trk_rd_ptr_q[TRK_ADDR_W-1:0]),
+      .rd_data_o(trk_head),
+      .wr_en_i(ar_load),
+      .wr_addr_i(trk_wr_ptr_q[TRK_ADDR_W-1:0]),
+      .wr_data_i(trk_entry_d)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_wr_ptr_q <= {TRK_PTR_W{1'b0}};
+      trk_rd_ptr_q <= {TRK_PTR_W{1'b0}};
+      trk_cnt_q <= {TRK_CNT_W{1'b0}};
+      trk_head_valid_q <= 1'b0;
+    end else begin
+      if (ar_load) begin
+        trk_wr_ptr_q <= trk_wr_ptr_q + 1'b1;
+      end
+      if (trk_load) begin
+        trk_rd_ptr_q <= trk_rd_ptr_q + 1'b1;
+      end
+      if (ar_load & ~r_end) begin
+        trk_cnt_q <= trk_cnt_q + 1'b1;
+      end else if (~ar_load & r_end) begin
+        trk_cnt_q <= trk_cnt_q - 1'b1;
+      end
+      trk_head_valid_q <= trk_load | (trk_head_valid_q & ~r_end);
+    end
+  end
+
+  // read data capture
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_beat_q   <= {EJ_SNAP_WORD_W{1'b0}};
+      r_valid_s1 <= 1'b0;
+      r_err_s1   <= 1'b0;
+      r_last_s1  <= 1'b0;
+      r_desc_s1  <= 1'b0;
+      r_final_s1 <= 1'b0;
+      r_buf_s1   <= 1'b0;
+      r_word_s1  <= {EJ_SNAP_WORD_W{1'b0}};
+    end else begin
+      r_valid_s1 <= r_take;
+      if (r_end) begin
+        r_beat_q <= {EJ_SNAP_WORD_W{1'b0}};
+      end else if (r_take) begin
+        r_beat_q <= r_beat_q + 1'b1;
+      end
+      if (r_take) begin
+        r_err_s1   <= (axi_rresp_i == EJ_AXI_RESP_SLVERR) | (axi_rresp_i == EJ_AXI_RESP_DECERR);
+        r_last_s1  <= axi_rlast_i;
+        r_desc_s1  <= trk_head[TRK_DESC];
+        r_final_s1 <= trk_head[TRK_FINAL];
+        r_buf_s1   <= trk_head[TRK_BUF];
+        r_word_s1  <= trk_head[TRK_W-1:TRK_WORD_LSB] + r_beat_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_take) begin
+      r_data_s1 <= axi_rdata_i;
+    end
+  end
+
+  // descriptor response
+  wire desc_beat;
+  wire snap_beat;
+
+  assign desc_beat = r_valid_s1 & r_desc_s1;
+  assign snap_beat = r_valid_s1 & ~r_desc_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_err_q <= 1'b0;
+      snap_err_q <= 1'b0;
+    end else begin
+      if (desc_beat) begin
+        desc_err_q <= ~r_last_s1 & (desc_err_q | r_err_s1);
+      end
+      if (snap_beat) begin
+        snap_err_q <= ~(r_last_s1 & r_final_s1) & (snap_err_q | r_err_s1);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desc_beat & ~r_last_s1) begin
+      desc_low_q <= r_data_s1;
+    end
+  end
+
+  assign dma_desc_rsp_valid_o = desc_beat & r_last_s1;
+  assign dma_desc_rsp_data_o  = {r_data_s1, desc_low_q};
+  assign dma_desc_rsp_err_o   = desc_err_q | r_err_s1;
+
+  // snapshot buffers
+  wire snap_wr_en;
+
+  // beats that arrive during an abort drain are dropped, the done report still goes out
+  assign snap_wr_en = snap_beat & ~jobq_abort_i;
+
+  ej_ram_1r1w #(
+      .DEPTH (SNAP_DEPTH),
+      .WIDTH (EJ_AXI_DATA_W),
+      .ADDR_W(SNAP_ADDR_W)
+  ) u_snap_ram (
+      .clk(clk),
+      .rd_en_i(prep_snap_rd_en_i),
+      .rd_addr_i(prep_snap_rd_addr_i),
+      .rd_data_o(dma_snap_rd_data_o),
+      .wr_en_i(snap_wr_en),
+      .wr_addr_i({r_buf_s1, r_word_s1}),
+      .wr_data_i(r_data_s1)
+  );
+
+  assign dma_snap_done_valid_o = snap_beat & r_last_s1 & r_final_s1;
+  assign dma_snap_done_buf_o = r_buf_s1;
+  assign dma_snap_done_err_o = snap_err_q | r_err_s1;
+
+  // read address channel
+  assign axi_arid_o = EJ_AXI_RD_ID;
+  assign axi_araddr_o = ar_addr_q;
+  assign axi_arlen_o = ar_len_q;
+  assign axi_arsize_o = EJ_AXI_SIZE_16B;
+  assign axi_arburst_o = EJ_AXI_BURST_INCR;
+  assign axi_arlock_o = 1'b0;
+  assign axi_arcache_o = ar_cache_q;
+  assign axi_arprot_o = ar_prot_q;
+  assign axi_arqos_o = 4'd0;
+  assign axi_arvalid_o = ar_valid_q;
+
+  // record write
+  wire rec_take;
+  wire aw_done;
+  wire w_done;
+  wire b_done;
+
+  assign dma_rec_ready_o = dma_live_q & ~rec_busy_q;
+  assign rec_take = dma_rec_ready_o & res_rec_valid_i;
+  assign aw_done = aw_valid_q & axi_awready_i;
+  assign w_done = w_valid_q & axi_wready_i;
+  assign b_done = rec_busy_q & axi_bvalid_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_busy_q <= 1'b0;
+      rec_done_valid_q <= 1'b0;
+      rec_done_err_q <= 1'b0;
+    end else begin
+      if (rec_take) begin
+        rec_busy_q <= 1'b1;
+      end else if (b_done) begin
+        rec_busy_q <= 1'b0;
+      end
+      rec_done_valid_q <= b_done;
+      if (b_done) begin
+        rec_done_err_q <= (axi_bresp_i == EJ_AXI_RESP_SLVERR) | (axi_bresp_i == EJ_AXI_RESP_DECERR);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+      aw_addr_q  <= {EJ_ADDR_W{1'b0}};
+      aw_cache_q <= 4'd0;
+      aw_prot_q  <= 3'd0;
+    end else if (rec_take) begin
+      aw_valid_q <= 1'b1;
+      aw_addr_q  <= res_rec_addr_i;
+      aw_cache_q <= reg_axi_cache_i;
+      aw_prot_q  <= reg_axi_prot_i;
+    end else if (aw_done) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  // beats are taken from res_rec_data_i, which res holds until the done report
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_q <= 1'b0;
+      w_last_q  <= 1'b0;
+      w_beat_q  <= {REC_BEAT_W{1'b0}};
+    end else if (rec_take) begin
+      w_valid_q <= 1'b1;
+      w_last_q  <= 1'b0;
+      w_beat_q  <= {REC_BEAT_W{1'b0}};
+    end else if (w_done) begin
+      w_valid_q <= ~w_last_q;
+      w_last_q  <= (w_beat_q + 1'b1) == REC_BEAT_LAST;
+      w_beat_q  <= w_beat_q + 1'b1;
+    end
+  end
+
+  reg [EJ_AXI_DATA_W-1:0] w_next_data;
+
+  always @(*) begin
+    case (w_beat_q)
+      2'd0: w_next_data = res_rec_data_i[2*EJ_AXI_DATA_W-1:EJ_AXI_DATA_W];
+      2'd1: w_next_data = res_rec_data_i[3*EJ_AXI_DATA_W-1:2*EJ_AXI_DATA_W];
+      default: w_next_data = res_rec_data_i[4*EJ_AXI_DATA_W-1:3*EJ_AXI_DATA_W];
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rec_take) begin
+      w_data_q <= res_rec_data_i[EJ_AXI_DATA_W-1:0];
+    end else if (w_done & ~w_last_q) begin
+      w_data_q <= w_next_data;
+    end
+  end
+
+  assign axi_awid_o = EJ_AXI_WR_ID;
+  assign axi_awaddr_o = aw_addr_q;
+  assign axi_awlen_o = REC_LEN;
+  assign axi_awsize_o = EJ_AXI_SIZE_16B;
+  assign axi_awburst_o = EJ_AXI_BURST_INCR;
+  assign axi_awlock_o = 1'b0;
+  assign axi_awcache_o = aw_cache_q;
+  assign axi_awprot_o = aw_prot_q;
+  assign axi_awqos_o = 4'd0;
+  assign axi_awvalid_o = aw_valid_q;
+
+  assign axi_wdata_o = w_data_q;
+  assign axi_wstrb_o = {EJ_AXI_STRB_W{1'b1}};
+  assign axi_wlast_o = w_last_q;
+  assign axi_wvalid_o = w_valid_q;
+
+  assign axi_bready_o = rec_busy_q;
+
+  assign dma_rec_done_valid_o = rec_done_valid_q;
+  assign dma_rec_done_err_o = rec_done_err_q;
 
 endmodule

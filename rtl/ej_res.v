@@ -22,13 +22,20 @@ module ej_res (
 
   `include "ej_defs.vh"
   `include "ej_layout.vh"
+  `include "ej_regmap.vh"
 
   input wire clk;
   input wire rst_n;
   input wire spec_ctx_valid_i;
   output wire res_ctx_ready_o;
+  // the record takes only the result fields, the tag and the ring position
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [EJ_CTX_W-1:0] spec_ctx_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // the ring base ignores its low six bits
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [EJ_ADDR_W-1:0] reg_res_base_i;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [EJ_RING_SIZE_W-1:0] reg_res_size_i;
   input wire [EJ_RING_IDX_W-1:0] reg_res_cons_i;
   input wire reg_ring_clear_i;
@@ -43,13 +50,162 @@ module ej_res (
   output wire res_wr_err_o;
   output wire [EJ_RING_IDX_W-1:0] res_wr_err_index_o;
 
-  assign res_ctx_ready_o = 0;
-  assign res_prod_o = 0;
-  assign res_rec_valid_o = 0;
-  assign res_rec_addr_o = 0;
-  assign res_rec_data_o = 0;
-  assign res_rec_done_o = 0;
-  assign res_wr_err_o = 0;
-  assign res_wr_err_index_o = 0;
+  localparam TAG_W = 32;
+  localparam BYTE_W = 8;
+  localparam WORD_W = 32;
+  localparam HALF_W = 16;
+  localparam SLOT_W = EJ_ADDR_W - EJ_RES_RING_ALIGN;
+
+  // context fields
+  wire [EJ_CODE_W-1:0] ctx_code;
+  wire [EJ_FLAG_W-1:0] ctx_flag;
+  wire [TAG_W-1:0] ctx_tag;
+  wire ctx_ring;
+  wire [EJ_RING_IDX_W-1:0] ctx_index;
+  wire [EJ_K_W-1:0] ctx_k;
+  wire [EJ_SWEEP_W-1:0] ctx_sweeps;
+  wire [EJ_EXP_W-1:0] ctx_exp;
+  wire [EJ_SAT_W-1:0] ctx_sat;
+  wire [EJ_NOISE_W-1:0] ctx_noise;
+
+  assign ctx_code = spec_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W];
+  assign ctx_flag = spec_ctx_i[EJ_X_FLAG_LSB+:EJ_FLAG_W];
+  assign ctx_tag = spec_ctx_i[EJ_X_TAG_LSB+:TAG_W];
+  assign ctx_ring = spec_ctx_i[EJ_X_RING_LSB];
+  assign ctx_index = spec_ctx_i[EJ_X_INDEX_LSB+:EJ_RING_IDX_W];
+  assign ctx_k = spec_ctx_i[EJ_X_K_LSB+:EJ_K_W];
+  assign ctx_sweeps = spec_ctx_i[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W];
+  assign ctx_exp = spec_ctx_i[EJ_X_EXP_LSB+:EJ_EXP_W];
+  assign ctx_sat = spec_ctx_i[EJ_X_SAT_LSB+:EJ_SAT_W];
+  assign ctx_noise = spec_ctx_i[EJ_X_NOISE_LSB+:EJ_NOISE_W];
+
+  // record image
+  reg [EJ_REC_W-1:0] rec_d;
+  wire rec_ok;
+
+  assign rec_ok = ctx_code == EJ_CODE_OK;
+
+  integer n;
+
+  // entries at and beyond k stay zero, flags only go with code ok
+  always @(*) begin
+    rec_d = {EJ_REC_W{1'b0}};
+    if (ctx_code == EJ_CODE_DESC_ERROR) begin
+      rec_d[EJ_R_TAG_LSB+EJ_DESC_ERR_RING_BIT] = ctx_ring;
+      rec_d[EJ_R_TAG_LSB+:EJ_RING_IDX_W] = ctx_index;
+    end else begin
+      rec_d[EJ_R_TAG_LSB+:TAG_W] = ctx_tag;
+    end
+    rec_d[EJ_R_STATUS_LSB+EJ_ST_CODE_LSB+:EJ_CODE_W] = ctx_code;
+    if (rec_ok) begin
+      rec_d[EJ_R_STATUS_LSB+EJ_ST_FLAG_LSB+:EJ_FLAG_W] = ctx_flag;
+      rec_d[EJ_R_K_LSB+:EJ_K_W] = ctx_k;
+      rec_d[EJ_R_SWEEPS_LSB+:EJ_SWEEP_W] = ctx_sweeps;
+      rec_d[EJ_R_EXP_LSB+:EJ_EXP_W] = ctx_exp;
+      rec_d[EJ_R_SAT_LSB+:EJ_SAT_W] = ctx_sat;
+      rec_d[EJ_R_NOISE_LSB+:WORD_W] = {
+        {(WORD_W - EJ_NOISE_W) {ctx_noise[EJ_NOISE_W-1]}}, ctx_noise
+      };
+      for (n = 0; n < EJ_K_MAX; n = n + 1) begin
+        if (n < ctx_k) begin
+          rec_d[EJ_R_ANGLE_LSB+n*HALF_W+:EJ_Q15_W] =
+              spec_ctx_i[EJ_X_ANGLE_LSB+n*EJ_Q15_W+:EJ_Q15_W];
+          rec_d[EJ_R_PEAKM_LSB+n*HALF_W+:EJ_PEAK_W] =
+              spec_ctx_i[EJ_X_PEAKM_LSB+n*EJ_PEAK_W+:EJ_PEAK_W];
+          rec_d[EJ_R_PEAKE_LSB+n*BYTE_W+:EJ_PEAK_EXP_W] =
+              spec_ctx_i[EJ_X_PEAKE_LSB+n*EJ_PEAK_EXP_W+:EJ_PEAK_EXP_W];
+          rec_d[EJ_R_EIG_LSB+n*EJ_R_EIG_W+:EJ_R_EIG_W] = {
+            {(EJ_R_EIG_W - EJ_A_W) {spec_ctx_i[EJ_X_EIG_LSB+n*EJ_A_W+EJ_A_W-1]}},
+            spec_ctx_i[EJ_X_EIG_LSB+n*EJ_A_W+:EJ_A_W]
+          };
+        end
+      end
+    end
+  end
+
+  // result ring position
+  reg res_live_q;
+  reg res_busy_q;
+  reg rec_valid_q;
+  reg [EJ_REC_W-1:0] rec_q;
+  reg [EJ_ADDR_W-1:0] rec_addr_q;
+  reg [EJ_RING_IDX_W-1:0] prod_q;
+  reg rec_done_q;
+  reg wr_err_q;
+  reg [EJ_RING_IDX_W-1:0] wr_err_index_q;
+
+  wire [EJ_RING_SIZE_W-1:0] prod_inc;
+  wire [EJ_RING_IDX_W-1:0] prod_next;
+  wire ring_full;
+  wire ctx_take;
+  wire rec_take;
+  wire [SLOT_W-1:0] slot_addr;
+
+  assign prod_inc = {1'b0, prod_q} + 1'b1;
+  assign prod_next = (prod_inc == reg_res_size_i) ? {EJ_RING_IDX_W{1'b0}} : prod_inc[EJ_RING_IDX_W-1:0];
+  // a ring of size 0 counts as full until software sets a size
+  assign ring_full = (prod_next == reg_res_cons_i) | (reg_res_size_i == {EJ_RING_SIZE_W{1'b0}});
+
+  assign res_ctx_ready_o = res_live_q & ~res_busy_q & ~ring_full;
+  assign ctx_take = res_ctx_ready_o & spec_ctx_valid_i;
+  assign rec_take = rec_valid_q & dma_rec_ready_i;
+  assign slot_addr = reg_res_base_i[EJ_ADDR_W-1:EJ_RES_RING_ALIGN] +
+      {{(SLOT_W - EJ_RING_IDX_W) {1'b0}}, prod_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_live_q  <= 1'b0;
+      res_busy_q  <= 1'b0;
+      rec_valid_q <= 1'b0;
+    end else begin
+      res_live_q <= 1'b1;
+      if (ctx_take) begin
+        res_busy_q <= 1'b1;
+      end else if (dma_rec_done_valid_i) begin
+        res_busy_q <= 1'b0;
+      end
+      if (ctx_take) begin
+        rec_valid_q <= 1'b1;
+      end else if (rec_take) begin
+        rec_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctx_take) begin
+      rec_q <= rec_d;
+      rec_addr_q <= {slot_addr, {EJ_RES_RING_ALIGN{1'b0}}};
+    end
+  end
+
+  // the producer index stays on a failed write and the next record reuses the slot
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_q <= {EJ_RING_IDX_W{1'b0}};
+      rec_done_q <= 1'b0;
+      wr_err_q <= 1'b0;
+      wr_err_index_q <= {EJ_RING_IDX_W{1'b0}};
+    end else begin
+      if (reg_ring_clear_i) begin
+        prod_q <= {EJ_RING_IDX_W{1'b0}};
+      end else if (dma_rec_done_valid_i & ~dma_rec_done_err_i) begin
+        prod_q <= prod_next;
+      end
+      rec_done_q <= dma_rec_done_valid_i;
+      wr_err_q   <= dma_rec_done_valid_i & dma_rec_done_err_i;
+      if (dma_rec_done_valid_i & dma_rec_done_err_i) begin
+        wr_err_index_q <= prod_q;
+      end
+    end
+  end
+
+  assign res_prod_o = prod_q;
+  assign res_rec_valid_o = rec_valid_q;
+  assign res_rec_addr_o = rec_addr_q;
+  assign res_rec_data_o = rec_q;
+  assign res_rec_done_o = rec_done_q;
+  assign res_wr_err_o = wr_err_q;
+  assign res_wr_err_index_o = wr_err_index_q;
 
 endmodule

@@ -5,12 +5,17 @@ rtl/ej_reg.v
 rtl/ej_jobq.v
 rtl/ej_dma.v
 rtl/ej_prep.v
+rtl/ej_cov_scale.v
 rtl/ej_cov.v
 rtl/ej_mstore.v
 rtl/ej_cordic.v
+rtl/ej_jac_order.v
+rtl/ej_jac_angle.v
+rtl/ej_jac_sort.v
 rtl/ej_jac.v
 rtl/ej_rot.v
 rtl/ej_mdl.v
+rtl/ej_spec_min.v
 rtl/ej_spec.v
 rtl/ej_res.v
 rtl/ej_top.v

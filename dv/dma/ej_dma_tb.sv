@@ -1,0 +1,893 @@
+module ej_dma_tb;
+
+  `include "ej_defs.vh"
+  `include "ej_layout.vh"
+
+  localparam longint unsigned DescRegion = 64'h12_3400_0000;
+  localparam longint unsigned SnapRegion = 64'h45_6700_0000;
+  localparam longint unsigned DescPages = 2;
+  localparam longint unsigned SnapPages = 8;
+  localparam longint unsigned PageBytes = 4096;
+  localparam longint unsigned BeatBytes = 16;
+  localparam logic [127:0] Poison = {4{32'hDEAD_BEEF}};
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #1 clk = ~clk;
+
+  // bus
+  logic [EJ_AXI_ID_W-1:0] awid;
+  logic [EJ_ADDR_W-1:0] awaddr;
+  logic [EJ_AXI_LEN_W-1:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awlock;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic [3:0] awqos;
+  logic awvalid;
+  logic awready;
+  logic [EJ_AXI_DATA_W-1:0] wdata;
+  logic [EJ_AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [EJ_AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [EJ_AXI_ID_W-1:0] arid;
+  logic [EJ_ADDR_W-1:0] araddr;
+  logic [EJ_AXI_LEN_W-1:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arlock;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic [3:0] arqos;
+  logic arvalid;
+  logic arready;
+  logic [EJ_AXI_ID_W-1:0] rid;
+  logic [EJ_AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+
+  // block side
+  logic [3:0] axi_cache;
+  logic [2:0] axi_prot;
+  logic desc_req_valid;
+  logic desc_req_ready;
+  logic [EJ_ADDR_W-1:0] desc_req_addr;
+  logic desc_rsp_valid;
+  logic [EJ_DESC_W-1:0] desc_rsp_data;
+  logic desc_rsp_err;
+  logic snap_req_valid;
+  logic snap_req_ready;
+  logic [EJ_ADDR_W-1:0] snap_req_addr;
+  logic [EJ_SNAP_WORD_W:0] snap_req_beats;
+  logic snap_req_buf;
+  logic snap_done_valid;
+  logic snap_done_buf;
+  logic snap_done_err;
+  logic abort;
+  logic snap_rd_en;
+  logic [EJ_SNAP_WORD_W:0] snap_rd_addr;
+  logic [EJ_AXI_DATA_W-1:0] snap_rd_data;
+  logic rec_valid;
+  logic rec_ready;
+  logic [EJ_ADDR_W-1:0] rec_addr;
+  logic [EJ_REC_W-1:0] rec_data;
+  logic rec_done_valid;
+  logic rec_done_err;
+  logic ctx_valid;
+  logic ctx_ready;
+  logic [EJ_CTX_W-1:0] ctx;
+  logic [EJ_ADDR_W-1:0] res_base;
+  logic [EJ_RING_SIZE_W-1:0] res_size;
+  logic [EJ_RING_IDX_W-1:0] res_cons;
+  logic ring_clear;
+  logic [EJ_RING_IDX_W-1:0] res_prod;
+  logic res_rec_done;
+  logic res_wr_err;
+  logic [EJ_RING_IDX_W-1:0] res_wr_err_index;
+
+  ej_dma u_dma (
+      .clk(clk),
+      .rst_n(rst_n),
+      .axi_awid_o(awid),
+      .axi_awaddr_o(awaddr),
+      .axi_awlen_o(awlen),
+      .axi_awsize_o(awsize),
+      .axi_awburst_o(awburst),
+      .axi_awlock_o(awlock),
+      .axi_awcache_o(awcache),
+      .axi_awprot_o(awprot),
+      .axi_awqos_o(awqos),
+      .axi_awvalid_o(awvalid),
+      .axi_awready_i(awready),
+      .axi_wdata_o(wdata),
+      .axi_wstrb_o(wstrb),
+      .axi_wlast_o(wlast),
+      .axi_wvalid_o(wvalid),
+      .axi_wready_i(wready),
+      .axi_bid_i(bid),
+      .axi_bresp_i(bresp),
+      .axi_bvalid_i(bvalid),
+      .axi_bready_o(bready),
+      .axi_arid_o(arid),
+      .axi_araddr_o(araddr),
+      .axi_arlen_o(arlen),
+      .axi_arsize_o(arsize),
+      .axi_arburst_o(arburst),
+      .axi_arlock_o(arlock),
+      .axi_arcache_o(arcache),
+      .axi_arprot_o(arprot),
+      .axi_arqos_o(arqos),
+      .axi_arvalid_o(arvalid),
+      .axi_arready_i(arready),
+      .axi_rid_i(rid),
+      .axi_rdata_i(rdata),
+      .axi_rresp_i(rresp),
+      .axi_rlast_i(rlast),
+      .axi_rvalid_i(rvalid),
+      .axi_rready_o(rready),
+      .reg_axi_cache_i(axi_cache),
+      .reg_axi_prot_i(axi_prot),
+      .jobq_desc_req_valid_i(desc_req_valid),
+      .dma_desc_req_ready_o(desc_req_ready),
+      .jobq_desc_req_addr_i(desc_req_addr),
+      .dma_desc_rsp_valid_o(desc_rsp_valid),
+      .dma_desc_rsp_data_o(desc_rsp_data),
+      .dma_desc_rsp_err_o(desc_rsp_err),
+      .jobq_snap_req_valid_i(snap_req_valid),
+      .dma_snap_req_ready_o(snap_req_ready),
+      .jobq_snap_req_addr_i(snap_req_addr),
+      .jobq_snap_req_beats_i(snap_req_beats),
+      .jobq_snap_req_buf_i(snap_req_buf),
+      .dma_snap_done_valid_o(snap_done_valid),
+      .dma_snap_done_buf_o(snap_done_buf),
+      .dma_snap_done_err_o(snap_done_err),
+      .jobq_abort_i(abort),
+      .prep_snap_rd_en_i(snap_rd_en),
+      .prep_snap_rd_addr_i(snap_rd_addr),
+      .dma_snap_rd_data_o(snap_rd_data),
+      .res_rec_valid_i(rec_valid),
+      .dma_rec_ready_o(rec_ready),
+      .res_rec_addr_i(rec_addr),
+      .res_rec_data_i(rec_data),
+      .dma_rec_done_valid_o(rec_done_valid),
+      .dma_rec_done_err_o(rec_done_err)
+  );
+
+  ej_res u_res (
+      .clk(clk),
+      .rst_n(rst_n),
+      .spec_ctx_valid_i(ctx_valid),
+      .res_ctx_ready_o(ctx_ready),
+      .spec_ctx_i(ctx),
+      .reg_res_base_i(res_base),
+      .reg_res_size_i(res_size),
+      .reg_res_cons_i(res_cons),
+      .reg_ring_clear_i(ring_clear),
+      .res_prod_o(res_prod),
+      .res_rec_valid_o(rec_valid),
+      .dma_rec_ready_i(rec_ready),
+      .res_rec_addr_o(rec_addr),
+      .res_rec_data_o(rec_data),
+      .dma_rec_done_valid_i(rec_done_valid),
+      .dma_rec_done_err_i(rec_done_err),
+      .res_rec_done_o(res_rec_done),
+      .res_wr_err_o(res_wr_err),
+      .res_wr_err_index_o(res_wr_err_index)
+  );
+
+  ej_axi_mem u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awid(awid),
+      .awaddr(awaddr),
+      .awlen(awlen),
+      .awsize(awsize),
+      .awburst(awburst),
+      .awlock(awlock),
+      .awcache(awcache),
+      .awprot(awprot),
+      .awqos(awqos),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata(wdata),
+      .wstrb(wstrb),
+      .wlast(wlast),
+      .wvalid(wvalid),
+      .wready(wready),
+      .bid(bid),
+      .bresp(bresp),
+      .bvalid(bvalid),
+      .bready(bready),
+      .arid(arid),
+      .araddr(araddr),
+      .arlen(arlen),
+      .arsize(arsize),
+      .arburst(arburst),
+      .arlock(arlock),
+      .arcache(arcache),
+      .arprot(arprot),
+      .arqos(arqos),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rid(rid),
+      .rdata(rdata),
+      .rresp(rresp),
+      .rlast(rlast),
+      .rvalid(rvalid),
+      .rready(rready)
+  );
+
+  // run state
+  int errors = 0;
+  int seed = 1;
+  int run_id = 0;
+  bit checking = 1'b0;
+  bit abort_random = 1'b0;
+
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+    logic [1:0] resp;
+  } fault_t;
+
+  fault_t read_faults[$];
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("%t ERROR run %0d: %s", $time, run_id, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic logic [127:0] pattern(longint unsigned word, int unsigned salt);
+    logic [127:0] value;
+    for (int i = 0; i < 4; i++) value[32*i+:32] = 32'(word * 2654435761 + i * 40503 + salt * 7919);
+    return value;
+  endfunction
+
+  function automatic void fill_memory(int unsigned salt);
+    for (longint unsigned b = 0; b < DescPages * PageBytes; b += BeatBytes)
+    u_mem.mem[(DescRegion+b)/BeatBytes] = pattern((DescRegion + b) / BeatBytes, salt);
+    for (longint unsigned b = 0; b < SnapPages * PageBytes; b += BeatBytes)
+    u_mem.mem[(SnapRegion+b)/BeatBytes] = pattern((SnapRegion + b) / BeatBytes, salt);
+  endfunction
+
+  function automatic bit read_faulted(longint unsigned addr);
+    foreach (read_faults[i])
+    if (addr >= read_faults[i].low && addr < read_faults[i].high) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [127:0] mem_word(longint unsigned addr);
+    longint unsigned word = addr / BeatBytes;
+    return u_mem.mem.exists(word) ? u_mem.mem[word] : '0;
+  endfunction
+
+  function automatic void install_read_faults();
+    u_mem.clear_errors();
+    foreach (read_faults[i])
+    u_mem.add_error(read_faults[i].low, read_faults[i].high, read_faults[i].resp, 1'b1, 1'b0);
+  endfunction
+
+  function automatic void make_read_faults(int count);
+    read_faults.delete();
+    for (int i = 0; i < count; i++) begin
+      fault_t fault;
+      longint unsigned region = ($urandom % 2 == 1) ? DescRegion : SnapRegion;
+      int unsigned pages = (region == DescRegion) ? DescPages : SnapPages;
+      fault.low  = region + BeatBytes * ($urandom % (pages * PageBytes / BeatBytes));
+      fault.high = fault.low + BeatBytes * rand_range(1, 3);
+      fault.resp = ($urandom % 2 == 1) ? EJ_AXI_RESP_SLVERR : EJ_AXI_RESP_DECERR;
+      read_faults.push_back(fault);
+    end
+    install_read_faults();
+  endfunction
+
+  // descriptor scoreboard
+  typedef struct {
+    logic [EJ_DESC_W-1:0] data;
+    bit err;
+  } desc_exp_t;
+
+  desc_exp_t desc_expect[$];
+  int desc_sent;
+  int desc_seen;
+
+  task automatic desc_driver(int count);
+    for (int n = 0; n < count; n++) begin
+      longint unsigned addr;
+      desc_exp_t exp;
+      // the first request of a run comes in the first cycle after reset
+      if (n > 0) repeat (rand_range(0, 12)) @(negedge clk);
+      addr = DescRegion + 32 * ($urandom % (DescPages * PageBytes / 32));
+      exp.data = {mem_word(addr + 16), mem_word(addr)};
+      exp.err = read_faulted(addr) || read_faulted(addr + 16);
+      desc_req_valid = 1'b1;
+      desc_req_addr = EJ_ADDR_W'(addr);
+      desc_expect.push_back(exp);
+      @(posedge clk);
+      while (!desc_req_ready) @(posedge clk);
+      desc_sent++;
+      @(negedge clk);
+      desc_req_valid = 1'b0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && checking && desc_rsp_valid) begin
+      desc_seen++;
+      if (desc_expect.size() == 0) begin
+        fail("descriptor response with none outstanding");
+      end else begin
+        automatic desc_exp_t exp = desc_expect.pop_front();
+        if (desc_rsp_err !== exp.err)
+          fail($sformatf("descriptor error %0d, expected %0d", desc_rsp_err, exp.err));
+        else if (!exp.err && desc_rsp_data !== exp.data)
+          fail($sformatf("descriptor data %h, expected %h", desc_rsp_data, exp.data));
+      end
+    end
+  end
+
+  // snapshot scoreboard
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    bit buffer;
+    bit err;
+    bit abort_seen;
+    bit abort_always;
+  } snap_exp_t;
+
+  snap_exp_t snap_expect[$];
+  logic [127:0] shadow[2][EJ_SNAP_BEATS_MAX];
+  bit shadow_known[2][EJ_SNAP_BEATS_MAX];
+  bit buffer_busy[2];
+  int snap_sent;
+  int snap_seen;
+  int snap_checked_words;
+  int snap_kept_words;
+  int snap_split;
+
+  task automatic snap_driver(int count);
+    for (int n = 0; n < count; n++) begin
+      snap_exp_t exp;
+      longint unsigned page;
+      int pick;
+      if (n > 0) repeat (rand_range(0, 16)) @(negedge clk);
+      while (buffer_busy[0] && buffer_busy[1]) @(negedge clk);
+      exp.buffer = buffer_busy[0] ? 1'b1 : (buffer_busy[1] ? 1'b0 : 1'($urandom));
+      exp.beats = rand_range(1, EJ_SNAP_BEATS_MAX);
+      page = SnapRegion + PageBytes * ($urandom % (SnapPages - 1));
+      pick = $urandom % 3;
+      if (pick == 0) exp.addr = page + PageBytes - BeatBytes * rand_range(1, EJ_SNAP_BEATS_MAX);
+      else exp.addr = page + BeatBytes * ($urandom % (PageBytes / BeatBytes));
+      exp.err = 1'b0;
+      for (int b = 0; b < exp.beats; b++)
+      if (read_faulted(exp.addr + BeatBytes * b)) exp.err = 1'b1;
+      if ((exp.addr % PageBytes) + BeatBytes * exp.beats > PageBytes) snap_split++;
+      exp.abort_seen = abort;
+      exp.abort_always = abort;
+      buffer_busy[exp.buffer] = 1'b1;
+      snap_req_valid = 1'b1;
+      snap_req_addr = EJ_ADDR_W'(exp.addr);
+      snap_req_beats = (EJ_SNAP_WORD_W + 1)'(exp.beats);
+      snap_req_buf = exp.buffer;
+      snap_expect.push_back(exp);
+      @(posedge clk);
+      while (!snap_req_ready) @(posedge clk);
+      snap_sent++;
+      @(negedge clk);
+      snap_req_valid = 1'b0;
+    end
+  endtask
+
+  // abort history of every snapshot in flight, sampled where the block sees it
+  always @(posedge clk) begin
+    foreach (snap_expect[i]) begin
+      if (abort) snap_expect[i].abort_seen = 1'b1;
+      else snap_expect[i].abort_always = 1'b0;
+    end
+  end
+
+  snap_exp_t snap_check_queue[$];
+
+  always @(posedge clk) begin
+    if (rst_n && checking && snap_done_valid) begin
+      snap_seen++;
+      if (snap_expect.size() == 0) begin
+        fail("snapshot done with none outstanding");
+      end else begin
+        automatic snap_exp_t exp = snap_expect.pop_front();
+        if (abort) exp.abort_seen = 1'b1;
+        else exp.abort_always = 1'b0;
+        if (snap_done_buf !== exp.buffer)
+          fail($sformatf("snapshot done for buffer %0d, expected %0d", snap_done_buf, exp.buffer));
+        if (snap_done_err !== exp.err)
+          fail($sformatf("snapshot error %0d, expected %0d at %h", snap_done_err, exp.err, exp.addr
+               ));
+        snap_check_queue.push_back(exp);
+      end
+    end
+  end
+
+  // read back each finished buffer through the prep port
+  task automatic snap_reader();
+    forever begin
+      snap_exp_t exp;
+      while (snap_check_queue.size() == 0) @(negedge clk);
+      exp = snap_check_queue.pop_front();
+      repeat (rand_range(0, 4)) @(negedge clk);
+      for (int w = 0; w < EJ_SNAP_BEATS_MAX; w++) begin
+        logic [127:0] want;
+        bit known;
+        bit is_new = (w < exp.beats);
+        longint unsigned addr = exp.addr + BeatBytes * w;
+        @(negedge clk);
+        snap_rd_en   = 1'b1;
+        snap_rd_addr = {exp.buffer, EJ_SNAP_WORD_W'(w)};
+        @(negedge clk);
+        snap_rd_en = 1'b0;
+        if (is_new && !exp.abort_seen) begin
+          known = !read_faulted(addr);
+          want  = read_faulted(addr) ? Poison : mem_word(addr);
+        end else if (!is_new || exp.abort_always) begin
+          known = shadow_known[exp.buffer][w];
+          want  = shadow[exp.buffer][w];
+        end else begin
+          known = 1'b0;
+          want  = '0;
+        end
+        if (known) begin
+          if (snap_rd_data !== want)
+            fail($sformatf(
+                 "buffer %0d word %0d is %h, expected %h (snapshot at %h, %0d beats, abort %0d%0d)",
+                 exp.buffer,
+                 w,
+                 snap_rd_data,
+                 want,
+                 exp.addr,
+                 exp.beats,
+                 exp.abort_seen,
+                 exp.abort_always
+                 ));
+          else if (is_new && !exp.abort_seen) snap_checked_words++;
+          else if (is_new) snap_kept_words++;
+        end
+        if (is_new && !(exp.abort_always && exp.abort_seen)) begin
+          shadow[exp.buffer][w] = want;
+          shadow_known[exp.buffer][w] = known;
+        end
+      end
+      buffer_busy[exp.buffer] = 1'b0;
+    end
+  endtask
+
+  // abort windows
+  task automatic aborter();
+    forever begin
+      repeat (rand_range(200, 1500)) @(negedge clk);
+      if (abort_random) begin
+        abort = 1'b1;
+        repeat (rand_range(5, 150)) @(negedge clk);
+        abort = 1'b0;
+      end
+    end
+  endtask
+
+  // record path
+  typedef byte unsigned rec_bytes_t[64];
+
+  typedef struct {
+    rec_bytes_t bytes;
+    int slot;
+    bit fault;
+  } rec_exp_t;
+
+  rec_exp_t rec_expect[$];
+  int rec_sent;
+  int rec_written;
+  int rec_lost;
+  int ring_prod;
+  int ring_full_stalls;
+  int fault_pct;
+
+  // record image from the record table of the interface specification
+  function automatic rec_bytes_t format_record(logic [EJ_CTX_W-1:0] c);
+    rec_bytes_t r;
+    logic [2:0] code = c[EJ_X_CODE_LSB+:3];
+    int k = int'(c[EJ_X_K_LSB+:3]);
+    logic [31:0] tag = c[EJ_X_TAG_LSB+:32];
+    logic [31:0] noise = 32'(signed'(c[EJ_X_NOISE_LSB+:24]));
+    foreach (r[i]) r[i] = 8'h00;
+    if (code == 3'd2) tag = {c[EJ_X_RING_LSB], 21'd0, c[EJ_X_INDEX_LSB+:10]};
+    for (int i = 0; i < 4; i++) r[i] = tag[8*i+:8];
+    r[4] = {5'd0, code};
+    if (code != 3'd0) return r;
+    r[4][6:4] = c[EJ_X_FLAG_LSB+:3];
+    r[5] = 8'(k);
+    r[6] = 8'(c[EJ_X_SWEEPS_LSB+:4]);
+    r[7] = c[EJ_X_EXP_LSB+:8];
+    r[8] = c[EJ_X_SAT_LSB+:8];
+    r[9] = c[EJ_X_SAT_LSB+8+:8];
+    for (int i = 0; i < 4; i++) r[12+i] = noise[8*i+:8];
+    for (int n = 0; n < 4 && n < k; n++) begin
+      logic [15:0] angle = c[EJ_X_ANGLE_LSB+16*n+:16];
+      logic [15:0] peak = c[EJ_X_PEAKM_LSB+16*n+:16];
+      logic [31:0] eig = 32'(signed'(c[EJ_X_EIG_LSB+24*n+:24]));
+      r[16+2*n] = angle[7:0];
+      r[17+2*n] = angle[15:8];
+      r[24+2*n] = peak[7:0];
+      r[25+2*n] = peak[15:8];
+      r[32+n]   = c[EJ_X_PEAKE_LSB+8*n+:8];
+      for (int i = 0; i < 4; i++) r[40+4*n+i] = eig[8*i+:8];
+    end
+    return r;
+  endfunction
+
+  function automatic logic [EJ_CTX_W-1:0] random_ctx();
+    logic [EJ_CTX_W-1:0] c;
+    int pick = $urandom % 10;
+    for (int i = 0; i < EJ_CTX_W; i += 32) c[i+:32] = $urandom;
+    c[EJ_X_CODE_LSB+:3] = (pick < 6) ? 3'd0 : 3'(rand_range(1, 4));
+    if (pick == 9) c[EJ_X_CODE_LSB+:3] = 3'd2;
+    c[EJ_X_K_LSB+:3] = 3'(rand_range(0, 4));
+    return c;
+  endfunction
+
+  longint unsigned ring_base;
+
+  function automatic longint unsigned slot_addr(int slot);
+    return (ring_base & ~longint'(63)) + 64 * slot;
+  endfunction
+
+  task automatic rec_driver(int count);
+    for (int n = 0; n < count; n++) begin
+      if (n > 0) repeat (rand_range(0, 30)) @(negedge clk);
+      ctx_valid = 1'b1;
+      ctx = random_ctx();
+      @(posedge clk);
+      while (!ctx_ready) @(posedge clk);
+      @(negedge clk);
+      ctx_valid = 1'b0;
+      ctx = random_ctx();
+    end
+  endtask
+
+  // done first, so a context taken in the same cycle sees the new producer index
+  always @(posedge clk) begin
+    if (rst_n && checking && res_rec_done) begin
+      if (rec_expect.size() == 0) begin
+        fail("record done with none outstanding");
+      end else begin
+        automatic rec_exp_t exp = rec_expect.pop_front();
+        if (exp.fault) begin
+          rec_lost++;
+          install_read_faults();
+          if (!res_wr_err) fail("record write error not reported");
+          else if (int'(res_wr_err_index) != exp.slot)
+            fail($sformatf("lost record index %0d, expected %0d", res_wr_err_index, exp.slot));
+        end else begin
+          rec_written++;
+          if (res_wr_err) fail("record write error reported for an okay write");
+          for (int i = 0; i < 64; i++) begin
+            automatic byte unsigned got = u_mem.read_byte(slot_addr(exp.slot) + i);
+            if (got != exp.bytes[i]) begin
+              fail($sformatf(
+                   "record slot %0d byte %0d is %h, expected %h", exp.slot, i, got, exp.bytes[i]));
+              break;
+            end
+          end
+          ring_prod = (ring_prod + 1) % int'(res_size);
+        end
+        if (int'(res_prod) != ring_prod)
+          fail($sformatf("producer index %0d, expected %0d", res_prod, ring_prod));
+      end
+    end
+    if (rst_n && checking && res_wr_err && !res_rec_done) fail("record write error without a done");
+    if (rst_n && checking && rec_valid && rec_ready) begin
+      if (rec_expect.size() == 0) fail("record request with no context");
+      else if (longint'(rec_addr) != slot_addr(rec_expect[0].slot))
+        fail($sformatf("record address %h, expected %h", rec_addr, slot_addr(rec_expect[0].slot)));
+    end
+    if (rst_n && checking && ctx_valid && ctx_ready) begin
+      rec_exp_t exp;
+      exp.bytes = format_record(ctx);
+      exp.slot  = ring_prod;
+      exp.fault = ($urandom % 100) < fault_pct;
+      if (exp.fault)
+        u_mem.add_error(slot_addr(exp.slot), slot_addr(exp.slot) + 64, EJ_AXI_RESP_SLVERR, 1'b0,
+                        1'b1);
+      rec_expect.push_back(exp);
+      rec_sent++;
+    end
+    if (rst_n && checking && ctx_valid && !ctx_ready && ((ring_prod + 1) % int'(res_size)) == int'(res_cons))
+      ring_full_stalls++;
+  end
+
+  a_ready_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n || !checking)
+      ctx_ready |-> res_size != 0 && ((int'(res_prod) + 1) % int'(res_size)) != int'(res_cons))
+  else fail("context taken while the result ring is full");
+
+  // software consumes records now and then
+  task automatic consumer();
+    forever begin
+      int pending;
+      repeat (rand_range(1, 120)) @(negedge clk);
+      pending = (int'(res_prod) - int'(res_cons) + int'(res_size)) % int'(res_size);
+      if (pending > 0)
+        res_cons = EJ_RING_IDX_W'((int'(res_cons) + rand_range(1, pending)) % int'(res_size));
+    end
+  endtask
+
+  // every valid and ready is low in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(arvalid || awvalid || wvalid || rready || bready ||
+      desc_req_ready || snap_req_ready || rec_ready || desc_rsp_valid || snap_done_valid ||
+      rec_done_valid || ctx_ready || rec_valid || res_rec_done || res_wr_err))
+  else fail("valid or ready high in reset");
+
+  a_ar_attr :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid |->
+      arcache == axi_cache && arprot == axi_prot && arid == EJ_AXI_RD_ID && arqos == 0 && arlen < 8)
+  else fail("read address attributes");
+
+  a_aw_attr :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |->
+      awcache == axi_cache && awprot == axi_prot && awid == EJ_AXI_WR_ID && awqos == 0 && awaddr[5:0] == 0)
+  else fail("write address attributes");
+
+  // outstanding reads, for the summary
+  int reads_open;
+  int reads_open_max;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open <= 0;
+    end else begin
+      reads_open <= reads_open + int'(arvalid && arready) - int'(rvalid && rready && rlast);
+      if (reads_open > reads_open_max) reads_open_max <= reads_open;
+    end
+  end
+
+  // reads of both kinds in flight, and write data ahead of its address
+  bit read_kinds[$];
+  int mixed_reads;
+  int w_before_aw;
+  bit aw_done_seen;
+  bit w_done_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_kinds.delete();
+      aw_done_seen = 1'b0;
+      w_done_seen  = 1'b0;
+    end else begin
+      if (arvalid && arready) read_kinds.push_back(longint'(araddr) < SnapRegion);
+      if (rvalid && rready && rlast) void'(read_kinds.pop_front());
+      if (1 inside {read_kinds} && 0 inside {read_kinds}) mixed_reads++;
+      if (rec_valid && rec_ready) begin
+        aw_done_seen = 1'b0;
+        w_done_seen  = 1'b0;
+      end else begin
+        if (wvalid && wready && !w_done_seen && !aw_done_seen && !(awvalid && awready))
+          w_before_aw++;
+        if (wvalid && wready) w_done_seen = 1'b1;
+        if (awvalid && awready) aw_done_seen = 1'b1;
+      end
+    end
+  end
+
+  task automatic idle_inputs();
+    desc_req_valid = 1'b0;
+    desc_req_addr = '0;
+    snap_req_valid = 1'b0;
+    snap_req_addr = '0;
+    snap_req_beats = '0;
+    snap_req_buf = 1'b0;
+    snap_rd_en = 1'b0;
+    snap_rd_addr = '0;
+    ctx_valid = 1'b0;
+    ctx = '0;
+    ring_clear = 1'b0;
+    abort = 1'b0;
+  endtask
+
+  task automatic clear_scoreboards();
+    desc_expect.delete();
+    snap_expect.delete();
+    snap_check_queue.delete();
+    rec_expect.delete();
+    buffer_busy[0] = 1'b0;
+    buffer_busy[1] = 1'b0;
+    foreach (shadow_known[b, w]) shadow_known[b][w] = 1'b0;
+    ring_prod = 0;
+  endtask
+
+  // reset with the memory, then a request in the first cycle after it
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    checking = 1'b0;
+    rst_n = 1'b0;
+    idle_inputs();
+    clear_scoreboards();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    checking = 1'b1;
+  endtask
+
+  task automatic configure();
+    axi_cache = 4'($urandom);
+    axi_prot = 3'($urandom);
+    ring_base = {$urandom, $urandom} & 64'h0F_FFFF_FFFF | 64'h80_0000_0000;
+    res_base = EJ_ADDR_W'(ring_base);
+    res_size = ($urandom % 2 == 1) ? EJ_RING_SIZE_W'(rand_range(2, 5)) :
+        EJ_RING_SIZE_W'(rand_range(6, 1024));
+    res_cons = '0;
+    fault_pct = ($urandom % 2 == 1) ? 10 : 0;
+    abort_random = ($urandom % 3) == 0;
+    make_read_faults(rand_range(0, 6));
+    u_mem.set_waits($urandom, rand_range(0, 60), rand_range(0, 20));
+  endtask
+
+  task automatic traffic(int n_desc, int n_snap, int n_rec, int limit);
+    fork
+      begin
+        fork
+          desc_driver(n_desc);
+          snap_driver(n_snap);
+          rec_driver(n_rec);
+        join
+        // drain
+        while (desc_expect.size() != 0 || snap_expect.size() != 0 || snap_check_queue.size() != 0 ||
+               buffer_busy[0] || buffer_busy[1] || rec_expect.size() != 0)
+        @(negedge clk);
+      end
+      snap_reader();
+      aborter();
+      consumer();
+      begin
+        repeat (limit) @(negedge clk);
+        fail($sformatf(
+             "run timed out: %0d descriptors, %0d snapshots, %0d records open",
+             desc_expect.size(),
+             snap_expect.size(),
+             rec_expect.size()
+             ));
+      end
+    join_any
+    disable fork;
+    abort = 1'b0;
+    snap_rd_en = 1'b0;
+  endtask
+
+  task automatic mid_traffic_reset(int cycles);
+    fork
+      begin
+        fork
+          desc_driver(1000);
+          snap_driver(1000);
+          rec_driver(1000);
+          snap_reader();
+          consumer();
+        join
+      end
+      repeat (cycles) @(negedge clk);
+    join_any
+    disable fork;
+    checking = 1'b0;
+    rst_n = 1'b0;
+  endtask
+
+  // abort held across whole snapshots: the buffer keeps its words, descriptors still arrive
+  task automatic abort_drain_case();
+    abort_random = 1'b0;
+    traffic(4, 6, 2, 20000);
+    @(negedge clk);
+    abort = 1'b1;
+    fork
+      begin
+        fork
+          desc_driver(4);
+          snap_driver(4);
+        join
+        while (desc_expect.size() != 0 || snap_expect.size() != 0 || snap_check_queue.size() != 0 ||
+               buffer_busy[0] || buffer_busy[1])
+        @(negedge clk);
+      end
+      snap_reader();
+    join_any
+    disable fork;
+    @(negedge clk);
+    abort = 1'b0;
+  endtask
+
+  initial begin
+    automatic int runs = 30;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("runs=%d", runs));
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    idle_inputs();
+    axi_cache = '0;
+    axi_prot  = '0;
+    res_base  = '0;
+    res_size  = '0;
+    res_cons  = '0;
+    ring_base = 0;
+    repeat (3) @(negedge clk);
+
+    for (run_id = 0; run_id < runs; run_id++) begin
+      checking = 1'b0;
+      configure();
+      fill_memory(run_id);
+      do_reset(rand_range(2, 5));
+      if (run_id % 4 == 3) begin
+        abort_drain_case();
+      end else begin
+        traffic(rand_range(10, 40), rand_range(10, 40), rand_range(10, 40), 200000);
+      end
+      $display(
+          "run %0d: desc %0d/%0d snap %0d/%0d records %0d written %0d lost, full stalls %0d, words checked %0d kept %0d, split %0d, reads open max %0d",
+          run_id, desc_seen, desc_sent, snap_seen, snap_sent, rec_written, rec_lost,
+          ring_full_stalls, snap_checked_words, snap_kept_words, snap_split, reads_open_max);
+
+      // mid-traffic reset, then a clean run starts in the first cycle after it
+      if (run_id % 3 == 1) mid_traffic_reset(rand_range(50, 800));
+    end
+
+    // ring of size 0 never takes a record
+    do_reset(2);
+    res_size = '0;
+    ctx_valid = 1'b1;
+    ctx = random_ctx();
+    repeat (20) @(negedge clk);
+    if (ctx_ready || rec_valid) fail("record taken with a result ring of size 0");
+    ctx_valid = 1'b0;
+
+    // ring clear returns the producer index to zero
+    checking  = 1'b0;
+    configure();
+    fault_pct = 0;
+    do_reset(2);
+    traffic(0, 0, 3, 20000);
+    @(negedge clk);
+    ring_clear = 1'b1;
+    @(negedge clk);
+    ring_clear = 1'b0;
+    if (res_prod != 0) fail("producer index not cleared");
+
+    if (rec_written == 0 || rec_lost == 0 || snap_checked_words == 0 || snap_kept_words == 0 ||
+        snap_split == 0 || ring_full_stalls == 0 || reads_open_max < 3 || mixed_reads == 0 ||
+        w_before_aw == 0)
+      fail($sformatf(
+           "coverage hole: written %0d lost %0d checked %0d kept %0d split %0d full %0d open %0d mixed %0d w first %0d",
+           rec_written,
+           rec_lost,
+           snap_checked_words,
+           snap_kept_words,
+           snap_split,
+           ring_full_stalls,
+           reads_open_max,
+           mixed_reads,
+           w_before_aw
+           ));
+    $display("mixed reads %0d, write data before address %0d", mixed_reads, w_before_aw);
+    if (errors == 0) $display("PASS ej_dma_tb seed %0d", seed);
+    else $display("FAIL ej_dma_tb seed %0d: %0d errors", seed, errors);
+    $finish;
+  end
+
+endmodule
