@@ -1,0 +1,1141 @@
+Interface
+=========
+
+Esja-DOA reads job descriptors from two rings in system memory, an urgent
+ring and a normal ring, over an AXI4 master. Each descriptor points at one
+snapshot of up to 32 virtual channels. The engine runs unitary MUSIC on the
+snapshot and writes one 64-byte record per job to a result ring, in the order
+in which the descriptors were accepted. Software programs the engine through
+an APB4 slave and is told about finished records by one level interrupt.
+
+The engine runs on one clock. Every port is synchronous to ``clk``, and all
+numbers of cycles in this document are ``clk`` cycles. The arithmetic that
+produces the numeric fields of a record is defined in the arithmetic
+specification.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 6 8 52
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 360 MHz in the reference flow
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, active low, asynchronous assertion, synchronized deassertion
+   * - ``paddr``
+     - in
+     - 12
+     - APB address (byte address, bits 1:0 ignored)
+   * - ``psel``
+     - in
+     - 1
+     - APB select
+   * - ``penable``
+     - in
+     - 1
+     - APB enable
+   * - ``pwrite``
+     - in
+     - 1
+     - APB write
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB write strobes
+   * - ``pprot``
+     - in
+     - 3
+     - APB protection, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``pready``
+     - out
+     - 1
+     - APB ready
+   * - ``pslverr``
+     - out
+     - 1
+     - APB error
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, active high
+   * - ``awid``
+     - out
+     - 4
+     - Write address ID, always 0
+   * - ``awaddr``
+     - out
+     - 40
+     - Write address
+   * - ``awlen``
+     - out
+     - 8
+     - Write burst length minus one, always 3
+   * - ``awsize``
+     - out
+     - 3
+     - Write beat size, always 4 (16 bytes)
+   * - ``awburst``
+     - out
+     - 2
+     - Write burst type, always INCR
+   * - ``awlock``
+     - out
+     - 1
+     - Always 0
+   * - ``awcache``
+     - out
+     - 4
+     - From ``AXI_ATTR.CACHE``
+   * - ``awprot``
+     - out
+     - 3
+     - From ``AXI_ATTR.PROT``
+   * - ``awqos``
+     - out
+     - 4
+     - Always 0
+   * - ``awvalid``
+     - out
+     - 1
+     - Write address valid
+   * - ``awready``
+     - in
+     - 1
+     - Write address ready
+   * - ``wdata``
+     - out
+     - 128
+     - Write data
+   * - ``wstrb``
+     - out
+     - 16
+     - Write strobes, always all ones
+   * - ``wlast``
+     - out
+     - 1
+     - Last write beat
+   * - ``wvalid``
+     - out
+     - 1
+     - Write data valid
+   * - ``wready``
+     - in
+     - 1
+     - Write data ready
+   * - ``bid``
+     - in
+     - 4
+     - Write response ID, not checked
+   * - ``bresp``
+     - in
+     - 2
+     - Write response
+   * - ``bvalid``
+     - in
+     - 1
+     - Write response valid
+   * - ``bready``
+     - out
+     - 1
+     - Write response ready
+   * - ``arid``
+     - out
+     - 4
+     - Read address ID, always 0
+   * - ``araddr``
+     - out
+     - 40
+     - Read address
+   * - ``arlen``
+     - out
+     - 8
+     - Read burst length minus one, 0 to 7
+   * - ``arsize``
+     - out
+     - 3
+     - Read beat size, always 4 (16 bytes)
+   * - ``arburst``
+     - out
+     - 2
+     - Read burst type, always INCR
+   * - ``arlock``
+     - out
+     - 1
+     - Always 0
+   * - ``arcache``
+     - out
+     - 4
+     - From ``AXI_ATTR.CACHE``
+   * - ``arprot``
+     - out
+     - 3
+     - From ``AXI_ATTR.PROT``
+   * - ``arqos``
+     - out
+     - 4
+     - Always 0
+   * - ``arvalid``
+     - out
+     - 1
+     - Read address valid
+   * - ``arready``
+     - in
+     - 1
+     - Read address ready
+   * - ``rid``
+     - in
+     - 4
+     - Read data ID, not checked
+   * - ``rdata``
+     - in
+     - 128
+     - Read data
+   * - ``rresp``
+     - in
+     - 2
+     - Read response
+   * - ``rlast``
+     - in
+     - 1
+     - Last read beat
+   * - ``rvalid``
+     - in
+     - 1
+     - Read data valid
+   * - ``rready``
+     - out
+     - 1
+     - Read data ready
+
+Reset
+-----
+
+``rst_n`` is asserted asynchronously and must be held low for at least two
+cycles. Its deassertion is synchronized inside the engine, which leaves reset
+on the second rising edge of ``clk`` after ``rst_n`` rises.
+
+Reset clears all control state, the ring indices and every register to the
+reset value given in the register tables. The channel map becomes the
+identity, and every calibration gain becomes unity (0x4000 + 0j in Q2.14).
+Jobs in flight are dropped without a record.
+
+While the engine is in reset its ports drive the following values, so no port
+accepts a transfer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Value in reset
+   * - ``pready``, ``pslverr``, ``prdata``
+     - 0
+   * - ``awvalid``, ``wvalid``, ``arvalid``
+     - 0
+   * - ``bready``, ``rready``
+     - 0
+   * - ``irq``
+     - 0
+
+An APB access that starts while the engine is still in reset is held with
+``pready`` low until reset ends and then completes normally. An access whose
+setup phase is in the first cycle after reset ends completes normally, with
+the same timing as any other.
+
+The AXI interconnect and memory must be reset together with the engine.
+Outstanding AXI transactions are abandoned by a reset, so a response to a
+transaction issued before the reset must never reach the engine after it.
+
+Registers
+---------
+
+The APB slave decodes a 4 KB window. Every register is 32 bits wide, and
+``paddr`` bits 1:0 are ignored. Reserved bits read as zero and are ignored on
+writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 60
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - Identification, 0x454A0100
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - Enable and abort
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - Engine state and pending record count
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - RO, W1C
+     - Interrupt causes
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - Interrupt cause enables
+   * - 0x014
+     - ``COAL_COUNT``
+     - RW
+     - Pending record count that raises DONE
+   * - 0x018
+     - ``COAL_TIMEOUT``
+     - RW
+     - Cycles after which a pending record raises DONE
+   * - 0x01C
+     - ``FAULT``
+     - RO
+     - Result ring index of a lost record
+   * - 0x020
+     - ``JOB_CFG``
+     - RW, config
+     - Convergence threshold and diagonal loading
+   * - 0x024
+     - ``STARVE_LIMIT``
+     - RW, config
+     - Urgent jobs in a row before a normal job is taken
+   * - 0x028
+     - ``AXI_ATTR``
+     - RW, config
+     - AxCACHE and AxPROT of every transaction
+   * - 0x040
+     - ``URG_BASE_LO``
+     - RW, config
+     - Urgent ring base, address bits 31:5
+   * - 0x044
+     - ``URG_BASE_HI``
+     - RW, config
+     - Urgent ring base, address bits 39:32
+   * - 0x048
+     - ``URG_SIZE``
+     - RW, config
+     - Urgent ring size in descriptors
+   * - 0x04C
+     - ``URG_PROD``
+     - RW
+     - Urgent ring producer index (doorbell)
+   * - 0x050
+     - ``URG_CONS``
+     - RO
+     - Urgent ring consumer index
+   * - 0x060
+     - ``NRM_BASE_LO``
+     - RW, config
+     - Normal ring base, address bits 31:5
+   * - 0x064
+     - ``NRM_BASE_HI``
+     - RW, config
+     - Normal ring base, address bits 39:32
+   * - 0x068
+     - ``NRM_SIZE``
+     - RW, config
+     - Normal ring size in descriptors
+   * - 0x06C
+     - ``NRM_PROD``
+     - RW
+     - Normal ring producer index (doorbell)
+   * - 0x070
+     - ``NRM_CONS``
+     - RO
+     - Normal ring consumer index
+   * - 0x080
+     - ``RES_BASE_LO``
+     - RW, config
+     - Result ring base, address bits 31:6
+   * - 0x084
+     - ``RES_BASE_HI``
+     - RW, config
+     - Result ring base, address bits 39:32
+   * - 0x088
+     - ``RES_SIZE``
+     - RW, config
+     - Result ring size in records
+   * - 0x08C
+     - ``RES_PROD``
+     - RO
+     - Result ring producer index
+   * - 0x090
+     - ``RES_CONS``
+     - RW
+     - Result ring consumer index (doorbell)
+   * - 0x100 to 0x17C
+     - ``CHMAP[0..31]``
+     - RW, config
+     - Channel map, one entry per word
+   * - 0x200 to 0x3FC
+     - ``CAL[0..3][0..31]``
+     - RW, config
+     - Calibration gains, set s and channel m at 0x200 + 128 s + 4 m
+
+Access rules
+~~~~~~~~~~~~
+
+Every access completes without wait states (``pready`` is high in the first
+cycle of the access phase), except a read of the calibration window, which
+can be held with ``pready`` low while the engine is reading the calibration
+table for a job. Such a read completes as soon as the table is free, which is
+always within the preparation of one job. A write takes effect at the end of
+the cycle in which the access completes. A read returns the register as it
+was in the cycle before the access completes.
+
+Registers marked config are configuration. They can be written only while
+``CTRL.ENABLE`` is 0 and ``STATUS.BUSY`` is 0. A write to a configuration
+register at any other time completes with ``pslverr`` high and changes
+nothing, so a job never sees a partly written configuration. The doorbells
+(``URG_PROD``, ``NRM_PROD``, ``RES_CONS``), ``CTRL``, ``IRQ_STATUS``,
+``IRQ_ENABLE``, ``COAL_COUNT`` and ``COAL_TIMEOUT`` can be written at any
+time. Reads are allowed at any time.
+
+A write completes with ``pslverr`` high and changes nothing in each of these
+cases:
+
+* ``pstrb`` is not 0xF (partial writes are not supported),
+* the address is a read-only register or is not in the map,
+* the register is configuration and the engine is enabled or busy,
+* a ring size outside 2 to 1024,
+* a producer index (``URG_PROD``, ``NRM_PROD``) at or above the ring size,
+* a result consumer index at or above the ring size, or one that moves the
+  consumer index past the producer index (the number of records it would
+  consume is more than ``STATUS.PENDING``).
+
+A read of an address that is not in the map completes with ``pslverr`` high
+and read data zero. ``pstrb`` is ignored on reads. ``pprot`` is ignored, so
+every access is allowed whatever its protection attributes.
+
+ID (0x000)
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 31:0
+     - ``ID``
+     - RO
+     - 0x454A0100
+     - Identification value
+
+CTRL (0x004)
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - ``ENABLE``
+     - RW
+     - 0
+     - 1 lets the engine accept descriptors. Cleared by hardware when an
+       abort completes.
+   * - 1
+     - ``ABORT``
+     - W1S
+     - 0
+     - Writing 1 starts an abort. Reads as 1 while the abort is in progress.
+
+Writing ``ENABLE`` as 0 stops the acceptance of descriptors. Jobs already
+accepted run to completion and their records are written, and ``STATUS.BUSY``
+stays high until then. While an abort is in progress, writes to ``ENABLE``
+are ignored. A write with both bits set starts the abort, and ``ENABLE``
+clears when it completes. Writing ``ABORT`` while an abort is in progress has
+no effect.
+
+STATUS (0x008)
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - ``BUSY``
+     - RO
+     - 0
+     - At least one accepted job has no completed record write
+   * - 1
+     - ``ABORTING``
+     - RO
+     - 0
+     - An abort is in progress
+   * - 2
+     - ``STOPPED``
+     - RO
+     - 0
+     - Acceptance is stopped after a record write error
+   * - 25:16
+     - ``PENDING``
+     - RO
+     - 0
+     - Pending record count, (``RES_PROD`` - ``RES_CONS``) modulo
+       ``RES_SIZE``
+
+IRQ_STATUS (0x00C)
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - ``DONE``
+     - RO
+     - 0
+     - Coalesced record interrupt, a level derived from the pending count
+   * - 1
+     - ``ERROR``
+     - W1C
+     - 0
+     - A record write ended with SLVERR or DECERR
+   * - 2
+     - ``ABORT_DONE``
+     - W1C
+     - 0
+     - An abort has completed
+
+The fields show the causes whether or not they are enabled. ``irq`` is high
+while any cause is set together with its enable bit, and it follows the
+causes one cycle later. Writing 1 to ``DONE`` has no effect. Software clears
+DONE by consuming records.
+
+IRQ_ENABLE (0x010)
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - ``DONE``
+     - RW
+     - 0
+     - Enable of ``IRQ_STATUS.DONE``
+   * - 1
+     - ``ERROR``
+     - RW
+     - 0
+     - Enable of ``IRQ_STATUS.ERROR``
+   * - 2
+     - ``ABORT_DONE``
+     - RW
+     - 0
+     - Enable of ``IRQ_STATUS.ABORT_DONE``
+
+COAL_COUNT (0x014) and COAL_TIMEOUT (0x018)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - ``COAL_COUNT``
+     - 10:0
+     - ``COUNT``
+     - RW
+     - 0
+     - Pending count at which DONE is set. 0 acts as 1.
+   * - ``COAL_TIMEOUT``
+     - 23:0
+     - ``TIMEOUT``
+     - RW
+     - 0
+     - Cycles after which any pending record sets DONE. 0 turns the timeout
+       off.
+
+FAULT (0x01C)
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 9:0
+     - ``INDEX``
+     - RO
+     - 0
+     - Result ring index of the first record lost since ``IRQ_STATUS.ERROR``
+       was last clear
+
+``INDEX`` is loaded by a record write error that finds ``IRQ_STATUS.ERROR``
+at 0, and by one that arrives in the same cycle as the write that clears
+ERROR. It holds its value otherwise, also when ERROR is cleared.
+
+JOB_CFG (0x020)
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 4:0
+     - ``THRESH``
+     - RW, config
+     - 16
+     - Off-norm threshold exponent e. The eigensolver stops when
+       off(A) is at most trace² × 2^(-2e).
+   * - 13:8
+     - ``LOAD``
+     - RW, config
+     - 0
+     - Diagonal loading shift. The trace shifted right by ``LOAD`` is added
+       to the diagonal. 0 means no loading.
+
+STARVE_LIMIT (0x024)
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 7:0
+     - ``LIMIT``
+     - RW, config
+     - 0
+     - Urgent jobs in a row after which one waiting normal job is taken.
+       0 gives strict priority to the urgent ring.
+
+AXI_ATTR (0x028)
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 3:0
+     - ``CACHE``
+     - RW, config
+     - 0
+     - AxCACHE of every read and write
+   * - 6:4
+     - ``PROT``
+     - RW, config
+     - 0
+     - AxPROT of every read and write
+
+Rings
+~~~~~
+
+The three rings have the same registers at different offsets (urgent at
+0x040, normal at 0x060, result at 0x080).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - ``*_BASE_LO``
+     - 31:5 (descriptor rings), 31:6 (result ring)
+     - RW, config
+     - 0
+     - Base address bits 31:5 or 31:6. The lower bits read as zero.
+   * - ``*_BASE_HI``
+     - 7:0
+     - RW, config
+     - 0
+     - Base address bits 39:32
+   * - ``*_SIZE``
+     - 10:0
+     - RW, config
+     - 0
+     - Number of slots, 2 to 1024
+   * - ``*_PROD``
+     - 9:0
+     - RW (descriptor rings), RO (result ring)
+     - 0
+     - Producer index
+   * - ``*_CONS``
+     - 9:0
+     - RO (descriptor rings), RW (result ring)
+     - 0
+     - Consumer index
+
+Slot i of a descriptor ring is at base + 32 i, and slot i of the result ring
+at base + 64 i. The base is aligned by ignoring its low bits, so no
+descriptor or record crosses a 4 KB boundary. Indices run from 0 to
+SIZE - 1, and the index after SIZE - 1 is 0. A ring is empty when its
+producer and consumer indices are equal. One slot is always left empty, so a
+ring holds at most SIZE - 1 entries, and software must never move a
+descriptor producer index onto the slot before the consumer index.
+
+Software writes descriptors and then moves the descriptor ring's producer
+index. The engine moves the consumer index as it reads descriptors. The
+engine writes records and moves the result ring's producer index, and
+software moves the result consumer index after reading records. A
+descriptor slot can be reused once the consumer index has moved past it.
+
+A write of a ring's ``*_BASE_LO``, ``*_BASE_HI`` or ``*_SIZE`` sets both of
+that ring's indices to 0. The reset value of ``*_SIZE`` is 0, which is not a
+legal size. A descriptor ring of size 0 is always empty (no producer index
+write is accepted). A result ring of size 0 is always full, so no record is
+written until ``RES_SIZE`` has been set.
+
+Channel map (0x100)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 4:0
+     - ``CHANNEL``
+     - RW, config
+     - m (entry m)
+     - Snapshot channel used as virtual channel m
+
+The map has 32 entries, entry m at 0x100 + 4 m. Virtual channel m of a job
+is snapshot channel ``CHMAP[m]``. A job is malformed if any of its first L
+entries is L or more. The engine processes every map write in the background
+for 32 cycles, and it accepts no descriptor until then, even if ``ENABLE``
+is set at once.
+
+Calibration (0x200)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 15:0
+     - ``RE``
+     - RW, config
+     - 0x4000
+     - Real part of the gain, Q2.14 signed
+   * - 31:16
+     - ``IM``
+     - RW, config
+     - 0x0000
+     - Imaginary part of the gain, Q2.14 signed
+
+There are four sets of 32 complex gains. Gain m of set s is at
+0x200 + 128 s + 4 m and multiplies virtual channel m of a job whose
+descriptor selects set s.
+
+Descriptor
+----------
+
+A descriptor is 32 bytes, little-endian, at a 32-byte aligned slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Format
+     - Description
+   * - 0 to 7
+     - ``ADDR``
+     - unsigned 64-bit
+     - Snapshot address. Bits 3:0 and 63:40 must be zero.
+   * - 8 to 11
+     - ``TAG``
+     - 32-bit
+     - Copied to the record
+   * - 12
+     - ``L``
+     - unsigned 8-bit
+     - Number of virtual channels, M to 32
+   * - 13
+     - ``M``
+     - unsigned 8-bit
+     - Subarray size, 4 to 16
+   * - 14
+     - ``K``
+     - unsigned 8-bit
+     - Source count, 0 for automatic, at most min(4, M - 1)
+   * - 15
+     - ``CALSET``
+     - unsigned 8-bit
+     - Calibration set, 0 to 3
+   * - 16 to 17
+     - ``START``
+     - Q1.15 signed
+     - Sine of the first grid bin
+   * - 18 to 19
+     - ``STEP``
+     - Q1.15 unsigned
+     - Sine step between bins
+   * - 20 to 21
+     - ``COUNT``
+     - unsigned 16-bit
+     - Number of bins, 1 to 512
+   * - 22 to 31
+     - reserved
+     -
+     - Must be zero
+
+The snapshot is L complex samples, 4 bytes each, from ``ADDR`` upwards.
+Channel c holds its real part (int16) in bytes 4c and 4c + 1 and its
+imaginary part in bytes 4c + 2 and 4c + 3.
+
+A descriptor is malformed, and its job ends with code MALFORMED and no
+snapshot read, if any of the following holds:
+
+* ``M`` is outside 4 to 16,
+* ``L`` is outside ``M`` to 32,
+* ``K`` is above min(4, ``M`` - 1),
+* ``CALSET`` is above 3,
+* ``COUNT`` is 0 or above 512,
+* (``COUNT`` - 1) × ``STEP`` is 65536 or more (the grid spans 2 or more in
+  sine),
+* a reserved byte is not zero,
+* ``ADDR`` bits 3:0 or 63:40 are not zero,
+* one of channel map entries 0 to ``L`` - 1 is ``L`` or more.
+
+Record
+------
+
+A record is 64 bytes, little-endian, at a 64-byte aligned slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Format
+     - Description
+   * - 0 to 3
+     - ``TAG``
+     - 32-bit
+     - Tag of the descriptor
+   * - 4
+     - ``STATUS``
+     - 8-bit
+     - Code in bits 2:0, flags in bits 6:4, bits 3 and 7 zero
+   * - 5
+     - ``K``
+     - unsigned 8-bit
+     - Number of sources used
+   * - 6
+     - ``SWEEPS``
+     - unsigned 8-bit
+     - Jacobi sweeps run
+   * - 7
+     - ``EXP``
+     - signed 8-bit
+     - Block exponent
+   * - 8 to 11
+     - ``SAT``
+     - unsigned 32-bit
+     - Saturation count (16 bits, zero-extended)
+   * - 12 to 15
+     - ``NOISE``
+     - signed 32-bit
+     - Mean noise eigenvalue (24 bits, sign-extended)
+   * - 16 to 23
+     - ``ANGLE[0..3]``
+     - Q1.15 signed, 2 bytes each
+     - Source angles in sine, strongest peak first
+   * - 24 to 31
+     - ``PEAKM[0..3]``
+     - unsigned 16-bit each
+     - Peak mantissas
+   * - 32 to 35
+     - ``PEAKE[0..3]``
+     - signed 8-bit each
+     - Peak exponents
+   * - 36 to 39
+     - reserved
+     -
+     - Zero
+   * - 40 to 55
+     - ``EIG[0..3]``
+     - signed 32-bit each
+     - Signal eigenvalues, largest first (24 bits, sign-extended)
+   * - 56 to 63
+     - reserved
+     -
+     - Zero
+
+Entries of ``ANGLE``, ``PEAKM``, ``PEAKE`` and ``EIG`` at and beyond ``K``
+are zero, and so are the angle and peak entries of peaks that were not found.
+
+.. list-table:: Status codes (bits 2:0)
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``OK``
+     - The job was computed
+   * - 1
+     - ``MALFORMED``
+     - The descriptor failed a check
+   * - 2
+     - ``DESC_ERROR``
+     - The descriptor read ended with SLVERR or DECERR
+   * - 3
+     - ``SNAP_ERROR``
+     - A beat of the snapshot read ended with SLVERR or DECERR
+   * - 4
+     - ``ABORTED``
+     - The job was ended by an abort
+
+.. list-table:: Status flags
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Meaning
+   * - 4
+     - ``SWEEP_CAP``
+     - The eigensolver stopped at 10 sweeps without converging
+   * - 5
+     - ``FEWER_PEAKS``
+     - The spectrum had fewer minima than ``K``
+   * - 6
+     - ``ZERO_SIGNAL``
+     - The covariance trace was zero, so ``K`` is 0 and no angle is given
+
+A record whose code is not OK holds only ``TAG`` and ``STATUS`` (with the
+flags zero), and every other byte is zero. For DESC_ERROR the descriptor's
+tag is unknown, so ``TAG`` bit 31 gives the ring (1 for urgent), bits 9:0
+give the ring index of the descriptor, and the other bits are zero.
+
+Job flow
+--------
+
+Acceptance and order
+~~~~~~~~~~~~~~~~~~~~
+
+While ``CTRL.ENABLE`` is 1, no abort is in progress and acceptance is not
+stopped, the engine takes descriptors from the rings. A descriptor is
+accepted when the engine issues its read, and from then on it yields exactly
+one record. Records are written in acceptance order, across both rings.
+Every descriptor read on AR belongs to an accepted job, so the records match
+the descriptor reads one to one and in order. The consumer index of the ring
+moves past the descriptor when its read completes, including a read that
+ended with an error.
+
+The engine fetches one job ahead of the job being computed. It reads the
+descriptor, checks it, and reads the snapshot of a well-formed descriptor
+into a free snapshot buffer. It accepts the next descriptor only when the
+job fetched ahead has started its computation. A job that failed its checks
+or a read is not computed, but it takes its turn in the result ring.
+
+Ring choice
+~~~~~~~~~~~
+
+The ring is chosen when a descriptor is to be fetched. The urgent ring is
+taken whenever it is not empty, with one exception. When ``STARVE_LIMIT`` is
+not zero, the normal ring is not empty, and the last ``STARVE_LIMIT``
+accepted descriptors were all urgent ones accepted while the normal ring was
+not empty, the next descriptor is taken from the normal ring. Because one
+job is fetched ahead, an urgent descriptor that arrives just after a normal
+one was accepted waits for that job.
+
+Result ring
+~~~~~~~~~~~
+
+A record is written only when the result ring has a free slot. While the
+ring is full, the computation of the next job stops before its record. Each
+record is one write burst, and ``RES_PROD`` moves past it only after an
+OKAY write response.
+
+Bus errors
+~~~~~~~~~~
+
+A response of SLVERR or DECERR is an error. OKAY and EXOKAY are not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error on
+     - Outcome
+   * - Descriptor read
+     - The record has code DESC_ERROR with the ring and index in place of
+       the tag. No snapshot is read.
+   * - Any beat of a snapshot read
+     - Every beat of the read is still received. The record has code
+       SNAP_ERROR and the descriptor's tag.
+   * - Record write
+     - The record is lost and ``RES_PROD`` does not move, so the next record
+       goes to the same slot. ``IRQ_STATUS.ERROR`` is set, ``FAULT.INDEX``
+       is loaded as described above, and ``STATUS.STOPPED`` is set.
+
+While ``STATUS.STOPPED`` is set, no descriptor is accepted, but the jobs
+already accepted run to completion and their records are written.
+``STOPPED`` clears when ``CTRL.ENABLE`` is 0, so software restarts the engine
+by writing ``ENABLE`` as 0 and then as 1.
+
+Abort
+~~~~~
+
+Writing ``CTRL.ABORT`` as 1 starts an abort, and the following takes place:
+
+#. No further descriptor is accepted.
+#. A descriptor read already issued is completed, and its data is used.
+#. Snapshot reads already issued are completed, and their data is discarded.
+#. Every accepted job whose record is not yet being written ends with code
+   ABORTED, unless its code is already MALFORMED, DESC_ERROR or SNAP_ERROR.
+   A job whose record is already being written keeps its outcome.
+#. The records of all accepted jobs are written, in order.
+#. When the last record write has completed, ``CTRL.ENABLE`` clears,
+   ``STATUS.ABORTING`` clears and ``IRQ_STATUS.ABORT_DONE`` is set.
+
+Each record written after an abort therefore carries either the outcome the
+job would have had without the abort, or code ABORTED with the descriptor's
+tag. With no accepted job in flight, the abort completes within four cycles
+of the write. Otherwise, with the memory at zero wait states and space in
+the result ring, it completes within 512 cycles. The abort waits for result
+ring space like any record, so with the ring full it completes only after
+software has consumed records.
+
+Interrupt
+~~~~~~~~~
+
+``DONE`` works on the pending count, the number of records written that
+software has not consumed (``STATUS.PENDING``). DONE is set while the
+pending count is at least ``COAL_COUNT`` (0 acts as 1), or while it is not
+zero and ``COAL_TIMEOUT`` cycles have passed since the pending count last
+went from zero to non-zero or since the last write of ``RES_CONS``. DONE
+follows the pending count two cycles later, and a timeout sets it between
+``COAL_TIMEOUT`` and ``COAL_TIMEOUT`` + 3 cycles after its start. Because
+DONE is a level, a record written while the handler runs is never stranded.
+
+``ERROR`` and ``ABORT_DONE`` are sticky and are cleared by writing 1.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests that meet
+     - Outcome
+   * - A doorbell write while the engine chooses the ring of its next fetch
+     - Order free. The new producer index is used from the cycle after the
+       write, and the fetch in progress may use the old or the new value.
+       Every descriptor made visible is accepted at a later job boundary.
+   * - A ``RES_CONS`` write while a record is written
+     - Order free. The freed slots are seen from the cycle after the write.
+       The range check of the write uses the producer index of the cycle in
+       which the write completes.
+   * - A configuration write while the engine is enabled or busy
+     - The write completes with ``pslverr`` high and changes nothing.
+   * - A ring base or size write while the engine is enabled
+     - The write completes with ``pslverr`` high and changes nothing.
+   * - ``ENABLE`` written as 0 while jobs are in flight
+     - No descriptor is accepted after the cycle in which the write
+       completes. Accepted jobs finish and their records are written.
+   * - ``ABORT`` while a record is being written
+     - That record keeps its outcome and is counted as written.
+   * - ``ABORT`` while the result ring is full
+     - The abort completes after software has freed space and the last
+       record has been written.
+   * - ``ABORT`` while idle
+     - ``ENABLE`` clears and ``ABORT_DONE`` is set within four cycles.
+   * - ``ABORT`` while an abort is in progress
+     - No effect.
+   * - ``ENABLE`` written as 1 while an abort is in progress
+     - Ignored. ``ENABLE`` clears when the abort completes.
+   * - A record write error during an abort
+     - The record is lost as for any write error. The abort completes once
+       all other records have been written.
+   * - A write of 1 to ``ERROR`` or ``ABORT_DONE`` in the cycle of a new
+       event of the same cause
+     - The cause stays set.
+   * - A record write error in the cycle in which ``ERROR`` is cleared
+     - ``ERROR`` stays set and ``FAULT.INDEX`` takes the new index.
+   * - A write of the channel map followed at once by ``ENABLE``
+     - The map write is processed first. Descriptors are accepted from at
+       most 34 cycles after the map write.
+
+AXI transactions
+----------------
+
+Every burst is INCR with 16-byte beats (AxSIZE 4), uses ID 0, and takes
+AxCACHE and AxPROT from ``AXI_ATTR``. AxLOCK and AxQOS are 0. No burst
+crosses a 4 KB boundary. At most eight read bursts are outstanding. Read
+data returns in order because one ID is used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - Bursts
+   * - Descriptor read
+     - One read of 2 beats (ARLEN 1) at the descriptor slot
+   * - Snapshot read
+     - ceil(L / 4) beats from ``ADDR``, as one burst, or as two bursts if the
+       snapshot crosses a 4 KB boundary
+   * - Record write
+     - One write of 4 beats (AWLEN 3) at the record slot, every strobe set,
+       WLAST on the fourth beat
