@@ -16,6 +16,8 @@ rtl/ej_jac.v
 rtl/ej_rot.v
 rtl/ej_mdl.v
 rtl/ej_spec_min.v
+rtl/ej_spec_vbuf.v
+rtl/ej_spec_rank.v
 rtl/ej_spec.v
 rtl/ej_res.v
 rtl/ej_top.v

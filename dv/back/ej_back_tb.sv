@@ -1,0 +1,577 @@
+// every compared field is widened to 64 bits on its way into check
+/* verilator lint_off WIDTHEXPAND */
+module ej_back_tb;
+
+  `include "ej_defs.vh"
+  `include "ej_layout.vh"
+
+  import "DPI-C" function void ej_dpi_back(
+    input int m,
+    input int l,
+    input int kreq,
+    input int flags,
+    input int start,
+    input int step,
+    input int count,
+    input int eig[16],
+    input int idx[16],
+    input int v[256],
+    output int k,
+    output int noise,
+    output int eig_out[4],
+    output int eigidx[4],
+    output int angle[4],
+    output int peakm[4],
+    output int peake[4],
+    output int flags_out
+  );
+
+  localparam int TIMEOUT = 40000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // chain ends driven by the testbench
+  logic jac_ctx_valid = 1'b0;
+  logic [EJ_CTX_W-1:0] jac_ctx = '0;
+  logic [EJ_M_MAX*EJ_A_W-1:0] jac_eig = '0;
+  logic [EJ_M_MAX*EJ_IDX_W-1:0] jac_eig_idx = '0;
+  logic res_ctx_ready = 1'b0;
+  logic jobq_abort = 1'b0;
+  logic sat_clear = 1'b0;
+
+  logic mdl_ctx_ready;
+  logic mdl_ctx_valid;
+  logic [EJ_CTX_W-1:0] mdl_ctx;
+  logic mdl_own;
+  logic spec_ctx_ready;
+  logic spec_ctx_valid;
+  logic [EJ_CTX_W-1:0] spec_ctx;
+  logic spec_own;
+
+  // lane requests
+  logic mdl_rot_valid;
+  logic [EJ_ROT_OP_W-1:0] mdl_rot_op;
+  logic [EJ_ROT_TAG_W-1:0] mdl_rot_tag;
+  logic [EJ_ROT_SHIFT_W-1:0] mdl_rot_shift;
+  logic mdl_rot_vsat;
+  logic [EJ_LANES*EJ_LANE_A_W-1:0] mdl_rot_a0;
+  logic [EJ_LANES*EJ_LANE_A_W-1:0] mdl_rot_a1;
+  logic [EJ_LANES*EJ_LANE_B_W-1:0] mdl_rot_b0;
+  logic [EJ_LANES*EJ_LANE_B_W-1:0] mdl_rot_b1;
+  logic [EJ_LANES*EJ_LANE_B_W-1:0] mdl_rot_b2;
+  logic [EJ_LANES*EJ_LANE_B_W-1:0] mdl_rot_b3;
+  logic spec_rot_valid;
+  logic [EJ_ROT_OP_W-1:0] spec_rot_op;
+  logic [EJ_ROT_TAG_W-1:0] spec_rot_tag;
+  logic [EJ_ROT_SHIFT_W-1:0] spec_rot_shift;
+  logic spec_rot_vsat;
+  logic [EJ_LANES*EJ_LANE_A_W-1:0] spec_rot_a0;
+  logic [EJ_LANES*EJ_LANE_A_W-1:0] spec_rot_a1;
+  logic [EJ_LANES*EJ_LANE_B_W-1:0] spec_rot_b0;
+  logic [EJ_LANES*EJ_LANE_B_W-1:0] spec_rot_b1;
+  logic [EJ_LANES*EJ_LANE_B_W-1:0] spec_rot_b2;
+  logic [EJ_LANES*EJ_LANE_B_W-1:0] spec_rot_b3;
+
+  logic rot_valid;
+  logic [EJ_ROT_TAG_W-1:0] rot_tag;
+  logic [EJ_LANES*EJ_A_W-1:0] rot_r0;
+  logic [EJ_LANES*EJ_A_W-1:0] rot_r1;
+  logic [EJ_LANES*EJ_ACC_W-1:0] rot_acc0;
+  logic [EJ_LANES*EJ_ACC_W-1:0] rot_acc1;
+  logic [EJ_SAT_W-1:0] rot_sat_count;
+
+  // cordic requests
+  logic spec_cor_valid;
+  logic [EJ_COR_OP_W-1:0] spec_cor_op;
+  logic [EJ_COR_TAG_W-1:0] spec_cor_tag;
+  logic spec_cor_gain;
+  logic [EJ_COR_W-1:0] spec_cor_x;
+  logic [EJ_COR_W-1:0] spec_cor_y;
+  logic [EJ_ANG_W-1:0] spec_cor_z;
+  logic cor_valid;
+  logic [EJ_COR_TAG_W-1:0] cor_tag;
+  logic [EJ_COR_W-1:0] cor_x;
+  logic [EJ_COR_W-1:0] cor_y;
+  logic [EJ_ANG_W-1:0] cor_z;
+  logic [EJ_COR_SHIFT_W-1:0] cor_shift;
+
+  // matrix store, V written by the testbench
+  logic spec_ms_v_rd_en;
+  logic spec_ms_v_rd_col;
+  logic [EJ_IDX_W-1:0] spec_ms_v_rd_line;
+  logic spec_ms_v_rd_half;
+  logic [EJ_BANKS*EJ_V_W-1:0] ms_v_rd_data;
+  logic [EJ_BANKS*EJ_A_W-1:0] ms_a_rd_data;
+  logic tb_v_wr_en = 1'b0;
+  logic [EJ_IDX_W-1:0] tb_v_wr_line = '0;
+  logic tb_v_wr_half = 1'b0;
+  logic [EJ_BANKS*EJ_V_W-1:0] tb_v_wr_data = '0;
+
+  ej_mdl u_mdl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .jac_ctx_valid_i(jac_ctx_valid),
+      .mdl_ctx_ready_o(mdl_ctx_ready),
+      .jac_ctx_i(jac_ctx),
+      .mdl_ctx_valid_o(mdl_ctx_valid),
+      .spec_ctx_ready_i(spec_ctx_ready),
+      .mdl_ctx_o(mdl_ctx),
+      .mdl_own_o(mdl_own),
+      .jobq_abort_i(jobq_abort),
+      .jac_eig_i(jac_eig),
+      .jac_eig_idx_i(jac_eig_idx),
+      .mdl_rot_valid_o(mdl_rot_valid),
+      .mdl_rot_op_o(mdl_rot_op),
+      .mdl_rot_tag_o(mdl_rot_tag),
+      .mdl_rot_shift_o(mdl_rot_shift),
+      .mdl_rot_vsat_o(mdl_rot_vsat),
+      .mdl_rot_a0_o(mdl_rot_a0),
+      .mdl_rot_a1_o(mdl_rot_a1),
+      .mdl_rot_b0_o(mdl_rot_b0),
+      .mdl_rot_b1_o(mdl_rot_b1),
+      .mdl_rot_b2_o(mdl_rot_b2),
+      .mdl_rot_b3_o(mdl_rot_b3),
+      .rot_valid_i(rot_valid),
+      .rot_tag_i(rot_tag),
+      .rot_r0_i(rot_r0),
+      .rot_r1_i(rot_r1),
+      .rot_acc0_i(rot_acc0),
+      .rot_acc1_i(rot_acc1)
+  );
+
+  ej_spec u_spec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mdl_ctx_valid_i(mdl_ctx_valid),
+      .spec_ctx_ready_o(spec_ctx_ready),
+      .mdl_ctx_i(mdl_ctx),
+      .spec_ctx_valid_o(spec_ctx_valid),
+      .res_ctx_ready_i(res_ctx_ready),
+      .spec_ctx_o(spec_ctx),
+      .spec_own_o(spec_own),
+      .jobq_abort_i(jobq_abort),
+      .rot_sat_count_i(rot_sat_count),
+      .spec_rot_valid_o(spec_rot_valid),
+      .spec_rot_op_o(spec_rot_op),
+      .spec_rot_tag_o(spec_rot_tag),
+      .spec_rot_shift_o(spec_rot_shift),
+      .spec_rot_vsat_o(spec_rot_vsat),
+      .spec_rot_a0_o(spec_rot_a0),
+      .spec_rot_a1_o(spec_rot_a1),
+      .spec_rot_b0_o(spec_rot_b0),
+      .spec_rot_b1_o(spec_rot_b1),
+      .spec_rot_b2_o(spec_rot_b2),
+      .spec_rot_b3_o(spec_rot_b3),
+      .rot_valid_i(rot_valid),
+      .rot_tag_i(rot_tag),
+      .rot_r0_i(rot_r0),
+      .rot_r1_i(rot_r1),
+      .rot_acc0_i(rot_acc0),
+      .rot_acc1_i(rot_acc1),
+      .spec_cor_valid_o(spec_cor_valid),
+      .spec_cor_op_o(spec_cor_op),
+      .spec_cor_tag_o(spec_cor_tag),
+      .spec_cor_gain_o(spec_cor_gain),
+      .spec_cor_x_o(spec_cor_x),
+      .spec_cor_y_o(spec_cor_y),
+      .spec_cor_z_o(spec_cor_z),
+      .cor_valid_i(cor_valid),
+      .cor_tag_i(cor_tag),
+      .cor_x_i(cor_x),
+      .cor_y_i(cor_y),
+      .cor_z_i(cor_z),
+      .cor_shift_i(cor_shift),
+      .spec_ms_v_rd_en_o(spec_ms_v_rd_en),
+      .spec_ms_v_rd_col_o(spec_ms_v_rd_col),
+      .spec_ms_v_rd_line_o(spec_ms_v_rd_line),
+      .spec_ms_v_rd_half_o(spec_ms_v_rd_half),
+      .ms_v_rd_data_i(ms_v_rd_data)
+  );
+
+  // owner multiplexers, as at the top level
+  ej_rot u_rot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rot_valid_i((mdl_own & mdl_rot_valid) | (spec_own & spec_rot_valid)),
+      .rot_op_i(({EJ_ROT_OP_W{mdl_own}} & mdl_rot_op) | ({EJ_ROT_OP_W{spec_own}} & spec_rot_op)),
+      .rot_tag_i(({EJ_ROT_TAG_W{mdl_own}} & mdl_rot_tag) |
+                 ({EJ_ROT_TAG_W{spec_own}} & spec_rot_tag)),
+      .rot_shift_i(({EJ_ROT_SHIFT_W{mdl_own}} & mdl_rot_shift) |
+                   ({EJ_ROT_SHIFT_W{spec_own}} & spec_rot_shift)),
+      .rot_vsat_i((mdl_own & mdl_rot_vsat) | (spec_own & spec_rot_vsat)),
+      .rot_a0_i(({EJ_LANES * EJ_LANE_A_W{mdl_own}} & mdl_rot_a0) |
+                ({EJ_LANES * EJ_LANE_A_W{spec_own}} & spec_rot_a0)),
+      .rot_a1_i(({EJ_LANES * EJ_LANE_A_W{mdl_own}} & mdl_rot_a1) |
+                ({EJ_LANES * EJ_LANE_A_W{spec_own}} & spec_rot_a1)),
+      .rot_b0_i(({EJ_LANES * EJ_LANE_B_W{mdl_own}} & mdl_rot_b0) |
+                ({EJ_LANES * EJ_LANE_B_W{spec_own}} & spec_rot_b0)),
+      .rot_b1_i(({EJ_LANES * EJ_LANE_B_W{mdl_own}} & mdl_rot_b1) |
+                ({EJ_LANES * EJ_LANE_B_W{spec_own}} & spec_rot_b1)),
+      .rot_b2_i(({EJ_LANES * EJ_LANE_B_W{mdl_own}} & mdl_rot_b2) |
+                ({EJ_LANES * EJ_LANE_B_W{spec_own}} & spec_rot_b2)),
+      .rot_b3_i(({EJ_LANES * EJ_LANE_B_W{mdl_own}} & mdl_rot_b3) |
+                ({EJ_LANES * EJ_LANE_B_W{spec_own}} & spec_rot_b3)),
+      .rot_sat_clear_i(sat_clear),
+      .rot_valid_o(rot_valid),
+      .rot_tag_o(rot_tag),
+      .rot_r0_o(rot_r0),
+      .rot_r1_o(rot_r1),
+      .rot_acc0_o(rot_acc0),
+      .rot_acc1_o(rot_acc1),
+      .rot_sat_count_o(rot_sat_count)
+  );
+
+  ej_cordic u_cordic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cor_valid_i(spec_own & spec_cor_valid),
+      .cor_op_i({EJ_COR_OP_W{spec_own}} & spec_cor_op),
+      .cor_tag_i({EJ_COR_TAG_W{spec_own}} & spec_cor_tag),
+      .cor_gain_i(spec_own & spec_cor_gain),
+      .cor_x_i({EJ_COR_W{spec_own}} & spec_cor_x),
+      .cor_y_i({EJ_COR_W{spec_own}} & spec_cor_y),
+      .cor_z_i({EJ_ANG_W{spec_own}} & spec_cor_z),
+      .cor_valid_o(cor_valid),
+      .cor_tag_o(cor_tag),
+      .cor_x_o(cor_x),
+      .cor_y_o(cor_y),
+      .cor_z_o(cor_z),
+      .cor_shift_o(cor_shift)
+  );
+
+  ej_mstore u_mstore (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ms_a_rd_en_i(1'b0),
+      .ms_a_rd_col_i(1'b0),
+      .ms_a_rd_line_i('0),
+      .ms_a_rd_half_i(1'b0),
+      .ms_a_rd_data_o(ms_a_rd_data),
+      .ms_a_wr_en_i(1'b0),
+      .ms_a_wr_col_i(1'b0),
+      .ms_a_wr_line_i('0),
+      .ms_a_wr_half_i(1'b0),
+      .ms_a_wr_mask_i('0),
+      .ms_a_wr_data_i('0),
+      .ms_v_rd_en_i(spec_own & spec_ms_v_rd_en),
+      .ms_v_rd_col_i(spec_own & spec_ms_v_rd_col),
+      .ms_v_rd_line_i({EJ_IDX_W{spec_own}} & spec_ms_v_rd_line),
+      .ms_v_rd_half_i(spec_own & spec_ms_v_rd_half),
+      .ms_v_rd_data_o(ms_v_rd_data),
+      .ms_v_wr_en_i(tb_v_wr_en),
+      .ms_v_wr_col_i(1'b0),
+      .ms_v_wr_line_i(tb_v_wr_line),
+      .ms_v_wr_half_i(tb_v_wr_half),
+      .ms_v_wr_mask_i({EJ_BANKS{1'b1}}),
+      .ms_v_wr_data_i(tb_v_wr_data)
+  );
+
+  // job image
+  string name;
+  int job_m;
+  int job_l;
+  int job_kreq;
+  int job_flag;
+  int job_start;
+  int job_step;
+  int job_count;
+  int job_eig[16];
+  int job_idx[16];
+  int job_v[256];
+
+  // expected fields
+  int exp_k;
+  int exp_noise;
+  int exp_eig[4];
+  int exp_eigidx[4];
+  int exp_angle[4];
+  int exp_peakm[4];
+  int exp_peake[4];
+  int exp_flag;
+
+  int checks = 0;
+  int failures = 0;
+  int seed = 1;
+  int backpressure = 1;
+  int jobs_run = 0;
+  int spec_cycles;
+  int mdl_cycles;
+
+  task automatic check(input string what, input longint got, input longint want);
+    checks++;
+    if (got != want) begin
+      failures++;
+      $display("FAIL %s %s: got %0d, expected %0d", name, what, got, want);
+    end
+  endtask
+
+  task automatic write_v();
+    for (int row = 0; row < 16; row++) begin
+      for (int half = 0; half < 2; half++) begin
+        @(negedge clk);
+        tb_v_wr_en   = 1'b1;
+        tb_v_wr_line = row[EJ_IDX_W-1:0];
+        tb_v_wr_half = half[0];
+        for (int t = 0; t < 8; t++) begin
+          tb_v_wr_data[t*EJ_V_W+:EJ_V_W] = job_v[16*row+8*half+t][EJ_V_W-1:0];
+        end
+      end
+    end
+    @(negedge clk);
+    tb_v_wr_en = 1'b0;
+  endtask
+
+  function automatic logic [EJ_CTX_W-1:0] make_ctx(input int tag, input int code);
+    logic [EJ_CTX_W-1:0] ctx = '0;
+    ctx[EJ_X_TAG_LSB+:32] = tag;
+    ctx[EJ_X_L_LSB+:EJ_L_W] = job_l[EJ_L_W-1:0];
+    ctx[EJ_X_M_LSB+:EJ_M_W] = job_m[EJ_M_W-1:0];
+    ctx[EJ_X_KREQ_LSB+:EJ_K_W] = job_kreq[EJ_K_W-1:0];
+    ctx[EJ_X_START_LSB+:EJ_Q15_W] = job_start[EJ_Q15_W-1:0];
+    ctx[EJ_X_STEP_LSB+:EJ_Q15_W] = job_step[EJ_Q15_W-1:0];
+    ctx[EJ_X_COUNT_LSB+:EJ_BIN_W] = job_count[EJ_BIN_W-1:0];
+    ctx[EJ_X_CODE_LSB+:EJ_CODE_W] = code[EJ_CODE_W-1:0];
+    ctx[EJ_X_FLAG_LSB+:EJ_FLAG_W] = job_flag[EJ_FLAG_W-1:0];
+    ctx[EJ_X_EXP_LSB+:EJ_EXP_W] = 8'h5a;
+    ctx[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W] = 4'd6;
+    return ctx;
+  endfunction
+
+  // runs one job through both units; abort_at > 0 raises the abort that many cycles into spec,
+  // and abort_at < 0 raises it while mdl offers its context
+  task automatic run_job(input logic [EJ_CTX_W-1:0] ctx_in, input int abort_at,
+                         input bit abort_in_mdl, output logic [EJ_CTX_W-1:0] ctx_out);
+    int cycles = 0;
+    int spec_start = 0;
+    bit spec_seen = 1'b0;
+    bit done = 1'b0;
+    bit in_fire = 1'b0;
+    for (int r = 0; r < 16; r++) begin
+      jac_eig[r*EJ_A_W+:EJ_A_W] = job_eig[r][EJ_A_W-1:0];
+      jac_eig_idx[r*EJ_IDX_W+:EJ_IDX_W] = job_idx[r][EJ_IDX_W-1:0];
+    end
+    @(negedge clk);
+    sat_clear = 1'b1;
+    @(negedge clk);
+    sat_clear = 1'b0;
+    jac_ctx = ctx_in;
+    jac_ctx_valid = 1'b1;
+    jobq_abort = abort_in_mdl;
+    while (!done) begin
+      res_ctx_ready = (backpressure == 0) || ($urandom_range(0, 3) != 0);
+
+      // handshakes that complete at the coming edge
+      in_fire = jac_ctx_valid && mdl_ctx_ready;
+      if (mdl_ctx_valid && spec_ctx_ready && !spec_seen) begin
+        spec_seen  = 1'b1;
+        spec_start = cycles;
+        mdl_cycles = cycles;
+      end
+      if ((abort_at < 0) && mdl_ctx_valid) begin
+        jobq_abort = 1'b1;
+      end
+      if (spec_seen && (abort_at > 0) && (cycles - spec_start == abort_at)) begin
+        jobq_abort = 1'b1;
+      end
+      if (spec_ctx_valid && res_ctx_ready) begin
+        ctx_out = spec_ctx;
+        spec_cycles = cycles - spec_start;
+        done = 1'b1;
+      end
+      if (cycles > TIMEOUT) begin
+        $display("FAIL %s: timeout", name);
+        failures++;
+        done = 1'b1;
+        ctx_out = '0;
+      end
+
+      @(negedge clk);
+      cycles++;
+      if (in_fire) begin
+        jac_ctx_valid = 1'b0;
+      end
+    end
+    @(negedge clk);
+    jobq_abort = 1'b0;
+    res_ctx_ready = 1'b0;
+    jac_ctx_valid = 1'b0;
+  endtask
+
+  task automatic check_fields(input logic [EJ_CTX_W-1:0] ctx, input logic [EJ_CTX_W-1:0] ctx_in);
+    logic [EJ_CTX_W-1:0] other;
+    logic [EJ_CTX_W-1:0] other_in;
+    check("code", ctx[EJ_X_CODE_LSB+:EJ_CODE_W], EJ_CODE_OK);
+    check("k", ctx[EJ_X_K_LSB+:EJ_K_W], exp_k);
+    check("noise", ctx[EJ_X_NOISE_LSB+:EJ_NOISE_W], exp_noise);
+    for (int s = 0; s < 4; s++) begin
+      check($sformatf("eig[%0d]", s), $signed(ctx[EJ_X_EIG_LSB+s*EJ_A_W+:EJ_A_W]), exp_eig[s]);
+      check($sformatf("eigidx[%0d]", s), ctx[EJ_X_EIGIDX_LSB+s*EJ_IDX_W+:EJ_IDX_W], exp_eigidx[s]);
+      check($sformatf("angle[%0d]", s), $signed(ctx[EJ_X_ANGLE_LSB+s*EJ_Q15_W+:EJ_Q15_W]),
+            exp_angle[s]);
+      check($sformatf("peakm[%0d]", s), ctx[EJ_X_PEAKM_LSB+s*EJ_PEAK_W+:EJ_PEAK_W], exp_peakm[s]);
+      check($sformatf("peake[%0d]", s), $signed(ctx[EJ_X_PEAKE_LSB+s*EJ_PEAK_EXP_W+:EJ_PEAK_EXP_W]),
+            exp_peake[s]);
+    end
+    check("flag", ctx[EJ_X_FLAG_LSB+:EJ_FLAG_W], exp_flag);
+    check("sat", ctx[EJ_X_SAT_LSB+:EJ_SAT_W], 0);
+
+    // every field that neither unit writes passes unchanged
+    other = ctx;
+    other_in = ctx_in;
+    other[EJ_CTX_W-1:EJ_X_K_LSB] = '0;
+    other_in[EJ_CTX_W-1:EJ_X_K_LSB] = '0;
+    other[EJ_X_FLAG_LSB+:EJ_FLAG_W] = '0;
+    other_in[EJ_X_FLAG_LSB+:EJ_FLAG_W] = '0;
+    check("pass-through fields", longint'(other != other_in), 0);
+  endtask
+
+  task automatic show(input logic [EJ_CTX_W-1:0] ctx);
+    int angle[4];
+    int mant [4];
+    int expo [4];
+    for (int s = 0; s < 4; s++) begin
+      angle[s] = int'($signed(ctx[EJ_X_ANGLE_LSB+s*EJ_Q15_W+:EJ_Q15_W]));
+      mant[s]  = int'(ctx[EJ_X_PEAKM_LSB+s*EJ_PEAK_W+:EJ_PEAK_W]);
+      expo[s]  = int'($signed(ctx[EJ_X_PEAKE_LSB+s*EJ_PEAK_EXP_W+:EJ_PEAK_EXP_W]));
+    end
+    $display(
+        "INFO %s: m %0d k %0d noise %0d flag %0d, angle/peak %0d/%h^%0d %0d/%h^%0d %0d/%h^%0d %0d/%h^%0d, spec %0d cycles",
+        name, job_m, ctx[EJ_X_K_LSB+:EJ_K_W], ctx[EJ_X_NOISE_LSB+:EJ_NOISE_W],
+        ctx[EJ_X_FLAG_LSB+:EJ_FLAG_W], angle[0], mant[0], expo[0], angle[1], mant[1], expo[1],
+        angle[2], mant[2], expo[2], angle[3], mant[3], expo[3], spec_cycles);
+  endtask
+
+  // distance of two sine codes on the circle
+  function automatic int circ(input int a, input int b);
+    int d = (a - b) & 16'hffff;
+    return (d > 32767) ? 65536 - d : d;
+  endfunction
+
+  task automatic check_directed(input logic [EJ_CTX_W-1:0] ctx);
+    int k = ctx[EJ_X_K_LSB+:EJ_K_W];
+    int a0 = $signed(ctx[EJ_X_ANGLE_LSB+:EJ_Q15_W]);
+    int a1 = $signed(ctx[EJ_X_ANGLE_LSB+EJ_Q15_W+:EJ_Q15_W]);
+    if (name == "vertex") begin
+      check("vertex peakm", ctx[EJ_X_PEAKM_LSB+:EJ_PEAK_W], 16'hffff);
+      check("vertex peake", ctx[EJ_X_PEAKE_LSB+:EJ_PEAK_EXP_W], 49);
+    end
+    if (name == "flat") begin
+      check("flat: one minimum at the first bin", ctx[EJ_X_FLAG_LSB+EJ_FLAG_FEWER_PEAKS], 1);
+      check("flat: first bin angle", a0, -16384);
+    end
+    if (name == "flat_wrap") begin
+      check("flat circle: no minimum", ctx[EJ_X_FLAG_LSB+EJ_FLAG_FEWER_PEAKS], 1);
+      check("flat circle: no peak", ctx[EJ_X_PEAKM_LSB+:EJ_PEAK_W], 0);
+    end
+    if (name == "review_rank") begin
+      check("rank-limited k", k, 1);
+    end
+    // four real vectors leave the noise eigenvalues spread, so only the null space is ruled out
+    if (name == "review_rank_l17") begin
+      check("rank-limited k", longint'(k <= 2), 1);
+    end
+    if (name == "review_wrap_k2") begin
+      check("wrap source found once", longint'((circ(a0, 32640) <= 256) + (circ(a1, 32640) <= 256)),
+            1);
+      check("weak source kept", longint'((circ(a0, 9830) <= 256) || (circ(a1, 9830) <= 256)), 1);
+    end
+    if (name == "review_wrap_k1") begin
+      check("wrap source refined", longint'(circ(a0, 32640) < 64), 1);
+    end
+    if (name == "budget") begin
+      $display("INFO budget job: mdl %0d cycles, spec %0d cycles", mdl_cycles, spec_cycles);
+    end
+  endtask
+
+  initial begin
+    int fd;
+    int jobs;
+    int code;
+    logic [EJ_CTX_W-1:0] ctx_in;
+    logic [EJ_CTX_W-1:0] ctx_out;
+    string cases;
+
+    cases = "cases.txt";
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("cases=%s", cases));
+    void'($value$plusargs("backpressure=%d", backpressure));
+    void'($urandom(seed));
+
+    fd = $fopen(cases, "r");
+    if (fd == 0) begin
+      $display("FAIL cannot open %s", cases);
+      $finish;
+    end
+    code = $fscanf(fd, "%d", jobs);
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    for (int j = 0; j < jobs; j++) begin
+      code = $fscanf(
+          fd,
+          "%s %d %d %d %d %d %d %d",
+          name,
+          job_m,
+          job_l,
+          job_kreq,
+          job_flag,
+          job_start,
+          job_step,
+          job_count
+      );
+      for (int r = 0; r < 16; r++) code = $fscanf(fd, "%d", job_eig[r]);
+      for (int r = 0; r < 16; r++) code = $fscanf(fd, "%d", job_idx[r]);
+      for (int r = 0; r < 256; r++) code = $fscanf(fd, "%d", job_v[r]);
+
+      ej_dpi_back(job_m, job_l, job_kreq, job_flag, job_start, job_step, job_count, job_eig,
+                  job_idx, job_v, exp_k, exp_noise, exp_eig, exp_eigidx, exp_angle, exp_peakm,
+                  exp_peake, exp_flag);
+      write_v();
+      ctx_in = make_ctx(j, EJ_CODE_OK);
+      run_job(ctx_in, 0, 1'b0, ctx_out);
+      show(ctx_out);
+      check_fields(ctx_out, ctx_in);
+      check_directed(ctx_out);
+      jobs_run++;
+
+      // the first job is also run aborted in mdl, in spec, and with an error code
+      if (j == 0) begin
+        run_job(ctx_in, 0, 1'b1, ctx_out);
+        check("abort in mdl code", ctx_out[EJ_X_CODE_LSB+:EJ_CODE_W], EJ_CODE_ABORTED);
+        check("abort in mdl k", ctx_out[EJ_X_K_LSB+:EJ_K_W], 0);
+        check("abort in mdl angle", ctx_out[EJ_X_ANGLE_LSB+:EJ_Q15_W], 0);
+        run_job(ctx_in, 200, 1'b0, ctx_out);
+        check("abort in spec code", ctx_out[EJ_X_CODE_LSB+:EJ_CODE_W], EJ_CODE_ABORTED);
+        check("abort in spec k", ctx_out[EJ_X_K_LSB+:EJ_K_W], exp_k);
+        check("abort in spec angle", ctx_out[EJ_X_ANGLE_LSB+:4*EJ_Q15_W], 0);
+        check("abort in spec peak", ctx_out[EJ_X_PEAKM_LSB+:4*EJ_PEAK_W], 0);
+        check("abort in spec flag", ctx_out[EJ_X_FLAG_LSB+:EJ_FLAG_W], job_flag);
+        check("abort latency", longint'(spec_cycles < 200 + 80), 1);
+        run_job(ctx_in, -1, 1'b0, ctx_out);
+        check("abort at spec entry code", ctx_out[EJ_X_CODE_LSB+:EJ_CODE_W], EJ_CODE_ABORTED);
+        check("abort at spec entry k", ctx_out[EJ_X_K_LSB+:EJ_K_W], exp_k);
+        check("abort at spec entry noise", ctx_out[EJ_X_NOISE_LSB+:EJ_NOISE_W], exp_noise);
+        check("abort at spec entry angle", ctx_out[EJ_X_ANGLE_LSB+:4*EJ_Q15_W], 0);
+        check("abort at spec entry time", longint'(spec_cycles < 16), 1);
+        ctx_in = make_ctx(j, EJ_CODE_SNAP_ERROR);
+        run_job(ctx_in, 0, 1'b0, ctx_out);
+        check("error pass-through", longint'(ctx_out != ctx_in), 0);
+      end
+    end
+    $fclose(fd);
+
+    if (failures == 0) begin
+      $display("PASS ej_back_tb: %0d jobs, %0d checks", jobs_run, checks);
+    end else begin
+      $fatal(1, "FAIL ej_back_tb: %0d of %0d checks failed over %0d jobs", failures, checks,
+             jobs_run);
+    end
+    $finish;
+  end
+
+endmodule

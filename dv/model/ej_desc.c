@@ -1,0 +1,110 @@
+#include <string.h>
+
+#include "ej_model_int.h"
+
+static uint64_t get_le(const uint8_t *bytes, int count)
+{
+  uint64_t value = 0;
+  int n;
+  for (n = count - 1; n >= 0; n--)
+    value = (value << 8) | bytes[n];
+  return value;
+}
+
+static void put_le(uint8_t *bytes, int count, uint64_t value)
+{
+  int n;
+  for (n = 0; n < count; n++) {
+    bytes[n] = (uint8_t)(value & 0xff);
+    value >>= 8;
+  }
+}
+
+void ej_desc_parse(const uint8_t *bytes, struct ej_desc *desc)
+{
+  int n;
+  memset(desc, 0, sizeof(*desc));
+  desc->addr = get_le(bytes + EJ_D_ADDR, 8);
+  desc->tag = (uint32_t)get_le(bytes + EJ_D_TAG, 4);
+  desc->l = bytes[EJ_D_L];
+  desc->m = bytes[EJ_D_M];
+  desc->k = bytes[EJ_D_K];
+  desc->calset = bytes[EJ_D_CALSET];
+  desc->start = (int)ej_sext((int64_t)get_le(bytes + EJ_D_START, 2), EJ_Q15_W);
+  desc->step = (int)get_le(bytes + EJ_D_STEP, 2);
+  desc->count = (int)get_le(bytes + EJ_D_COUNT, 2);
+  for (n = 0; n < EJ_D_RSVD_BYTES; n++)
+    desc->reserved |= bytes[EJ_D_RSVD + n];
+}
+
+/* returns the status code of a descriptor that was read without a bus error */
+int ej_desc_check(const struct ej_desc *desc, const struct ej_cfg *cfg)
+{
+  int kmax;
+  int64_t span;
+  int ch;
+
+  if (desc->m < EJ_M_MIN || desc->m > EJ_M_MAX)
+    return EJ_CODE_MALFORMED;
+  if (desc->l < desc->m || desc->l > EJ_CH_MAX)
+    return EJ_CODE_MALFORMED;
+  kmax = desc->m - 1 < EJ_K_MAX ? desc->m - 1 : EJ_K_MAX;
+  if (desc->k > kmax)
+    return EJ_CODE_MALFORMED;
+  if (desc->count == 0 || desc->count > EJ_BIN_MAX)
+    return EJ_CODE_MALFORMED;
+
+  /* span in Q1.15, 2.0 is 1 << 16 */
+  span = (int64_t)(desc->count - 1) * desc->step;
+  if (span >= ((int64_t)1 << EJ_Q15_W))
+    return EJ_CODE_MALFORMED;
+
+  if (desc->reserved)
+    return EJ_CODE_MALFORMED;
+  if (desc->calset >= EJ_CAL_SETS)
+    return EJ_CODE_MALFORMED;
+  if ((desc->addr & 0xf) || (desc->addr >> EJ_ADDR_W))
+    return EJ_CODE_MALFORMED;
+
+  for (ch = 0; ch < desc->l; ch++)
+    if (cfg->chmap[ch] >= desc->l)
+      return EJ_CODE_MALFORMED;
+  return EJ_CODE_OK;
+}
+
+void ej_cfg_unpack(const int32_t *words, struct ej_cfg *cfg)
+{
+  int set;
+  int ch;
+  memset(cfg, 0, sizeof(*cfg));
+  cfg->thresh = (int)ej_zext(words[EJ_CFG_THRESH], EJ_THRESH_W);
+  cfg->load = (int)ej_zext(words[EJ_CFG_LOAD], EJ_LOAD_W);
+  for (ch = 0; ch < EJ_CH_MAX; ch++)
+    cfg->chmap[ch] = (int)ej_zext(words[EJ_CFG_CHMAP + ch], 5);
+  for (set = 0; set < EJ_CAL_SETS; set++)
+    for (ch = 0; ch < EJ_CH_MAX; ch++)
+      cfg->cal[set][ch] = (uint32_t)words[EJ_CFG_CAL + EJ_CH_MAX * set + ch];
+}
+
+void ej_rec_pack(const struct ej_job *job, uint8_t *rec)
+{
+  int n;
+  memset(rec, 0, EJ_REC_BYTES);
+  put_le(rec + EJ_R_TAG, 4, job->tag);
+  if (job->code != EJ_CODE_OK) {
+    rec[EJ_R_STATUS] = (uint8_t)(job->code << EJ_ST_CODE_LSB);
+    return;
+  }
+  rec[EJ_R_STATUS] = (uint8_t)(job->flags << EJ_ST_FLAG_LSB);
+  rec[EJ_R_K] = (uint8_t)job->k;
+  rec[EJ_R_SWEEPS] = (uint8_t)job->sweeps;
+  rec[EJ_R_EXP] = (uint8_t)job->blk_exp;
+  put_le(rec + EJ_R_SAT, 4, job->sat > 0xffff ? 0xffff : job->sat);
+  put_le(rec + EJ_R_NOISE, 4, (uint64_t)ej_sext(job->noise, EJ_NOISE_W));
+  for (n = 0; n < EJ_K_MAX; n++) {
+    put_le(rec + EJ_R_ANGLE + 2 * n, 2, (uint64_t)job->angle[n]);
+    put_le(rec + EJ_R_PEAKM + 2 * n, 2, (uint64_t)job->peak_m[n]);
+    rec[EJ_R_PEAKE + n] = (uint8_t)job->peak_e[n];
+    put_le(rec + EJ_R_EIG + 4 * n, 4, (uint64_t)ej_sext(job->eig_sig[n], EJ_A_W));
+  }
+}

@@ -1,0 +1,129 @@
+#include <string.h>
+
+#include "ej_model_int.h"
+
+static struct ej_job last_job;
+
+void ej_job_run(struct ej_job *job, const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index,
+                int desc_err, int snap_err)
+{
+  memset(job, 0, sizeof(*job));
+  ej_cfg_unpack(cfg, &job->cfg);
+
+  /* descriptor */
+  if (desc_err) {
+    job->code = EJ_CODE_DESC_ERROR;
+    job->tag = ((uint32_t)(ring & 1) << EJ_DESC_ERR_RING_BIT) | (uint32_t)(index & ((1 << EJ_RING_IDX_W) - 1));
+    return;
+  }
+  ej_desc_parse(desc, &job->desc);
+  job->tag = job->desc.tag;
+  job->code = ej_desc_check(&job->desc, &job->cfg);
+  if (job->code != EJ_CODE_OK)
+    return;
+
+  /* snapshot */
+  if (snap_err) {
+    job->code = EJ_CODE_SNAP_ERROR;
+    return;
+  }
+
+  ej_prep(job, snap);
+  ej_cov(job);
+  memcpy(job->a, job->a_in, sizeof(job->a));
+  if (!(job->flags & (1 << EJ_FLAG_ZERO_SIGNAL))) {
+    int flags = 0;
+    ej_jac(job->desc.m, job->cfg.thresh, job->trace, job->a_in, job->a, job->v, job->eig, job->idx, &job->sweeps,
+           &flags, &job->sat);
+    job->flags |= flags;
+  }
+  ej_mdl(job);
+  ej_spec(job);
+}
+
+void ej_model_job(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index, int desc_err,
+                  int snap_err, uint8_t *rec)
+{
+  ej_job_run(&last_job, cfg, desc, snap, ring, index, desc_err, snap_err);
+  ej_rec_pack(&last_job, rec);
+}
+
+void ej_model_job_trace(int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out, int32_t *eig,
+                        int32_t *idx, int *trace, int *blk_exp, int *sweeps)
+{
+  int n;
+  for (n = 0; n < EJ_CH_MAX; n++) {
+    snap_prep[2 * n] = last_job.snap_re[n];
+    snap_prep[2 * n + 1] = last_job.snap_im[n];
+  }
+  memcpy(a_in, last_job.a_in, sizeof(last_job.a_in));
+  memcpy(a_out, last_job.a, sizeof(last_job.a));
+  memcpy(v_out, last_job.v, sizeof(last_job.v));
+  memcpy(eig, last_job.eig, sizeof(last_job.eig));
+  memcpy(idx, last_job.idx, sizeof(last_job.idx));
+  *trace = last_job.trace;
+  *blk_exp = last_job.blk_exp;
+  *sweeps = last_job.sweeps;
+}
+
+void ej_model_prep_cov(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int32_t *snap_prep,
+                       int32_t *a_in, int *trace, int *blk_exp, int *flags)
+{
+  struct ej_job job;
+  int n;
+
+  memset(&job, 0, sizeof(job));
+  ej_cfg_unpack(cfg, &job.cfg);
+  ej_desc_parse(desc, &job.desc);
+  if (job.desc.m >= EJ_M_MIN && job.desc.m <= EJ_M_MAX && job.desc.l >= job.desc.m && job.desc.l <= EJ_CH_MAX) {
+    ej_prep(&job, snap);
+    ej_cov(&job);
+  }
+  for (n = 0; n < EJ_CH_MAX; n++) {
+    snap_prep[2 * n] = job.snap_re[n];
+    snap_prep[2 * n + 1] = job.snap_im[n];
+  }
+  memcpy(a_in, job.a_in, sizeof(job.a_in));
+  *trace = job.trace;
+  *blk_exp = job.blk_exp;
+  *flags = job.flags;
+}
+
+void ej_model_back(int m, int l, int kreq, int flags, int start, int step, int count, const int32_t *eig,
+                   const int32_t *idx, const int32_t *v, int *k, int *noise, int32_t *eig_out, int32_t *eigidx,
+                   int32_t *angle, int32_t *peakm, int32_t *peake, int *flags_out)
+{
+  struct ej_job job;
+  int n;
+
+  memset(&job, 0, sizeof(job));
+  if (m < EJ_M_MIN || m > EJ_M_MAX || l < m || l > EJ_CH_MAX || kreq < 0 || kreq > EJ_K_MAX || count < 1 ||
+      count > EJ_BIN_MAX)
+    job.flags = 1 << EJ_FLAG_ZERO_SIGNAL;
+  job.desc.m = m;
+  job.desc.l = l;
+  job.desc.k = kreq;
+  job.desc.start = (int)ej_sext(start, EJ_Q15_W);
+  job.desc.step = (int)ej_zext(step, EJ_Q15_W);
+  job.desc.count = count;
+  job.flags |= flags & (1 << EJ_FLAG_ZERO_SIGNAL);
+  for (n = 0; n < EJ_N; n++) {
+    job.eig[n] = n < m ? eig[n] : 0;
+    job.idx[n] = n < m ? idx[n] & (EJ_N - 1) : 0;
+  }
+  memcpy(job.v, v, sizeof(job.v));
+
+  ej_mdl(&job);
+  ej_spec(&job);
+
+  *k = job.k;
+  *noise = job.noise;
+  for (n = 0; n < EJ_K_MAX; n++) {
+    eig_out[n] = job.eig_sig[n];
+    eigidx[n] = job.idx_sig[n];
+    angle[n] = job.angle[n];
+    peakm[n] = job.peak_m[n];
+    peake[n] = job.peak_e[n];
+  }
+  *flags_out = flags | (job.flags & (1 << EJ_FLAG_FEWER_PEAKS));
+}

@@ -1,0 +1,45 @@
+#ifndef EJ_MODEL_H
+#define EJ_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* matrices are row-major with a row stride of 16 whatever M is */
+#define EJ_MODEL_STRIDE 16
+
+/* cfg word indices */
+#define EJ_CFG_THRESH 0
+#define EJ_CFG_LOAD 1
+#define EJ_CFG_CHMAP 32
+#define EJ_CFG_CAL 128
+#define EJ_CFG_WORDS 256
+
+void ej_model_cordic(int op, int gain, int x, int y, int z, int *xo, int *yo, int *zo, int *shift);
+
+void ej_model_lane(int op, int shift, int vsat, int a0, int a1, int b0, int b1, int b2, int b3,
+                   int64_t *acc0, int64_t *acc1, int *r0, int *r1, int *sat);
+
+void ej_model_jac_run(int m, int thresh, int trace, const int32_t *a_in, int32_t *a_out, int32_t *v_out,
+                      int32_t *eig, int32_t *idx, int *sweeps, int *flags);
+
+void ej_model_job(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index,
+                  int desc_err, int snap_err, uint8_t *rec);
+
+void ej_model_job_trace(int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out, int32_t *eig,
+                        int32_t *idx, int *trace, int *blk_exp, int *sweeps);
+
+void ej_model_prep_cov(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int32_t *snap_prep,
+                       int32_t *a_in, int *trace, int *blk_exp, int *flags);
+
+void ej_model_back(int m, int l, int kreq, int flags, int start, int step, int count, const int32_t *eig,
+                   const int32_t *idx, const int32_t *v, int *k, int *noise, int32_t *eig_out, int32_t *eigidx,
+                   int32_t *angle, int32_t *peakm, int32_t *peake, int *flags_out);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,58 @@
+#include "svdpi.h"
+
+#include "ej_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+void ej_dpi_cordic(int op, int gain, int x, int y, int z, int *xo, int *yo, int *zo, int *shift)
+{
+  ej_model_cordic(op, gain, x, y, z, xo, yo, zo, shift);
+}
+
+void ej_dpi_lane(int op, int shift, int vsat, int a0, int a1, int b0, int b1, int b2, int b3, long long *acc0,
+                 long long *acc1, int *r0, int *r1, int *sat)
+{
+  int64_t acc_0 = *acc0;
+  int64_t acc_1 = *acc1;
+  ej_model_lane(op, shift, vsat, a0, a1, b0, b1, b2, b3, &acc_0, &acc_1, r0, r1, sat);
+  *acc0 = acc_0;
+  *acc1 = acc_1;
+}
+
+void ej_dpi_jac_run(int m, int thresh, int trace, const int *a_in, int *a_out, int *v_out, int *eig, int *idx,
+                    int *sweeps, int *flags)
+{
+  ej_model_jac_run(m, thresh, trace, a_in, a_out, v_out, eig, idx, sweeps, flags);
+}
+
+void ej_dpi_job(const int *cfg, const unsigned char *desc, const unsigned char *snap, int ring, int index,
+                int desc_err, int snap_err, unsigned char *rec)
+{
+  ej_model_job(cfg, desc, snap, ring, index, desc_err, snap_err, rec);
+}
+
+void ej_dpi_job_trace(int *snap_prep, int *a_in, int *a_out, int *v_out, int *eig, int *idx, int *trace,
+                      int *blk_exp, int *sweeps)
+{
+  ej_model_job_trace(snap_prep, a_in, a_out, v_out, eig, idx, trace, blk_exp, sweeps);
+}
+
+void ej_dpi_prep_cov(const int *cfg, const unsigned char *desc, const unsigned char *snap, int *snap_prep, int *a_in,
+                     int *trace, int *blk_exp, int *flags)
+{
+  ej_model_prep_cov(cfg, desc, snap, snap_prep, a_in, trace, blk_exp, flags);
+}
+
+void ej_dpi_back(int m, int l, int kreq, int flags, int start, int step, int count, const int *eig, const int *idx,
+                 const int *v, int *k, int *noise, int *eig_out, int *eigidx, int *angle, int *peakm, int *peake,
+                 int *flags_out)
+{
+  ej_model_back(m, l, kreq, flags, start, step, count, eig, idx, v, k, noise, eig_out, eigidx, angle, peakm, peake,
+                flags_out);
+}
+
+#ifdef __cplusplus
+}
+#endif

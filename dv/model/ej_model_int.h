@@ -1,0 +1,191 @@
+#ifndef EJ_MODEL_INT_H
+#define EJ_MODEL_INT_H
+
+#include <stdint.h>
+
+#include "ej_model.h"
+
+/* values of rtl/include/ej_defs.vh */
+#define EJ_ADDR_W 40
+#define EJ_REC_BYTES 64
+#define EJ_CH_MAX 32
+#define EJ_RING_IDX_W 10
+#define EJ_M_MIN 4
+#define EJ_M_MAX 16
+#define EJ_K_MAX 4
+#define EJ_BIN_MAX 512
+#define EJ_CAL_SETS 4
+#define EJ_SWEEP_MAX 10
+#define EJ_SAT_W 16
+
+#define EJ_SNAP_W 16
+#define EJ_CAL_W 16
+#define EJ_Y_W 17
+#define EJ_A_W 24
+#define EJ_V_W 21
+#define EJ_SIN_W 18
+#define EJ_OMC_W 18
+#define EJ_ANG_W 24
+#define EJ_ACC_W 40
+#define EJ_TRACE_W 44
+#define EJ_STEER_W 18
+#define EJ_Q15_W 16
+#define EJ_EXP_W 8
+#define EJ_PEAK_W 16
+#define EJ_PEAK_EXP_W 8
+#define EJ_NOISE_W 24
+#define EJ_THRESH_W 5
+#define EJ_LOAD_W 6
+
+#define EJ_LANES 4
+#define EJ_LANE_A_W 24
+#define EJ_LANE_B_W 18
+
+#define EJ_ROT_OP_ROTATE 0
+#define EJ_ROT_OP_CMUL 1
+#define EJ_ROT_OP_DOT 2
+#define EJ_ROT_OP_DOTACC 3
+
+#define EJ_COR_W 24
+#define EJ_COR_STAGES 12
+#define EJ_RECIP_SEED_BITS 8
+#define EJ_COR_OP_ROTATE 0
+#define EJ_COR_OP_VECTOR 1
+#define EJ_COR_OP_RECIP 2
+
+#define EJ_CODE_OK 0
+#define EJ_CODE_MALFORMED 1
+#define EJ_CODE_DESC_ERROR 2
+#define EJ_CODE_SNAP_ERROR 3
+#define EJ_CODE_ABORTED 4
+
+#define EJ_FLAG_SWEEP_CAP 0
+#define EJ_FLAG_FEWER_PEAKS 1
+#define EJ_FLAG_ZERO_SIGNAL 2
+
+/* values of rtl/include/ej_layout.vh, in bytes */
+#define EJ_D_ADDR 0
+#define EJ_D_TAG 8
+#define EJ_D_L 12
+#define EJ_D_M 13
+#define EJ_D_K 14
+#define EJ_D_CALSET 15
+#define EJ_D_START 16
+#define EJ_D_STEP 18
+#define EJ_D_COUNT 20
+#define EJ_D_RSVD 22
+#define EJ_D_RSVD_BYTES 10
+
+#define EJ_R_TAG 0
+#define EJ_R_STATUS 4
+#define EJ_R_K 5
+#define EJ_R_SWEEPS 6
+#define EJ_R_EXP 7
+#define EJ_R_SAT 8
+#define EJ_R_NOISE 12
+#define EJ_R_ANGLE 16
+#define EJ_R_PEAKM 24
+#define EJ_R_PEAKE 32
+#define EJ_R_EIG 40
+
+#define EJ_ST_CODE_LSB 0
+#define EJ_ST_FLAG_LSB 4
+#define EJ_DESC_ERR_RING_BIT 31
+
+#define EJ_N 16
+#define EJ_AT(i, j) ((i) * EJ_MODEL_STRIDE + (j))
+
+struct ej_desc {
+  uint64_t addr;
+  uint32_t tag;
+  int l;
+  int m;
+  int k;
+  int calset;
+  int start;
+  int step;
+  int count;
+  int reserved;
+};
+
+struct ej_cfg {
+  int thresh;
+  int load;
+  int chmap[EJ_CH_MAX];
+  uint32_t cal[EJ_CAL_SETS][EJ_CH_MAX];
+};
+
+struct ej_job {
+  struct ej_cfg cfg;
+  struct ej_desc desc;
+  uint32_t tag;
+  int code;
+  int flags;
+
+  /* prep */
+  int32_t snap_re[EJ_CH_MAX];
+  int32_t snap_im[EJ_CH_MAX];
+  int blk_exp;
+
+  /* cov */
+  int trace;
+  int32_t a_in[EJ_N * EJ_N];
+
+  /* jac */
+  int32_t a[EJ_N * EJ_N];
+  int32_t v[EJ_N * EJ_N];
+  int32_t eig[EJ_N];
+  int32_t idx[EJ_N];
+  int sweeps;
+
+  /* mdl */
+  int k;
+  int32_t noise;
+  int32_t eig_sig[EJ_K_MAX];
+  int32_t idx_sig[EJ_K_MAX];
+
+  /* spec */
+  int32_t angle[EJ_K_MAX];
+  int32_t peak_m[EJ_K_MAX];
+  int32_t peak_e[EJ_K_MAX];
+
+  uint32_t sat;
+};
+
+/* bit helpers */
+int64_t ej_sext(int64_t value, int width);
+int64_t ej_zext(int64_t value, int width);
+int64_t ej_sat(int64_t value, int width, int *saturated);
+int64_t ej_round_shift(int64_t value, int shift);
+
+/* descriptor and record */
+void ej_desc_parse(const uint8_t *bytes, struct ej_desc *desc);
+int ej_desc_check(const struct ej_desc *desc, const struct ej_cfg *cfg);
+void ej_cfg_unpack(const int32_t *words, struct ej_cfg *cfg);
+void ej_rec_pack(const struct ej_job *job, uint8_t *rec);
+
+/* shared units */
+void ej_cordic(int op, int gain, int32_t x, int32_t y, int32_t z, int32_t *xo, int32_t *yo, int32_t *zo, int *shift);
+int ej_lane(int op, int shift, int vsat, int32_t a0, int32_t a1, int32_t b0, int32_t b1, int32_t b2, int32_t b3,
+            int64_t *acc0, int64_t *acc1, int32_t *r0, int32_t *r1);
+
+/* phases */
+void ej_prep(struct ej_job *job, const uint8_t *snap);
+void ej_cov(struct ej_job *job);
+int ej_jac_pairs(int m, int step, int *p, int *q);
+void ej_jac_coeffs(int m, const int32_t *a, int pairs, const int *p, const int *q, int32_t *omc, int32_t *sine);
+void ej_jac_step(int m, int pairs, const int *p, const int *q, const int32_t *omc, const int32_t *sine, int32_t *a,
+                 int32_t *v, uint32_t *sat);
+uint64_t ej_jac_offnorm(int m, const int32_t *a, uint32_t *sat);
+uint64_t ej_jac_threshold(int trace, int e);
+void ej_jac_sort(int m, const int32_t *a, int32_t *eig, int32_t *idx);
+void ej_jac(int m, int thresh, int trace, const int32_t *a_in, int32_t *a, int32_t *v, int32_t *eig, int32_t *idx,
+            int *sweeps, int *flags, uint32_t *sat);
+int32_t ej_mdl_lg(int64_t value);
+void ej_mdl(struct ej_job *job);
+void ej_spec(struct ej_job *job);
+
+void ej_job_run(struct ej_job *job, const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index,
+                int desc_err, int snap_err);
+
+#endif

@@ -1,0 +1,1275 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "ej_model_int.h"
+
+static int checks;
+static int failures;
+
+static void check(int ok, const char *what)
+{
+  checks++;
+  if (!ok) {
+    failures++;
+    printf("FAIL %s\n", what);
+  }
+}
+
+static uint64_t rng_state = 0x9e3779b97f4a7c15ull;
+
+static uint32_t rng(void)
+{
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 7;
+  rng_state ^= rng_state << 17;
+  return (uint32_t)(rng_state >> 16);
+}
+
+/* float eigenvalues of a symmetric matrix, descending */
+static void float_eig(int m, const double *in, double *eig)
+{
+  double a[EJ_N][EJ_N];
+  int i;
+  int j;
+  int p;
+  int q;
+  int sweep;
+
+  for (i = 0; i < m; i++)
+    for (j = 0; j < m; j++)
+      a[i][j] = in[EJ_AT(i, j)];
+
+  for (sweep = 0; sweep < 60; sweep++) {
+    double off = 0.0;
+    for (p = 0; p < m; p++)
+      for (q = p + 1; q < m; q++)
+        off += a[p][q] * a[p][q];
+    if (off < 1e-300)
+      break;
+    for (p = 0; p < m; p++)
+      for (q = p + 1; q < m; q++) {
+        double theta;
+        double t;
+        double c;
+        double sn;
+        int k;
+        if (a[p][q] == 0.0)
+          continue;
+        theta = (a[q][q] - a[p][p]) / (2.0 * a[p][q]);
+        t = (theta >= 0 ? 1.0 : -1.0) / (fabs(theta) + sqrt(theta * theta + 1.0));
+        c = 1.0 / sqrt(t * t + 1.0);
+        sn = t * c;
+        for (k = 0; k < m; k++) {
+          double akp = a[k][p];
+          double akq = a[k][q];
+          a[k][p] = c * akp - sn * akq;
+          a[k][q] = sn * akp + c * akq;
+        }
+        for (k = 0; k < m; k++) {
+          double apk = a[p][k];
+          double aqk = a[q][k];
+          a[p][k] = c * apk - sn * aqk;
+          a[q][k] = sn * apk + c * aqk;
+        }
+      }
+  }
+
+  for (i = 0; i < m; i++)
+    eig[i] = a[i][i];
+  for (i = 1; i < m; i++) {
+    double value = eig[i];
+    j = i - 1;
+    while (j >= 0 && eig[j] < value) {
+      eig[j + 1] = eig[j];
+      j--;
+    }
+    eig[j + 1] = value;
+  }
+}
+
+/* float eigenvectors in the columns of vec, eigenvalues unsorted */
+static void float_eigv(int m, const double *in, double *eig, double *vec)
+{
+  double a[EJ_N][EJ_N];
+  int i;
+  int j;
+  int p;
+  int q;
+  int sweep;
+
+  for (i = 0; i < m; i++)
+    for (j = 0; j < m; j++) {
+      a[i][j] = in[EJ_AT(i, j)];
+      vec[EJ_AT(i, j)] = i == j ? 1.0 : 0.0;
+    }
+  for (sweep = 0; sweep < 60; sweep++) {
+    double off = 0.0;
+    double diag = 0.0;
+    for (p = 0; p < m; p++) {
+      diag += a[p][p] * a[p][p];
+      for (q = p + 1; q < m; q++)
+        off += a[p][q] * a[p][q];
+    }
+    if (off <= 1e-30 * diag)
+      break;
+    for (p = 0; p < m; p++)
+      for (q = p + 1; q < m; q++) {
+        double theta;
+        double t;
+        double cs;
+        double sn;
+        int r;
+        if (a[p][q] == 0.0)
+          continue;
+        theta = (a[q][q] - a[p][p]) / (2.0 * a[p][q]);
+        t = (theta >= 0 ? 1.0 : -1.0) / (fabs(theta) + sqrt(theta * theta + 1.0));
+        cs = 1.0 / sqrt(t * t + 1.0);
+        sn = t * cs;
+        for (r = 0; r < m; r++) {
+          double arp = a[r][p];
+          double arq = a[r][q];
+          a[r][p] = cs * arp - sn * arq;
+          a[r][q] = sn * arp + cs * arq;
+        }
+        for (r = 0; r < m; r++) {
+          double apr = a[p][r];
+          double aqr = a[q][r];
+          a[p][r] = cs * apr - sn * aqr;
+          a[q][r] = sn * apr + cs * aqr;
+        }
+        for (r = 0; r < m; r++) {
+          double vrp = vec[EJ_AT(r, p)];
+          double vrq = vec[EJ_AT(r, q)];
+          vec[EJ_AT(r, p)] = cs * vrp - sn * vrq;
+          vec[EJ_AT(r, q)] = sn * vrp + cs * vrq;
+        }
+      }
+  }
+  for (i = 0; i < m; i++)
+    eig[i] = a[i][i];
+}
+
+static double gauss(void)
+{
+  double u1 = (rng() + 1.0) / 4294967297.0;
+  double u2 = (rng() + 1.0) / 4294967297.0;
+  return sqrt(-2.0 * log(u1)) * cos(2.0 * 3.14159265358979323846 * u2);
+}
+
+static void put16(uint8_t *bytes, int value)
+{
+  bytes[0] = (uint8_t)(value & 0xff);
+  bytes[1] = (uint8_t)((value >> 8) & 0xff);
+}
+
+static void default_cfg(int32_t *cfg)
+{
+  int ch;
+  int set;
+  memset(cfg, 0, sizeof(int32_t) * EJ_CFG_WORDS);
+  cfg[EJ_CFG_THRESH] = 12;
+  cfg[EJ_CFG_LOAD] = 0;
+  for (ch = 0; ch < EJ_CH_MAX; ch++)
+    cfg[EJ_CFG_CHMAP + ch] = ch;
+  for (set = 0; set < EJ_CAL_SETS; set++)
+    for (ch = 0; ch < EJ_CH_MAX; ch++)
+      cfg[EJ_CFG_CAL + EJ_CH_MAX * set + ch] = 1 << 14;
+}
+
+static void make_desc(uint8_t *desc, int l, int m, int k, int start, int step, int count, uint32_t tag)
+{
+  int n;
+  memset(desc, 0, 32);
+  desc[0] = 0x40;
+  desc[1] = 0x12;
+  for (n = 0; n < 4; n++)
+    desc[EJ_D_TAG + n] = (uint8_t)(tag >> (8 * n));
+  desc[EJ_D_L] = (uint8_t)l;
+  desc[EJ_D_M] = (uint8_t)m;
+  desc[EJ_D_K] = (uint8_t)k;
+  put16(desc + EJ_D_START, start);
+  put16(desc + EJ_D_STEP, step);
+  put16(desc + EJ_D_COUNT, count);
+}
+
+static int rec_code(const uint8_t *rec)
+{
+  return rec[EJ_R_STATUS] & 7;
+}
+
+static uint32_t rec_tag(const uint8_t *rec)
+{
+  return (uint32_t)rec[0] | ((uint32_t)rec[1] << 8) | ((uint32_t)rec[2] << 16) | ((uint32_t)rec[3] << 24);
+}
+
+static int desc_code(const int32_t *cfg, const uint8_t *desc)
+{
+  struct ej_desc parsed;
+  struct ej_cfg unpacked;
+  ej_cfg_unpack(cfg, &unpacked);
+  ej_desc_parse(desc, &parsed);
+  return ej_desc_check(&parsed, &unpacked);
+}
+
+static double wrap_turn(double lsb, double full)
+{
+  while (lsb > full / 2)
+    lsb -= full;
+  while (lsb < -full / 2)
+    lsb += full;
+  return lsb;
+}
+
+static int32_t rand_signed(int width)
+{
+  return (int32_t)ej_sext(rng(), width);
+}
+
+/* cordic against double precision */
+static void test_cordic(void)
+{
+  const double pi = 3.14159265358979323846;
+  double worst_rot[2] = {0, 0};
+  double worst_vec = 0;
+  double worst_recip = 0;
+  int32_t xo;
+  int32_t yo;
+  int32_t zo;
+  int shift;
+  int n;
+  int gain;
+
+  for (gain = 0; gain < 2; gain++)
+    for (n = 0; n < 200000; n++) {
+      int32_t z = n < 16 ? (int32_t)(n << 21) : (int32_t)(rng() & 0xffffff);
+      double angle = 2.0 * pi * (double)z / 16777216.0;
+      double scale = (gain ? sqrt(2.0) : 1.0) * 4194304.0;
+      double err_x;
+      double err_y;
+      ej_cordic(EJ_COR_OP_ROTATE, gain, z, 0, z, &xo, &yo, &zo, &shift);
+      if (abs(xo) > 1.4143 * 4194304.0 || abs(yo) > 1.4143 * 4194304.0)
+        check(0, "cordic rotate output range");
+      err_x = fabs(xo - scale * cos(angle));
+      err_y = fabs(yo - scale * sin(angle));
+      if (err_x > worst_rot[gain])
+        worst_rot[gain] = err_x;
+      if (err_y > worst_rot[gain])
+        worst_rot[gain] = err_y;
+    }
+  check(worst_rot[0] <= 1.5, "cordic rotate g=1 within 1.5 lsb");
+  check(worst_rot[1] <= 1.5, "cordic rotate g=sqrt2 within 1.5 lsb");
+
+  for (n = 0; n < 400000; n++) {
+    int width = 2 + (int)(rng() % 23);
+    int32_t x = rand_signed(width);
+    int32_t y = rand_signed(width);
+    double expect;
+    double err;
+    if (n < 4) {
+      x = (n & 1) ? -8388608 : 8388607;
+      y = (n & 2) ? -8388608 : 8388607;
+    }
+    if (x == 0)
+      continue;
+    ej_cordic(EJ_COR_OP_VECTOR, 0, x, y, 0, &xo, &yo, &zo, &shift);
+    if (zo < -(1 << 22) || zo > (1 << 22) || xo != 0 || yo != 0)
+      check(0, "cordic vector output range");
+    expect = atan((double)y / (double)x) / (2.0 * pi) * 16777216.0;
+    err = fabs(wrap_turn(zo - expect, 16777216.0));
+    if (err > worst_vec)
+      worst_vec = err;
+  }
+  check(worst_vec <= 1.0, "cordic vector within 1 lsb");
+
+  for (n = 0; n < 400000; n++) {
+    int32_t x = rand_signed(2 + (int)(rng() % 23));
+    int32_t y = rand_signed(2 + (int)(rng() % 23));
+    double expect;
+    double got;
+    if (n < 4) {
+      x = (n & 1) ? -8388608 : 8388607;
+      y = (n & 2) ? -8388608 : 1;
+    }
+    if (x == 0 || y == 0)
+      continue;
+    ej_cordic(EJ_COR_OP_RECIP, 0, x, y, 0, &xo, &yo, &zo, &shift);
+    if (shift < -23 || shift > 23 || xo != 0 || zo != 0)
+      check(0, "cordic recip exponent range");
+    expect = (double)y / (double)x;
+    got = ldexp((double)yo, shift - 22);
+    if (fabs(got / expect - 1.0) > worst_recip)
+      worst_recip = fabs(got / expect - 1.0);
+    if (abs(yo) < (1 << 21) - 4 || abs(yo) > (1 << 23))
+      printf("recip x %d y %d q %d e %d\n", x, y, yo, shift), check(0, "cordic recip mantissa range");
+  }
+  check(worst_recip <= ldexp(1.0, -17), "cordic recip within 2^-17");
+  printf("cordic worst: rotate %.3f %.3f lsb, vector %.3f lsb, recip 2^%.2f\n", worst_rot[0], worst_rot[1],
+         worst_vec, log2(worst_recip));
+
+  /* special cases */
+  ej_cordic(EJ_COR_OP_VECTOR, 0, 0, 5, 0, &xo, &yo, &zo, &shift);
+  check(zo == (1 << 22), "vector x=0 y>0");
+  ej_cordic(EJ_COR_OP_VECTOR, 0, 0, -5, 0, &xo, &yo, &zo, &shift);
+  check(zo == -(1 << 22), "vector x=0 y<0");
+  ej_cordic(EJ_COR_OP_VECTOR, 0, 0, 0, 0, &xo, &yo, &zo, &shift);
+  check(zo == 0, "vector zero");
+  ej_cordic(EJ_COR_OP_RECIP, 0, 0, 7, 0, &xo, &yo, &zo, &shift);
+  check(yo == (1 << 23) - 1 && shift == 31, "recip x=0");
+  ej_cordic(EJ_COR_OP_RECIP, 0, 0, -7, 0, &xo, &yo, &zo, &shift);
+  check(yo == -((1 << 23) - 1) && shift == 31, "recip x=0 y<0");
+  ej_cordic(EJ_COR_OP_RECIP, 0, 9, 0, 0, &xo, &yo, &zo, &shift);
+  check(yo == 0 && shift == 0, "recip y=0");
+  ej_cordic(3, 0, 9, 9, 9, &xo, &yo, &zo, &shift);
+  check(xo == 0 && yo == 0 && zo == 0 && shift == 0, "reserved op");
+  ej_cordic(EJ_COR_OP_ROTATE, 0, 0, 0, 0, &xo, &yo, &zo, &shift);
+  check(yo == 0 && xo >= 4194303 && xo <= 4194305, "rotate zero angle");
+}
+
+/* lane rounding, saturation and accumulation */
+static void test_lane(void)
+{
+  int64_t acc0 = 0;
+  int64_t acc1 = 0;
+  int32_t r0;
+  int32_t r1;
+  int sat;
+  int n;
+
+  sat = ej_lane(EJ_ROT_OP_CMUL, 1, 0, 3, 0, 1, 0, 0, 0, &acc0, &acc1, &r0, &r1);
+  check(r0 == 2 && r1 == 0 && sat == 0, "cmul tie up");
+  sat = ej_lane(EJ_ROT_OP_CMUL, 1, 0, -3, 0, 1, 0, 0, 0, &acc0, &acc1, &r0, &r1);
+  check(r0 == -2 && sat == 0, "cmul tie away from zero");
+  sat = ej_lane(EJ_ROT_OP_CMUL, 2, 0, -5, 0, 1, 0, 0, 0, &acc0, &acc1, &r0, &r1);
+  check(r0 == -1, "cmul below tie");
+  sat = ej_lane(EJ_ROT_OP_CMUL, 63, 0, -8388608, 0, -131072, 0, 0, 0, &acc0, &acc1, &r0, &r1);
+  check(r0 == 0 && sat == 0, "cmul shift 63");
+  sat = ej_lane(EJ_ROT_OP_CMUL, 0, 0, -8388608, -8388608, -131072, 131071, 0, 0, &acc0, &acc1, &r0, &r1);
+  check(r0 == 8388607 && r1 == 8388607 && sat == 2, "cmul saturates both");
+  sat = ej_lane(EJ_ROT_OP_CMUL, 0, 1, 1048576, 0, 1, 0, 0, 0, &acc0, &acc1, &r0, &r1);
+  check(r0 == 1048575 && sat == 1, "cmul v saturation");
+
+  /* identity and quarter rotations */
+  for (n = 0; n < 1000; n++) {
+    int32_t x = rand_signed(24);
+    int32_t y = rand_signed(24);
+    sat = ej_lane(EJ_ROT_OP_ROTATE, 0, 0, x, y, 0, 0, 0, 0, &acc0, &acc1, &r0, &r1);
+    if (r0 != x || r1 != y || sat != 0)
+      check(0, "rotate identity exact");
+  }
+  sat = ej_lane(EJ_ROT_OP_ROTATE, 0, 0, 1000, 0, 0, 131071, 0, 0, &acc0, &acc1, &r0, &r1);
+  check(r0 == 1000 && r1 == 1000 && sat == 0, "rotate by sin only");
+  sat = ej_lane(EJ_ROT_OP_ROTATE, 0, 0, 4000, 0, 262143, 0, 0, 0, &acc0, &acc1, &r0, &r1);
+  check(r0 == 2000 && r1 == 0, "rotate c' read unsigned");
+  sat = ej_lane(EJ_ROT_OP_ROTATE, 0, 1, 1048575, 1048575, 0, -131072, 0, 0, &acc0, &acc1, &r0, &r1);
+  check(r0 == 1048575 && r1 == 0 && sat == 1, "rotate v saturation");
+
+  /* accumulators */
+  acc0 = 12345;
+  acc1 = -7;
+  sat = ej_lane(EJ_ROT_OP_DOT, 0, 0, 3, 4, 5, 6, 7, 8, &acc0, &acc1, &r0, &r1);
+  check(acc0 == 39 && acc1 == 53 && r0 == 0 && r1 == 0 && sat == 0, "dot");
+  sat = ej_lane(EJ_ROT_OP_DOTACC, 0, 0, 3, 4, 5, 6, 7, 8, &acc0, &acc1, &r0, &r1);
+  check(acc0 == 78 && acc1 == 106 && sat == 0, "dotacc");
+  sat = ej_lane(EJ_ROT_OP_ROTATE, 0, 0, 3, 4, 5, 6, 7, 8, &acc0, &acc1, &r0, &r1);
+  check(acc0 == 78 && acc1 == 106, "rotate keeps accumulators");
+  acc0 = ((int64_t)1 << 39) - 10;
+  acc1 = -((int64_t)1 << 39) + 10;
+  sat = ej_lane(EJ_ROT_OP_DOTACC, 0, 0, 100, 0, 1, 0, -1, 0, &acc0, &acc1, &r0, &r1);
+  check(acc0 == ((int64_t)1 << 39) - 1 && acc1 == -((int64_t)1 << 39) && sat == 2, "dotacc saturates");
+}
+
+/* random positive semidefinite A with its trace in [2^21, 2^22) */
+static int make_matrix(int m, int rank, int32_t *a)
+{
+  double c[EJ_N * EJ_N];
+  double y[EJ_N];
+  double trace = 0.0;
+  double scale;
+  int64_t total = 0;
+  int i;
+  int j;
+  int p;
+
+  memset(c, 0, sizeof(c));
+  for (p = 0; p < rank; p++) {
+    for (i = 0; i < m; i++)
+      y[i] = gauss();
+    for (i = 0; i < m; i++)
+      for (j = 0; j < m; j++)
+        c[EJ_AT(i, j)] += y[i] * y[j];
+  }
+  for (i = 0; i < m; i++)
+    trace += c[EJ_AT(i, i)];
+  scale = (2097152.0 + (rng() % 2097000)) / trace;
+  memset(a, 0, sizeof(int32_t) * EJ_N * EJ_N);
+  for (i = 0; i < m; i++)
+    for (j = i; j < m; j++) {
+      a[EJ_AT(i, j)] = (int32_t)lround(c[EJ_AT(i, j)] * scale);
+      a[EJ_AT(j, i)] = a[EJ_AT(i, j)];
+    }
+  for (i = 0; i < m; i++)
+    total += a[EJ_AT(i, i)];
+  return (int)total;
+}
+
+static int is_symmetric(int m, const int32_t *a)
+{
+  int i;
+  int j;
+  for (i = 0; i < EJ_N; i++)
+    for (j = 0; j < EJ_N; j++) {
+      if ((i >= m || j >= m) && a[EJ_AT(i, j)] != 0)
+        return 0;
+      if (a[EJ_AT(i, j)] != a[EJ_AT(j, i)])
+        return 0;
+    }
+  return 1;
+}
+
+static int64_t diag_sum(int m, const int32_t *a)
+{
+  int64_t sum = 0;
+  int i;
+  for (i = 0; i < m; i++)
+    sum += a[EJ_AT(i, i)];
+  return sum;
+}
+
+/* the trace drift bound of one step, in A lsb */
+static double step_drift_bound(int pairs, const int *p, const int *q, int m, const int32_t *omc, const int32_t *sine,
+                               const int32_t *a)
+{
+  double bound = 0.0;
+  int k;
+  for (k = 0; k < pairs; k++) {
+    int64_t cos_code = ((int64_t)1 << 19) - omc[k];
+    int64_t numerator = cos_code * cos_code + 16 * (int64_t)sine[k] * sine[k] - ((int64_t)1 << 38);
+    double eps = ldexp((double)numerator, -38);
+    if (q[k] >= m || (omc[k] == 0 && sine[k] == 0))
+      continue;
+    bound += fabs(eps) * (abs(a[EJ_AT(p[k], p[k])]) + abs(a[EJ_AT(q[k], q[k])]));
+    bound += 1.0 - ldexp(omc[k], -19) + ldexp(abs(sine[k]), -17) + 1.0;
+  }
+  return bound;
+}
+
+static double orthogonality(int m, const int32_t *v)
+{
+  double worst = 0.0;
+  int i;
+  int j;
+  int r;
+  for (i = 0; i < m; i++)
+    for (j = 0; j < m; j++) {
+      double dot = 0.0;
+      for (r = 0; r < m; r++)
+        dot += ldexp(v[EJ_AT(r, i)], -20) * ldexp(v[EJ_AT(r, j)], -20);
+      dot -= (i == j) ? 1.0 : 0.0;
+      if (fabs(dot) > worst)
+        worst = fabs(dot);
+    }
+  return worst;
+}
+
+/* jacobi properties that hold whatever the hardware does */
+static void test_jacobi(void)
+{
+  int32_t a_in[EJ_N * EJ_N];
+  int32_t a[EJ_N * EJ_N];
+  int32_t v[EJ_N * EJ_N];
+  int32_t a_out[EJ_N * EJ_N];
+  int32_t v_out[EJ_N * EJ_N];
+  int32_t eig[EJ_N];
+  int32_t idx[EJ_N];
+  double worst_orth = 0.0;
+  double worst_orth_low = 0.0;
+  double worst_eig = 0.0;
+  double worst_drift = 0.0;
+  int capped = 0;
+  int job;
+  int m;
+
+  /* every pair once per sweep, disjoint within a step */
+  for (m = EJ_M_MIN; m <= EJ_M_MAX; m++) {
+    int seen[EJ_N + 1][EJ_N + 1];
+    int size = m + (m & 1);
+    int step;
+    int ok = 1;
+    memset(seen, 0, sizeof(seen));
+    for (step = 0; step < size - 1; step++) {
+      int p[EJ_N / 2 + 1];
+      int q[EJ_N / 2 + 1];
+      int used[EJ_N + 1];
+      int pairs = ej_jac_pairs(m, step, p, q);
+      int k;
+      memset(used, 0, sizeof(used));
+      for (k = 0; k < pairs; k++) {
+        if (p[k] >= q[k] || used[p[k]] || used[q[k]])
+          ok = 0;
+        used[p[k]] = used[q[k]] = 1;
+        seen[p[k]][q[k]]++;
+      }
+    }
+    for (step = 0; step < size; step++) {
+      int other;
+      for (other = step + 1; other < size; other++)
+        if (seen[step][other] != 1)
+          ok = 0;
+    }
+    check(ok, "ordering covers every pair once");
+  }
+
+  for (job = 0; job < 400; job++) {
+    double ref[EJ_N * EJ_N];
+    double ref_eig[EJ_N];
+    int trace;
+    int sweeps;
+    int flags;
+    int sweep;
+    int converged = 0;
+    int step_ok = 1;
+    int i;
+    int j;
+    uint32_t sat = 0;
+    int thresh = 16;
+    int rank;
+    int low_rank;
+
+    m = EJ_M_MIN + job % (EJ_M_MAX - EJ_M_MIN + 1);
+    low_rank = job % 4 == 0;
+    rank = low_rank ? 1 + (int)(rng() % 3) : m + (int)(rng() % (m + 1));
+    if (job % 7 == 0)
+      thresh = 20 + job % 12;
+    trace = make_matrix(m, rank, a_in);
+
+    /* two equal eigenvalues and equal diagonal entries */
+    if (job % 11 == 0) {
+      memset(a_in, 0, sizeof(a_in));
+      for (i = 0; i < m; i++)
+        a_in[EJ_AT(i, i)] = 1 << 17;
+      a_in[EJ_AT(0, 1)] = a_in[EJ_AT(1, 0)] = 1 << 15;
+      trace = (int)diag_sum(m, a_in);
+    }
+
+    /* step by step, against the documented invariants */
+    memset(a, 0, sizeof(a));
+    memset(v, 0, sizeof(v));
+    for (i = 0; i < m; i++) {
+      for (j = 0; j < m; j++)
+        a[EJ_AT(i, j)] = a_in[EJ_AT(i, j)];
+      v[EJ_AT(i, i)] = (1 << 20) - 1;
+    }
+    for (sweep = 1; sweep <= EJ_SWEEP_MAX && !converged; sweep++) {
+      int steps = m - 1 + (m & 1);
+      int step;
+      for (step = 0; step < steps; step++) {
+        int p[EJ_N / 2 + 1];
+        int q[EJ_N / 2 + 1];
+        int32_t omc[EJ_N / 2 + 1];
+        int32_t sine[EJ_N / 2 + 1];
+        int pairs = ej_jac_pairs(m, step, p, q);
+        int64_t before = diag_sum(m, a);
+        uint32_t sat_before = sat;
+        double bound;
+        double drift;
+        ej_jac_coeffs(m, a, pairs, p, q, omc, sine);
+        bound = step_drift_bound(pairs, p, q, m, omc, sine, a);
+        ej_jac_step(m, pairs, p, q, omc, sine, a, v, &sat);
+        drift = fabs((double)(diag_sum(m, a) - before));
+        if (sat == sat_before && drift > bound)
+          step_ok = 0;
+        if (bound > 0 && drift / bound > worst_drift)
+          worst_drift = drift / bound;
+        if (!is_symmetric(m, a))
+          step_ok = 0;
+      }
+      converged = ej_jac_offnorm(m, a, &sat) <= ej_jac_threshold(trace, thresh);
+    }
+    check(step_ok, "jacobi step symmetry and trace drift");
+
+    /* whole run */
+    ej_model_jac_run(m, thresh, trace, a_in, a_out, v_out, eig, idx, &sweeps, &flags);
+    check(memcmp(a, a_out, sizeof(a)) == 0 && memcmp(v, v_out, sizeof(v)) == 0, "jacobi run matches its steps");
+    check(sweeps >= 1 && sweeps <= EJ_SWEEP_MAX, "jacobi sweep count");
+    check(((flags & 1) != 0) == (!converged), "jacobi sweep cap flag");
+    capped += flags & 1;
+    for (i = 0; i < m; i++) {
+      if (i > 0 && (eig[i] > eig[i - 1] || (eig[i] == eig[i - 1] && idx[i] < idx[i - 1])))
+        check(0, "jacobi sort order");
+      if (eig[i] != a_out[EJ_AT(idx[i], idx[i])])
+        check(0, "jacobi eig matches diagonal");
+    }
+    for (i = m; i < EJ_N; i++)
+      if (eig[i] != 0 || idx[i] != 0)
+        check(0, "jacobi unused eig entries zero");
+
+    if (low_rank && orthogonality(m, v_out) > worst_orth_low)
+      worst_orth_low = orthogonality(m, v_out);
+    if (!low_rank && orthogonality(m, v_out) > worst_orth)
+      worst_orth = orthogonality(m, v_out);
+
+    for (i = 0; i < EJ_N * EJ_N; i++)
+      ref[i] = a_in[i];
+    float_eig(m, ref, ref_eig);
+    if (converged)
+      for (i = 0; i < m; i++) {
+        double err = fabs(eig[i] - ref_eig[i]) / fabs(ref_eig[0]);
+        if (err > worst_eig)
+          worst_eig = err;
+      }
+  }
+  check(worst_orth <= ldexp(1.0, -14), "max |V^T V - I| <= 2^-14");
+  check(worst_orth_low <= ldexp(1.0, -14), "max |V^T V - I| <= 2^-14 at rank 1 to 3");
+  check(worst_eig <= ldexp(1.0, -13), "eigenvalues within 2^-13 of lambda max");
+  printf("jacobi worst: |V^T V - I| 2^%.2f (rank 1 to 3: 2^%.2f), eigenvalue 2^%.2f of lambda max, drift %.2f of bound, %d capped\n",
+         log2(worst_orth), log2(worst_orth_low), log2(worst_eig), worst_drift, capped);
+
+  /* diagonal input runs one sweep with no rotation */
+  for (m = EJ_M_MIN; m <= EJ_M_MAX; m++) {
+    int sweeps;
+    int flags;
+    int i;
+    int ok = 1;
+    memset(a_in, 0, sizeof(a_in));
+    for (i = 0; i < m; i++)
+      a_in[EJ_AT(i, i)] = (i * 7919) % 5000 + 100;
+    ej_model_jac_run(m, 16, (int)diag_sum(m, a_in), a_in, a_out, v_out, eig, idx, &sweeps, &flags);
+    ok = sweeps == 1 && flags == 0 && memcmp(a_in, a_out, sizeof(a_in)) == 0;
+    for (i = 0; i < m; i++)
+      if (v_out[EJ_AT(i, i)] != (1 << 20) - 1)
+        ok = 0;
+    check(ok, "diagonal input, one sweep, v identity");
+  }
+}
+
+/* float mdl on the same eigenvalue codes */
+static int float_mdl(int m, int l, const int32_t *eig)
+{
+  int vectors = 2 * (l - m + 1);
+  int rank = m < vectors ? m : vectors;
+  int kmax = rank - 1 < 4 ? rank - 1 : 4;
+  double best = 0.0;
+  int choice = 0;
+  int k;
+  int i;
+  for (k = 0; k <= kmax; k++) {
+    double sum = 0.0;
+    double logs = 0.0;
+    int n = rank - k;
+    double value;
+    for (i = k; i < rank; i++) {
+      double lambda = eig[i] < 1 ? 1.0 : eig[i];
+      sum += lambda;
+      logs += log2(lambda);
+    }
+    value = vectors * n * (log2(sum / n) - logs / n) + k * (2.0 * rank - k) / 2.0 * log2(vectors);
+    if (k == 0 || value < best) {
+      best = value;
+      choice = k;
+    }
+  }
+  return choice;
+}
+
+struct scenario {
+  int l;
+  int m;
+  int k;
+  int sources;
+  double sine[4];
+  double snr_db;
+  int start;
+  int step;
+  int count;
+  int load;
+};
+
+static void make_snapshot(const struct scenario *sc, uint8_t *snap)
+{
+  const double pi = 3.14159265358979323846;
+  double amplitude = 8000.0;
+  double noise = amplitude * pow(10.0, -sc->snr_db / 20.0) / sqrt(2.0);
+  double phase[4];
+  int ch;
+  int src;
+
+  for (src = 0; src < sc->sources; src++)
+    phase[src] = 2.0 * pi * (rng() / 4294967296.0);
+  memset(snap, 0, 128);
+  for (ch = 0; ch < sc->l; ch++) {
+    double re = noise * gauss();
+    double im = noise * gauss();
+    long code_re;
+    long code_im;
+    for (src = 0; src < sc->sources; src++) {
+      re += amplitude * cos(pi * ch * sc->sine[src] + phase[src]);
+      im += amplitude * sin(pi * ch * sc->sine[src] + phase[src]);
+    }
+    code_re = lround(re);
+    code_im = lround(im);
+    code_re = code_re > 32767 ? 32767 : (code_re < -32768 ? -32768 : code_re);
+    code_im = code_im > 32767 ? 32767 : (code_im < -32768 ? -32768 : code_im);
+    put16(snap + 4 * ch, (int)code_re);
+    put16(snap + 4 * ch + 2, (int)code_im);
+  }
+}
+
+static int16_t rec16(const uint8_t *rec, int offset)
+{
+  return (int16_t)(rec[offset] | (rec[offset + 1] << 8));
+}
+
+/* float64 unitary music with the same grid and refinement */
+static int float_music(const uint8_t *snap, int l, int m, int k, int start, int step, int count, double *angle)
+{
+  const double pi = 3.14159265358979323846;
+  double c[EJ_N * EJ_N];
+  double vec[EJ_N * EJ_N];
+  double eig[EJ_N];
+  int order[EJ_N];
+  double depth[EJ_BIN_MAX];
+  int bins[EJ_K_MAX];
+  double best[EJ_K_MAX];
+  int found = 0;
+  int p;
+  int i;
+  int j;
+  int b;
+
+  memset(c, 0, sizeof(c));
+  for (p = 0; p + m <= l; p++) {
+    double y_re[EJ_N];
+    double y_im[EJ_N];
+    for (i = 0; i < m / 2; i++) {
+      int lo = p + i;
+      int hi = p + m - 1 - i;
+      double lo_re = rec16(snap, 4 * lo);
+      double lo_im = rec16(snap, 4 * lo + 2);
+      double hi_re = rec16(snap, 4 * hi);
+      double hi_im = rec16(snap, 4 * hi + 2);
+      y_re[2 * i] = lo_re + hi_re;
+      y_im[2 * i] = lo_im + hi_im;
+      y_re[2 * i + 1] = lo_im - hi_im;
+      y_im[2 * i + 1] = hi_re - lo_re;
+    }
+    if (m & 1) {
+      y_re[m - 1] = sqrt(2.0) * rec16(snap, 4 * (p + m / 2));
+      y_im[m - 1] = sqrt(2.0) * rec16(snap, 4 * (p + m / 2) + 2);
+    }
+    for (i = 0; i < m; i++)
+      for (j = 0; j < m; j++)
+        c[EJ_AT(i, j)] += y_re[i] * y_re[j] + y_im[i] * y_im[j];
+  }
+  float_eigv(m, c, eig, vec);
+  for (i = 0; i < m; i++) {
+    order[i] = i;
+    for (j = i; j > 0 && eig[order[j]] > eig[order[j - 1]]; j--) {
+      int swap = order[j];
+      order[j] = order[j - 1];
+      order[j - 1] = swap;
+    }
+  }
+
+  for (b = 0; b < count; b++) {
+    double u = (double)(int16_t)(start + b * step) / 32768.0;
+    double steer[EJ_N];
+    double total = m;
+    for (i = 0; i < m / 2; i++) {
+      double phase = pi * (i - (m - 1) / 2.0) * u;
+      steer[2 * i] = sqrt(2.0) * cos(phase);
+      steer[2 * i + 1] = sqrt(2.0) * sin(phase);
+    }
+    if (m & 1)
+      steer[m - 1] = 1.0;
+    for (j = 0; j < k; j++) {
+      double dot = 0.0;
+      for (i = 0; i < m; i++)
+        dot += vec[EJ_AT(i, order[j])] * steer[i];
+      total -= dot * dot;
+    }
+    depth[b] = total < 0 ? 0 : total;
+  }
+
+  for (b = 0; b < count; b++) {
+    int slot;
+    if (b > 0 && !(depth[b] < depth[b - 1]))
+      continue;
+    if (b < count - 1 && !(depth[b] <= depth[b + 1]))
+      continue;
+    slot = found < k ? found : k;
+    while (slot > 0 && best[slot - 1] > depth[b]) {
+      if (slot < k) {
+        best[slot] = best[slot - 1];
+        bins[slot] = bins[slot - 1];
+      }
+      slot--;
+    }
+    if (slot < k) {
+      best[slot] = depth[b];
+      bins[slot] = b;
+    }
+    if (found < k)
+      found++;
+  }
+  for (j = 0; j < found; j++) {
+    int bin = bins[j];
+    double delta = 0.0;
+    if (bin > 0 && bin < count - 1) {
+      double num = depth[bin - 1] - depth[bin + 1];
+      double den = depth[bin - 1] - 2.0 * depth[bin] + depth[bin + 1];
+      delta = den > 0 ? num / (2.0 * den) : 0.0;
+      delta = delta > 0.5 ? 0.5 : (delta < -0.5 ? -0.5 : delta);
+    }
+    angle[j] = ((double)(int16_t)(start + bin * step) + delta * step) / 32768.0;
+  }
+  return found;
+}
+
+struct job_view {
+  uint8_t rec[64];
+  int32_t snap_prep[64];
+  int32_t a_in[EJ_N * EJ_N];
+  int32_t a_out[EJ_N * EJ_N];
+  int32_t v_out[EJ_N * EJ_N];
+  int32_t eig[EJ_N];
+  int32_t idx[EJ_N];
+  int trace;
+  int blk_exp;
+  int sweeps;
+};
+
+static void run_job(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, struct job_view *view)
+{
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, view->rec);
+  ej_model_job_trace(view->snap_prep, view->a_in, view->a_out, view->v_out, view->eig, view->idx, &view->trace,
+                     &view->blk_exp, &view->sweeps);
+}
+
+/* consistency of one computed job, whatever its data */
+static void check_job(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, const struct job_view *view)
+{
+  int m = desc[EJ_D_M];
+  int l = desc[EJ_D_L];
+  int k = view->rec[EJ_R_K];
+  int zero = (view->rec[EJ_R_STATUS] >> (EJ_ST_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL)) & 1;
+  int32_t snap_prep[64];
+  int32_t a_in[EJ_N * EJ_N];
+  int32_t eig_out[4];
+  int32_t eigidx[4];
+  int32_t angle[4];
+  int32_t peakm[4];
+  int32_t peake[4];
+  int trace;
+  int blk_exp;
+  int flags;
+  int back_k;
+  int noise;
+  int back_flags;
+  int largest = 0;
+  int ok = 1;
+  int i;
+
+  check((view->rec[EJ_R_STATUS] & 0x8f) == 0, "job status ok");
+  check(is_symmetric(m, view->a_in) && is_symmetric(m, view->a_out), "job a symmetric");
+  check(view->trace == (int)diag_sum(m, view->a_in), "job trace field");
+  for (i = 0; i < 64; i++) {
+    int magnitude = view->snap_prep[i] < 0 ? -view->snap_prep[i] : view->snap_prep[i];
+    if (magnitude > largest)
+      largest = magnitude;
+    if (i >= 2 * l && view->snap_prep[i] != 0)
+      ok = 0;
+  }
+  check(ok, "prepared channels above l are zero");
+  if (zero) {
+    check(largest == 0 && view->trace == 0 && view->blk_exp == 0 && view->sweeps == 0 && k == 0,
+          "zero signal fields");
+  } else {
+    check(largest >= (1 << 14) && largest <= (1 << 15), "prepared snapshot normalized");
+    check(view->trace >= (1 << 21) - m && view->trace < (1 << 22) + m, "trace scaled into a quarter to a half");
+    check(view->sweeps >= 1 && view->sweeps <= EJ_SWEEP_MAX, "sweeps in range");
+  }
+  check((int8_t)view->rec[EJ_R_EXP] == view->blk_exp && view->rec[EJ_R_SWEEPS] == view->sweeps,
+        "record exponent and sweeps");
+
+  /* the unit entry points agree with the job */
+  ej_model_prep_cov(cfg, desc, snap, snap_prep, a_in, &trace, &blk_exp, &flags);
+  check(memcmp(snap_prep, view->snap_prep, sizeof(snap_prep)) == 0 && memcmp(a_in, view->a_in, sizeof(a_in)) == 0 &&
+          trace == view->trace && blk_exp == view->blk_exp && flags == (zero << EJ_FLAG_ZERO_SIGNAL),
+        "prep_cov entry point matches the job");
+  ej_model_back(m, l, desc[EJ_D_K], zero << EJ_FLAG_ZERO_SIGNAL, rec16(desc, EJ_D_START), rec16(desc, EJ_D_STEP),
+                rec16(desc, EJ_D_COUNT), view->eig, view->idx, view->v_out, &back_k, &noise, eig_out, eigidx, angle,
+                peakm, peake, &back_flags);
+  ok = back_k == k && noise == (int32_t)(view->rec[12] | (view->rec[13] << 8) | (view->rec[14] << 16) |
+                                         ((uint32_t)view->rec[15] << 24));
+  for (i = 0; i < 4; i++) {
+    ok = ok && angle[i] == rec16(view->rec, EJ_R_ANGLE + 2 * i);
+    ok = ok && peakm[i] == (uint16_t)rec16(view->rec, EJ_R_PEAKM + 2 * i);
+    ok = ok && peake[i] == (int8_t)view->rec[EJ_R_PEAKE + i];
+    ok = ok && (i < k || (angle[i] == 0 && peakm[i] == 0 && peake[i] == 0 && eig_out[i] == 0));
+    if (i < k)
+      ok = ok && eig_out[i] == view->eig[i];
+  }
+  ok = ok && ((back_flags | (view->sweeps == EJ_SWEEP_MAX && (view->rec[EJ_R_STATUS] & 0x10) ? 0x1 : 0)) << 4) ==
+                 (view->rec[EJ_R_STATUS] & 0x70);
+  check(ok, "back entry point matches the record");
+  for (i = 56; i < 64; i++)
+    check(view->rec[i] == 0 && view->rec[36 + (i - 56) % 4] == 0, "record reserved bytes zero");
+}
+
+static int peak_present(const uint8_t *rec, int n)
+{
+  return n < rec[EJ_R_K] && (rec[EJ_R_PEAKM + 2 * n] | rec[EJ_R_PEAKM + 2 * n + 1]) != 0;
+}
+
+static double angle_error(const uint8_t *rec, const struct scenario *sc, int *found_all)
+{
+  double worst = 0.0;
+  int src;
+  int n;
+  *found_all = 1;
+  for (src = 0; src < sc->sources; src++) {
+    double best = 10.0;
+    for (n = 0; n < rec[EJ_R_K]; n++) {
+      double got = rec16(rec, EJ_R_ANGLE + 2 * n) / 32768.0;
+      if (fabs(got - sc->sine[src]) < best)
+        best = fabs(got - sc->sine[src]);
+    }
+    if (best > 0.02)
+      *found_all = 0;
+    if (best > worst)
+      worst = best;
+  }
+  return worst;
+}
+
+/* whole jobs on generated scenarios */
+static void test_jobs(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[128];
+  struct job_view view;
+  double worst = 0.0;
+  int resolved = 0;
+  int trials = 0;
+  int counted = 0;
+  int auto_right = 0;
+  int float_agree = 0;
+  int job;
+  int ch;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_THRESH] = 16;
+
+  for (job = 0; job < 300; job++) {
+    struct scenario sc;
+    int found_all;
+    double err;
+    memset(&sc, 0, sizeof(sc));
+    sc.m = 4 + job % 13;
+    sc.l = sc.m + (int)(rng() % (33 - sc.m));
+    sc.sources = 1 + (int)(rng() % (sc.m - 1 < 2 ? sc.m - 1 : 2));
+    sc.k = job % 3 == 0 ? 0 : sc.sources;
+    sc.sine[0] = -0.6 + 1.2 * (rng() / 4294967296.0);
+    sc.sine[1] = sc.sine[0] + (sc.sine[0] > 0 ? -0.35 : 0.35);
+    sc.snr_db = 25.0;
+    sc.count = 256;
+    sc.step = 256;
+    sc.start = -32768;
+    cfg[EJ_CFG_LOAD] = job % 5 == 0 ? 8 : 0;
+    make_snapshot(&sc, snap);
+    make_desc(desc, sc.l, sc.m, sc.k, sc.start, sc.step, sc.count, 0x1000 + job);
+    desc[EJ_D_CALSET] = (uint8_t)(job % 4);
+    run_job(cfg, desc, snap, &view);
+    check_job(cfg, desc, snap, &view);
+    if (sc.l - sc.m + 1 >= 3 && sc.m >= 6) {
+      err = angle_error(view.rec, &sc, &found_all);
+      trials++;
+      resolved += found_all;
+      if (found_all && err > worst)
+        worst = err;
+      if (sc.k == 0) {
+        counted++;
+        auto_right += view.rec[EJ_R_K] == sc.sources;
+        float_agree += view.rec[EJ_R_K] == float_mdl(sc.m, sc.l, view.eig);
+      }
+    }
+  }
+  check(resolved >= trials * 95 / 100, "sources found at 25 dB");
+  printf("jobs: %d of %d resolved, worst angle error %.5f, mdl right in %d of %d, as float mdl in %d\n", resolved,
+         trials, worst, auto_right, counted, float_agree);
+
+  /* corner cases */
+  {
+    struct scenario sc;
+    int load;
+    memset(&sc, 0, sizeof(sc));
+    sc.l = 16;
+    sc.m = 16;
+    sc.sources = 2;
+    sc.sine[0] = 0.1;
+    sc.sine[1] = -0.3;
+    sc.snr_db = 20.0;
+    make_snapshot(&sc, snap);
+    make_desc(desc, 16, 16, 0, -32768, 256, 256, 7);
+    run_job(cfg, desc, snap, &view);
+    check_job(cfg, desc, snap, &view);
+    check(view.rec[EJ_R_K] <= 1, "m equal l limits the estimate");
+
+    memset(snap, 0, sizeof(snap));
+    for (load = 0; load < 3; load++) {
+      cfg[EJ_CFG_LOAD] = load * 2;
+      make_desc(desc, 20, 9, 2, -32768, 256, 256, 8);
+      run_job(cfg, desc, snap, &view);
+      check_job(cfg, desc, snap, &view);
+      check(view.rec[EJ_R_STATUS] == (1 << (EJ_ST_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL)) && view.rec[EJ_R_K] == 0,
+            "all-zero snapshot gives zero signal");
+    }
+
+    for (load = 0; load < 3; load++) {
+      int value;
+      cfg[EJ_CFG_LOAD] = load == 2 ? 4 : load;
+      for (value = 0; value < 2; value++) {
+        for (ch = 0; ch < 64; ch++)
+          put16(snap + 2 * ch, value ? 32767 : -32768);
+        make_desc(desc, 32, 16, 0, -32768, 256, 256, 9);
+        run_job(cfg, desc, snap, &view);
+        check_job(cfg, desc, snap, &view);
+        check(view.snap_prep[0] == (value ? 32767 : -32768) && view.snap_prep[63] == view.snap_prep[0],
+              "full-scale input prepared");
+      }
+    }
+    cfg[EJ_CFG_LOAD] = 0;
+
+    /* full circle, a single bin, minima at the edges */
+    sc.l = 24;
+    sc.m = 8;
+    sc.sources = 1;
+    sc.sine[0] = 0.999;
+    sc.snr_db = 30.0;
+    make_snapshot(&sc, snap);
+    make_desc(desc, 24, 8, 1, -32768, 128, 512, 10);
+    run_job(cfg, desc, snap, &view);
+    check_job(cfg, desc, snap, &view);
+    check(fabs(rec16(view.rec, EJ_R_ANGLE) / 32768.0 - 0.999) < 0.003 ||
+            fabs(rec16(view.rec, EJ_R_ANGLE) / 32768.0 + 1.001) < 0.003,
+          "full circle wraps");
+    make_desc(desc, 24, 8, 1, -32768, 64, 512, 11);
+    run_job(cfg, desc, snap, &view);
+    check_job(cfg, desc, snap, &view);
+    make_desc(desc, 24, 8, 2, 1000, 0, 1, 12);
+    run_job(cfg, desc, snap, &view);
+    check_job(cfg, desc, snap, &view);
+    check((view.rec[EJ_R_STATUS] >> 4) & (1 << EJ_FLAG_FEWER_PEAKS) && rec16(view.rec, EJ_R_ANGLE) == 1000 &&
+            rec16(view.rec, EJ_R_ANGLE + 2) == 0,
+          "single bin is one minimum");
+  }
+}
+
+/* two sources 0.1 apart at 20 dB, l = 32, m = 16, against float music */
+static void test_resolution(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[128];
+  struct job_view view;
+  double square_model = 0.0;
+  double square_float = 0.0;
+  int found_model = 0;
+  int found_float = 0;
+  int both = 0;
+  int trial;
+  int trials = 500;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_THRESH] = 16;
+  for (trial = 0; trial < trials; trial++) {
+    struct scenario sc;
+    double angle[EJ_K_MAX];
+    double got[EJ_K_MAX];
+    double err_model[2];
+    double err_float[2];
+    int ok_model = 1;
+    int ok_float = 1;
+    int found;
+    int src;
+    int n;
+
+    memset(&sc, 0, sizeof(sc));
+    sc.l = 32;
+    sc.m = 16;
+    sc.sources = 2;
+    sc.sine[0] = -0.8 + 1.5 * (rng() / 4294967296.0);
+    sc.sine[1] = sc.sine[0] + 0.1;
+    sc.snr_db = 20.0;
+    make_snapshot(&sc, snap);
+    make_desc(desc, 32, 16, 2, -32768, 256, 256, (uint32_t)trial);
+    run_job(cfg, desc, snap, &view);
+    for (n = 0; n < 2; n++)
+      got[n] = rec16(view.rec, EJ_R_ANGLE + 2 * n) / 32768.0;
+    found = float_music(snap, 32, 16, 2, -32768, 256, 256, angle);
+
+    for (src = 0; src < 2; src++) {
+      err_model[src] = 10.0;
+      err_float[src] = 10.0;
+      for (n = 0; n < 2; n++) {
+        if (peak_present(view.rec, n) && fabs(got[n] - sc.sine[src]) < fabs(err_model[src]))
+          err_model[src] = got[n] - sc.sine[src];
+        if (n < found && fabs(angle[n] - sc.sine[src]) < fabs(err_float[src]))
+          err_float[src] = angle[n] - sc.sine[src];
+      }
+      ok_model = ok_model && fabs(err_model[src]) < 0.05;
+      ok_float = ok_float && fabs(err_float[src]) < 0.05;
+    }
+    found_model += ok_model;
+    found_float += ok_float;
+    if (ok_model && ok_float) {
+      both++;
+      for (src = 0; src < 2; src++) {
+        square_model += err_model[src] * err_model[src];
+        square_float += err_float[src] * err_float[src];
+      }
+    }
+  }
+  printf("resolution: model found both in %d of %d, float in %d, rms %.5f against %.5f (ratio %.3f)\n",
+         found_model, trials, found_float, sqrt(square_model / (2 * both)), sqrt(square_float / (2 * both)),
+         sqrt(square_model / square_float));
+  check(found_model >= trials * 9 / 10, "resolution, both sources found in 90 percent");
+  check(square_model <= 1.25 * 1.25 * square_float, "resolution, rms error within 1.25 of float music");
+}
+
+/* descriptor limits */
+static void test_desc(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[128];
+  uint8_t rec[64];
+  int n;
+
+  default_cfg(cfg);
+  memset(snap, 0, sizeof(snap));
+
+  make_desc(desc, 16, 8, 2, -16384, 64, 256, 0x1234);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc nominal");
+
+  make_desc(desc, 16, 3, 0, 0, 64, 256, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc m 3");
+  make_desc(desc, 16, 4, 0, 0, 64, 256, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc m 4");
+  make_desc(desc, 32, 16, 0, 0, 64, 256, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc m 16");
+  make_desc(desc, 32, 17, 0, 0, 64, 256, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc m 17");
+
+  make_desc(desc, 7, 8, 0, 0, 64, 256, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc l below m");
+  make_desc(desc, 8, 8, 0, 0, 64, 256, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc l equal m");
+  make_desc(desc, 33, 8, 0, 0, 64, 256, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc l 33");
+
+  make_desc(desc, 8, 4, 3, 0, 64, 256, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc k m-1");
+  make_desc(desc, 8, 4, 4, 0, 64, 256, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc k m");
+  make_desc(desc, 16, 8, 4, 0, 64, 256, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc k 4");
+  make_desc(desc, 16, 8, 5, 0, 64, 256, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc k 5");
+
+  make_desc(desc, 16, 8, 0, 0, 64, 0, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc count 0");
+  make_desc(desc, 16, 8, 0, 0, 1, 1, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc count 1");
+  make_desc(desc, 16, 8, 0, 0, 64, 512, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc count 512");
+  make_desc(desc, 16, 8, 0, 0, 64, 513, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc count 513");
+
+  /* span just below and at 2 */
+  make_desc(desc, 16, 8, 0, -32768, 128, 512, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc span 511 x 128");
+  make_desc(desc, 16, 8, 0, -32768, 129, 509, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc span 508 x 129");
+  make_desc(desc, 16, 8, 0, -32768, 129, 510, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc span 509 x 129");
+  make_desc(desc, 16, 8, 0, -32768, 32768, 3, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc span 2 x 1.0");
+
+  for (n = EJ_D_RSVD; n < 32; n++) {
+    make_desc(desc, 16, 8, 0, 0, 64, 256, 1);
+    desc[n] = 0x80;
+    check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc reserved byte");
+  }
+
+  make_desc(desc, 16, 8, 0, 0, 64, 256, 1);
+  desc[0] = 0x48;
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc address alignment");
+
+  make_desc(desc, 16, 8, 0, 0, 64, 256, 1);
+  desc[4] = 0xff;
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc address bit 39");
+  desc[5] = 0x01;
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc address bit 40");
+  desc[5] = 0x00;
+  desc[7] = 0x80;
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc address bit 63");
+
+  make_desc(desc, 16, 8, 0, 0, 64, 256, 1);
+  desc[EJ_D_CALSET] = 3;
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc calset 3");
+  desc[EJ_D_CALSET] = 4;
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc calset 4");
+
+  /* step is unsigned */
+  make_desc(desc, 16, 8, 0, 0, 65535, 2, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc step 65535 two bins");
+  make_desc(desc, 16, 8, 0, 0, 65535, 3, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc step 65535 three bins");
+  make_desc(desc, 16, 8, 0, 0, 32767, 3, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc span just below 2");
+
+  /* channel map against L */
+  make_desc(desc, 16, 8, 0, 0, 64, 256, 1);
+  cfg[EJ_CFG_CHMAP + 3] = 15;
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc map l-1");
+  cfg[EJ_CFG_CHMAP + 3] = 16;
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc map l");
+  cfg[EJ_CFG_CHMAP + 3] = 3;
+  cfg[EJ_CFG_CHMAP + 20] = 31;
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "desc map beyond l ignored");
+  default_cfg(cfg);
+
+  /* error records */
+  make_desc(desc, 16, 8, 0, 0, 64, 256, 0xcafe0001);
+  ej_model_job(cfg, desc, snap, 1, 37, 1, 0, rec);
+  check(rec_code(rec) == EJ_CODE_DESC_ERROR, "desc error code");
+  check(rec_tag(rec) == (0x80000000u | 37), "desc error tag");
+  ej_model_job(cfg, desc, snap, 0, 5, 0, 1, rec);
+  check(rec_code(rec) == EJ_CODE_SNAP_ERROR, "snap error code");
+  check(rec_tag(rec) == 0xcafe0001u, "snap error tag");
+  desc[EJ_D_M] = 2;
+  ej_model_job(cfg, desc, snap, 0, 5, 0, 1, rec);
+  check(rec_code(rec) == EJ_CODE_MALFORMED, "malformed wins over snapshot error");
+  check(rec[EJ_R_STATUS] == EJ_CODE_MALFORMED, "error record flags zero");
+  for (n = 5; n < 64; n++)
+    check(rec[n] == 0, "error record fields zero");
+  ej_model_job(cfg, desc, snap, 0, 0x7ff, 1, 0, rec);
+  check(rec_tag(rec) == 0x3ff, "desc error index is ten bits");
+}
+
+int main(void)
+{
+  test_desc();
+  test_lane();
+  test_cordic();
+  test_jacobi();
+  test_jobs();
+  test_resolution();
+  (void)rng;
+  printf("%d checks, %d failures\n", checks, failures);
+  return failures ? 1 : 0;
+}
