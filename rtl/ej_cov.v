@@ -87,32 +87,825 @@ module ej_cov (
   output wire [EJ_BANKS-1:0] cov_ms_v_wr_mask_o;
   output wire [EJ_BANKS*EJ_V_W-1:0] cov_ms_v_wr_data_o;
 
-  assign cov_ctx_ready_o = 0;
-  assign cov_ctx_valid_o = 0;
-  assign cov_ctx_o = 0;
-  assign cov_own_o = 0;
-  assign cov_rot_valid_o = 0;
-  assign cov_rot_op_o = 0;
-  assign cov_rot_tag_o = 0;
-  assign cov_rot_shift_o = 0;
-  assign cov_rot_vsat_o = 0;
-  assign cov_rot_a0_o = 0;
-  assign cov_rot_a1_o = 0;
-  assign cov_rot_b0_o = 0;
-  assign cov_rot_b1_o = 0;
-  assign cov_rot_b2_o = 0;
-  assign cov_rot_b3_o = 0;
-  assign cov_ms_a_wr_en_o = 0;
-  assign cov_ms_a_wr_col_o = 0;
-  assign cov_ms_a_wr_line_o = 0;
-  assign cov_ms_a_wr_half_o = 0;
-  assign cov_ms_a_wr_mask_o = 0;
-  assign cov_ms_a_wr_data_o = 0;
-  assign cov_ms_v_wr_en_o = 0;
-  assign cov_ms_v_wr_col_o = 0;
-  assign cov_ms_v_wr_line_o = 0;
-  assign cov_ms_v_wr_half_o = 0;
-  assign cov_ms_v_wr_mask_o = 0;
-  assign cov_ms_v_wr_data_o = 0;
+  localparam ST_W = 2;
+  localparam [ST_W-1:0] ST_IDLE = 2'd0;
+  localparam [ST_W-1:0] ST_RUN = 2'd1;
+  localparam [ST_W-1:0] ST_OUT = 2'd2;
+
+  localparam N = EJ_M_MAX;
+  localparam PAIRS = EJ_M_MAX / 2;
+  localparam PAIR_W = EJ_IDX_W - 1;
+  localparam SUB_W = 5;
+  localparam SLOT_W = 1 + EJ_IDX_W + PAIR_W;
+  localparam DESC_W = EJ_LANES * SLOT_W;
+  localparam YC_W = 2 * EJ_Y_W;
+  localparam CEN_W = EJ_SNAP_W + 18;
+  localparam GROUP_W = 5;
+  localparam FIFO_DEPTH = 8;
+  localparam FIFO_AW = 3;
+  localparam FIFO_W = 2 * EJ_LANES * EJ_ACC_W;
+  localparam FILL_W = FIFO_AW + 1;
+  localparam FLIGHT_W = 4;
+  localparam SH_W = 5;
+  localparam [EJ_V_W-1:0] V_ONE = 21'h0f_ffff;
+  localparam SLOT_ST_W = 2 + EJ_IDX_W + PAIR_W;
+  localparam [SLOT_ST_W-1:0] SLOT_IDLE = {1'b1, 1'b1, {(EJ_IDX_W + PAIR_W) {1'b0}}};
+  localparam [SLOT_ST_W-1:0] SLOT_FIRST = {1'b0, 1'b1, {(EJ_IDX_W + PAIR_W) {1'b0}}};
+
+  integer i;
+  integer j;
+
+  // job control
+  reg [ST_W-1:0] cov_state_q;
+  reg [EJ_CTX_W-1:0] cov_ctx_q;
+  reg [EJ_LOAD_W-1:0] cov_load_q;
+  reg cov_start_q;
+  reg cov_abort_q;
+  reg cov_live_q;
+
+  wire cov_accept = prep_ctx_valid_i & cov_ctx_ready_o;
+  wire cov_handoff = cov_ctx_valid_o & jac_ctx_ready_i;
+  wire cov_in_ok = prep_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK;
+  wire cov_run = cov_state_q == ST_RUN;
+
+  wire [EJ_L_W-1:0] cov_l = cov_ctx_q[EJ_X_L_LSB+:EJ_L_W];
+  wire [EJ_M_W-1:0] cov_m = cov_ctx_q[EJ_X_M_LSB+:EJ_M_W];
+  wire [EJ_L_W-1:0] cov_subs = cov_l - {1'b0, cov_m} + 1'b1;
+  wire [SUB_W-1:0] cov_sub_last = cov_subs[SUB_W-1:0] - 1'b1;
+  wire [EJ_M_W-2:0] cov_half = cov_m[EJ_M_W-1:1];
+  wire cov_odd = cov_m[0];
+  wire [EJ_M_W-1:0] cov_m_round = cov_m + 5'd3;
+  wire [GROUP_W-1:0] cov_diag_groups = {2'b00, cov_m_round[EJ_M_W-1:2]};
+
+  // next group of four slots
+  wire cov_slot_valid;
+  wire [EJ_IDX_W-1:0] cov_slot_row;
+  wire [PAIR_W-1:0] cov_slot_pair;
+  reg [DESC_W-1:0] cov_next_desc_q;
+  reg [1:0] cov_next_lane_q;
+  reg cov_next_ready_q;
+  wire cov_next_fill = cov_run & ~cov_next_ready_q & ~cov_start_q;
+
+  reg [SLOT_ST_W-1:0] cov_issue_slot_q;
+
+  assign cov_slot_valid = ~cov_issue_slot_q[SLOT_ST_W-1];
+  assign cov_slot_row   = cov_issue_slot_q[PAIR_W+:EJ_IDX_W];
+  assign cov_slot_pair  = cov_issue_slot_q[PAIR_W-1:0];
+
+  // group sequencer
+  reg cov_seq_active_q;
+  reg [SUB_W-1:0] cov_seq_sub_q;
+  reg [DESC_W-1:0] cov_seq_desc_q;
+  reg [GROUP_W-1:0] cov_groups_q;
+  reg [FILL_W-1:0] cov_reserved_q;
+  reg [FLIGHT_W-1:0] cov_flight_q;
+
+  wire cov_seq_last = cov_seq_sub_q == cov_sub_last;
+  wire cov_seq_free = ~cov_seq_active_q | cov_seq_last;
+  wire cov_more = cov_next_ready_q & cov_next_desc_q[SLOT_W-1];
+  wire cov_credit = cov_reserved_q != FIFO_DEPTH[FILL_W-1:0];
+  wire cov_boundary = cov_run & cov_seq_free & cov_more;
+  wire cov_group_go = cov_boundary & cov_credit & ~cov_abort_q & ~jobq_abort_i;
+  wire cov_issue_done = cov_next_ready_q & ~cov_next_desc_q[SLOT_W-1] & ~cov_seq_active_q;
+
+  // operand pipeline
+  reg cov_valid_q1;
+  reg cov_first_q1;
+  reg cov_last_q1;
+  reg [SUB_W-1:0] cov_sub_q1;
+  reg [DESC_W-1:0] cov_desc_q1;
+  reg [EJ_CPLX_W-1:0] cov_cen_x_q1;
+  reg cov_valid_q2;
+  reg cov_first_q2;
+  reg cov_last_q2;
+  reg [SUB_W-1:0] cov_sub_q2;
+  reg [DESC_W-1:0] cov_desc_q2;
+  reg [2*CEN_W-1:0] cov_cen_a_q2;
+  reg [2*CEN_W-1:0] cov_cen_b_q2;
+  reg [2*CEN_W-1:0] cov_cen_c_q2;
+  reg [2*CEN_W-1:0] cov_cen_d_q2;
+  reg cov_valid_q3;
+  reg cov_first_q3;
+  reg cov_last_q3;
+  reg [DESC_W-1:0] cov_desc_q3;
+  reg [2*CEN_W-1:0] cov_cen_a_q3;
+  reg [2*CEN_W-1:0] cov_cen_b_q3;
+  reg [N*EJ_CPLX_W-1:0] cov_win_q3;
+  reg cov_valid_q4;
+  reg cov_first_q4;
+  reg cov_last_q4;
+  reg [DESC_W-1:0] cov_desc_q4;
+  reg [N*YC_W-1:0] cov_y_q4;
+
+  // lane request
+  reg cov_req_valid_q;
+  reg cov_req_first_q;
+  reg cov_req_last_q;
+  reg [EJ_LANES*EJ_LANE_A_W-1:0] cov_req_a0_q;
+  reg [EJ_LANES*EJ_LANE_A_W-1:0] cov_req_a1_q;
+  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b0_q;
+  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b1_q;
+  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b2_q;
+  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b3_q;
+
+  reg [EJ_CPLX_W-1:0] cov_cen_pick;
+  reg [EJ_CPLX_W-1:0] cov_win_feed;
+  reg [N*YC_W-1:0] cov_y_next;
+  reg [EJ_CPLX_W-1:0] cov_hi;
+  reg [EJ_CPLX_W-1:0] cov_lo;
+  reg [YC_W-1:0] cov_pick_a;
+  reg [2*YC_W-1:0] cov_pick_b;
+  reg [SLOT_W-1:0] cov_lane_slot;
+  reg [EJ_LANES*EJ_LANE_A_W-1:0] cov_req_a0_d;
+  reg [EJ_LANES*EJ_LANE_A_W-1:0] cov_req_a1_d;
+  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b0_d;
+  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b1_d;
+  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b2_d;
+  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b3_d;
+
+  wire [SUB_W-1:0] cov_cen_idx = cov_seq_sub_q + {1'b0, cov_half};
+  wire [SUB_W:0] cov_feed_idx = {1'b0, cov_sub_q2} + N[SUB_W:0] - 1'b1;
+  wire [CEN_W-1:0] cov_cen_re = cov_cen_a_q3[CEN_W-1:0] + cov_cen_b_q3[CEN_W-1:0];
+  wire [CEN_W-1:0] cov_cen_im = cov_cen_a_q3[2*CEN_W-1:CEN_W] + cov_cen_b_q3[2*CEN_W-1:CEN_W];
+
+  // slot order: the diagonal slot of every row, then the rest of each row
+  function [SLOT_ST_W-1:0] slot_next;
+    input [SLOT_ST_W-1:0] state;
+    input [EJ_M_W-1:0] m;
+    reg done;
+    reg diag;
+    reg [EJ_IDX_W-1:0] row;
+    reg [PAIR_W-1:0] pair;
+    reg [EJ_IDX_W-1:0] pairs;
+    reg [EJ_IDX_W-1:0] row_next;
+    begin
+      {done, diag, row, pair} = state;
+      pairs = m[EJ_M_W-1:1] + {{(EJ_IDX_W - 1) {1'b0}}, m[0]};
+      row_next = row + 1'b1;
+      if (done) begin
+        slot_next = state;
+      end else if (diag && {1'b0, row} == m - 1'b1) begin
+        slot_next = {1'b0, 1'b0, {EJ_IDX_W{1'b0}}, {{(PAIR_W - 1) {1'b0}}, 1'b1}};
+      end else if (diag) begin
+        slot_next = {1'b0, 1'b1, row_next, row_next[EJ_IDX_W-1:1]};
+      end else if ({1'b0, pair} != pairs - 1'b1) begin
+        slot_next = {1'b0, 1'b0, row, pair + 1'b1};
+      end else if ({1'b0, row_next} >= {pairs, 1'b0} - 5'd2) begin
+        slot_next = {1'b1, 1'b0, row, pair};
+      end else begin
+        slot_next = {1'b0, 1'b0, row_next, row_next[EJ_IDX_W-1:1] + 1'b1};
+      end
+    end
+  endfunction
+
+  function [CEN_W-1:0] sext_part;
+    input [EJ_SNAP_W-1:0] part;
+    begin
+      sext_part = {{(CEN_W - EJ_SNAP_W) {part[EJ_SNAP_W-1]}}, part};
+    end
+  endfunction
+
+  // sqrt 2 as 92682 / 2^16 in shifted copies, with the rounding constant of rnd(x, 16)
+  function [2*CEN_W-1:0] cen_terms;
+    input [EJ_SNAP_W-1:0] part;
+    input [1:0] pick;
+    reg [CEN_W-1:0] wide;
+    begin
+      wide = sext_part(part);
+      case (pick)
+        2'd0: cen_terms = {wide << 14, wide << 16};
+        2'd1: cen_terms = {wide << 11, wide << 13};
+        2'd2: cen_terms = {wide << 3, wide << 9};
+        default: begin
+          cen_terms = {{(CEN_W - 16) {1'b0}}, 16'h8000 - {15'd0, part[EJ_SNAP_W-1]}, wide << 1};
+        end
+      endcase
+    end
+  endfunction
+
+  function [CEN_W-1:0] pair_sum;
+    input [2*CEN_W-1:0] terms;
+    begin
+      pair_sum = terms[CEN_W-1:0] + terms[2*CEN_W-1:CEN_W];
+    end
+  endfunction
+
+  function [EJ_Y_W-1:0] sum_part;
+    input [EJ_SNAP_W-1:0] left;
+    input [EJ_SNAP_W-1:0] right;
+    begin
+      sum_part = {left[EJ_SNAP_W-1], left} + {right[EJ_SNAP_W-1], right};
+    end
+  endfunction
+
+  function [EJ_Y_W-1:0] diff_part;
+    input [EJ_SNAP_W-1:0] left;
+    input [EJ_SNAP_W-1:0] right;
+    begin
+      diff_part = {left[EJ_SNAP_W-1], left} - {right[EJ_SNAP_W-1], right};
+    end
+  endfunction
+
+  function [EJ_LANE_A_W-1:0] sext_a;
+    input [EJ_Y_W-1:0] part;
+    begin
+      sext_a = {{(EJ_LANE_A_W - EJ_Y_W) {part[EJ_Y_W-1]}}, part};
+    end
+  endfunction
+
+  function [EJ_LANE_B_W-1:0] sext_b;
+    input [EJ_Y_W-1:0] part;
+    begin
+      sext_b = {{(EJ_LANE_B_W - EJ_Y_W) {part[EJ_Y_W-1]}}, part};
+    end
+  endfunction
+
+  // center channel and window feed
+  always @* begin
+    cov_cen_pick = {EJ_CPLX_W{1'b0}};
+    cov_win_feed = {EJ_CPLX_W{1'b0}};
+    for (i = 0; i < EJ_CH_MAX; i = i + 1) begin
+      if (cov_cen_idx == i[SUB_W-1:0]) begin
+        cov_cen_pick = prep_snap_i[i*EJ_CPLX_W+:EJ_CPLX_W];
+      end
+      if (cov_feed_idx == i[SUB_W:0]) begin
+        cov_win_feed = prep_snap_i[i*EJ_CPLX_W+:EJ_CPLX_W];
+      end
+    end
+  end
+
+  // unitary transform of the window, taps fixed by M
+  always @* begin
+    cov_y_next = {N * YC_W{1'b0}};
+    for (i = 0; i < PAIRS; i = i + 1) begin
+      cov_lo = cov_win_q3[i*EJ_CPLX_W+:EJ_CPLX_W];
+      cov_hi = {EJ_CPLX_W{1'b0}};
+      for (j = 0; j < N; j = j + 1) begin
+        if (cov_m == i[EJ_M_W-1:0] + j[EJ_M_W-1:0] + 1'b1) begin
+          cov_hi = cov_win_q3[j*EJ_CPLX_W+:EJ_CPLX_W];
+        end
+      end
+      cov_y_next[2*i*YC_W+:YC_W] = {
+        sum_part(cov_lo[EJ_CPLX_W-1:EJ_SNAP_W], cov_hi[EJ_CPLX_W-1:EJ_SNAP_W]),
+        sum_part(cov_lo[EJ_SNAP_W-1:0], cov_hi[EJ_SNAP_W-1:0])
+      };
+      cov_y_next[(2*i+1)*YC_W+:YC_W] = {
+        diff_part(cov_hi[EJ_SNAP_W-1:0], cov_lo[EJ_SNAP_W-1:0]),
+        diff_part(cov_lo[EJ_CPLX_W-1:EJ_SNAP_W], cov_hi[EJ_CPLX_W-1:EJ_SNAP_W])
+      };
+      if (cov_odd && cov_half == i[EJ_M_W-2:0]) begin
+        cov_y_next[2*i*YC_W+:YC_W] = {cov_cen_im[16+:EJ_Y_W], cov_cen_re[16+:EJ_Y_W]};
+      end
+    end
+  end
+
+  // lane operands
+  always @* begin
+    cov_req_a0_d = {EJ_LANES * EJ_LANE_A_W{1'b0}};
+    cov_req_a1_d = {EJ_LANES * EJ_LANE_A_W{1'b0}};
+    cov_req_b0_d = {EJ_LANES * EJ_LANE_B_W{1'b0}};
+    cov_req_b1_d = {EJ_LANES * EJ_LANE_B_W{1'b0}};
+    cov_req_b2_d = {EJ_LANES * EJ_LANE_B_W{1'b0}};
+    cov_req_b3_d = {EJ_LANES * EJ_LANE_B_W{1'b0}};
+    for (i = 0; i < EJ_LANES; i = i + 1) begin
+      cov_lane_slot = cov_desc_q4[i*SLOT_W+:SLOT_W];
+      cov_pick_a = {YC_W{1'b0}};
+      cov_pick_b = {2 * YC_W{1'b0}};
+      for (j = 0; j < N; j = j + 1) begin
+        if (cov_lane_slot[PAIR_W+:EJ_IDX_W] == j[EJ_IDX_W-1:0]) begin
+          cov_pick_a = cov_y_q4[j*YC_W+:YC_W];
+        end
+      end
+      for (j = 0; j < PAIRS; j = j + 1) begin
+        if (cov_lane_slot[PAIR_W-1:0] == j[PAIR_W-1:0]) begin
+          cov_pick_b = cov_y_q4[2*j*YC_W+:2*YC_W];
+        end
+      end
+      if (cov_valid_q4 && cov_lane_slot[SLOT_W-1]) begin
+        cov_req_a0_d[i*EJ_LANE_A_W+:EJ_LANE_A_W] = sext_a(cov_pick_a[EJ_Y_W-1:0]);
+        cov_req_a1_d[i*EJ_LANE_A_W+:EJ_LANE_A_W] = sext_a(cov_pick_a[YC_W-1:EJ_Y_W]);
+        cov_req_b0_d[i*EJ_LANE_B_W+:EJ_LANE_B_W] = sext_b(cov_pick_b[EJ_Y_W-1:0]);
+        cov_req_b1_d[i*EJ_LANE_B_W+:EJ_LANE_B_W] = sext_b(cov_pick_b[YC_W-1:EJ_Y_W]);
+        cov_req_b2_d[i*EJ_LANE_B_W+:EJ_LANE_B_W] = sext_b(cov_pick_b[YC_W+:EJ_Y_W]);
+        cov_req_b3_d[i*EJ_LANE_B_W+:EJ_LANE_B_W] = sext_b(cov_pick_b[YC_W+EJ_Y_W+:EJ_Y_W]);
+      end
+    end
+  end
+
+  // descriptor fill
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_next_desc_q  <= {DESC_W{1'b0}};
+      cov_next_lane_q  <= 2'd0;
+      cov_next_ready_q <= 1'b0;
+    end else if (cov_start_q || cov_group_go) begin
+      cov_next_lane_q  <= 2'd0;
+      cov_next_ready_q <= 1'b0;
+    end else if (cov_next_fill) begin
+      for (i = 0; i < EJ_LANES; i = i + 1) begin
+        if (cov_next_lane_q == i[1:0]) begin
+          cov_next_desc_q[i*SLOT_W+:SLOT_W] <= {cov_slot_valid, cov_slot_row, cov_slot_pair};
+        end
+      end
+      cov_next_lane_q <= cov_next_lane_q + 1'b1;
+      if (cov_next_lane_q == 2'd3) begin
+        cov_next_ready_q <= 1'b1;
+      end
+    end
+  end
+
+  // subarray sequence of the current group
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_seq_active_q <= 1'b0;
+      cov_seq_sub_q <= {SUB_W{1'b0}};
+      cov_seq_desc_q <= {DESC_W{1'b0}};
+      cov_groups_q <= {GROUP_W{1'b0}};
+    end else if (cov_start_q) begin
+      cov_seq_active_q <= 1'b0;
+      cov_seq_sub_q <= {SUB_W{1'b0}};
+      cov_groups_q <= {GROUP_W{1'b0}};
+    end else if (cov_group_go) begin
+      cov_seq_active_q <= 1'b1;
+      cov_seq_sub_q <= {SUB_W{1'b0}};
+      cov_seq_desc_q <= cov_next_desc_q;
+      cov_groups_q <= cov_groups_q + 1'b1;
+    end else if (cov_seq_active_q) begin
+      if (cov_seq_last) begin
+        cov_seq_active_q <= 1'b0;
+      end else begin
+        cov_seq_sub_q <= cov_seq_sub_q + 1'b1;
+      end
+    end
+  end
+
+  // window, center and transform stages
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_valid_q1 <= 1'b0;
+      cov_first_q1 <= 1'b0;
+      cov_last_q1  <= 1'b0;
+      cov_valid_q2 <= 1'b0;
+      cov_first_q2 <= 1'b0;
+      cov_last_q2  <= 1'b0;
+      cov_valid_q3 <= 1'b0;
+      cov_first_q3 <= 1'b0;
+      cov_last_q3  <= 1'b0;
+      cov_valid_q4 <= 1'b0;
+      cov_first_q4 <= 1'b0;
+      cov_last_q4  <= 1'b0;
+    end else begin
+      cov_valid_q1 <= cov_seq_active_q;
+      cov_first_q1 <= cov_seq_sub_q == {SUB_W{1'b0}};
+      cov_last_q1  <= cov_seq_last;
+      cov_valid_q2 <= cov_valid_q1;
+      cov_first_q2 <= cov_first_q1;
+      cov_last_q2  <= cov_last_q1;
+      cov_valid_q3 <= cov_valid_q2;
+      cov_first_q3 <= cov_first_q2;
+      cov_last_q3  <= cov_last_q2;
+      cov_valid_q4 <= cov_valid_q3;
+      cov_first_q4 <= cov_first_q3;
+      cov_last_q4  <= cov_last_q3;
+    end
+  end
+
+  always @(posedge clk) begin
+    cov_sub_q1 <= cov_seq_sub_q;
+    cov_desc_q1 <= cov_seq_desc_q;
+    cov_cen_x_q1 <= cov_cen_pick;
+
+    cov_sub_q2 <= cov_sub_q1;
+    cov_desc_q2 <= cov_desc_q1;
+    cov_cen_a_q2 <= {
+      pair_sum(cen_terms(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W], 2'd0)),
+      pair_sum(cen_terms(cov_cen_x_q1[EJ_SNAP_W-1:0], 2'd0))
+    };
+    cov_cen_b_q2 <= {
+      pair_sum(cen_terms(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W], 2'd1)),
+      pair_sum(cen_terms(cov_cen_x_q1[EJ_SNAP_W-1:0], 2'd1))
+    };
+    cov_cen_c_q2 <= {
+      pair_sum(cen_terms(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W], 2'd2)),
+      pair_sum(cen_terms(cov_cen_x_q1[EJ_SNAP_W-1:0], 2'd2))
+    };
+    cov_cen_d_q2 <= {
+      pair_sum(cen_terms(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W], 2'd3)),
+      pair_sum(cen_terms(cov_cen_x_q1[EJ_SNAP_W-1:0], 2'd3))
+    };
+
+    cov_desc_q3 <= cov_desc_q2;
+    cov_cen_a_q3 <= {
+      cov_cen_a_q2[2*CEN_W-1:CEN_W] + cov_cen_b_q2[2*CEN_W-1:CEN_W],
+      cov_cen_a_q2[CEN_W-1:0] + cov_cen_b_q2[CEN_W-1:0]
+    };
+    cov_cen_b_q3 <= {
+      cov_cen_c_q2[2*CEN_W-1:CEN_W] + cov_cen_d_q2[2*CEN_W-1:CEN_W],
+      cov_cen_c_q2[CEN_W-1:0] + cov_cen_d_q2[CEN_W-1:0]
+    };
+    // the window slides one channel a subarray and reloads at each group
+    if (cov_valid_q2 && cov_first_q2) begin
+      cov_win_q3 <= prep_snap_i[N*EJ_CPLX_W-1:0];
+    end else if (cov_valid_q2) begin
+      cov_win_q3 <= {cov_win_feed, cov_win_q3[N*EJ_CPLX_W-1:EJ_CPLX_W]};
+    end
+
+    cov_desc_q4 <= cov_desc_q3;
+    cov_y_q4 <= cov_y_next;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_req_valid_q <= 1'b0;
+      cov_req_first_q <= 1'b0;
+      cov_req_last_q  <= 1'b0;
+      cov_req_a0_q    <= {EJ_LANES * EJ_LANE_A_W{1'b0}};
+      cov_req_a1_q    <= {EJ_LANES * EJ_LANE_A_W{1'b0}};
+      cov_req_b0_q    <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
+      cov_req_b1_q    <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
+      cov_req_b2_q    <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
+      cov_req_b3_q    <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
+    end else begin
+      cov_req_valid_q <= cov_valid_q4;
+      cov_req_first_q <= cov_valid_q4 & cov_first_q4;
+      cov_req_last_q  <= cov_valid_q4 & cov_last_q4;
+      cov_req_a0_q    <= cov_req_a0_d;
+      cov_req_a1_q    <= cov_req_a1_d;
+      cov_req_b0_q    <= cov_req_b0_d;
+      cov_req_b1_q    <= cov_req_b1_d;
+      cov_req_b2_q    <= cov_req_b2_d;
+      cov_req_b3_q    <= cov_req_b3_d;
+    end
+  end
+
+  assign cov_rot_valid_o = cov_req_valid_q;
+  assign cov_rot_op_o = !cov_req_valid_q ? {EJ_ROT_OP_W{1'b0}} :
+      cov_req_first_q ? EJ_ROT_OP_DOT : EJ_ROT_OP_DOTACC;
+  assign cov_rot_tag_o = {{(EJ_ROT_TAG_W - 1) {1'b0}}, cov_req_last_q};
+  assign cov_rot_shift_o = {EJ_ROT_SHIFT_W{1'b0}};
+  assign cov_rot_vsat_o = 1'b0;
+  assign cov_rot_a0_o = cov_req_a0_q;
+  assign cov_rot_a1_o = cov_req_a1_q;
+  assign cov_rot_b0_o = cov_req_b0_q;
+  assign cov_rot_b1_o = cov_req_b1_q;
+  assign cov_rot_b2_o = cov_req_b2_q;
+  assign cov_rot_b3_o = cov_req_b3_q;
+
+  // results of a group wait in the buffer until the exponent is known
+  wire cov_res = rot_valid_i & cov_own_o;
+  wire cov_capture = cov_res & rot_tag_i[0];
+  reg [FIFO_AW-1:0] cov_fifo_wptr_q;
+  reg [FIFO_AW-1:0] cov_fifo_rptr_q;
+  reg [FILL_W-1:0] cov_fifo_cnt_q;
+  reg [GROUP_W-1:0] cov_captured_q;
+  wire cov_pop;
+  wire [FIFO_W-1:0] cov_fifo_rd_data;
+
+  ej_ram_1r1w #(
+      .DEPTH (FIFO_DEPTH),
+      .WIDTH (FIFO_W),
+      .ADDR_W(FIFO_AW)
+  ) u_group_buf (
+      .clk(clk),
+      .rd_en_i(cov_pop),
+      .rd_addr_i(cov_fifo_rptr_q),
+      .rd_data_o(cov_fifo_rd_data),
+      .wr_en_i(cov_capture),
+      .wr_addr_i(cov_fifo_wptr_q),
+      .wr_data_i({rot_acc1_i, rot_acc0_i})
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_fifo_wptr_q <= {FIFO_AW{1'b0}};
+      cov_fifo_rptr_q <= {FIFO_AW{1'b0}};
+      cov_fifo_cnt_q  <= {FILL_W{1'b0}};
+      cov_reserved_q  <= {FILL_W{1'b0}};
+      cov_captured_q  <= {GROUP_W{1'b0}};
+      cov_flight_q    <= {FLIGHT_W{1'b0}};
+    end else if (cov_start_q) begin
+      cov_fifo_wptr_q <= {FIFO_AW{1'b0}};
+      cov_fifo_rptr_q <= {FIFO_AW{1'b0}};
+      cov_fifo_cnt_q  <= {FILL_W{1'b0}};
+      cov_reserved_q  <= {FILL_W{1'b0}};
+      cov_captured_q  <= {GROUP_W{1'b0}};
+      cov_flight_q    <= {FLIGHT_W{1'b0}};
+    end else begin
+      cov_flight_q <= cov_flight_q + {{(FLIGHT_W - 1) {1'b0}}, cov_req_valid_q} -
+          {{(FLIGHT_W - 1) {1'b0}}, cov_res};
+      cov_fifo_cnt_q <= cov_fifo_cnt_q + {{(FILL_W - 1) {1'b0}}, cov_capture} -
+          {{(FILL_W - 1) {1'b0}}, cov_pop};
+      cov_reserved_q <= cov_reserved_q + {{(FILL_W - 1) {1'b0}}, cov_group_go} -
+          {{(FILL_W - 1) {1'b0}}, cov_pop};
+      if (cov_capture) begin
+        cov_fifo_wptr_q <= cov_fifo_wptr_q + 1'b1;
+        cov_captured_q  <= cov_captured_q + 1'b1;
+      end
+      if (cov_pop) begin
+        cov_fifo_rptr_q <= cov_fifo_rptr_q + 1'b1;
+      end
+    end
+  end
+
+  // diagonal entries of the first groups, for the trace
+  reg [EJ_LANES*EJ_ACC_W-1:0] cov_diag_vals;
+  wire cov_cap_diag = cov_capture & (cov_captured_q < cov_diag_groups);
+  wire cov_cap_diag_last = cov_captured_q == cov_diag_groups - 1'b1;
+
+  always @* begin
+    cov_diag_vals = {EJ_LANES * EJ_ACC_W{1'b0}};
+    for (i = 0; i < EJ_LANES; i = i + 1) begin
+      if ({cov_captured_q, i[1:0]} < {2'b00, cov_m}) begin
+        cov_diag_vals[i*EJ_ACC_W+:EJ_ACC_W] = i[0] ? rot_acc1_i[i*EJ_ACC_W+:EJ_ACC_W] :
+            rot_acc0_i[i*EJ_ACC_W+:EJ_ACC_W];
+      end
+    end
+  end
+
+  // writer, two values per lane
+  wire cov_wr_slot_valid;
+  wire [EJ_IDX_W-1:0] cov_wr_slot_row;
+  wire [PAIR_W-1:0] cov_wr_slot_pair;
+  wire cov_wr_slot_diag;
+  wire cov_exp_valid;
+  wire [SH_W-1:0] cov_sh;
+  wire cov_zero;
+  wire cov_scale_busy;
+  wire [EJ_X_TRACE_W-1:0] cov_a_trace;
+  reg cov_wr_active_q;
+  reg [2:0] cov_wr_idx_q;
+  reg [GROUP_W-1:0] cov_written_q;
+  reg [SLOT_ST_W-1:0] cov_write_slot_q;
+  reg [EJ_ACC_W-1:0] cov_wr_pick;
+  reg cov_wa_valid_q;
+  reg cov_wa_odd_q;
+  reg cov_wa_diag_q;
+  reg cov_wa_live_q;
+  reg cov_wa_slot_q;
+  reg [EJ_IDX_W-1:0] cov_wa_row_q;
+  reg [PAIR_W-1:0] cov_wa_pair_q;
+  reg [EJ_ACC_W-1:0] cov_wa_val_q;
+
+  wire cov_wr_free = ~cov_wr_active_q | (cov_wr_idx_q == 3'd7);
+  wire cov_wr_step = cov_wr_active_q & cov_wr_idx_q[0];
+  wire [EJ_IDX_W-1:0] cov_wr_col = {cov_wr_slot_pair, cov_wr_idx_q[0]};
+
+  assign cov_pop = cov_run & cov_exp_valid & ~cov_abort_q & cov_wr_free &
+      (cov_fifo_cnt_q != {FILL_W{1'b0}});
+  assign cov_wr_slot_valid = ~cov_write_slot_q[SLOT_ST_W-1];
+  assign cov_wr_slot_diag = cov_write_slot_q[SLOT_ST_W-2];
+  assign cov_wr_slot_row = cov_write_slot_q[PAIR_W+:EJ_IDX_W];
+  assign cov_wr_slot_pair = cov_write_slot_q[PAIR_W-1:0];
+
+  // both slot walks restart with the job and step in the same order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_issue_slot_q <= SLOT_IDLE;
+      cov_write_slot_q <= SLOT_IDLE;
+    end else if (cov_start_q) begin
+      cov_issue_slot_q <= SLOT_FIRST;
+      cov_write_slot_q <= SLOT_FIRST;
+    end else begin
+      if (cov_next_fill) begin
+        cov_issue_slot_q <= slot_next(cov_issue_slot_q, cov_m);
+      end
+      if (cov_wr_step) begin
+        cov_write_slot_q <= slot_next(cov_write_slot_q, cov_m);
+      end
+    end
+  end
+
+  always @* begin
+    cov_wr_pick = {EJ_ACC_W{1'b0}};
+    for (i = 0; i < 2 * EJ_LANES; i = i + 1) begin
+      if ({cov_wr_idx_q[0], cov_wr_idx_q[2:1]} == i[2:0]) begin
+        cov_wr_pick = cov_fifo_rd_data[i*EJ_ACC_W+:EJ_ACC_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_wr_active_q <= 1'b0;
+      cov_wr_idx_q <= 3'd0;
+      cov_written_q <= {GROUP_W{1'b0}};
+    end else if (cov_start_q) begin
+      cov_wr_active_q <= 1'b0;
+      cov_wr_idx_q <= 3'd0;
+      cov_written_q <= {GROUP_W{1'b0}};
+    end else begin
+      if (cov_wr_active_q && cov_wr_idx_q == 3'd7) begin
+        cov_written_q <= cov_written_q + 1'b1;
+      end
+      if (cov_pop) begin
+        cov_wr_active_q <= 1'b1;
+        cov_wr_idx_q <= 3'd0;
+      end else if (cov_wr_active_q) begin
+        cov_wr_active_q <= cov_wr_idx_q != 3'd7;
+        cov_wr_idx_q <= cov_wr_idx_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cov_wa_row_q  <= cov_wr_slot_row;
+    cov_wa_pair_q <= cov_wr_slot_pair;
+    cov_wa_val_q  <= cov_wr_pick;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_wa_valid_q <= 1'b0;
+      cov_wa_odd_q   <= 1'b0;
+      cov_wa_diag_q  <= 1'b0;
+      cov_wa_live_q  <= 1'b0;
+      cov_wa_slot_q  <= 1'b0;
+    end else begin
+      cov_wa_valid_q <= cov_wr_active_q;
+      cov_wa_odd_q   <= cov_wr_idx_q[0];
+      cov_wa_diag_q  <= cov_wr_slot_diag && cov_wr_col == cov_wr_slot_row;
+      cov_wa_live_q  <= cov_wr_slot_valid && {1'b0, cov_wr_col} < cov_m;
+      cov_wa_slot_q  <= cov_wr_slot_valid;
+    end
+  end
+
+  ej_cov_scale u_scale (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cov_start_i(cov_start_q),
+      .cov_m_i(cov_m),
+      .cov_load_i(cov_load_q),
+      .cov_diag_valid_i(cov_cap_diag),
+      .cov_diag_last_i(cov_cap_diag_last),
+      .cov_diag_i(cov_diag_vals),
+      .cov_val_valid_i(cov_wa_valid_q),
+      .cov_val_odd_i(cov_wa_odd_q),
+      .cov_val_diag_i(cov_wa_diag_q),
+      .cov_val_live_i(cov_wa_live_q),
+      .cov_val_slot_i(cov_wa_slot_q),
+      .cov_val_row_i(cov_wa_row_q),
+      .cov_val_pair_i(cov_wa_pair_q),
+      .cov_val_i(cov_wa_val_q),
+      .scale_exp_valid_o(cov_exp_valid),
+      .scale_sh_o(cov_sh),
+      .scale_zero_o(cov_zero),
+      .scale_busy_o(cov_scale_busy),
+      .scale_trace_o(cov_a_trace),
+      .scale_ms_a_wr_en_o(cov_ms_a_wr_en_o),
+      .scale_ms_a_wr_col_o(cov_ms_a_wr_col_o),
+      .scale_ms_a_wr_line_o(cov_ms_a_wr_line_o),
+      .scale_ms_a_wr_half_o(cov_ms_a_wr_half_o),
+      .scale_ms_a_wr_mask_o(cov_ms_a_wr_mask_o),
+      .scale_ms_a_wr_data_o(cov_ms_a_wr_data_o)
+  );
+
+  // V starts as the identity
+  reg cov_v_active_q;
+  reg cov_v_done_q;
+  reg [EJ_IDX_W-1:0] cov_v_row_q;
+  reg cov_v_half_q;
+  reg cov_v_wr_en_q;
+  reg [EJ_IDX_W-1:0] cov_v_wr_line_q;
+  reg cov_v_wr_half_q;
+  reg [EJ_BANKS*EJ_V_W-1:0] cov_v_wr_data_q;
+  reg [EJ_BANKS*EJ_V_W-1:0] cov_v_data;
+  wire cov_v_two_halves = cov_m > EJ_BANKS[EJ_M_W-1:0];
+  wire cov_v_row_end = ~cov_v_two_halves | cov_v_half_q;
+
+  always @* begin
+    cov_v_data = {EJ_BANKS * EJ_V_W{1'b0}};
+    for (i = 0; i < EJ_BANKS; i = i + 1) begin
+      if (cov_v_row_q == {cov_v_half_q, i[EJ_IDX_W-2:0]}) begin
+        cov_v_data[i*EJ_V_W+:EJ_V_W] = V_ONE;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_v_active_q <= 1'b0;
+      cov_v_done_q <= 1'b0;
+      cov_v_row_q <= {EJ_IDX_W{1'b0}};
+      cov_v_half_q <= 1'b0;
+      cov_v_wr_en_q <= 1'b0;
+      cov_v_wr_line_q <= {EJ_IDX_W{1'b0}};
+      cov_v_wr_half_q <= 1'b0;
+      cov_v_wr_data_q <= {EJ_BANKS * EJ_V_W{1'b0}};
+    end else begin
+      cov_v_wr_en_q   <= cov_v_active_q & cov_run;
+      cov_v_wr_line_q <= cov_v_row_q;
+      cov_v_wr_half_q <= cov_v_half_q;
+      cov_v_wr_data_q <= cov_v_data;
+      if (cov_start_q) begin
+        cov_v_active_q <= 1'b1;
+        cov_v_done_q <= 1'b0;
+        cov_v_row_q <= {EJ_IDX_W{1'b0}};
+        cov_v_half_q <= 1'b0;
+      end else if (!cov_run) begin
+        cov_v_active_q <= 1'b0;
+      end else if (cov_v_active_q) begin
+        cov_v_half_q <= ~cov_v_row_end;
+        if (cov_v_row_end) begin
+          if ({1'b0, cov_v_row_q} == cov_m - 1'b1) begin
+            cov_v_active_q <= 1'b0;
+            cov_v_done_q   <= 1'b1;
+          end else begin
+            cov_v_row_q <= cov_v_row_q + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign cov_ms_v_wr_en_o   = cov_v_wr_en_q;
+  assign cov_ms_v_wr_col_o  = 1'b0;
+  assign cov_ms_v_wr_line_o = cov_v_wr_line_q;
+  assign cov_ms_v_wr_half_o = cov_v_wr_half_q;
+  assign cov_ms_v_wr_mask_o = {EJ_BANKS{cov_v_wr_en_q}};
+  assign cov_ms_v_wr_data_o = cov_v_wr_data_q;
+
+  // sign bits and results of other operations that cov never reads
+  wire cov_unused = ^{
+    rot_tag_i[EJ_ROT_TAG_W-1:1],
+    rot_r0_i,
+    rot_r1_i,
+    cov_subs[EJ_L_W-1],
+    cov_m_round[1:0],
+    cov_cen_re[CEN_W-1],
+    cov_cen_re[15:0],
+    cov_cen_im[CEN_W-1],
+    cov_cen_im[15:0]
+  };
+
+  // completion
+  wire cov_pipe_busy = cov_valid_q1 | cov_valid_q2 | cov_valid_q3 | cov_valid_q4 | cov_req_valid_q |
+      (cov_flight_q != {FLIGHT_W{1'b0}});
+  wire cov_wr_busy = cov_wr_active_q | cov_wa_valid_q | cov_scale_busy;
+  wire cov_quiet = ~cov_start_q & ~cov_seq_active_q & ~cov_pipe_busy & ~cov_wr_busy;
+  wire cov_finish = cov_run & cov_quiet & cov_issue_done & cov_v_done_q & cov_exp_valid &
+      (cov_fifo_cnt_q == {FILL_W{1'b0}}) & (cov_written_q == cov_groups_q);
+  wire cov_stop = cov_run & cov_quiet & cov_abort_q;
+  wire [EJ_EXP_W-1:0] cov_exp = cov_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] +
+      {{(EJ_EXP_W - SH_W) {1'b0}}, cov_sh};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_state_q <= ST_IDLE;
+      cov_ctx_q   <= {EJ_CTX_W{1'b0}};
+      cov_load_q  <= {EJ_LOAD_W{1'b0}};
+      cov_start_q <= 1'b0;
+      cov_abort_q <= 1'b0;
+      cov_live_q  <= 1'b0;
+    end else begin
+      cov_live_q  <= 1'b1;
+      cov_start_q <= 1'b0;
+      case (cov_state_q)
+        ST_IDLE: begin
+          if (cov_accept) begin
+            cov_ctx_q   <= prep_ctx_i;
+            cov_load_q  <= reg_load_i;
+            cov_abort_q <= 1'b0;
+            if (cov_in_ok && jobq_abort_i) begin
+              cov_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
+            end
+            if (cov_in_ok && !jobq_abort_i) begin
+              cov_state_q <= ST_RUN;
+              cov_start_q <= 1'b1;
+            end else begin
+              cov_state_q <= ST_OUT;
+            end
+          end
+        end
+        ST_RUN: begin
+          if (cov_boundary && jobq_abort_i) begin
+            cov_abort_q <= 1'b1;
+          end
+          if (cov_stop) begin
+            cov_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
+            cov_state_q <= ST_OUT;
+          end else if (cov_finish) begin
+            cov_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] <= cov_zero ? {EJ_EXP_W{1'b0}} : cov_exp;
+            cov_ctx_q[EJ_X_TRACE_LSB+:EJ_X_TRACE_W] <= cov_a_trace;
+            cov_ctx_q[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL] <= cov_zero;
+            cov_state_q <= ST_OUT;
+          end
+        end
+        ST_OUT: begin
+          if (cov_handoff) begin
+            cov_state_q <= ST_IDLE;
+          end
+        end
+        default: begin
+          cov_state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // no job is taken while reset is asserted
+  assign cov_ctx_ready_o = cov_live_q && cov_state_q == ST_IDLE;
+  assign cov_ctx_valid_o = cov_state_q == ST_OUT;
+  assign cov_ctx_o = cov_ctx_q;
+  assign cov_own_o = cov_state_q != ST_IDLE;
 
 endmodule

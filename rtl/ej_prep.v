@@ -83,28 +83,427 @@ module ej_prep (
   input wire [EJ_LANES*EJ_ACC_W-1:0] rot_acc0_i;
   input wire [EJ_LANES*EJ_ACC_W-1:0] rot_acc1_i;
 
-  assign prep_ctx_ready_o = 0;
-  assign prep_ctx_valid_o = 0;
-  assign prep_ctx_o = 0;
-  assign prep_own_o = 0;
-  assign prep_snap_rd_en_o = 0;
-  assign prep_snap_rd_addr_o = 0;
-  assign prep_buf_release_o = 0;
-  assign prep_buf_release_id_o = 0;
-  assign prep_cal_rd_en_o = 0;
-  assign prep_cal_rd_addr_o = 0;
-  assign prep_sat_clear_o = 0;
-  assign prep_snap_o = 0;
-  assign prep_rot_valid_o = 0;
-  assign prep_rot_op_o = 0;
-  assign prep_rot_tag_o = 0;
-  assign prep_rot_shift_o = 0;
-  assign prep_rot_vsat_o = 0;
-  assign prep_rot_a0_o = 0;
-  assign prep_rot_a1_o = 0;
-  assign prep_rot_b0_o = 0;
-  assign prep_rot_b1_o = 0;
-  assign prep_rot_b2_o = 0;
-  assign prep_rot_b3_o = 0;
+  localparam ST_W = 3;
+  localparam [ST_W-1:0] ST_IDLE = 3'd0;
+  localparam [ST_W-1:0] ST_CAL = 3'd1;
+  localparam [ST_W-1:0] ST_CAL_WAIT = 3'd2;
+  localparam [ST_W-1:0] ST_SCALE = 3'd3;
+  localparam [ST_W-1:0] ST_NORM = 3'd4;
+  localparam [ST_W-1:0] ST_NORM_WAIT = 3'd5;
+  localparam [ST_W-1:0] ST_OUT = 3'd6;
+
+  // calibrated part: 24-bit, at most 2^22 in magnitude
+  localparam Z_W = EJ_LANE_A_W;
+  localparam Z_MAG_W = 23;
+  localparam ZWORD_W = EJ_LANES * 2 * Z_W;
+  localparam WORD_W = EJ_SNAP_WORD_W;
+  localparam WORD_CNT_W = WORD_W + 1;
+  localparam CHAN_CNT_W = EJ_L_W;
+  localparam NBITS_W = 5;
+  localparam SHIFT_W = 6;
+  localparam [EJ_ROT_SHIFT_W-1:0] CAL_SHIFT = 6'd9;
+  localparam signed [SHIFT_W-1:0] NORM_TARGET = 6'sd15;
+  localparam signed [EJ_EXP_W-1:0] EXP_BIAS = 8'sd12;
+  localparam TAG_PASS = 3;
+  localparam signed [EJ_SNAP_W-1:0] PART_MAX = 16'sh7fff;
+  localparam signed [EJ_SNAP_W-1:0] PART_MIN = -16'sh8000;
+
+  integer i;
+
+  reg [ST_W-1:0] prep_state_q;
+  reg [EJ_CTX_W-1:0] prep_ctx_q;
+  reg prep_release_q;
+  reg prep_sat_clear_q;
+  reg prep_live_q;
+
+  wire prep_accept = jobq_ctx_valid_i & prep_ctx_ready_o;
+  wire prep_handoff = prep_ctx_valid_o & cov_ctx_ready_i;
+  wire prep_in_ok = jobq_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK;
+
+  wire [EJ_L_W-1:0] prep_l = prep_ctx_q[EJ_X_L_LSB+:EJ_L_W];
+  wire [WORD_CNT_W-1:0] prep_words = prep_l[EJ_L_W-1:2] + {{(WORD_CNT_W - 1) {1'b0}}, |prep_l[1:0]};
+  wire [EJ_CALSET_W-1:0] prep_calset = prep_ctx_q[EJ_X_CALSET_LSB+:EJ_CALSET_W];
+  wire prep_buf = prep_ctx_q[EJ_X_BUF_LSB];
+
+  // calibration pass: one virtual channel read per cycle
+  reg [CHAN_CNT_W-1:0] prep_chan_q;
+  reg prep_rd_en_q;
+  reg [WORD_W:0] prep_snap_addr_q;
+  reg [EJ_CALSET_W+EJ_CH_W-1:0] prep_cal_addr_q;
+  reg [1:0] prep_rd_sel_s1;
+  reg [1:0] prep_rd_lane_s1;
+  reg prep_rd_live_s1;
+  reg [WORD_W-1:0] prep_rd_word_s1;
+  reg prep_rd_valid_s2;
+  reg [1:0] prep_rd_sel_s2;
+  reg [1:0] prep_rd_lane_s2;
+  reg prep_rd_live_s2;
+  reg [WORD_W-1:0] prep_rd_word_s2;
+  reg prep_rd_last_s1;
+  reg prep_rd_last_s2;
+
+  wire [CHAN_CNT_W-1:0] prep_chan_end = {prep_words, 2'b00};
+  wire prep_chan_last = prep_chan_q == prep_chan_end - 1'b1;
+  wire prep_chan_live = prep_chan_q < prep_l;
+  reg [EJ_CH_W-1:0] prep_map_entry;
+
+  // lane request
+  reg prep_req_valid_q;
+  reg [EJ_ROT_TAG_W-1:0] prep_req_tag_q;
+  reg [EJ_ROT_SHIFT_W-1:0] prep_req_shift_q;
+  reg [EJ_LANES*EJ_LANE_A_W-1:0] prep_req_a0_q;
+  reg [EJ_LANES*EJ_LANE_A_W-1:0] prep_req_a1_q;
+  reg [EJ_LANES*EJ_LANE_B_W-1:0] prep_req_b0_q;
+  reg [EJ_LANES*EJ_LANE_B_W-1:0] prep_req_b1_q;
+
+  // results and block exponent
+  reg [WORD_CNT_W-1:0] prep_res_cnt_q;
+  reg [Z_MAG_W-1:0] prep_umax_q;
+  reg signed [SHIFT_W-1:0] prep_scale_q;
+  reg [WORD_CNT_W-1:0] prep_norm_cnt_q;
+  reg prep_norm_rd_q;
+  reg [WORD_W-1:0] prep_norm_word_q;
+  reg [EJ_CH_MAX*EJ_CPLX_W-1:0] prep_snap_q;
+
+  wire prep_res = rot_valid_i & prep_own_o;
+  wire prep_res_cal = prep_res & ~rot_tag_i[TAG_PASS];
+  wire prep_res_norm = prep_res & rot_tag_i[TAG_PASS];
+  wire [WORD_W-1:0] prep_res_word = rot_tag_i[WORD_W-1:0];
+
+  reg [Z_MAG_W-1:0] prep_res_umax;
+  reg [ZWORD_W-1:0] prep_res_zword;
+  reg [EJ_LANES*EJ_CPLX_W-1:0] prep_res_xword;
+  reg [NBITS_W-1:0] prep_nbits;
+  wire [ZWORD_W-1:0] prep_zram_rd_data;
+
+  wire signed [SHIFT_W-1:0] prep_scale = $signed({1'b0, prep_nbits}) - NORM_TARGET;
+  wire [EJ_ROT_SHIFT_W-1:0] prep_norm_shift = prep_scale_q[SHIFT_W-1] ? {EJ_ROT_SHIFT_W{1'b0}} :
+      prep_scale_q;
+  wire [SHIFT_W-1:0] prep_norm_left = prep_scale_q[SHIFT_W-1] ? -prep_scale_q : {SHIFT_W{1'b0}};
+  wire [EJ_LANE_B_W-1:0] prep_norm_gain = {{(EJ_LANE_B_W - 1) {1'b0}}, 1'b1} << prep_norm_left;
+  wire signed [EJ_EXP_W-1:0] prep_exp = {prep_scale_q[SHIFT_W-1], prep_scale_q, 1'b0} + EXP_BIAS;
+
+  function [Z_MAG_W-1:0] redundant_sign;
+    input [Z_W-1:0] part;
+    begin
+      redundant_sign = part[Z_MAG_W-1:0] ^ {Z_MAG_W{part[Z_W-1]}};
+    end
+  endfunction
+
+  function [EJ_SNAP_W-1:0] clamp_part;
+    input [Z_W-1:0] part;
+    begin
+      if ($signed(part) > $signed({{(Z_W - EJ_SNAP_W) {1'b0}}, PART_MAX})) begin
+        clamp_part = PART_MAX;
+      end else if ($signed(part) < $signed({{(Z_W - EJ_SNAP_W) {1'b1}}, PART_MIN})) begin
+        clamp_part = PART_MIN;
+      end else begin
+        clamp_part = part[EJ_SNAP_W-1:0];
+      end
+    end
+  endfunction
+
+  // lane results of one word
+  always @* begin
+    prep_res_umax  = {Z_MAG_W{1'b0}};
+    prep_res_zword = {ZWORD_W{1'b0}};
+    prep_res_xword = {EJ_LANES * EJ_CPLX_W{1'b0}};
+    for (i = 0; i < EJ_LANES; i = i + 1) begin
+      prep_res_umax = prep_res_umax | redundant_sign(rot_r0_i[i*EJ_A_W+:Z_W]) |
+          redundant_sign(rot_r1_i[i*EJ_A_W+:Z_W]);
+      prep_res_zword[i*2*Z_W+:2*Z_W] = {rot_r1_i[i*EJ_A_W+:Z_W], rot_r0_i[i*EJ_A_W+:Z_W]};
+      prep_res_xword[i*EJ_CPLX_W+:EJ_CPLX_W] = {
+        clamp_part(rot_r1_i[i*EJ_A_W+:Z_W]), clamp_part(rot_r0_i[i*EJ_A_W+:Z_W])
+      };
+    end
+  end
+
+  // channel map lookup
+  always @* begin
+    prep_map_entry = {EJ_CH_W{1'b0}};
+    for (i = 0; i < EJ_CH_MAX; i = i + 1) begin
+      if (prep_chan_q[EJ_CH_W-1:0] == i[EJ_CH_W-1:0]) begin
+        prep_map_entry = reg_chmap_i[i*EJ_CH_W+:EJ_CH_W];
+      end
+    end
+  end
+
+  // leading one of the sign-folded maximum
+  always @* begin
+    prep_nbits = {NBITS_W{1'b0}};
+    for (i = 0; i < Z_MAG_W; i = i + 1) begin
+      if (prep_umax_q[i]) begin
+        prep_nbits = i[NBITS_W-1:0] + 1'b1;
+      end
+    end
+  end
+
+  // job control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_state_q <= ST_IDLE;
+      prep_ctx_q <= {EJ_CTX_W{1'b0}};
+      prep_release_q <= 1'b0;
+      prep_sat_clear_q <= 1'b0;
+      prep_live_q <= 1'b0;
+    end else begin
+      prep_live_q <= 1'b1;
+      prep_release_q <= prep_rd_valid_s2 & prep_rd_last_s2;
+      prep_sat_clear_q <= 1'b0;
+      case (prep_state_q)
+        ST_IDLE: begin
+          if (prep_accept) begin
+            prep_ctx_q <= jobq_ctx_i;
+            if (prep_in_ok && jobq_abort_i) begin
+              prep_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
+            end
+            if (prep_in_ok && !jobq_abort_i) begin
+              prep_state_q <= ST_CAL;
+              prep_sat_clear_q <= 1'b1;
+            end else begin
+              prep_state_q   <= ST_OUT;
+              prep_release_q <= 1'b1;
+            end
+          end
+        end
+        ST_CAL: begin
+          if (prep_chan_last) begin
+            prep_state_q <= ST_CAL_WAIT;
+          end
+        end
+        ST_CAL_WAIT: begin
+          if (prep_res_cal && prep_res_cnt_q == prep_words - 1'b1) begin
+            prep_state_q <= ST_SCALE;
+          end
+        end
+        ST_SCALE: begin
+          if (jobq_abort_i) begin
+            prep_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
+            prep_state_q <= ST_OUT;
+          end else begin
+            prep_state_q <= ST_NORM;
+          end
+        end
+        ST_NORM: begin
+          if (prep_norm_cnt_q == prep_words - 1'b1) begin
+            prep_state_q <= ST_NORM_WAIT;
+          end
+        end
+        ST_NORM_WAIT: begin
+          if (prep_res_norm && prep_res_cnt_q == prep_words - 1'b1) begin
+            prep_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] <= prep_exp;
+            prep_state_q <= ST_OUT;
+          end
+        end
+        ST_OUT: begin
+          if (prep_handoff) begin
+            prep_state_q <= ST_IDLE;
+          end
+        end
+        default: begin
+          prep_state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // snapshot and calibration reads
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_chan_q <= {CHAN_CNT_W{1'b0}};
+      prep_rd_en_q <= 1'b0;
+      prep_snap_addr_q <= {(WORD_W + 1) {1'b0}};
+      prep_cal_addr_q <= {(EJ_CALSET_W + EJ_CH_W) {1'b0}};
+      prep_rd_sel_s1 <= 2'd0;
+      prep_rd_lane_s1 <= 2'd0;
+      prep_rd_live_s1 <= 1'b0;
+      prep_rd_word_s1 <= {WORD_W{1'b0}};
+      prep_rd_last_s1 <= 1'b0;
+      prep_rd_valid_s2 <= 1'b0;
+      prep_rd_sel_s2 <= 2'd0;
+      prep_rd_lane_s2 <= 2'd0;
+      prep_rd_live_s2 <= 1'b0;
+      prep_rd_word_s2 <= {WORD_W{1'b0}};
+      prep_rd_last_s2 <= 1'b0;
+    end else begin
+      prep_rd_en_q <= prep_state_q == ST_CAL;
+      if (prep_state_q == ST_CAL) begin
+        prep_chan_q <= prep_chan_q + 1'b1;
+        prep_snap_addr_q <= {prep_buf, prep_map_entry[EJ_CH_W-1:2]};
+        prep_cal_addr_q <= {prep_calset, prep_chan_q[EJ_CH_W-1:0]};
+        prep_rd_sel_s1 <= prep_map_entry[1:0];
+        prep_rd_lane_s1 <= prep_chan_q[1:0];
+        prep_rd_live_s1 <= prep_chan_live;
+        prep_rd_word_s1 <= prep_chan_q[WORD_W+1:2];
+        prep_rd_last_s1 <= prep_chan_last;
+      end else begin
+        prep_chan_q <= {CHAN_CNT_W{1'b0}};
+      end
+      prep_rd_valid_s2 <= prep_rd_en_q;
+      prep_rd_sel_s2   <= prep_rd_sel_s1;
+      prep_rd_lane_s2  <= prep_rd_lane_s1;
+      prep_rd_live_s2  <= prep_rd_live_s1;
+      prep_rd_word_s2  <= prep_rd_word_s1;
+      prep_rd_last_s2  <= prep_rd_last_s1;
+    end
+  end
+
+  assign prep_snap_rd_en_o   = prep_rd_en_q;
+  assign prep_snap_rd_addr_o = prep_snap_addr_q;
+  assign prep_cal_rd_en_o    = prep_rd_en_q;
+  assign prep_cal_rd_addr_o  = prep_cal_addr_q;
+
+  // selected channel and gain
+  reg [EJ_CPLX_W-1:0] prep_rd_chan;
+  wire [EJ_CPLX_W-1:0] prep_rd_x = prep_rd_live_s2 ? prep_rd_chan : {EJ_CPLX_W{1'b0}};
+  wire [2*EJ_CAL_W-1:0] prep_rd_g = prep_rd_live_s2 ? reg_cal_rd_data_i : {2 * EJ_CAL_W{1'b0}};
+  wire [EJ_LANE_A_W-1:0] prep_rd_xr = {
+    {(EJ_LANE_A_W - EJ_SNAP_W) {prep_rd_x[EJ_SNAP_W-1]}}, prep_rd_x[EJ_SNAP_W-1:0]
+  };
+  wire [EJ_LANE_A_W-1:0] prep_rd_xi = {
+    {(EJ_LANE_A_W - EJ_SNAP_W) {prep_rd_x[EJ_CPLX_W-1]}}, prep_rd_x[EJ_CPLX_W-1:EJ_SNAP_W]
+  };
+  wire [EJ_LANE_B_W-1:0] prep_rd_gr = {
+    {(EJ_LANE_B_W - EJ_CAL_W) {prep_rd_g[EJ_CAL_W-1]}}, prep_rd_g[EJ_CAL_W-1:0]
+  };
+  wire [EJ_LANE_B_W-1:0] prep_rd_gi = {
+    {(EJ_LANE_B_W - EJ_CAL_W) {prep_rd_g[2*EJ_CAL_W-1]}}, prep_rd_g[2*EJ_CAL_W-1:EJ_CAL_W]
+  };
+
+  always @* begin
+    prep_rd_chan = {EJ_CPLX_W{1'b0}};
+    for (i = 0; i < EJ_LANES; i = i + 1) begin
+      if (prep_rd_sel_s2 == i[1:0]) begin
+        prep_rd_chan = dma_snap_rd_data_i[i*EJ_CPLX_W+:EJ_CPLX_W];
+      end
+    end
+  end
+
+  // lane requests, calibration gathers four channels, normalization takes a stored word
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_req_valid_q <= 1'b0;
+      prep_req_tag_q <= {EJ_ROT_TAG_W{1'b0}};
+      prep_req_shift_q <= {EJ_ROT_SHIFT_W{1'b0}};
+      prep_req_a0_q <= {EJ_LANES * EJ_LANE_A_W{1'b0}};
+      prep_req_a1_q <= {EJ_LANES * EJ_LANE_A_W{1'b0}};
+      prep_req_b0_q <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
+      prep_req_b1_q <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
+    end else begin
+      prep_req_valid_q <= 1'b0;
+      if (prep_rd_valid_s2) begin
+        for (i = 0; i < EJ_LANES; i = i + 1) begin
+          if (prep_rd_lane_s2 == i[1:0]) begin
+            prep_req_a0_q[i*EJ_LANE_A_W+:EJ_LANE_A_W] <= prep_rd_xr;
+            prep_req_a1_q[i*EJ_LANE_A_W+:EJ_LANE_A_W] <= prep_rd_xi;
+            prep_req_b0_q[i*EJ_LANE_B_W+:EJ_LANE_B_W] <= prep_rd_gr;
+            prep_req_b1_q[i*EJ_LANE_B_W+:EJ_LANE_B_W] <= prep_rd_gi;
+          end
+        end
+        if (prep_rd_lane_s2 == 2'd3) begin
+          prep_req_valid_q <= 1'b1;
+          prep_req_shift_q <= CAL_SHIFT;
+          prep_req_tag_q   <= {{(EJ_ROT_TAG_W - WORD_W) {1'b0}}, prep_rd_word_s2};
+        end
+      end else if (prep_norm_rd_q) begin
+        for (i = 0; i < EJ_LANES; i = i + 1) begin
+          prep_req_a0_q[i*EJ_LANE_A_W+:EJ_LANE_A_W] <= prep_zram_rd_data[i*2*Z_W+:Z_W];
+          prep_req_a1_q[i*EJ_LANE_A_W+:EJ_LANE_A_W] <= prep_zram_rd_data[i*2*Z_W+Z_W+:Z_W];
+          prep_req_b0_q[i*EJ_LANE_B_W+:EJ_LANE_B_W] <= prep_norm_gain;
+          prep_req_b1_q[i*EJ_LANE_B_W+:EJ_LANE_B_W] <= {EJ_LANE_B_W{1'b0}};
+        end
+        prep_req_valid_q <= 1'b1;
+        prep_req_shift_q <= prep_norm_shift;
+        prep_req_tag_q   <= {{(EJ_ROT_TAG_W - WORD_W - 1) {1'b0}}, 1'b1, prep_norm_word_q};
+      end
+    end
+  end
+
+  assign prep_rot_valid_o = prep_req_valid_q;
+  assign prep_rot_op_o = prep_req_valid_q ? EJ_ROT_OP_CMUL : {EJ_ROT_OP_W{1'b0}};
+  assign prep_rot_tag_o = prep_req_valid_q ? prep_req_tag_q : {EJ_ROT_TAG_W{1'b0}};
+  assign prep_rot_shift_o = prep_req_valid_q ? prep_req_shift_q : {EJ_ROT_SHIFT_W{1'b0}};
+  assign prep_rot_vsat_o = 1'b0;
+  assign prep_rot_a0_o = prep_req_a0_q & {EJ_LANES * EJ_LANE_A_W{prep_req_valid_q}};
+  assign prep_rot_a1_o = prep_req_a1_q & {EJ_LANES * EJ_LANE_A_W{prep_req_valid_q}};
+  assign prep_rot_b0_o = prep_req_b0_q & {EJ_LANES * EJ_LANE_B_W{prep_req_valid_q}};
+  assign prep_rot_b1_o = prep_req_b1_q & {EJ_LANES * EJ_LANE_B_W{prep_req_valid_q}};
+  assign prep_rot_b2_o = {EJ_LANES * EJ_LANE_B_W{1'b0}};
+  assign prep_rot_b3_o = {EJ_LANES * EJ_LANE_B_W{1'b0}};
+
+  // calibrated words
+  ej_ram_1r1w #(
+      .DEPTH (EJ_SNAP_BEATS_MAX),
+      .WIDTH (ZWORD_W),
+      .ADDR_W(WORD_W)
+  ) u_zram (
+      .clk(clk),
+      .rd_en_i(prep_state_q == ST_NORM),
+      .rd_addr_i(prep_norm_cnt_q[WORD_W-1:0]),
+      .rd_data_o(prep_zram_rd_data),
+      .wr_en_i(prep_res_cal),
+      .wr_addr_i(prep_res_word),
+      .wr_data_i(prep_res_zword)
+  );
+
+  // exponent search and normalization pass
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_res_cnt_q <= {WORD_CNT_W{1'b0}};
+      prep_umax_q <= {Z_MAG_W{1'b0}};
+      prep_scale_q <= {SHIFT_W{1'b0}};
+      prep_norm_cnt_q <= {WORD_CNT_W{1'b0}};
+      prep_norm_rd_q <= 1'b0;
+      prep_norm_word_q <= {WORD_W{1'b0}};
+    end else begin
+      if (prep_accept) begin
+        prep_res_cnt_q <= {WORD_CNT_W{1'b0}};
+        prep_umax_q <= {Z_MAG_W{1'b0}};
+      end else if (prep_state_q == ST_SCALE) begin
+        prep_res_cnt_q <= {WORD_CNT_W{1'b0}};
+        prep_scale_q   <= prep_scale;
+      end else if (prep_res) begin
+        prep_res_cnt_q <= prep_res_cnt_q + 1'b1;
+        if (prep_res_cal) begin
+          prep_umax_q <= prep_umax_q | prep_res_umax;
+        end
+      end
+      prep_norm_rd_q   <= prep_state_q == ST_NORM;
+      prep_norm_word_q <= prep_norm_cnt_q[WORD_W-1:0];
+      if (prep_state_q == ST_NORM) begin
+        prep_norm_cnt_q <= prep_norm_cnt_q + 1'b1;
+      end else begin
+        prep_norm_cnt_q <= {WORD_CNT_W{1'b0}};
+      end
+    end
+  end
+
+  // prepared snapshot
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_snap_q <= {EJ_CH_MAX * EJ_CPLX_W{1'b0}};
+    end else if (prep_accept) begin
+      prep_snap_q <= {EJ_CH_MAX * EJ_CPLX_W{1'b0}};
+    end else if (prep_res_norm) begin
+      for (i = 0; i < EJ_SNAP_BEATS_MAX; i = i + 1) begin
+        if (prep_res_word == i[WORD_W-1:0]) begin
+          prep_snap_q[i*EJ_LANES*EJ_CPLX_W+:EJ_LANES*EJ_CPLX_W] <= prep_res_xword;
+        end
+      end
+    end
+  end
+
+  // accumulators belong to the dot operations of later owners
+  wire prep_unused = ^{rot_acc0_i, rot_acc1_i, rot_tag_i[EJ_ROT_TAG_W-1:TAG_PASS+1]};
+
+  // no job is taken while reset is asserted
+  assign prep_ctx_ready_o = prep_live_q && prep_state_q == ST_IDLE && own_i == {EJ_OWN_W{1'b0}};
+  assign prep_ctx_valid_o = prep_state_q == ST_OUT;
+  assign prep_ctx_o = prep_ctx_q;
+  assign prep_own_o = prep_state_q != ST_IDLE;
+  assign prep_buf_release_o = prep_release_q;
+  assign prep_buf_release_id_o = prep_buf;
+  assign prep_sat_clear_o = prep_sat_clear_q;
+  assign prep_snap_o = prep_snap_q;
 
 endmodule

@@ -44,8 +44,8 @@ each a signed Q2.14 value). The complex product is exact:
    z_r = rnd(P_r, 9)
    z_i = rnd(P_i, 9)
 
-|P_r| and |P_i| are at most 2^31, so |z| is at most 2^22 and never
-saturates. z carries five fraction bits of the input LSB: a unity gain
+P_r and P_i are at most 2^31 in magnitude, so each part of z is at most 2^22
+in magnitude and never saturates. z carries five fraction bits of the input LSB: a unity gain
 (16384 + 0j) gives z = 32 X exactly.
 
 Block exponent
@@ -222,7 +222,7 @@ The trace and the loaded values are unsigned and carried in 44 bits.
 
 T is the unloaded trace, and delta is T shifted right with rounding to
 nearest, ties up (T is never negative). delta is 0 for LOAD of 42 or more.
-Per subarray the diagonal sums to 2 |x_p|^2, plus a little for the rounded
+Per subarray the diagonal sums to twice the squared norm of x_p, plus a little for the rounded
 center, so T is below 272 × 2^32 + 2^18 < 2^40.1. With LOAD = 1 and M = 16,
 T_L is below 9 T + 8 < 2^43.3, which is why 44 bits are needed.
 
@@ -240,7 +240,7 @@ If T_L is 0 the job is a zero signal (below). Otherwise:
 so T_L / 2^sh lies in [2^21, 2^22), which is [1/4, 1/2) in Q1.23. e is at
 least 28 because a non-zero prepared snapshot has a part of magnitude 2^14 or
 more in some channel below L, and that part alone adds at least 2^29 to T.
-Every |C'[j][k]| is at most T_L, so every code is at most 2^22 in magnitude and
+Every C'[j][k] is at most T_L in magnitude, so every code is at most 2^22 in magnitude and
 no clamp is applied. A[j][k] and A[k][j] are written from one computed value,
 so A is exactly symmetric. Elements outside the leading M × M block are not
 written.

@@ -1,0 +1,91 @@
+module ej_cov_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic prep_ctx_valid_i,
+    input logic cov_ctx_ready_o,
+    input logic cov_ctx_valid_o,
+    input logic jac_ctx_ready_i,
+    input logic [462:0] cov_ctx_o,
+    input logic cov_own_o,
+    input logic cov_rot_valid_o,
+    input logic cov_ms_a_wr_en_o,
+    input logic cov_ms_a_wr_col_o,
+    input logic [3:0] cov_ms_a_wr_line_o,
+    input logic cov_ms_a_wr_half_o,
+    input logic [7:0] cov_ms_a_wr_mask_o,
+    input logic [191:0] cov_ms_a_wr_data_o,
+    input logic cov_ms_v_wr_en_o,
+    input logic [3:0] cov_fifo_cnt_q,
+    input logic [3:0] cov_reserved_q,
+    input logic [3:0] cov_flight_q,
+    input logic cov_capture,
+    input logic cov_pop,
+    input logic cov_res,
+    input logic cov_req_valid_q,
+    input logic cov_exp_valid,
+    input logic cov_zero,
+    input logic [4:0] cov_sh
+);
+
+  localparam logic [3:0] FifoDepth = 4'd8;
+
+  a_ctx_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_ctx_valid_o && !jac_ctx_ready_i |=> cov_ctx_valid_o && $stable(
+      cov_ctx_o
+  ));
+
+  a_requests_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cov_rot_valid_o || cov_ms_a_wr_en_o || cov_ms_v_wr_en_o) |-> cov_own_o);
+
+  // group buffer
+  a_buf_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_fifo_cnt_q <= FifoDepth && cov_reserved_q <= FifoDepth &&
+        cov_fifo_cnt_q <= cov_reserved_q);
+
+  a_buf_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_capture |-> cov_fifo_cnt_q < FifoDepth);
+
+  a_buf_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_pop |-> cov_fifo_cnt_q != 0);
+
+  a_result_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_res |-> cov_flight_q != 0);
+
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_flight_q <= 4'd8);
+
+  // every A code is written with the shared exponent, row then column
+  a_write_after_exp :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_ms_a_wr_en_o |-> cov_exp_valid);
+
+  a_write_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_ms_a_wr_en_o |-> cov_ms_a_wr_mask_o != 8'd0);
+
+  a_column_follows_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_ms_a_wr_en_o && !cov_ms_a_wr_col_o |=> cov_ms_a_wr_en_o && cov_ms_a_wr_col_o &&
+        $stable(
+      cov_ms_a_wr_line_o
+  ) && $stable(
+      cov_ms_a_wr_half_o
+  ) && $stable(
+      cov_ms_a_wr_mask_o
+  ) && $stable(
+      cov_ms_a_wr_data_o
+  ));
+
+  a_column_after_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_ms_a_wr_en_o && cov_ms_a_wr_col_o |-> $past(
+      cov_ms_a_wr_en_o && !cov_ms_a_wr_col_o
+  ));
+
+  a_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_exp_valid && !cov_zero |-> cov_sh >= 5'd7 && cov_sh <= 5'd22);
+
+endmodule

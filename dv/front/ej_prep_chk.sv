@@ -1,0 +1,74 @@
+module ej_prep_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic jobq_ctx_valid_i,
+    input logic prep_ctx_ready_o,
+    input logic prep_ctx_valid_o,
+    input logic cov_ctx_ready_i,
+    input logic [462:0] prep_ctx_o,
+    input logic prep_own_o,
+    input logic [4:0] own_i,
+    input logic prep_rot_valid_o,
+    input logic prep_snap_rd_en_o,
+    input logic prep_cal_rd_en_o,
+    input logic prep_buf_release_o,
+    input logic prep_sat_clear_o,
+    input logic rot_valid_i,
+    input logic [2:0] prep_state_q
+);
+
+  localparam logic [2:0] StIdle = 3'd0;
+  localparam logic [2:0] StScale = 3'd3;
+  localparam logic [2:0] StOut = 3'd6;
+
+  wire accept = jobq_ctx_valid_i && prep_ctx_ready_o;
+  wire handoff = prep_ctx_valid_o && cov_ctx_ready_i;
+
+  // the chain holds one job at a time
+  a_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) prep_ctx_ready_o |-> own_i == 5'd0);
+
+  a_ctx_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prep_ctx_valid_o && !cov_ctx_ready_i |=> prep_ctx_valid_o && $stable(
+      prep_ctx_o
+  ));
+
+  a_own_span :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |=> prep_own_o);
+
+  a_rot_own :
+  assert property (@(posedge clk) disable iff (!rst_n) prep_rot_valid_o |-> prep_own_o);
+
+  a_reads_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (prep_snap_rd_en_o || prep_cal_rd_en_o) |-> prep_own_o);
+
+  // every result returns before the context moves on
+  a_results_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_valid_i && prep_own_o |-> prep_state_q != StIdle && prep_state_q != StScale &&
+        prep_state_q != StOut);
+
+  a_clear_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) prep_sat_clear_o |-> $past(accept));
+
+  // one buffer release for every job
+  logic released_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q <= 1'b0;
+    end else if (accept) begin
+      released_q <= 1'b0;
+    end else if (prep_buf_release_o) begin
+      released_q <= 1'b1;
+    end
+  end
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n) prep_buf_release_o |-> !released_q);
+
+  a_release_before_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff |-> released_q || prep_buf_release_o);
+
+endmodule

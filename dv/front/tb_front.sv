@@ -1,0 +1,986 @@
+module tb_front;
+
+  `include "ej_defs.vh"
+  `include "ej_layout.vh"
+
+  import "DPI-C" function void ej_dpi_job(
+    input int cfg[256],
+    input byte unsigned desc[32],
+    input byte unsigned snap[128],
+    input int ring,
+    input int index,
+    input int desc_err,
+    input int snap_err,
+    output byte unsigned rec[64]
+  );
+
+  import "DPI-C" function void ej_dpi_job_trace(
+    output int snap_prep[64],
+    output int a_in[256],
+    output int a_out[256],
+    output int v_out[256],
+    output int eig[16],
+    output int idx[16],
+    output int trace,
+    output int blk_exp,
+    output int sweeps
+  );
+
+  localparam int CalUnity = 16384;
+  localparam int Lanes = EJ_LANES;
+
+  typedef struct {
+    string name;
+    int tag;
+    int code;
+    int l;
+    int m;
+    int calset;
+    int load;
+    int buf_id;
+    bit abort_at_start;
+    int abort_after;
+    int map[32];
+    int cal[4][32];
+    int snap_re[32];
+    int snap_im[32];
+    // expected values
+    bit have_model;
+    int model_prep[64];
+    int model_a[256];
+    int model_trace;
+    int model_exp;
+    int model_flags;
+    int spec_prep[64];
+    longint spec_a[256];
+    int spec_trace;
+    int spec_exp;
+    bit spec_zero;
+  } job_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // chain ends driven by the testbench
+  logic jobq_ctx_valid;
+  logic [EJ_CTX_W-1:0] jobq_ctx;
+  logic jobq_abort;
+  logic jac_ctx_ready;
+  logic jac_own;
+  logic jac_drop;
+
+  // the downstream unit owns the chain from the cycle after it takes the job
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) jac_own <= 1'b0;
+    else if (jac_ctx_ready && cov_ctx_valid) jac_own <= 1'b1;
+    else if (jac_drop) jac_own <= 1'b0;
+  end
+  logic [EJ_CH_MAX*EJ_CH_W-1:0] reg_chmap;
+  logic [EJ_LOAD_W-1:0] reg_load;
+
+  wire prep_ctx_ready;
+  wire prep_ctx_valid;
+  wire [EJ_CTX_W-1:0] prep_ctx;
+  wire prep_own;
+  wire cov_ctx_ready;
+  wire cov_ctx_valid;
+  wire [EJ_CTX_W-1:0] cov_ctx;
+  wire cov_own;
+  wire [EJ_OWN_W-1:0] own = {2'b00, jac_own, cov_own, prep_own};
+
+  wire prep_snap_rd_en;
+  wire [EJ_SNAP_WORD_W:0] prep_snap_rd_addr;
+  logic [EJ_AXI_DATA_W-1:0] dma_snap_rd_data;
+  wire prep_buf_release;
+  wire prep_buf_release_id;
+  wire prep_cal_rd_en;
+  wire [EJ_CALSET_W+EJ_CH_W-1:0] prep_cal_rd_addr;
+  logic [2*EJ_CAL_W-1:0] reg_cal_rd_data;
+  wire prep_sat_clear;
+  wire [EJ_CH_MAX*EJ_CPLX_W-1:0] prep_snap;
+
+  wire prep_rot_valid;
+  wire [EJ_ROT_OP_W-1:0] prep_rot_op;
+  wire [EJ_ROT_TAG_W-1:0] prep_rot_tag;
+  wire [EJ_ROT_SHIFT_W-1:0] prep_rot_shift;
+  wire prep_rot_vsat;
+  wire [EJ_LANES*EJ_LANE_A_W-1:0] prep_rot_a0;
+  wire [EJ_LANES*EJ_LANE_A_W-1:0] prep_rot_a1;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] prep_rot_b0;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] prep_rot_b1;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] prep_rot_b2;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] prep_rot_b3;
+  wire cov_rot_valid;
+  wire [EJ_ROT_OP_W-1:0] cov_rot_op;
+  wire [EJ_ROT_TAG_W-1:0] cov_rot_tag;
+  wire [EJ_ROT_SHIFT_W-1:0] cov_rot_shift;
+  wire cov_rot_vsat;
+  wire [EJ_LANES*EJ_LANE_A_W-1:0] cov_rot_a0;
+  wire [EJ_LANES*EJ_LANE_A_W-1:0] cov_rot_a1;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] cov_rot_b0;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] cov_rot_b1;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] cov_rot_b2;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] cov_rot_b3;
+
+  wire rot_valid;
+  wire [EJ_ROT_TAG_W-1:0] rot_tag;
+  wire [EJ_LANES*EJ_A_W-1:0] rot_r0;
+  wire [EJ_LANES*EJ_A_W-1:0] rot_r1;
+  wire [EJ_LANES*EJ_ACC_W-1:0] rot_acc0;
+  wire [EJ_LANES*EJ_ACC_W-1:0] rot_acc1;
+  wire [EJ_SAT_W-1:0] rot_sat_count;
+
+  wire cov_ms_a_wr_en;
+  wire cov_ms_a_wr_col;
+  wire [EJ_IDX_W-1:0] cov_ms_a_wr_line;
+  wire cov_ms_a_wr_half;
+  wire [EJ_BANKS-1:0] cov_ms_a_wr_mask;
+  wire [EJ_BANKS*EJ_A_W-1:0] cov_ms_a_wr_data;
+  wire cov_ms_v_wr_en;
+  wire cov_ms_v_wr_col;
+  wire [EJ_IDX_W-1:0] cov_ms_v_wr_line;
+  wire cov_ms_v_wr_half;
+  wire [EJ_BANKS-1:0] cov_ms_v_wr_mask;
+  wire [EJ_BANKS*EJ_V_W-1:0] cov_ms_v_wr_data;
+
+  logic tb_rd_en;
+  logic tb_rd_col;
+  logic [EJ_IDX_W-1:0] tb_rd_line;
+  logic tb_rd_half;
+  wire [EJ_BANKS*EJ_A_W-1:0] ms_a_rd_data;
+  wire [EJ_BANKS*EJ_V_W-1:0] ms_v_rd_data;
+
+  // snapshot buffers and calibration table
+  logic [EJ_AXI_DATA_W-1:0] snap_buf[2][EJ_SNAP_BEATS_MAX];
+  logic [2*EJ_CAL_W-1:0] cal_table[EJ_CAL_SETS][EJ_CH_MAX];
+
+  always @(posedge clk) begin
+    if (prep_snap_rd_en)
+      dma_snap_rd_data <= snap_buf[prep_snap_rd_addr[EJ_SNAP_WORD_W]][prep_snap_rd_addr[EJ_SNAP_WORD_W-1:0]];
+    if (prep_cal_rd_en)
+      reg_cal_rd_data <= cal_table[prep_cal_rd_addr[EJ_CH_W+:EJ_CALSET_W]][prep_cal_rd_addr[EJ_CH_W-1:0]];
+  end
+
+  // owner multiplexers, as at the top level
+  wire rot_req_valid = (own[EJ_OWN_PREP] & prep_rot_valid) | (own[EJ_OWN_COV] & cov_rot_valid);
+  wire [EJ_ROT_OP_W-1:0] rot_req_op = ({EJ_ROT_OP_W{own[EJ_OWN_PREP]}} & prep_rot_op) |
+      ({EJ_ROT_OP_W{own[EJ_OWN_COV]}} & cov_rot_op);
+  wire [EJ_ROT_TAG_W-1:0] rot_req_tag = ({EJ_ROT_TAG_W{own[EJ_OWN_PREP]}} & prep_rot_tag) |
+      ({EJ_ROT_TAG_W{own[EJ_OWN_COV]}} & cov_rot_tag);
+  wire [EJ_ROT_SHIFT_W-1:0] rot_req_shift = ({EJ_ROT_SHIFT_W{own[EJ_OWN_PREP]}} & prep_rot_shift) |
+      ({EJ_ROT_SHIFT_W{own[EJ_OWN_COV]}} & cov_rot_shift);
+  wire rot_req_vsat = (own[EJ_OWN_PREP] & prep_rot_vsat) | (own[EJ_OWN_COV] & cov_rot_vsat);
+  wire [EJ_LANES*EJ_LANE_A_W-1:0] rot_req_a0 = ({EJ_LANES*EJ_LANE_A_W{own[EJ_OWN_PREP]}} & prep_rot_a0) |
+      ({EJ_LANES*EJ_LANE_A_W{own[EJ_OWN_COV]}} & cov_rot_a0);
+  wire [EJ_LANES*EJ_LANE_A_W-1:0] rot_req_a1 = ({EJ_LANES*EJ_LANE_A_W{own[EJ_OWN_PREP]}} & prep_rot_a1) |
+      ({EJ_LANES*EJ_LANE_A_W{own[EJ_OWN_COV]}} & cov_rot_a1);
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] rot_req_b0 = ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_PREP]}} & prep_rot_b0) |
+      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_COV]}} & cov_rot_b0);
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] rot_req_b1 = ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_PREP]}} & prep_rot_b1) |
+      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_COV]}} & cov_rot_b1);
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] rot_req_b2 = ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_PREP]}} & prep_rot_b2) |
+      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_COV]}} & cov_rot_b2);
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] rot_req_b3 = ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_PREP]}} & prep_rot_b3) |
+      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_COV]}} & cov_rot_b3);
+
+  wire ms_a_wr_en = own[EJ_OWN_COV] & cov_ms_a_wr_en;
+  wire ms_v_wr_en = own[EJ_OWN_COV] & cov_ms_v_wr_en;
+
+  ej_prep u_prep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .jobq_ctx_valid_i(jobq_ctx_valid),
+      .prep_ctx_ready_o(prep_ctx_ready),
+      .jobq_ctx_i(jobq_ctx),
+      .prep_ctx_valid_o(prep_ctx_valid),
+      .cov_ctx_ready_i(cov_ctx_ready),
+      .prep_ctx_o(prep_ctx),
+      .prep_own_o(prep_own),
+      .jobq_abort_i(jobq_abort),
+      .own_i(own),
+      .prep_snap_rd_en_o(prep_snap_rd_en),
+      .prep_snap_rd_addr_o(prep_snap_rd_addr),
+      .dma_snap_rd_data_i(dma_snap_rd_data),
+      .prep_buf_release_o(prep_buf_release),
+      .prep_buf_release_id_o(prep_buf_release_id),
+      .reg_chmap_i(reg_chmap),
+      .prep_cal_rd_en_o(prep_cal_rd_en),
+      .prep_cal_rd_addr_o(prep_cal_rd_addr),
+      .reg_cal_rd_data_i(reg_cal_rd_data),
+      .prep_sat_clear_o(prep_sat_clear),
+      .prep_snap_o(prep_snap),
+      .prep_rot_valid_o(prep_rot_valid),
+      .prep_rot_op_o(prep_rot_op),
+      .prep_rot_tag_o(prep_rot_tag),
+      .prep_rot_shift_o(prep_rot_shift),
+      .prep_rot_vsat_o(prep_rot_vsat),
+      .prep_rot_a0_o(prep_rot_a0),
+      .prep_rot_a1_o(prep_rot_a1),
+      .prep_rot_b0_o(prep_rot_b0),
+      .prep_rot_b1_o(prep_rot_b1),
+      .prep_rot_b2_o(prep_rot_b2),
+      .prep_rot_b3_o(prep_rot_b3),
+      .rot_valid_i(rot_valid),
+      .rot_tag_i(rot_tag),
+      .rot_r0_i(rot_r0),
+      .rot_r1_i(rot_r1),
+      .rot_acc0_i(rot_acc0),
+      .rot_acc1_i(rot_acc1)
+  );
+
+  ej_cov u_cov (
+      .clk(clk),
+      .rst_n(rst_n),
+      .prep_ctx_valid_i(prep_ctx_valid),
+      .cov_ctx_ready_o(cov_ctx_ready),
+      .prep_ctx_i(prep_ctx),
+      .cov_ctx_valid_o(cov_ctx_valid),
+      .jac_ctx_ready_i(jac_ctx_ready),
+      .cov_ctx_o(cov_ctx),
+      .cov_own_o(cov_own),
+      .jobq_abort_i(jobq_abort),
+      .prep_snap_i(prep_snap),
+      .reg_load_i(reg_load),
+      .cov_rot_valid_o(cov_rot_valid),
+      .cov_rot_op_o(cov_rot_op),
+      .cov_rot_tag_o(cov_rot_tag),
+      .cov_rot_shift_o(cov_rot_shift),
+      .cov_rot_vsat_o(cov_rot_vsat),
+      .cov_rot_a0_o(cov_rot_a0),
+      .cov_rot_a1_o(cov_rot_a1),
+      .cov_rot_b0_o(cov_rot_b0),
+      .cov_rot_b1_o(cov_rot_b1),
+      .cov_rot_b2_o(cov_rot_b2),
+      .cov_rot_b3_o(cov_rot_b3),
+      .rot_valid_i(rot_valid),
+      .rot_tag_i(rot_tag),
+      .rot_r0_i(rot_r0),
+      .rot_r1_i(rot_r1),
+      .rot_acc0_i(rot_acc0),
+      .rot_acc1_i(rot_acc1),
+      .cov_ms_a_wr_en_o(cov_ms_a_wr_en),
+      .cov_ms_a_wr_col_o(cov_ms_a_wr_col),
+      .cov_ms_a_wr_line_o(cov_ms_a_wr_line),
+      .cov_ms_a_wr_half_o(cov_ms_a_wr_half),
+      .cov_ms_a_wr_mask_o(cov_ms_a_wr_mask),
+      .cov_ms_a_wr_data_o(cov_ms_a_wr_data),
+      .cov_ms_v_wr_en_o(cov_ms_v_wr_en),
+      .cov_ms_v_wr_col_o(cov_ms_v_wr_col),
+      .cov_ms_v_wr_line_o(cov_ms_v_wr_line),
+      .cov_ms_v_wr_half_o(cov_ms_v_wr_half),
+      .cov_ms_v_wr_mask_o(cov_ms_v_wr_mask),
+      .cov_ms_v_wr_data_o(cov_ms_v_wr_data)
+  );
+
+  ej_rot u_rot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rot_valid_i(rot_req_valid),
+      .rot_op_i(rot_req_op),
+      .rot_tag_i(rot_req_tag),
+      .rot_shift_i(rot_req_shift),
+      .rot_vsat_i(rot_req_vsat),
+      .rot_a0_i(rot_req_a0),
+      .rot_a1_i(rot_req_a1),
+      .rot_b0_i(rot_req_b0),
+      .rot_b1_i(rot_req_b1),
+      .rot_b2_i(rot_req_b2),
+      .rot_b3_i(rot_req_b3),
+      .rot_sat_clear_i(prep_sat_clear),
+      .rot_valid_o(rot_valid),
+      .rot_tag_o(rot_tag),
+      .rot_r0_o(rot_r0),
+      .rot_r1_o(rot_r1),
+      .rot_acc0_o(rot_acc0),
+      .rot_acc1_o(rot_acc1),
+      .rot_sat_count_o(rot_sat_count)
+  );
+
+  ej_mstore u_mstore (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ms_a_rd_en_i(tb_rd_en),
+      .ms_a_rd_col_i(tb_rd_col),
+      .ms_a_rd_line_i(tb_rd_line),
+      .ms_a_rd_half_i(tb_rd_half),
+      .ms_a_rd_data_o(ms_a_rd_data),
+      .ms_a_wr_en_i(ms_a_wr_en),
+      .ms_a_wr_col_i(cov_ms_a_wr_col),
+      .ms_a_wr_line_i(cov_ms_a_wr_line),
+      .ms_a_wr_half_i(cov_ms_a_wr_half),
+      .ms_a_wr_mask_i(cov_ms_a_wr_mask),
+      .ms_a_wr_data_i(cov_ms_a_wr_data),
+      .ms_v_rd_en_i(tb_rd_en),
+      .ms_v_rd_col_i(tb_rd_col),
+      .ms_v_rd_line_i(tb_rd_line),
+      .ms_v_rd_half_i(tb_rd_half),
+      .ms_v_rd_data_o(ms_v_rd_data),
+      .ms_v_wr_en_i(ms_v_wr_en),
+      .ms_v_wr_col_i(cov_ms_v_wr_col),
+      .ms_v_wr_line_i(cov_ms_v_wr_line),
+      .ms_v_wr_half_i(cov_ms_v_wr_half),
+      .ms_v_wr_mask_i(cov_ms_v_wr_mask),
+      .ms_v_wr_data_i(cov_ms_v_wr_data)
+  );
+
+  bind ej_prep ej_prep_chk u_prep_chk (.*);
+  bind ej_cov ej_cov_chk u_cov_chk (.*);
+
+  // scoreboard state
+  job_t pending[$];
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+  int unsigned jobs_done = 0;
+  int unsigned releases[2];
+  int unsigned sat_clears = 0;
+  int unsigned aborted_mid = 0;
+  int unsigned cycles_prep[$];
+  int unsigned cycles_cov[$];
+  bit use_model = 1'b1;
+  int max_report = 30;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= max_report) $display("  FAIL %s", what);
+  endfunction
+
+  function automatic void expect_eq(string what, longint seen, longint want);
+    checks++;
+    if (seen != want) fail($sformatf("%s: seen %0d expected %0d", what, seen, want));
+  endfunction
+
+  // reference arithmetic of the specification, written from the document
+  function automatic longint rnd(longint x, int s);
+    if (s <= 0) return x;
+    return (x + (longint'(1) <<< (s - 1)) - ((x < 0) ? 1 : 0)) >>> s;
+  endfunction
+
+  function automatic int sext16(int v);
+    return int'(shortint'(v));
+  endfunction
+
+  function automatic void spec_job(ref job_t job);
+    longint z_re[32];
+    longint z_im[32];
+    longint u_all = 0;
+    int n = 0;
+    int s;
+    longint x_re[32];
+    longint x_im[32];
+    longint c[16][16];
+    longint t = 0;
+    longint delta = 0;
+    longint tl;
+    int e = 0;
+    int sh = 0;
+    int h = job.m / 2;
+    int p_cnt = job.l - job.m + 1;
+    longint k_sqrt2 = 92682;
+    for (int m = 0; m < 32; m++) begin
+      z_re[m] = 0;
+      z_im[m] = 0;
+      if (m < job.l) begin
+        longint xr = longint'(job.snap_re[job.map[m]]);
+        longint xi = longint'(job.snap_im[job.map[m]]);
+        longint gr = longint'(sext16(job.cal[job.calset][m]));
+        longint gi = longint'(sext16(job.cal[job.calset][m] >>> 16));
+        z_re[m] = rnd(xr * gr - xi * gi, 9);
+        z_im[m] = rnd(xr * gi + xi * gr, 9);
+        u_all |= (z_re[m] < 0) ? -z_re[m] - 1 : z_re[m];
+        u_all |= (z_im[m] < 0) ? -z_im[m] - 1 : z_im[m];
+      end
+    end
+    while ((longint'(1) <<< n) <= u_all && u_all != 0) n++;
+    s = n - 15;
+    for (int m = 0; m < 32; m++) begin
+      if (s >= 0) begin
+        x_re[m] = rnd(z_re[m], s);
+        x_im[m] = rnd(z_im[m], s);
+        if (x_re[m] > 32767) x_re[m] = 32767;
+        if (x_im[m] > 32767) x_im[m] = 32767;
+        if (x_re[m] < -32768) x_re[m] = -32768;
+        if (x_im[m] < -32768) x_im[m] = -32768;
+      end else begin
+        x_re[m] = z_re[m] <<< -s;
+        x_im[m] = z_im[m] <<< -s;
+      end
+      job.spec_prep[2*m]   = int'(x_re[m]);
+      job.spec_prep[2*m+1] = int'(x_im[m]);
+    end
+    foreach (c[i, j]) c[i][j] = 0;
+    for (int p = 0; p < p_cnt; p++) begin
+      longint y_re[16];
+      longint y_im[16];
+      for (int i = 0; i < h; i++) begin
+        int lo = p + i;
+        int hi = p + job.m - 1 - i;
+        y_re[2*i]   = x_re[lo] + x_re[hi];
+        y_im[2*i]   = x_im[lo] + x_im[hi];
+        y_re[2*i+1] = x_im[lo] - x_im[hi];
+        y_im[2*i+1] = x_re[hi] - x_re[lo];
+      end
+      if (job.m % 2 == 1) begin
+        y_re[job.m-1] = rnd(k_sqrt2 * x_re[p+h], 16);
+        y_im[job.m-1] = rnd(k_sqrt2 * x_im[p+h], 16);
+      end
+      for (int i = 0; i < job.m; i++)
+      for (int j = 0; j < job.m; j++) c[i][j] += y_re[i] * y_re[j] + y_im[i] * y_im[j];
+    end
+    for (int i = 0; i < job.m; i++) t += c[i][i];
+    if (job.load != 0) delta = (t + (longint'(1) <<< (job.load - 1))) >>> job.load;
+    if (job.load >= 62) delta = 0;
+    tl = t + job.m * delta;
+    job.spec_zero = tl == 0;
+    if (tl != 0) begin
+      while ((longint'(1) <<< (e + 1)) <= tl) e++;
+      sh = e - 21;
+    end
+    job.spec_trace = 0;
+    for (int i = 0; i < 256; i++) job.spec_a[i] = 0;
+    for (int i = 0; i < job.m; i++)
+    for (int j = 0; j < job.m; j++) begin
+      job.spec_a[16*i+j] = rnd(c[i][j] + ((i == j) ? delta : 0), sh);
+      if (i == j) job.spec_trace += int'(job.spec_a[16*i+j]);
+    end
+    job.spec_exp = job.spec_zero ? 0 : 2 * s + 12 + sh;
+  endfunction
+
+  // model image of one job
+  function automatic void model_job(ref job_t job);
+    int cfg[256];
+    byte unsigned desc[32];
+    byte unsigned snap[128];
+    byte unsigned rec[64];
+    int snap_prep[64];
+    int a_in[256];
+    int a_out[256];
+    int v_out[256];
+    int eig[16];
+    int idx[16];
+    int trace;
+    int blk_exp;
+    int sweeps;
+    foreach (cfg[i]) cfg[i] = 0;
+    cfg[0] = 16;
+    cfg[1] = job.load;
+    for (int m = 0; m < 32; m++) cfg[32+m] = job.map[m];
+    for (int set = 0; set < 4; set++)
+    for (int ch = 0; ch < 32; ch++) cfg[128+32*set+ch] = job.cal[set][ch];
+    foreach (desc[i]) desc[i] = 8'h00;
+    desc[1] = 8'h10;
+    for (int i = 0; i < 4; i++) desc[8+i] = byte'(job.tag >> (8 * i));
+    desc[12] = byte'(job.l);
+    desc[13] = byte'(job.m);
+    desc[15] = byte'(job.calset);
+    desc[18] = 8'h00;
+    desc[19] = 8'h01;
+    desc[20] = 8'd64;
+    for (int ch = 0; ch < 32; ch++) begin
+      snap[4*ch+0] = byte'(job.snap_re[ch]);
+      snap[4*ch+1] = byte'(job.snap_re[ch] >> 8);
+      snap[4*ch+2] = byte'(job.snap_im[ch]);
+      snap[4*ch+3] = byte'(job.snap_im[ch] >> 8);
+    end
+    ej_dpi_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+    ej_dpi_job_trace(snap_prep, a_in, a_out, v_out, eig, idx, trace, blk_exp, sweeps);
+    job.have_model = 1'b1;
+    job.model_prep = snap_prep;
+    job.model_a = a_in;
+    job.model_trace = trace;
+    job.model_exp = blk_exp;
+    job.model_flags = (rec[4] >> 4) & 7;
+    if ((rec[4] & 7) != EJ_CODE_OK) begin
+      fail($sformatf("%s: model gave code %0d for a valid job", job.name, rec[4] & 7));
+    end
+  endfunction
+
+  // scenario
+  function automatic void random_snapshot(ref job_t job, input int level);
+    for (int ch = 0; ch < 32; ch++) begin
+      job.snap_re[ch] = sext16($urandom()) >>> level;
+      job.snap_im[ch] = sext16($urandom()) >>> level;
+    end
+  endfunction
+
+  function automatic void random_cal(ref job_t job);
+    for (int set = 0; set < 4; set++)
+    for (int ch = 0; ch < 32; ch++) begin
+      case ($urandom_range(
+          3
+      ))
+        0: job.cal[set][ch] = CalUnity;
+        1: job.cal[set][ch] = $urandom();
+        default: begin
+          int re = CalUnity + $urandom_range(4096) - 2048;
+          int im = $urandom_range(4096) - 2048;
+          job.cal[set][ch] = (im << 16) | (re & 16'hffff);
+        end
+      endcase
+    end
+  endfunction
+
+  function automatic void random_map(ref job_t job);
+    for (int m = 0; m < 32; m++) job.map[m] = m;
+    for (int m = 0; m < job.l; m++) job.map[m] = $urandom_range(job.l - 1);
+    for (int m = job.l; m < 32; m++) job.map[m] = $urandom_range(31);
+  endfunction
+
+  function automatic job_t new_job(string name, int l, int m, int load);
+    job_t job;
+    job.name = name;
+    job.tag = $urandom();
+    job.code = EJ_CODE_OK;
+    job.l = l;
+    job.m = m;
+    job.load = load;
+    job.calset = $urandom_range(3);
+    job.abort_at_start = 1'b0;
+    job.abort_after = -1;
+    job.have_model = 1'b0;
+    for (int set = 0; set < 4; set++) for (int ch = 0; ch < 32; ch++) job.cal[set][ch] = CalUnity;
+    for (int ch = 0; ch < 32; ch++) begin
+      job.map[ch] = ch;
+      job.snap_re[ch] = 0;
+      job.snap_im[ch] = 0;
+    end
+    return job;
+  endfunction
+
+  // driver: the next job is offered while the current one is still in cov,
+  // so prep must hold it off until no unit owns the chain
+  int next_buf = 0;
+  task automatic send(input job_t plan_job);
+    logic [EJ_CTX_W-1:0] ctx;
+    job_t job = plan_job;
+    job.buf_id = next_buf;
+    next_buf ^= 1;
+    if (job.code == EJ_CODE_OK && !job.abort_at_start) begin
+      spec_job(job);
+      if (use_model) model_job(job);
+    end
+    // the previous job has left prep, so cov has taken its loading field
+    while (prep_own || prep_ctx_valid) @(negedge clk);
+    // an abort must not reach the job ahead of this one
+    if (job.abort_at_start) while (cov_own || jac_own) @(negedge clk);
+    for (int m = 0; m < 32; m++) reg_chmap[m*EJ_CH_W+:EJ_CH_W] = job.map[m][EJ_CH_W-1:0];
+    for (int set = 0; set < 4; set++)
+      for (int ch = 0; ch < 32; ch++) cal_table[set][ch] = job.cal[set][ch];
+    for (int w = 0; w < EJ_SNAP_BEATS_MAX; w++)
+      for (int k = 0; k < 4; k++) begin
+        snap_buf[job.buf_id][w][32*k+:16] = job.snap_re[4*w+k][15:0];
+        snap_buf[job.buf_id][w][32*k+16+:16] = job.snap_im[4*w+k][15:0];
+      end
+    reg_load = job.load[EJ_LOAD_W-1:0];
+    ctx = '0;
+    ctx[EJ_X_TAG_LSB+:32] = job.tag;
+    ctx[EJ_X_L_LSB+:EJ_L_W] = job.l[EJ_L_W-1:0];
+    ctx[EJ_X_M_LSB+:EJ_M_W] = job.m[EJ_M_W-1:0];
+    ctx[EJ_X_CALSET_LSB+:EJ_CALSET_W] = job.calset[EJ_CALSET_W-1:0];
+    ctx[EJ_X_BUF_LSB] = job.buf_id[0];
+    ctx[EJ_X_CODE_LSB+:EJ_CODE_W] = job.code[EJ_CODE_W-1:0];
+    pending.push_back(job);
+    jobq_ctx = ctx;
+    jobq_ctx_valid = 1'b1;
+    jobq_abort = job.abort_at_start;
+    while (!prep_ctx_ready) @(negedge clk);
+    @(negedge clk);
+    jobq_ctx_valid = 1'b0;
+    jobq_abort = 1'b0;
+    // prep needs a cycle to show ownership
+    @(negedge clk);
+    if (job.abort_after >= 0) begin
+      // the abort stays up until the job has left cov, as it does in the engine
+      for (int k = 0; k < job.abort_after && (prep_own || cov_own); k++) @(negedge clk);
+      if (prep_own || cov_own) begin
+        jobq_abort = 1'b1;
+        while (prep_own || cov_own) @(negedge clk);
+        jobq_abort = 1'b0;
+      end
+    end
+  endtask
+
+  // the job leaves cov: take it as jac would, then read A and V back
+  task automatic receive();
+    job_t job;
+    logic [EJ_CTX_W-1:0] ctx;
+    logic [EJ_A_W-1:0] a_rd[16][16];
+    logic [EJ_V_W-1:0] v_rd[16][16];
+    int code;
+    int trace;
+    int exp_field;
+    int flags;
+    int halves;
+    while (!cov_ctx_valid) @(negedge clk);
+    repeat ($urandom_range(3)) @(negedge clk);
+    ctx = cov_ctx;
+    jac_ctx_ready = 1'b1;
+    @(negedge clk);
+    jac_ctx_ready = 1'b0;
+    job = pending.pop_front();
+    code = int'(ctx[EJ_X_CODE_LSB+:EJ_CODE_W]);
+    trace = int'(ctx[EJ_X_TRACE_LSB+:EJ_X_TRACE_W]);
+    exp_field = int'($signed(ctx[EJ_X_EXP_LSB+:EJ_EXP_W]));
+    flags = int'(ctx[EJ_X_FLAG_LSB+:EJ_FLAG_W]);
+    expect_eq($sformatf("%s tag", job.name), int'(ctx[EJ_X_TAG_LSB+:32]), job.tag);
+    expect_eq($sformatf("%s L", job.name), ctx[EJ_X_L_LSB+:EJ_L_W], job.l);
+    expect_eq($sformatf("%s M", job.name), ctx[EJ_X_M_LSB+:EJ_M_W], job.m);
+    if (job.code != EJ_CODE_OK || job.abort_at_start) begin
+      expect_eq($sformatf("%s code", job.name), code,
+                job.abort_at_start && job.code == EJ_CODE_OK ? EJ_CODE_ABORTED : job.code);
+      expect_eq($sformatf("%s trace untouched", job.name), trace, 0);
+      expect_eq($sformatf("%s exp untouched", job.name), exp_field, 0);
+      jac_drop = 1'b1;
+      @(negedge clk);
+      jac_drop = 1'b0;
+      jobs_done++;
+      return;
+    end
+    if (job.abort_after >= 0 && code == EJ_CODE_ABORTED) begin
+      aborted_mid++;
+      jac_drop = 1'b1;
+      @(negedge clk);
+      jac_drop = 1'b0;
+      jobs_done++;
+      return;
+    end
+    expect_eq($sformatf("%s code", job.name), code, EJ_CODE_OK);
+
+    // read back every row of A and V
+    halves = job.m > 8 ? 2 : 1;
+    for (int i = 0; i < job.m; i++)
+      for (int hv = 0; hv < halves; hv++) begin
+        tb_rd_en   = 1'b1;
+        tb_rd_col  = 1'b0;
+        tb_rd_line = i[EJ_IDX_W-1:0];
+        tb_rd_half = hv[0];
+        @(negedge clk);
+        tb_rd_en = 1'b0;
+        for (int t = 0; t < 8; t++) begin
+          if (8 * hv + t < 16) begin
+            a_rd[i][8*hv+t] = ms_a_rd_data[t*EJ_A_W+:EJ_A_W];
+            v_rd[i][8*hv+t] = ms_v_rd_data[t*EJ_V_W+:EJ_V_W];
+          end
+        end
+      end
+    jac_drop = 1'b1;
+    @(negedge clk);
+    jac_drop = 1'b0;
+
+    // invariants
+    for (int i = 0; i < job.m; i++)
+      for (int j = 0; j < job.m; j++) begin
+        checks++;
+        if (a_rd[i][j] !== a_rd[j][i])
+          fail($sformatf("%s A not symmetric at (%0d,%0d)", job.name, i, j));
+        checks++;
+        if (v_rd[i][j] !== ((i == j) ? 21'h0f_ffff : 21'h0))
+          fail($sformatf("%s V(%0d,%0d) = %h", job.name, i, j, v_rd[i][j]));
+      end
+    begin
+      int diag_sum = 0;
+      for (int i = 0; i < job.m; i++) diag_sum += int'($signed(a_rd[i][i]));
+      expect_eq($sformatf("%s TRACE is the diagonal sum", job.name), trace, diag_sum);
+    end
+    if (flags[EJ_FLAG_ZERO_SIGNAL]) begin
+      expect_eq($sformatf("%s zero signal trace", job.name), trace, 0);
+    end else begin
+      checks++;
+      if (trace < (1 << 21) - 8 || trace > (1 << 22) + 8)
+        fail($sformatf("%s trace %0d out of range", job.name, trace));
+    end
+
+    // specification arithmetic
+    for (int m = 0; m < 32; m++) begin
+      expect_eq($sformatf("%s prep re[%0d] (spec)", job.name, m), sext16(prep_snap[32*m+:16]),
+                job.spec_prep[2*m]);
+      expect_eq($sformatf("%s prep im[%0d] (spec)", job.name, m), sext16(prep_snap[32*m+16+:16]),
+                job.spec_prep[2*m+1]);
+    end
+    for (int i = 0; i < job.m; i++)
+      for (int j = 0; j < job.m; j++)
+        expect_eq($sformatf("%s A(%0d,%0d) (spec)", job.name, i, j), $signed(a_rd[i][j]),
+                  job.spec_a[16*i+j]);
+    expect_eq($sformatf("%s TRACE (spec)", job.name), trace, job.spec_trace);
+    expect_eq($sformatf("%s EXP (spec)", job.name), exp_field, job.spec_exp);
+    expect_eq($sformatf("%s ZERO_SIGNAL (spec)", job.name), flags[EJ_FLAG_ZERO_SIGNAL],
+              job.spec_zero);
+
+    // reference model
+    if (job.have_model) begin
+      for (int m = 0; m < 32; m++) begin
+        expect_eq($sformatf("%s prep re[%0d] (model)", job.name, m), sext16(prep_snap[32*m+:16]),
+                  job.model_prep[2*m]);
+        expect_eq($sformatf("%s prep im[%0d] (model)", job.name, m), sext16(prep_snap[32*m+16+:16]),
+                  job.model_prep[2*m+1]);
+      end
+      for (int i = 0; i < job.m; i++)
+      for (int j = 0; j < job.m; j++)
+      expect_eq($sformatf("%s A(%0d,%0d) (model)", job.name, i, j), $signed(a_rd[i][j]),
+                job.model_a[16*i+j]);
+      expect_eq($sformatf("%s TRACE (model)", job.name), trace, job.model_trace);
+      expect_eq($sformatf("%s EXP (model)", job.name), exp_field, job.model_exp);
+      expect_eq($sformatf("%s ZERO_SIGNAL (model)", job.name), flags[EJ_FLAG_ZERO_SIGNAL],
+                job.model_flags >> EJ_FLAG_ZERO_SIGNAL & 1);
+    end
+    expect_eq($sformatf("%s lane saturations", job.name), rot_sat_count, 0);
+    jobs_done++;
+  endtask
+
+  // side outputs of prep
+  always @(posedge clk) begin
+    if (rst_n && prep_buf_release) releases[prep_buf_release_id]++;
+    if (rst_n && prep_sat_clear) sat_clears++;
+  end
+
+  // cycles each unit owns a job
+  int unsigned own_prep_cycles = 0;
+  int unsigned own_cov_cycles = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      own_prep_cycles = 0;
+      own_cov_cycles  = 0;
+    end else if (prep_own) own_prep_cycles++;
+    else if (own_prep_cycles != 0) begin
+      cycles_prep.push_back(own_prep_cycles);
+      own_prep_cycles = 0;
+    end
+    if (rst_n && cov_own) own_cov_cycles++;
+    else if (rst_n && own_cov_cycles != 0) begin
+      cycles_cov.push_back(own_cov_cycles);
+      own_cov_cycles = 0;
+    end
+  end
+
+  job_t plan[$];
+  int ok_jobs = 0;
+  int bad_jobs = 0;
+
+  function automatic void add(job_t job);
+    plan.push_back(job);
+    if (job.code == EJ_CODE_OK && !job.abort_at_start) ok_jobs++;
+    else bad_jobs++;
+  endfunction
+
+  function automatic void build_plan(int random_jobs);
+    job_t job;
+    int   loads[3] = '{0, 1, 4};
+    // directed corners
+    foreach (loads[k]) begin
+      job = new_job($sformatf("zero_load%0d", loads[k]), 32, 16, loads[k]);
+      add(job);
+      job = new_job($sformatf("min_load%0d", loads[k]), 32, 16, loads[k]);
+      for (int ch = 0; ch < 32; ch++) begin
+        job.snap_re[ch] = -32768;
+        job.snap_im[ch] = -32768;
+      end
+      for (int set = 0; set < 4; set++) for (int ch = 0; ch < 32; ch++) job.cal[set][ch] = CalUnity;
+      add(job);
+      job = new_job($sformatf("max_load%0d", loads[k]), 32, 16, loads[k]);
+      for (int ch = 0; ch < 32; ch++) begin
+        job.snap_re[ch] = 32767;
+        job.snap_im[ch] = 32767;
+      end
+      add(job);
+      job = new_job($sformatf("min_gain_load%0d", loads[k]), 32, 15, loads[k]);
+      for (int ch = 0; ch < 32; ch++) begin
+        job.snap_re[ch] = -32768;
+        job.snap_im[ch] = (ch % 2 == 0) ? -32768 : 32767;
+      end
+      for (int set = 0; set < 4; set++)
+      for (int ch = 0; ch < 32; ch++)
+      job.cal[set][ch] = (ch % 3 == 0) ? 32'h8000_8000 : 32'h7fff_8000;
+      add(job);
+    end
+    for (int m = 4; m <= 16; m++) begin
+      job = new_job($sformatf("m_eq_l_%0d", m), m, m, $urandom_range(1) * 3);
+      random_snapshot(job, $urandom_range(12));
+      random_cal(job);
+      random_map(job);
+      add(job);
+    end
+    // z = 2^20 - 1 rounds up to 2^15 and is clamped
+    job = new_job("clamp", 8, 4, 0);
+    job.calset = 2;
+    job.snap_re[0] = 32767;
+    job.snap_im[0] = -1;
+    job.cal[2][0] = (15872 << 16) | 16384;
+    add(job);
+    job = new_job("tiny", 8, 5, 0);
+    job.snap_re[3] = 1;
+    add(job);
+    job = new_job("tiny_neg", 9, 6, 2);
+    job.snap_im[7] = -1;
+    add(job);
+    job = new_job("load63", 20, 7, 63);
+    random_snapshot(job, 3);
+    add(job);
+    job = new_job("load42", 32, 16, 42);
+    random_snapshot(job, 0);
+    add(job);
+    job = new_job("load41", 32, 16, 41);
+    for (int ch = 0; ch < 32; ch++) begin
+      job.snap_re[ch] = -32768;
+      job.snap_im[ch] = -32768;
+    end
+    add(job);
+    // codes that pass through
+    job = new_job("malformed", 32, 16, 0);
+    job.code = int'(EJ_CODE_MALFORMED);
+    add(job);
+    job = new_job("snap_error", 12, 4, 1);
+    job.code = int'(EJ_CODE_SNAP_ERROR);
+    add(job);
+    for (int n = 0; n < 8; n++) begin
+      job = new_job($sformatf("abort_mid%0d", n), 32, 16, 1);
+      random_snapshot(job, 0);
+      job.abort_after = 60 * n;
+      add(job);
+    end
+    job = new_job("abort_at_start", 32, 16, 0);
+    job.abort_at_start = 1'b1;
+    random_snapshot(job, 0);
+    add(job);
+    // random jobs
+    for (int n = 0; n < random_jobs; n++) begin
+      int m = $urandom_range(16, 4);
+      int l = $urandom_range(32, m);
+      job = new_job(
+          $sformatf(
+              "random%0d_m%0d_l%0d", n, m, l
+          ),
+          l,
+          m,
+          ($urandom_range(
+              3
+          ) == 0) ? 0 : $urandom_range(
+              8)
+      );
+      random_snapshot(job, ($urandom_range(1) == 0) ? 0 : $urandom_range(15));
+      random_cal(job);
+      random_map(job);
+      add(job);
+    end
+    job = new_job("budget_m16_l32", 32, 16, 0);
+    random_snapshot(job, 0);
+    random_map(job);
+    add(job);
+  endfunction
+
+  task automatic run_plan();
+    int unsigned timeout;
+    fork
+      begin
+        foreach (plan[n]) send(plan[n]);
+      end
+    join_none
+    fork
+      begin
+        for (int n = 0; n < plan.size(); n++) receive();
+      end
+      begin
+        timeout = 2000 * (plan.size() + 10);
+        repeat (timeout) @(negedge clk);
+        fail("timeout");
+        $display("FAIL tb_front: %0d of %0d jobs finished", jobs_done, plan.size());
+        $finish;
+      end
+    join_any
+    disable fork;
+    repeat (5) @(negedge clk);
+  endtask
+
+  initial begin
+    int seed;
+    int random_jobs;
+    seed = 1;
+    random_jobs = 60;
+    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    void'($value$plusargs("jobs=%d", random_jobs));
+    if ($test$plusargs("no_model")) use_model = 1'b0;
+    process::self().srandom(seed);
+    jobq_ctx_valid = 1'b0;
+    jobq_ctx = '0;
+    jobq_abort = 1'b0;
+    jac_ctx_ready = 1'b0;
+    jac_drop = 1'b0;
+    reg_chmap = '0;
+    reg_load = '0;
+    tb_rd_en = 1'b0;
+    tb_rd_col = 1'b0;
+    tb_rd_line = '0;
+    tb_rd_half = 1'b0;
+    releases[0] = 0;
+    releases[1] = 0;
+    build_plan(random_jobs);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    run_plan();
+    $display("M = 16, L = 32: prep owns the job %0d cycles, cov %0d cycles until its handoff",
+             cycles_prep[plan.size()-1], cycles_cov[plan.size()-1]);
+    expect_eq("buffer releases", releases[0] + releases[1], plan.size());
+    expect_eq("saturation clears", sat_clears, ok_jobs);
+
+    // reset in the middle of a job, with the next job offered from the first cycle after it
+    for (int n = 0; n < 3; n++) begin
+      job_t job;
+      job = new_job($sformatf("cut%0d", n), 32, 16, 0);
+      random_snapshot(job, 0);
+      fork
+        send(job);
+      join_none
+      repeat (20 + 150 * n) @(negedge clk);
+      disable fork;
+      rst_n = 1'b0;
+      jobq_ctx_valid = 1'b0;
+      jobq_abort = 1'b0;
+      jac_ctx_ready = 1'b0;
+      jac_drop = 1'b0;
+      tb_rd_en = 1'b0;
+      pending.delete();
+      repeat (2) @(negedge clk);
+      plan.delete();
+      job = new_job($sformatf("after_cut%0d_a", n), 32 - n, 9 + n, n);
+      random_snapshot(job, 2);
+      random_map(job);
+      add(job);
+      job = new_job($sformatf("after_cut%0d_b", n), 24, 16, 2);
+      random_snapshot(job, 0);
+      add(job);
+      jobq_ctx = '0;
+      jobq_ctx[EJ_X_CODE_LSB+:EJ_CODE_W] = EJ_CODE_MALFORMED;
+      jobq_ctx[EJ_X_TAG_LSB+:32] = 32'h0c07_0000 + n;
+      jobq_ctx_valid = 1'b1;
+      checks++;
+      if (prep_ctx_ready || cov_ctx_ready) fail($sformatf("cut%0d: ready while in reset", n));
+      rst_n = 1'b1;
+      while (!prep_ctx_ready) @(negedge clk);
+      @(negedge clk);
+      jobq_ctx_valid = 1'b0;
+      while (!cov_ctx_valid) @(negedge clk);
+      expect_eq($sformatf("cut%0d: first job after reset", n), cov_ctx[EJ_X_TAG_LSB+:32],
+                32'h0c07_0000 + n);
+      expect_eq($sformatf("cut%0d: its code", n), cov_ctx[EJ_X_CODE_LSB+:EJ_CODE_W],
+                EJ_CODE_MALFORMED);
+      jac_ctx_ready = 1'b1;
+      @(negedge clk);
+      jac_ctx_ready = 1'b0;
+      jac_drop = 1'b1;
+      @(negedge clk);
+      jac_drop = 1'b0;
+      run_plan();
+    end
+    $display("%0d jobs (%0d aborted in flight), %0d checks, %0d failures%s", jobs_done,
+             aborted_mid, checks, errors, use_model ? "" : " (reference model not used)");
+    if (errors == 0) $display("PASS tb_front");
+    else $display("FAIL tb_front");
+    $finish;
+  end
+
+  final begin
+    if (errors != 0) $fatal(1, "tb_front failed");
+  end
+
+endmodule
