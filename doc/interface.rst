@@ -1115,8 +1115,8 @@ Concurrent requests
    * - A record write error in the cycle in which ``ERROR`` is cleared
      - ``ERROR`` stays set and ``FAULT.INDEX`` takes the new index.
    * - A write of the channel map followed at once by ``ENABLE``
-     - The map write is processed first. Descriptors are accepted from at
-       most 34 cycles after the map write.
+     - The map write is processed first, and the engine starts fetching no
+       later than 34 cycles after the map write.
 
 AXI transactions
 ----------------

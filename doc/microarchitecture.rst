@@ -98,6 +98,13 @@ while the next job runs.
 ``ej_prep`` pulses ``prep_sat_clear_o`` when it starts a job with code OK,
 which clears the lane saturation count.
 
+``ej_jobq`` holds one job context, because it fetches one job ahead. A
+snapshot buffer is released once per job. ``ej_prep`` pulses
+``prep_buf_release_o`` with the job's BUF field for every context it takes
+with code OK (also when it turns the code into ABORTED), after its last
+snapshot read. ``ej_jobq`` frees the buffer itself for a context whose code is
+not OK when it leaves the queue.
+
 Abort
 -----
 

@@ -85,19 +85,396 @@ module ej_jobq (
   input wire res_rec_done_i;
   input wire res_wr_err_i;
 
-  assign jobq_urg_cons_o = 0;
-  assign jobq_nrm_cons_o = 0;
-  assign jobq_busy_o = 0;
-  assign jobq_abort_o = 0;
-  assign jobq_abort_done_o = 0;
-  assign jobq_stopped_o = 0;
-  assign jobq_desc_req_valid_o = 0;
-  assign jobq_desc_req_addr_o = 0;
-  assign jobq_snap_req_valid_o = 0;
-  assign jobq_snap_req_addr_o = 0;
-  assign jobq_snap_req_beats_o = 0;
-  assign jobq_snap_req_buf_o = 0;
-  assign jobq_ctx_valid_o = 0;
-  assign jobq_ctx_o = 0;
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_DESC_REQ = 3'd1;
+  localparam [STATE_W-1:0] ST_DESC_WAIT = 3'd2;
+  localparam [STATE_W-1:0] ST_CHECK = 3'd3;
+  localparam [STATE_W-1:0] ST_SNAP_REQ = 3'd4;
+  localparam [STATE_W-1:0] ST_SNAP_WAIT = 3'd5;
+  localparam [STATE_W-1:0] ST_READY = 3'd6;
+
+  localparam COUNT_W = 4;
+  localparam SPAN_N_W = EJ_BIN_W - 1;
+  localparam SPAN_W = EJ_Q15_W + SPAN_N_W;
+  localparam CHECK_W = 4;
+  localparam [CHECK_W-1:0] CHECK_LAST = SPAN_N_W - 1;
+  localparam [EJ_D_BYTE_W-1:0] M_MIN = EJ_M_MIN;
+  localparam [EJ_D_BYTE_W-1:0] M_MAX = EJ_M_MAX;
+  localparam [EJ_D_BYTE_W-1:0] L_MAX = EJ_CH_MAX;
+  localparam [EJ_D_BYTE_W-1:0] K_MAX = EJ_K_MAX;
+  localparam [EJ_D_BYTE_W-1:0] CALSET_MAX = EJ_CAL_SETS - 1;
+  localparam [EJ_D_HALF_W-1:0] COUNT_MAX = EJ_BIN_MAX;
+  localparam [EJ_STARVE_W-1:0] STARVE_SAT = {EJ_STARVE_W{1'b1}};
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam SNAP_ALIGN = 4;
+  localparam DESC_SHIFT = 5;
+
+  reg [STATE_W-1:0] state_q;
+  reg aborting_q;
+  reg stopped_q;
+  reg [COUNT_W-1:0] accepted_q;
+  reg [EJ_RING_IDX_W-1:0] urg_cons_q;
+  reg [EJ_RING_IDX_W-1:0] nrm_cons_q;
+  reg [EJ_STARVE_W-1:0] starve_count_q;
+  reg [1:0] buf_busy_q;
+
+  // job being fetched
+  reg ring_q;
+  reg normal_waiting_q;
+  reg [EJ_RING_IDX_W-1:0] index_q;
+  reg [EJ_ADDR_W-1:0] desc_addr_q;
+  reg [EJ_D_TAG_W-1:0] tag_q;
+  reg [EJ_D_BYTE_W-1:0] l_q;
+  reg [EJ_D_BYTE_W-1:0] m_q;
+  reg [EJ_D_BYTE_W-1:0] k_q;
+  reg [EJ_D_BYTE_W-1:0] calset_q;
+  reg [EJ_D_HALF_W-1:0] start_q;
+  reg [EJ_D_HALF_W-1:0] step_q;
+  reg [EJ_D_HALF_W-1:0] count_q;
+  reg [EJ_ADDR_W-1:0] snap_addr_q;
+  reg format_bad_q;
+  reg [EJ_CODE_W-1:0] code_q;
+  reg buf_q;
+  reg has_buf_q;
+  reg buf_held_q;
+
+  // span check, (count - 1) * step by shift and add
+  reg [CHECK_W-1:0] check_step_q;
+  reg [SPAN_N_W-1:0] span_n_q;
+  reg [SPAN_W-1:0] span_addend_q;
+  reg [SPAN_W-1:0] span_acc_q;
+
+  // ring state
+  wire urg_ready = reg_urg_prod_i != urg_cons_q;
+  wire nrm_ready = reg_nrm_prod_i != nrm_cons_q;
+  wire starved = (reg_starve_i != 0) && (starve_count_q >= reg_starve_i);
+  wire pick_normal = nrm_ready & (~urg_ready | starved);
+  wire fetch_allowed = reg_enable_i & ~stopped_q & ~aborting_q & ~reg_abort_i;
+  wire fetch_start = (state_q == ST_IDLE) & fetch_allowed & (urg_ready | nrm_ready);
+
+  wire [EJ_RING_IDX_W-1:0] pick_index = pick_normal ? nrm_cons_q : urg_cons_q;
+  wire [EJ_ADDR_W-1:0] pick_base = pick_normal ? reg_nrm_base_i : reg_urg_base_i;
+  wire [EJ_ADDR_W-1:0] pick_offset = {
+    {(EJ_ADDR_W - EJ_RING_IDX_W - DESC_SHIFT) {1'b0}}, pick_index, {DESC_SHIFT{1'b0}}
+  };
+
+  wire [EJ_RING_SIZE_W-1:0] ring_size = ring_q ? reg_urg_size_i : reg_nrm_size_i;
+  wire [EJ_RING_SIZE_W-1:0] index_next = {1'b0, index_q} + 1'b1;
+  wire [EJ_RING_IDX_W-1:0] cons_next = (index_next == ring_size) ? {EJ_RING_IDX_W{1'b0}} :
+      index_next[EJ_RING_IDX_W-1:0];
+
+  // handshakes
+  wire desc_req_valid = (state_q == ST_DESC_REQ) & fetch_allowed;
+  wire desc_accept = desc_req_valid & dma_desc_req_ready_i;
+  wire desc_done = (state_q == ST_DESC_WAIT) & dma_desc_rsp_valid_i;
+  wire buf_free = ~buf_busy_q[0] | ~buf_busy_q[1];
+  wire buf_pick = buf_busy_q[0];
+  wire snap_req_valid = (state_q == ST_SNAP_REQ) & ~aborting_q & buf_held_q;
+  wire snap_accept = snap_req_valid & dma_snap_req_ready_i;
+  wire snap_done = (state_q == ST_SNAP_WAIT) & dma_snap_done_valid_i &
+      (dma_snap_done_buf_i == buf_q);
+  wire ctx_valid = state_q == ST_READY;
+  wire ctx_accept = ctx_valid & prep_ctx_ready_i;
+
+  // prep releases the buffers of jobs with code OK only
+  wire self_release = ctx_accept & has_buf_q & (code_q != EJ_CODE_OK);
+
+  // descriptor fields
+  wire [EJ_DESC_W-1:0] desc = dma_desc_rsp_data_i;
+  wire [EJ_D_ADDR_W-1:0] desc_snap_addr = desc[EJ_D_ADDR_LSB+:EJ_D_ADDR_W];
+  wire desc_addr_bad = (desc_snap_addr[SNAP_ALIGN-1:0] != 0) ||
+      (desc_snap_addr[EJ_D_ADDR_W-1:EJ_ADDR_W] != 0);
+  wire desc_rsvd_bad = desc[EJ_D_RSVD_LSB+:EJ_D_RSVD_W] != 0;
+
+  // descriptor checks
+  wire [EJ_CH_W-1:0] last_channel = l_q[EJ_CH_W-1:0] - 1'b1;
+  wire [EJ_CH_W+2:0] pmax_base = {1'b0, last_channel, 2'b00} + {3'b000, last_channel};
+  wire [EJ_CH_W-1:0] pmax_entry = reg_chmap_pmax_i[pmax_base+:EJ_CH_W];
+  wire [EJ_D_BYTE_W-1:0] k_limit = (m_q > M_MIN) ? K_MAX : m_q - 1'b1;
+  wire m_bad = (m_q < M_MIN) || (m_q > M_MAX);
+  wire l_bad = (l_q < m_q) || (l_q > L_MAX);
+  wire k_bad = k_q > k_limit;
+  wire calset_bad = calset_q > CALSET_MAX;
+  wire count_bad = (count_q == 0) || (count_q > COUNT_MAX);
+  wire span_bad = span_acc_q[SPAN_W-1:EJ_Q15_W] != 0;
+  wire map_bad = {3'b000, pmax_entry} >= l_q;
+  wire malformed = format_bad_q | m_bad | l_bad | k_bad | calset_bad | count_bad | span_bad |
+      map_bad;
+  wire check_done = (state_q == ST_CHECK) && (check_step_q == CHECK_LAST + 1'b1);
+
+  // fetch sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (fetch_start) begin
+            state_q <= ST_DESC_REQ;
+          end
+        end
+        ST_DESC_REQ: begin
+          if (desc_accept) begin
+            state_q <= ST_DESC_WAIT;
+          end else if (!fetch_allowed) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        ST_DESC_WAIT: begin
+          if (desc_done) begin
+            state_q <= dma_desc_rsp_err_i ? ST_READY : ST_CHECK;
+          end
+        end
+        ST_CHECK: begin
+          if (check_done) begin
+            state_q <= (malformed || aborting_q) ? ST_READY : ST_SNAP_REQ;
+          end
+        end
+        ST_SNAP_REQ: begin
+          if (snap_accept) begin
+            state_q <= ST_SNAP_WAIT;
+          end else if (aborting_q) begin
+            state_q <= ST_READY;
+          end
+        end
+        ST_SNAP_WAIT: begin
+          if (snap_done) begin
+            state_q <= ST_READY;
+          end
+        end
+        ST_READY: begin
+          if (ctx_accept) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        default: begin
+          state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // job fields
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_q <= EJ_RING_NORMAL;
+      normal_waiting_q <= 1'b0;
+      index_q <= {EJ_RING_IDX_W{1'b0}};
+      desc_addr_q <= {EJ_ADDR_W{1'b0}};
+      tag_q <= {EJ_D_TAG_W{1'b0}};
+      l_q <= {EJ_D_BYTE_W{1'b0}};
+      m_q <= {EJ_D_BYTE_W{1'b0}};
+      k_q <= {EJ_D_BYTE_W{1'b0}};
+      calset_q <= {EJ_D_BYTE_W{1'b0}};
+      start_q <= {EJ_D_HALF_W{1'b0}};
+      step_q <= {EJ_D_HALF_W{1'b0}};
+      count_q <= {EJ_D_HALF_W{1'b0}};
+      snap_addr_q <= {EJ_ADDR_W{1'b0}};
+      format_bad_q <= 1'b0;
+      code_q <= EJ_CODE_OK;
+      buf_q <= 1'b0;
+      has_buf_q <= 1'b0;
+      buf_held_q <= 1'b0;
+    end else begin
+      if (fetch_start) begin
+        ring_q <= pick_normal ? EJ_RING_NORMAL : EJ_RING_URGENT;
+        normal_waiting_q <= nrm_ready;
+        index_q <= pick_index;
+        desc_addr_q <= pick_base + pick_offset;
+        code_q <= EJ_CODE_OK;
+        has_buf_q <= 1'b0;
+      end
+
+      // a failed read leaves no tag, so the record names the slot instead
+      if (desc_done) begin
+        if (dma_desc_rsp_err_i) begin
+          tag_q <= {ring_q, {(EJ_D_TAG_W - EJ_RING_IDX_W - 1) {1'b0}}, index_q};
+          l_q <= {EJ_D_BYTE_W{1'b0}};
+          m_q <= {EJ_D_BYTE_W{1'b0}};
+          k_q <= {EJ_D_BYTE_W{1'b0}};
+          calset_q <= {EJ_D_BYTE_W{1'b0}};
+          start_q <= {EJ_D_HALF_W{1'b0}};
+          step_q <= {EJ_D_HALF_W{1'b0}};
+          count_q <= {EJ_D_HALF_W{1'b0}};
+          snap_addr_q <= {EJ_ADDR_W{1'b0}};
+          format_bad_q <= 1'b0;
+          code_q <= EJ_CODE_DESC_ERROR;
+        end else begin
+          tag_q <= desc[EJ_D_TAG_LSB+:EJ_D_TAG_W];
+          l_q <= desc[EJ_D_L_LSB+:EJ_D_BYTE_W];
+          m_q <= desc[EJ_D_M_LSB+:EJ_D_BYTE_W];
+          k_q <= desc[EJ_D_K_LSB+:EJ_D_BYTE_W];
+          calset_q <= desc[EJ_D_CALSET_LSB+:EJ_D_BYTE_W];
+          start_q <= desc[EJ_D_START_LSB+:EJ_D_HALF_W];
+          step_q <= desc[EJ_D_STEP_LSB+:EJ_D_HALF_W];
+          count_q <= desc[EJ_D_COUNT_LSB+:EJ_D_HALF_W];
+          snap_addr_q <= desc_snap_addr[EJ_ADDR_W-1:0];
+          format_bad_q <= desc_addr_bad | desc_rsvd_bad;
+        end
+      end
+
+      // jobs that have not reached prep when the abort starts leave as aborted
+      if (check_done && malformed) begin
+        code_q <= EJ_CODE_MALFORMED;
+      end else if (check_done && aborting_q) begin
+        code_q <= EJ_CODE_ABORTED;
+      end
+      if ((state_q == ST_SNAP_REQ) && !snap_accept && aborting_q) begin
+        code_q <= EJ_CODE_ABORTED;
+      end
+
+      // the buffer is picked once, so the request holds while it waits
+      if ((state_q == ST_SNAP_REQ) && !buf_held_q && buf_free) begin
+        buf_q <= buf_pick;
+        buf_held_q <= 1'b1;
+      end
+      if (snap_accept) begin
+        has_buf_q  <= 1'b1;
+        buf_held_q <= 1'b0;
+      end
+      if ((state_q == ST_SNAP_REQ) && aborting_q) begin
+        buf_held_q <= 1'b0;
+      end
+      if (snap_done && dma_snap_done_err_i) begin
+        code_q <= EJ_CODE_SNAP_ERROR;
+      end else if (snap_done && aborting_q) begin
+        code_q <= EJ_CODE_ABORTED;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_step_q <= {CHECK_W{1'b0}};
+      span_n_q <= {SPAN_N_W{1'b0}};
+      span_addend_q <= {SPAN_W{1'b0}};
+      span_acc_q <= {SPAN_W{1'b0}};
+    end else if (desc_done) begin
+      check_step_q <= {CHECK_W{1'b0}};
+      span_n_q <= desc[EJ_D_COUNT_LSB+:SPAN_N_W] - 1'b1;
+      span_addend_q <= {{SPAN_N_W{1'b0}}, desc[EJ_D_STEP_LSB+:EJ_D_HALF_W]};
+      span_acc_q <= {SPAN_W{1'b0}};
+    end else if ((state_q == ST_CHECK) && !check_done) begin
+      check_step_q <= check_step_q + 1'b1;
+      span_n_q <= span_n_q >> 1;
+      span_addend_q <= span_addend_q << 1;
+      if (span_n_q[0]) begin
+        span_acc_q <= span_acc_q + span_addend_q;
+      end
+    end
+  end
+
+  // rings and priority
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urg_cons_q <= {EJ_RING_IDX_W{1'b0}};
+      nrm_cons_q <= {EJ_RING_IDX_W{1'b0}};
+      starve_count_q <= {EJ_STARVE_W{1'b0}};
+    end else begin
+      if (reg_ring_clear_i[EJ_RING_CLR_URG]) begin
+        urg_cons_q <= {EJ_RING_IDX_W{1'b0}};
+      end else if (desc_done && (ring_q == EJ_RING_URGENT)) begin
+        urg_cons_q <= cons_next;
+      end
+      if (reg_ring_clear_i[EJ_RING_CLR_NRM]) begin
+        nrm_cons_q <= {EJ_RING_IDX_W{1'b0}};
+      end else if (desc_done && (ring_q == EJ_RING_NORMAL)) begin
+        nrm_cons_q <= cons_next;
+      end
+
+      if (desc_accept) begin
+        if ((ring_q == EJ_RING_URGENT) && normal_waiting_q) begin
+          if (starve_count_q != STARVE_SAT) begin
+            starve_count_q <= starve_count_q + 1'b1;
+          end
+        end else begin
+          starve_count_q <= {EJ_STARVE_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // snapshot buffers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_busy_q <= 2'b00;
+    end else begin
+      if (snap_accept) begin
+        buf_busy_q[buf_q] <= 1'b1;
+      end
+      if (prep_buf_release_i) begin
+        buf_busy_q[prep_buf_release_id_i] <= 1'b0;
+      end
+      if (self_release) begin
+        buf_busy_q[buf_q] <= 1'b0;
+      end
+    end
+  end
+
+  // accepted jobs, abort and stop
+  wire abort_done = aborting_q & (accepted_q == 0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_q <= {COUNT_W{1'b0}};
+      aborting_q <= 1'b0;
+      stopped_q  <= 1'b0;
+    end else begin
+      if (desc_accept && !res_rec_done_i) begin
+        accepted_q <= accepted_q + COUNT_ONE;
+      end else if (!desc_accept && res_rec_done_i) begin
+        accepted_q <= accepted_q - COUNT_ONE;
+      end
+
+      if (reg_abort_i) begin
+        aborting_q <= 1'b1;
+      end else if (abort_done) begin
+        aborting_q <= 1'b0;
+      end
+
+      if (res_wr_err_i) begin
+        stopped_q <= 1'b1;
+      end else if (!reg_enable_i) begin
+        stopped_q <= 1'b0;
+      end
+    end
+  end
+
+  // job context
+  reg [EJ_CTX_W-1:0] ctx;
+  always @(*) begin
+    ctx = {EJ_CTX_W{1'b0}};
+    ctx[EJ_X_TAG_LSB+:EJ_D_TAG_W] = tag_q;
+    ctx[EJ_X_L_LSB+:EJ_L_W] = l_q[EJ_L_W-1:0];
+    ctx[EJ_X_M_LSB+:EJ_M_W] = m_q[EJ_M_W-1:0];
+    ctx[EJ_X_KREQ_LSB+:EJ_K_W] = k_q[EJ_K_W-1:0];
+    ctx[EJ_X_START_LSB+:EJ_Q15_W] = start_q;
+    ctx[EJ_X_STEP_LSB+:EJ_Q15_W] = step_q;
+    ctx[EJ_X_COUNT_LSB+:EJ_BIN_W] = count_q[EJ_BIN_W-1:0];
+    ctx[EJ_X_CALSET_LSB+:EJ_CALSET_W] = calset_q[EJ_CALSET_W-1:0];
+    ctx[EJ_X_RING_LSB] = ring_q;
+    ctx[EJ_X_INDEX_LSB+:EJ_RING_IDX_W] = index_q;
+    ctx[EJ_X_BUF_LSB] = buf_q;
+    ctx[EJ_X_CODE_LSB+:EJ_CODE_W] = code_q;
+  end
+
+  // snapshot request, ceil(L / 4) beats
+  wire [EJ_SNAP_WORD_W:0] snap_beats = l_q[EJ_SNAP_WORD_W+2:2] + {3'b000, l_q[1:0] != 2'b00};
+
+  assign jobq_urg_cons_o = urg_cons_q;
+  assign jobq_nrm_cons_o = nrm_cons_q;
+  assign jobq_busy_o = accepted_q != 0;
+  assign jobq_abort_o = aborting_q;
+  assign jobq_abort_done_o = abort_done;
+  assign jobq_stopped_o = stopped_q;
+  assign jobq_desc_req_valid_o = desc_req_valid;
+  assign jobq_desc_req_addr_o = desc_addr_q;
+  assign jobq_snap_req_valid_o = snap_req_valid;
+  assign jobq_snap_req_addr_o = snap_addr_q;
+  assign jobq_snap_req_beats_o = snap_beats;
+  assign jobq_snap_req_buf_o = buf_q;
+  assign jobq_ctx_valid_o = ctx_valid;
+  assign jobq_ctx_o = ctx;
 
 endmodule

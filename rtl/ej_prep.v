@@ -262,7 +262,7 @@ module ej_prep (
               prep_sat_clear_q <= 1'b1;
             end else begin
               prep_state_q   <= ST_OUT;
-              prep_release_q <= 1'b1;
+              prep_release_q <= prep_in_ok;
             end
           end
         end

@@ -94,29 +94,559 @@ module ej_reg (
   input wire res_wr_err_i;
   input wire [EJ_RING_IDX_W-1:0] res_wr_err_index_i;
 
-  assign prdata_o = 0;
-  assign pready_o = 0;
-  assign pslverr_o = 0;
-  assign irq_o = 0;
-  assign reg_enable_o = 0;
-  assign reg_abort_o = 0;
-  assign reg_thresh_o = 0;
-  assign reg_load_o = 0;
-  assign reg_starve_o = 0;
-  assign reg_axi_cache_o = 0;
-  assign reg_axi_prot_o = 0;
-  assign reg_urg_base_o = 0;
-  assign reg_urg_size_o = 0;
-  assign reg_urg_prod_o = 0;
-  assign reg_nrm_base_o = 0;
-  assign reg_nrm_size_o = 0;
-  assign reg_nrm_prod_o = 0;
-  assign reg_res_base_o = 0;
-  assign reg_res_size_o = 0;
-  assign reg_res_cons_o = 0;
-  assign reg_ring_clear_o = 0;
-  assign reg_chmap_o = 0;
-  assign reg_chmap_pmax_o = 0;
-  assign reg_cal_rd_data_o = 0;
+  localparam ALIGN_DESC = EJ_DESC_RING_ALIGN;
+  localparam ALIGN_RES = EJ_RES_RING_ALIGN;
+  localparam CAL_ADDR_W = EJ_CALSET_W + EJ_CH_W;
+  localparam [EJ_CH_W-1:0] LAST_CHANNEL = {EJ_CH_W{1'b1}};
+  localparam [EJ_COAL_TIMEOUT_W-1:0] TIMER_MAX = {EJ_COAL_TIMEOUT_W{1'b1}};
+
+  // pprot_i and paddr_i[1:0] have no meaning in this slave
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] apb_prot_unused = pprot_i;
+  wire [1:0] apb_byte_unused = paddr_i[1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // reset release
+  reg alive_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // address decode
+  wire [EJ_APB_ADDR_W-3:0] apb_word = paddr_i[EJ_APB_ADDR_W-1:2];
+  wire apb_access = psel_i & penable_i;
+
+  wire hit_id = apb_word == EJ_REG_ID[EJ_APB_ADDR_W-1:2];
+  wire hit_ctrl = apb_word == EJ_REG_CTRL[EJ_APB_ADDR_W-1:2];
+  wire hit_status = apb_word == EJ_REG_STATUS[EJ_APB_ADDR_W-1:2];
+  wire hit_irq_status = apb_word == EJ_REG_IRQ_STATUS[EJ_APB_ADDR_W-1:2];
+  wire hit_irq_enable = apb_word == EJ_REG_IRQ_ENABLE[EJ_APB_ADDR_W-1:2];
+  wire hit_coal_count = apb_word == EJ_REG_COAL_COUNT[EJ_APB_ADDR_W-1:2];
+  wire hit_coal_timeout = apb_word == EJ_REG_COAL_TIMEOUT[EJ_APB_ADDR_W-1:2];
+  wire hit_fault = apb_word == EJ_REG_FAULT[EJ_APB_ADDR_W-1:2];
+  wire hit_job_cfg = apb_word == EJ_REG_JOB_CFG[EJ_APB_ADDR_W-1:2];
+  wire hit_starve = apb_word == EJ_REG_STARVE_LIMIT[EJ_APB_ADDR_W-1:2];
+  wire hit_axi_attr = apb_word == EJ_REG_AXI_ATTR[EJ_APB_ADDR_W-1:2];
+  wire hit_urg_base_lo = apb_word == EJ_REG_URG_BASE_LO[EJ_APB_ADDR_W-1:2];
+  wire hit_urg_base_hi = apb_word == EJ_REG_URG_BASE_HI[EJ_APB_ADDR_W-1:2];
+  wire hit_urg_size = apb_word == EJ_REG_URG_SIZE[EJ_APB_ADDR_W-1:2];
+  wire hit_urg_prod = apb_word == EJ_REG_URG_PROD[EJ_APB_ADDR_W-1:2];
+  wire hit_urg_cons = apb_word == EJ_REG_URG_CONS[EJ_APB_ADDR_W-1:2];
+  wire hit_nrm_base_lo = apb_word == EJ_REG_NRM_BASE_LO[EJ_APB_ADDR_W-1:2];
+  wire hit_nrm_base_hi = apb_word == EJ_REG_NRM_BASE_HI[EJ_APB_ADDR_W-1:2];
+  wire hit_nrm_size = apb_word == EJ_REG_NRM_SIZE[EJ_APB_ADDR_W-1:2];
+  wire hit_nrm_prod = apb_word == EJ_REG_NRM_PROD[EJ_APB_ADDR_W-1:2];
+  wire hit_nrm_cons = apb_word == EJ_REG_NRM_CONS[EJ_APB_ADDR_W-1:2];
+  wire hit_res_base_lo = apb_word == EJ_REG_RES_BASE_LO[EJ_APB_ADDR_W-1:2];
+  wire hit_res_base_hi = apb_word == EJ_REG_RES_BASE_HI[EJ_APB_ADDR_W-1:2];
+  wire hit_res_size = apb_word == EJ_REG_RES_SIZE[EJ_APB_ADDR_W-1:2];
+  wire hit_res_prod = apb_word == EJ_REG_RES_PROD[EJ_APB_ADDR_W-1:2];
+  wire hit_res_cons = apb_word == EJ_REG_RES_CONS[EJ_APB_ADDR_W-1:2];
+  wire hit_map = paddr_i[EJ_APB_ADDR_W-1:EJ_CH_W+2] == EJ_REG_CHMAP[EJ_APB_ADDR_W-1:EJ_CH_W+2];
+  wire hit_cal = paddr_i[EJ_APB_ADDR_W-1:CAL_ADDR_W+2] == EJ_REG_CAL[EJ_APB_ADDR_W-1:CAL_ADDR_W+2];
+
+  wire hit_urg_ring = hit_urg_base_lo | hit_urg_base_hi | hit_urg_size;
+  wire hit_nrm_ring = hit_nrm_base_lo | hit_nrm_base_hi | hit_nrm_size;
+  wire hit_res_ring = hit_res_base_lo | hit_res_base_hi | hit_res_size;
+  wire hit_read_only = hit_id | hit_status | hit_fault | hit_urg_cons | hit_nrm_cons | hit_res_prod;
+  wire hit_config = hit_job_cfg | hit_starve | hit_axi_attr | hit_urg_ring | hit_nrm_ring |
+      hit_res_ring | hit_map | hit_cal;
+  wire hit_any = hit_read_only | hit_config | hit_ctrl | hit_irq_status | hit_irq_enable |
+      hit_coal_count | hit_coal_timeout | hit_urg_prod | hit_nrm_prod | hit_res_cons;
+
+  wire [CAL_ADDR_W-1:0] apb_cal_index = paddr_i[CAL_ADDR_W+1:2];
+  wire [EJ_CH_W-1:0] apb_map_index = paddr_i[EJ_CH_W+1:2];
+
+  // control and ring state
+  reg enable_q;
+  reg abort_q;
+  reg [EJ_THRESH_W-1:0] thresh_q;
+  reg [EJ_LOAD_W-1:0] load_q;
+  reg [EJ_STARVE_W-1:0] starve_q;
+  reg [3:0] axi_cache_q;
+  reg [2:0] axi_prot_q;
+  reg [EJ_ADDR_W-1:ALIGN_DESC] urg_base_q;
+  reg [EJ_RING_SIZE_W-1:0] urg_size_q;
+  reg [EJ_RING_IDX_W-1:0] urg_prod_q;
+  reg [EJ_ADDR_W-1:ALIGN_DESC] nrm_base_q;
+  reg [EJ_RING_SIZE_W-1:0] nrm_size_q;
+  reg [EJ_RING_IDX_W-1:0] nrm_prod_q;
+  reg [EJ_ADDR_W-1:ALIGN_RES] res_base_q;
+  reg [EJ_RING_SIZE_W-1:0] res_size_q;
+  reg [EJ_RING_IDX_W-1:0] res_cons_q;
+  reg [2:0] ring_clear_q;
+  reg res_cons_write_q;
+  reg [EJ_IRQ_W-1:0] irq_enable_q;
+  reg error_q;
+  reg abort_done_q;
+  reg done_q;
+  reg irq_q;
+  reg [EJ_COAL_COUNT_W-1:0] coal_count_q;
+  reg [EJ_COAL_TIMEOUT_W-1:0] coal_timeout_q;
+  reg [EJ_COAL_TIMEOUT_W-1:0] coal_timer_q;
+  reg [EJ_RING_IDX_W-1:0] pending_q;
+  reg [EJ_RING_IDX_W-1:0] fault_index_q;
+
+  wire abort_active = abort_q | jobq_abort_i;
+  wire config_locked = enable_q | jobq_busy_i | abort_active;
+
+  // value checks of writes
+  wire [EJ_APB_DATA_W-1:0] wdata = pwdata_i;
+  wire [EJ_RING_SIZE_W-1:0] wdata_size = wdata[EJ_RING_SIZE_W-1:0];
+  wire size_value_bad = (wdata[EJ_APB_DATA_W-1:EJ_RING_SIZE_W] != 0) ||
+      (wdata_size < EJ_RING_SIZE_MIN) || (wdata_size > EJ_RING_SIZE_MAX);
+  wire index_high = wdata[EJ_APB_DATA_W-1:EJ_RING_IDX_W] != 0;
+  wire [EJ_RING_SIZE_W-1:0] wdata_index = {1'b0, wdata[EJ_RING_IDX_W-1:0]};
+  wire urg_prod_bad = index_high || (wdata_index >= urg_size_q);
+  wire nrm_prod_bad = index_high || (wdata_index >= nrm_size_q);
+
+  // a consumer write may free at most the pending records
+  wire [EJ_RING_SIZE_W-1:0] res_prod_ext = {1'b0, res_prod_i};
+  wire [EJ_RING_SIZE_W-1:0] res_cons_ext = {1'b0, res_cons_q};
+  wire [EJ_RING_SIZE_W-1:0] prod_raw = res_prod_ext - res_cons_ext;
+  wire [EJ_RING_SIZE_W-1:0] prod_dist = (res_prod_i >= res_cons_q) ? prod_raw :
+      prod_raw + res_size_q;
+  wire [EJ_RING_SIZE_W-1:0] cons_raw = wdata_index - res_cons_ext;
+  wire [EJ_RING_SIZE_W-1:0] cons_dist = (wdata_index >= res_cons_ext) ? cons_raw :
+      cons_raw + res_size_q;
+  wire res_cons_bad = index_high || (wdata_index >= res_size_q) || (cons_dist > prod_dist);
+
+  wire write_bad = (pstrb_i != {(EJ_APB_DATA_W / 8) {1'b1}}) || hit_read_only ||
+      (hit_config && config_locked) ||
+      ((hit_urg_size || hit_nrm_size || hit_res_size) && size_value_bad) ||
+      (hit_urg_prod && urg_prod_bad) || (hit_nrm_prod && nrm_prod_bad) ||
+      (hit_res_cons && res_cons_bad);
+  wire access_bad = ~hit_any | (pwrite_i & write_bad);
+
+  // calibration reads wait for the table port, which the job side owns
+  reg cal_issued_q;
+  wire cal_read = psel_i & ~pwrite_i & hit_cal;
+  wire cal_issue = cal_read & ~cal_issued_q & ~prep_cal_rd_en_i;
+  wire cal_stall = apb_access & cal_read & ~cal_issued_q;
+  wire apb_ready = alive_q & ~cal_stall;
+  wire apb_done = apb_access & apb_ready;
+  wire apb_write = apb_done & pwrite_i & ~access_bad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_issued_q <= 1'b0;
+    end else if (apb_done) begin
+      cal_issued_q <= 1'b0;
+    end else if (cal_issue) begin
+      cal_issued_q <= 1'b1;
+    end
+  end
+
+  // write strobes
+  wire write_ctrl = apb_write & hit_ctrl;
+  wire write_irq_status = apb_write & hit_irq_status;
+  wire write_map = apb_write & hit_map;
+  wire write_cal = apb_write & hit_cal;
+  wire write_urg_ring = apb_write & hit_urg_ring;
+  wire write_nrm_ring = apb_write & hit_nrm_ring;
+  wire write_res_ring = apb_write & hit_res_ring;
+  wire write_res_cons = apb_write & hit_res_cons;
+
+  // enable and abort
+  wire abort_start = write_ctrl & wdata[EJ_CTRL_ABORT] & ~abort_active;
+  wire enable_write = write_ctrl & ~wdata[EJ_CTRL_ABORT] & ~abort_active;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+      abort_q  <= 1'b0;
+    end else begin
+      abort_q <= abort_start;
+      if (jobq_abort_done_i) begin
+        enable_q <= 1'b0;
+      end else if (enable_write) begin
+        enable_q <= wdata[EJ_CTRL_ENABLE];
+      end
+    end
+  end
+
+  // job configuration
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      thresh_q <= EJ_THRESH_RESET;
+      load_q <= {EJ_LOAD_W{1'b0}};
+      starve_q <= {EJ_STARVE_W{1'b0}};
+      axi_cache_q <= 4'd0;
+      axi_prot_q <= 3'd0;
+    end else begin
+      if (apb_write & hit_job_cfg) begin
+        thresh_q <= wdata[EJ_JOB_CFG_THRESH_LSB+:EJ_THRESH_W];
+        load_q   <= wdata[EJ_JOB_CFG_LOAD_LSB+:EJ_LOAD_W];
+      end
+      if (apb_write & hit_starve) begin
+        starve_q <= wdata[EJ_STARVE_W-1:0];
+      end
+      if (apb_write & hit_axi_attr) begin
+        axi_cache_q <= wdata[EJ_AXI_ATTR_CACHE_LSB+:4];
+        axi_prot_q  <= wdata[EJ_AXI_ATTR_PROT_LSB+:3];
+      end
+    end
+  end
+
+  // rings
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urg_base_q <= {(EJ_ADDR_W - ALIGN_DESC) {1'b0}};
+      urg_size_q <= {EJ_RING_SIZE_W{1'b0}};
+      urg_prod_q <= {EJ_RING_IDX_W{1'b0}};
+      nrm_base_q <= {(EJ_ADDR_W - ALIGN_DESC) {1'b0}};
+      nrm_size_q <= {EJ_RING_SIZE_W{1'b0}};
+      nrm_prod_q <= {EJ_RING_IDX_W{1'b0}};
+      res_base_q <= {(EJ_ADDR_W - ALIGN_RES) {1'b0}};
+      res_size_q <= {EJ_RING_SIZE_W{1'b0}};
+      res_cons_q <= {EJ_RING_IDX_W{1'b0}};
+      ring_clear_q <= 3'b000;
+      res_cons_write_q <= 1'b0;
+    end else begin
+      ring_clear_q[EJ_RING_CLR_URG] <= write_urg_ring;
+      ring_clear_q[EJ_RING_CLR_NRM] <= write_nrm_ring;
+      ring_clear_q[EJ_RING_CLR_RES] <= write_res_ring;
+      res_cons_write_q <= write_res_cons;
+
+      if (apb_write & hit_urg_base_lo) begin
+        urg_base_q[31:ALIGN_DESC] <= wdata[31:ALIGN_DESC];
+      end
+      if (apb_write & hit_urg_base_hi) begin
+        urg_base_q[EJ_ADDR_W-1:32] <= wdata[EJ_ADDR_W-33:0];
+      end
+      if (apb_write & hit_urg_size) begin
+        urg_size_q <= wdata_size;
+      end
+      if (write_urg_ring) begin
+        urg_prod_q <= {EJ_RING_IDX_W{1'b0}};
+      end else if (apb_write & hit_urg_prod) begin
+        urg_prod_q <= wdata[EJ_RING_IDX_W-1:0];
+      end
+
+      if (apb_write & hit_nrm_base_lo) begin
+        nrm_base_q[31:ALIGN_DESC] <= wdata[31:ALIGN_DESC];
+      end
+      if (apb_write & hit_nrm_base_hi) begin
+        nrm_base_q[EJ_ADDR_W-1:32] <= wdata[EJ_ADDR_W-33:0];
+      end
+      if (apb_write & hit_nrm_size) begin
+        nrm_size_q <= wdata_size;
+      end
+      if (write_nrm_ring) begin
+        nrm_prod_q <= {EJ_RING_IDX_W{1'b0}};
+      end else if (apb_write & hit_nrm_prod) begin
+        nrm_prod_q <= wdata[EJ_RING_IDX_W-1:0];
+      end
+
+      if (apb_write & hit_res_base_lo) begin
+        res_base_q[31:ALIGN_RES] <= wdata[31:ALIGN_RES];
+      end
+      if (apb_write & hit_res_base_hi) begin
+        res_base_q[EJ_ADDR_W-1:32] <= wdata[EJ_ADDR_W-33:0];
+      end
+      if (apb_write & hit_res_size) begin
+        res_size_q <= wdata_size;
+      end
+      if (write_res_ring) begin
+        res_cons_q <= {EJ_RING_IDX_W{1'b0}};
+      end else if (write_res_cons) begin
+        res_cons_q <= wdata[EJ_RING_IDX_W-1:0];
+      end
+    end
+  end
+
+  // channel map, reset to identity
+  reg [EJ_CH_MAX*EJ_CH_W-1:0] map_q;
+  reg [EJ_CH_MAX*EJ_CH_W-1:0] pmax_q;
+  reg walk_q;
+  reg [EJ_CH_W-1:0] walk_index_q;
+  reg [EJ_CH_W-1:0] walk_max_q;
+
+  wire [EJ_CH_W+2:0] map_write_base = {1'b0, apb_map_index, 2'b00} + {3'b000, apb_map_index};
+  wire [EJ_CH_W+2:0] walk_base = {1'b0, walk_index_q, 2'b00} + {3'b000, walk_index_q};
+  wire [EJ_CH_W-1:0] walk_entry = map_q[walk_base+:EJ_CH_W];
+  wire [EJ_CH_W-1:0] walk_max = ((walk_index_q == 0) || (walk_entry > walk_max_q)) ? walk_entry :
+      walk_max_q;
+
+  integer m;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (m = 0; m < EJ_CH_MAX; m = m + 1) begin
+        map_q[m*EJ_CH_W+:EJ_CH_W]  <= m[EJ_CH_W-1:0];
+        pmax_q[m*EJ_CH_W+:EJ_CH_W] <= m[EJ_CH_W-1:0];
+      end
+      walk_q <= 1'b0;
+      walk_index_q <= {EJ_CH_W{1'b0}};
+      walk_max_q <= {EJ_CH_W{1'b0}};
+    end else begin
+      if (write_map) begin
+        map_q[map_write_base+:EJ_CH_W] <= wdata[EJ_CH_W-1:0];
+      end
+
+      // prefix maximum, one entry per cycle, restarted by every map write
+      if (write_map) begin
+        walk_q <= 1'b1;
+        walk_index_q <= {EJ_CH_W{1'b0}};
+      end else if (walk_q) begin
+        pmax_q[walk_base+:EJ_CH_W] <= walk_max;
+        walk_max_q <= walk_max;
+        walk_index_q <= walk_index_q + 1'b1;
+        walk_q <= walk_index_q != LAST_CHANNEL;
+      end
+    end
+  end
+
+  // calibration table, unity until an entry is written
+  reg [EJ_REG_CAL_WORDS-1:0] cal_written_q;
+  reg cal_written_rd_q;
+  wire cal_rd_en = prep_cal_rd_en_i | cal_issue;
+  wire [CAL_ADDR_W-1:0] cal_rd_addr = prep_cal_rd_en_i ? prep_cal_rd_addr_i : apb_cal_index;
+  wire [2*EJ_CAL_W-1:0] cal_ram_data;
+
+  ej_ram_1r1w #(
+      .DEPTH (EJ_REG_CAL_WORDS),
+      .WIDTH (2 * EJ_CAL_W),
+      .ADDR_W(CAL_ADDR_W)
+  ) u_cal_ram (
+      .clk(clk),
+      .rd_en_i(cal_rd_en),
+      .rd_addr_i(cal_rd_addr),
+      .rd_data_o(cal_ram_data),
+      .wr_en_i(write_cal),
+      .wr_addr_i(apb_cal_index),
+      .wr_data_i(wdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_written_q <= {EJ_REG_CAL_WORDS{1'b0}};
+      cal_written_rd_q <= 1'b0;
+    end else begin
+      if (write_cal) begin
+        cal_written_q[apb_cal_index] <= 1'b1;
+      end
+      if (cal_rd_en) begin
+        cal_written_rd_q <= cal_written_q[cal_rd_addr];
+      end
+    end
+  end
+
+  wire [2*EJ_CAL_W-1:0] cal_word = cal_written_rd_q ? cal_ram_data : EJ_CAL_UNITY;
+
+  // pending count and coalescing
+  wire [EJ_RING_IDX_W-1:0] pending = prod_dist[EJ_RING_IDX_W-1:0];
+  wire pending_any = pending_q != 0;
+  wire timeout_hit = (coal_timeout_q != 0) && (coal_timer_q >= coal_timeout_q);
+  wire count_hit = {1'b0, pending_q} >= coal_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coal_count_q <= {EJ_COAL_COUNT_W{1'b0}};
+      coal_timeout_q <= {EJ_COAL_TIMEOUT_W{1'b0}};
+      coal_timer_q <= {EJ_COAL_TIMEOUT_W{1'b0}};
+      pending_q <= {EJ_RING_IDX_W{1'b0}};
+      done_q <= 1'b0;
+    end else begin
+      if (apb_write & hit_coal_count) begin
+        coal_count_q <= wdata[EJ_COAL_COUNT_W-1:0];
+      end
+      if (apb_write & hit_coal_timeout) begin
+        coal_timeout_q <= wdata[EJ_COAL_TIMEOUT_W-1:0];
+      end
+
+      // the producer clears a cycle after the consumer, so mask that cycle
+      if (ring_clear_q[EJ_RING_CLR_RES]) begin
+        pending_q <= {EJ_RING_IDX_W{1'b0}};
+      end else begin
+        pending_q <= pending;
+      end
+
+      if (!pending_any || res_cons_write_q) begin
+        coal_timer_q <= {EJ_COAL_TIMEOUT_W{1'b0}};
+      end else if (coal_timer_q != TIMER_MAX) begin
+        coal_timer_q <= coal_timer_q + 1'b1;
+      end
+
+      done_q <= pending_any & (count_hit | timeout_hit);
+    end
+  end
+
+  // interrupt causes
+  wire error_clear = write_irq_status & wdata[EJ_IRQ_ERROR];
+  wire abort_done_clear = write_irq_status & wdata[EJ_IRQ_ABORT_DONE];
+  wire [EJ_IRQ_W-1:0] irq_cause;
+
+  assign irq_cause[EJ_IRQ_DONE] = done_q;
+  assign irq_cause[EJ_IRQ_ERROR] = error_q;
+  assign irq_cause[EJ_IRQ_ABORT_DONE] = abort_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= {EJ_IRQ_W{1'b0}};
+      error_q <= 1'b0;
+      abort_done_q <= 1'b0;
+      fault_index_q <= {EJ_RING_IDX_W{1'b0}};
+      irq_q <= 1'b0;
+    end else begin
+      if (apb_write & hit_irq_enable) begin
+        irq_enable_q <= wdata[EJ_IRQ_W-1:0];
+      end
+
+      if (res_wr_err_i) begin
+        error_q <= 1'b1;
+      end else if (error_clear) begin
+        error_q <= 1'b0;
+      end
+      if (res_wr_err_i && (!error_q || error_clear)) begin
+        fault_index_q <= res_wr_err_index_i;
+      end
+
+      if (jobq_abort_done_i) begin
+        abort_done_q <= 1'b1;
+      end else if (abort_done_clear) begin
+        abort_done_q <= 1'b0;
+      end
+
+      irq_q <= |(irq_cause & irq_enable_q);
+    end
+  end
+
+  // read data
+  wire [EJ_CH_W+2:0] map_read_base = map_write_base;
+  reg [EJ_APB_DATA_W-1:0] read_value;
+
+  always @(*) begin
+    read_value = {EJ_APB_DATA_W{1'b0}};
+    if (hit_id) begin
+      read_value = EJ_ID_VALUE;
+    end
+    if (hit_ctrl) begin
+      read_value[EJ_CTRL_ENABLE] = enable_q;
+      read_value[EJ_CTRL_ABORT]  = abort_active;
+    end
+    if (hit_status) begin
+      read_value[EJ_STATUS_BUSY] = jobq_busy_i;
+      read_value[EJ_STATUS_ABORTING] = abort_active;
+      read_value[EJ_STATUS_STOPPED] = jobq_stopped_i;
+      read_value[EJ_STATUS_PENDING_LSB+:EJ_RING_IDX_W] = pending_q;
+    end
+    if (hit_irq_status) begin
+      read_value[EJ_IRQ_W-1:0] = irq_cause;
+    end
+    if (hit_irq_enable) begin
+      read_value[EJ_IRQ_W-1:0] = irq_enable_q;
+    end
+    if (hit_coal_count) begin
+      read_value[EJ_COAL_COUNT_W-1:0] = coal_count_q;
+    end
+    if (hit_coal_timeout) begin
+      read_value[EJ_COAL_TIMEOUT_W-1:0] = coal_timeout_q;
+    end
+    if (hit_fault) begin
+      read_value[EJ_RING_IDX_W-1:0] = fault_index_q;
+    end
+    if (hit_job_cfg) begin
+      read_value[EJ_JOB_CFG_THRESH_LSB+:EJ_THRESH_W] = thresh_q;
+      read_value[EJ_JOB_CFG_LOAD_LSB+:EJ_LOAD_W] = load_q;
+    end
+    if (hit_starve) begin
+      read_value[EJ_STARVE_W-1:0] = starve_q;
+    end
+    if (hit_axi_attr) begin
+      read_value[EJ_AXI_ATTR_CACHE_LSB+:4] = axi_cache_q;
+      read_value[EJ_AXI_ATTR_PROT_LSB+:3]  = axi_prot_q;
+    end
+    if (hit_urg_base_lo) begin
+      read_value[31:ALIGN_DESC] = urg_base_q[31:ALIGN_DESC];
+    end
+    if (hit_urg_base_hi) begin
+      read_value[EJ_ADDR_W-33:0] = urg_base_q[EJ_ADDR_W-1:32];
+    end
+    if (hit_urg_size) begin
+      read_value[EJ_RING_SIZE_W-1:0] = urg_size_q;
+    end
+    if (hit_urg_prod) begin
+      read_value[EJ_RING_IDX_W-1:0] = urg_prod_q;
+    end
+    if (hit_urg_cons) begin
+      read_value[EJ_RING_IDX_W-1:0] = jobq_urg_cons_i;
+    end
+    if (hit_nrm_base_lo) begin
+      read_value[31:ALIGN_DESC] = nrm_base_q[31:ALIGN_DESC];
+    end
+    if (hit_nrm_base_hi) begin
+      read_value[EJ_ADDR_W-33:0] = nrm_base_q[EJ_ADDR_W-1:32];
+    end
+    if (hit_nrm_size) begin
+      read_value[EJ_RING_SIZE_W-1:0] = nrm_size_q;
+    end
+    if (hit_nrm_prod) begin
+      read_value[EJ_RING_IDX_W-1:0] = nrm_prod_q;
+    end
+    if (hit_nrm_cons) begin
+      read_value[EJ_RING_IDX_W-1:0] = jobq_nrm_cons_i;
+    end
+    if (hit_res_base_lo) begin
+      read_value[31:ALIGN_RES] = res_base_q[31:ALIGN_RES];
+    end
+    if (hit_res_base_hi) begin
+      read_value[EJ_ADDR_W-33:0] = res_base_q[EJ_ADDR_W-1:32];
+    end
+    if (hit_res_size) begin
+      read_value[EJ_RING_SIZE_W-1:0] = res_size_q;
+    end
+    if (hit_res_prod) begin
+      read_value[EJ_RING_IDX_W-1:0] = res_prod_i;
+    end
+    if (hit_res_cons) begin
+      read_value[EJ_RING_IDX_W-1:0] = res_cons_q;
+    end
+    if (hit_map) begin
+      read_value[EJ_CH_W-1:0] = map_q[map_read_base+:EJ_CH_W];
+    end
+  end
+
+  reg [EJ_APB_DATA_W-1:0] prdata_q;
+  reg cal_select_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prdata_q <= {EJ_APB_DATA_W{1'b0}};
+      cal_select_q <= 1'b0;
+    end else if (psel_i) begin
+      prdata_q <= read_value;
+      cal_select_q <= cal_read;
+    end
+  end
+
+  // outputs
+  assign prdata_o = cal_select_q ? cal_word : prdata_q;
+  assign pready_o = apb_ready;
+  assign pslverr_o = apb_done & access_bad;
+  assign irq_o = irq_q;
+  assign reg_enable_o = enable_q & ~walk_q;
+  assign reg_abort_o = abort_q;
+  assign reg_thresh_o = thresh_q;
+  assign reg_load_o = load_q;
+  assign reg_starve_o = starve_q;
+  assign reg_axi_cache_o = axi_cache_q;
+  assign reg_axi_prot_o = axi_prot_q;
+  assign reg_urg_base_o = {urg_base_q, {ALIGN_DESC{1'b0}}};
+  assign reg_urg_size_o = urg_size_q;
+  assign reg_urg_prod_o = urg_prod_q;
+  assign reg_nrm_base_o = {nrm_base_q, {ALIGN_DESC{1'b0}}};
+  assign reg_nrm_size_o = nrm_size_q;
+  assign reg_nrm_prod_o = nrm_prod_q;
+  assign reg_res_base_o = {res_base_q, {ALIGN_RES{1'b0}}};
+  assign reg_res_size_o = res_size_q;
+  assign reg_res_cons_o = res_cons_q;
+  assign reg_ring_clear_o = ring_clear_q;
+  assign reg_chmap_o = map_q;
+  assign reg_chmap_pmax_o = pmax_q;
+  assign reg_cal_rd_data_o = cal_word;
 
 endmodule

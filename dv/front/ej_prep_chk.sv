@@ -2,6 +2,7 @@ module ej_prep_chk (
     input logic clk,
     input logic rst_n,
     input logic jobq_ctx_valid_i,
+    input logic [462:0] jobq_ctx_i,
     input logic prep_ctx_ready_o,
     input logic prep_ctx_valid_o,
     input logic cov_ctx_ready_i,
@@ -16,6 +17,9 @@ module ej_prep_chk (
     input logic rot_valid_i,
     input logic [2:0] prep_state_q
 );
+
+  `include "ej_defs.vh"
+  `include "ej_layout.vh"
 
   localparam logic [2:0] StIdle = 3'd0;
   localparam logic [2:0] StScale = 3'd3;
@@ -53,22 +57,26 @@ module ej_prep_chk (
   a_clear_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) prep_sat_clear_o |-> $past(accept));
 
-  // one buffer release for every job
+  // one buffer release for every job taken with code OK; ej_jobq frees the others
   logic released_q;
+  logic taken_ok_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       released_q <= 1'b0;
+      taken_ok_q <= 1'b0;
     end else if (accept) begin
       released_q <= 1'b0;
+      taken_ok_q <= jobq_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK;
     end else if (prep_buf_release_o) begin
       released_q <= 1'b1;
     end
   end
 
   a_release_once :
-  assert property (@(posedge clk) disable iff (!rst_n) prep_buf_release_o |-> !released_q);
+  assert property (@(posedge clk) disable iff (!rst_n) prep_buf_release_o |-> taken_ok_q && !released_q);
 
   a_release_before_handoff :
-  assert property (@(posedge clk) disable iff (!rst_n) handoff |-> released_q || prep_buf_release_o);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    handoff && taken_ok_q |-> released_q || prep_buf_release_o);
 
 endmodule

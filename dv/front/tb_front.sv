@@ -754,10 +754,12 @@ module tb_front;
 
   job_t plan[$];
   int ok_jobs = 0;
+  int ok_in_jobs = 0;
   int bad_jobs = 0;
 
   function automatic void add(job_t job);
     plan.push_back(job);
+    if (job.code == EJ_CODE_OK) ok_in_jobs++;
     if (job.code == EJ_CODE_OK && !job.abort_at_start) ok_jobs++;
     else bad_jobs++;
   endfunction
@@ -920,7 +922,7 @@ module tb_front;
     run_plan();
     $display("M = 16, L = 32: prep owns the job %0d cycles, cov %0d cycles until its handoff",
              cycles_prep[plan.size()-1], cycles_cov[plan.size()-1]);
-    expect_eq("buffer releases", releases[0] + releases[1], plan.size());
+    expect_eq("buffer releases", releases[0] + releases[1], ok_in_jobs);
     expect_eq("saturation clears", sat_clears, ok_jobs);
 
     // reset in the middle of a job, with the next job offered from the first cycle after it

@@ -37,13 +37,25 @@ localparam EJ_REG_CAL_WORDS = EJ_CAL_SETS * EJ_CH_MAX;
 // field positions
 localparam EJ_CTRL_ENABLE = 0;
 localparam EJ_CTRL_ABORT = 1;
+localparam EJ_STATUS_BUSY = 0;
+localparam EJ_STATUS_ABORTING = 1;
+localparam EJ_STATUS_STOPPED = 2;
+localparam EJ_STATUS_PENDING_LSB = 16;
 localparam EJ_IRQ_DONE = 0;
 localparam EJ_IRQ_ERROR = 1;
 localparam EJ_IRQ_ABORT_DONE = 2;
 localparam EJ_IRQ_W = 3;
 localparam EJ_JOB_CFG_THRESH_LSB = 0;
 localparam EJ_JOB_CFG_LOAD_LSB = 8;
+localparam EJ_AXI_ATTR_CACHE_LSB = 0;
+localparam EJ_AXI_ATTR_PROT_LSB = 4;
 localparam EJ_DESC_RING_ALIGN = 5;
 localparam EJ_RES_RING_ALIGN = 6;
+
+// reset values and limits
+localparam [EJ_THRESH_W-1:0] EJ_THRESH_RESET = 5'd16;
+localparam [EJ_RING_SIZE_W-1:0] EJ_RING_SIZE_MIN = 11'd2;
+localparam [EJ_RING_SIZE_W-1:0] EJ_RING_SIZE_MAX = 11'd1024;
+localparam [2*EJ_CAL_W-1:0] EJ_CAL_UNITY = 32'h0000_4000;
 
 localparam [31:0] EJ_ID_VALUE = 32'h454A_0100;

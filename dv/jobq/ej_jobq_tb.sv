@@ -1,0 +1,1118 @@
+module ej_jobq_tb;
+
+  `include "ej_defs.vh"
+  `include "ej_layout.vh"
+  `include "ej_regmap.vh"
+
+  localparam logic [39:0] UrgRegion = 40'h12_3456_0FC0;
+  localparam logic [39:0] NrmRegion = 40'h00_8000_2000;
+  localparam logic [39:0] ResRegion = 40'h03_0000_0000;
+  localparam int CodeW = EJ_CODE_W;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #1 clk = ~clk;
+
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int errors = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR %0d: %s", cycle, msg);
+  endtask
+
+  // apb
+  logic [EJ_APB_ADDR_W-1:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [EJ_APB_DATA_W-1:0] pwdata;
+  logic [EJ_APB_DATA_W/8-1:0] pstrb;
+  logic [2:0] pprot;
+  logic [EJ_APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  ej_apb_drv u_apb (
+      .clk(clk),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  // units under test
+  logic rst_n_sync;
+  logic reg_enable;
+  logic reg_abort;
+  logic [EJ_THRESH_W-1:0] reg_thresh;
+  logic [EJ_LOAD_W-1:0] reg_load;
+  logic [EJ_STARVE_W-1:0] reg_starve;
+  logic [3:0] reg_axi_cache;
+  logic [2:0] reg_axi_prot;
+  logic [EJ_ADDR_W-1:0] reg_urg_base;
+  logic [EJ_RING_SIZE_W-1:0] reg_urg_size;
+  logic [EJ_RING_IDX_W-1:0] reg_urg_prod;
+  logic [EJ_ADDR_W-1:0] reg_nrm_base;
+  logic [EJ_RING_SIZE_W-1:0] reg_nrm_size;
+  logic [EJ_RING_IDX_W-1:0] reg_nrm_prod;
+  logic [EJ_ADDR_W-1:0] reg_res_base;
+  logic [EJ_RING_SIZE_W-1:0] reg_res_size;
+  logic [EJ_RING_IDX_W-1:0] reg_res_cons;
+  logic [2:0] reg_ring_clear;
+  logic [EJ_CH_MAX*EJ_CH_W-1:0] reg_chmap;
+  logic [EJ_CH_MAX*EJ_CH_W-1:0] reg_chmap_pmax;
+  logic prep_cal_rd_en = 1'b0;
+  logic [EJ_CALSET_W+EJ_CH_W-1:0] prep_cal_rd_addr = '0;
+  logic [2*EJ_CAL_W-1:0] reg_cal_rd_data;
+  logic [EJ_RING_IDX_W-1:0] jobq_urg_cons;
+  logic [EJ_RING_IDX_W-1:0] jobq_nrm_cons;
+  logic jobq_busy;
+  logic jobq_abort;
+  logic jobq_abort_done;
+  logic jobq_stopped;
+  logic jobq_desc_req_valid;
+  logic dma_desc_req_ready;
+  logic [EJ_ADDR_W-1:0] jobq_desc_req_addr;
+  logic dma_desc_rsp_valid;
+  logic [EJ_DESC_W-1:0] dma_desc_rsp_data;
+  logic dma_desc_rsp_err;
+  logic jobq_snap_req_valid;
+  logic dma_snap_req_ready;
+  logic [EJ_ADDR_W-1:0] jobq_snap_req_addr;
+  logic [EJ_SNAP_WORD_W:0] jobq_snap_req_beats;
+  logic jobq_snap_req_buf;
+  logic dma_snap_done_valid;
+  logic dma_snap_done_buf;
+  logic dma_snap_done_err;
+  logic prep_buf_release;
+  logic prep_buf_release_id;
+  logic jobq_ctx_valid;
+  logic prep_ctx_ready;
+  logic [EJ_CTX_W-1:0] jobq_ctx;
+  logic res_rec_done;
+  logic res_wr_err;
+  logic [EJ_RING_IDX_W-1:0] res_wr_err_index;
+  logic [EJ_RING_IDX_W-1:0] res_prod;
+
+  ej_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_n_i(rst_n),
+      .rst_n_o(rst_n_sync)
+  );
+
+  ej_reg u_reg (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .paddr_i(paddr),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(pprot),
+      .prdata_o(prdata),
+      .pready_o(pready),
+      .pslverr_o(pslverr),
+      .irq_o(irq),
+      .reg_enable_o(reg_enable),
+      .reg_abort_o(reg_abort),
+      .reg_thresh_o(reg_thresh),
+      .reg_load_o(reg_load),
+      .reg_starve_o(reg_starve),
+      .reg_axi_cache_o(reg_axi_cache),
+      .reg_axi_prot_o(reg_axi_prot),
+      .reg_urg_base_o(reg_urg_base),
+      .reg_urg_size_o(reg_urg_size),
+      .reg_urg_prod_o(reg_urg_prod),
+      .reg_nrm_base_o(reg_nrm_base),
+      .reg_nrm_size_o(reg_nrm_size),
+      .reg_nrm_prod_o(reg_nrm_prod),
+      .reg_res_base_o(reg_res_base),
+      .reg_res_size_o(reg_res_size),
+      .reg_res_cons_o(reg_res_cons),
+      .reg_ring_clear_o(reg_ring_clear),
+      .reg_chmap_o(reg_chmap),
+      .reg_chmap_pmax_o(reg_chmap_pmax),
+      .prep_cal_rd_en_i(prep_cal_rd_en),
+      .prep_cal_rd_addr_i(prep_cal_rd_addr),
+      .reg_cal_rd_data_o(reg_cal_rd_data),
+      .jobq_urg_cons_i(jobq_urg_cons),
+      .jobq_nrm_cons_i(jobq_nrm_cons),
+      .jobq_busy_i(jobq_busy),
+      .jobq_abort_i(jobq_abort),
+      .jobq_abort_done_i(jobq_abort_done),
+      .jobq_stopped_i(jobq_stopped),
+      .res_prod_i(res_prod),
+      .res_wr_err_i(res_wr_err),
+      .res_wr_err_index_i(res_wr_err_index)
+  );
+
+  ej_jobq u_jobq (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .reg_enable_i(reg_enable),
+      .reg_abort_i(reg_abort),
+      .reg_starve_i(reg_starve),
+      .reg_urg_base_i(reg_urg_base),
+      .reg_urg_size_i(reg_urg_size),
+      .reg_urg_prod_i(reg_urg_prod),
+      .reg_nrm_base_i(reg_nrm_base),
+      .reg_nrm_size_i(reg_nrm_size),
+      .reg_nrm_prod_i(reg_nrm_prod),
+      .reg_ring_clear_i(reg_ring_clear[EJ_RING_CLR_NRM:EJ_RING_CLR_URG]),
+      .reg_chmap_pmax_i(reg_chmap_pmax),
+      .jobq_urg_cons_o(jobq_urg_cons),
+      .jobq_nrm_cons_o(jobq_nrm_cons),
+      .jobq_busy_o(jobq_busy),
+      .jobq_abort_o(jobq_abort),
+      .jobq_abort_done_o(jobq_abort_done),
+      .jobq_stopped_o(jobq_stopped),
+      .jobq_desc_req_valid_o(jobq_desc_req_valid),
+      .dma_desc_req_ready_i(dma_desc_req_ready),
+      .jobq_desc_req_addr_o(jobq_desc_req_addr),
+      .dma_desc_rsp_valid_i(dma_desc_rsp_valid),
+      .dma_desc_rsp_data_i(dma_desc_rsp_data),
+      .dma_desc_rsp_err_i(dma_desc_rsp_err),
+      .jobq_snap_req_valid_o(jobq_snap_req_valid),
+      .dma_snap_req_ready_i(dma_snap_req_ready),
+      .jobq_snap_req_addr_o(jobq_snap_req_addr),
+      .jobq_snap_req_beats_o(jobq_snap_req_beats),
+      .jobq_snap_req_buf_o(jobq_snap_req_buf),
+      .dma_snap_done_valid_i(dma_snap_done_valid),
+      .dma_snap_done_buf_i(dma_snap_done_buf),
+      .dma_snap_done_err_i(dma_snap_done_err),
+      .prep_buf_release_i(prep_buf_release),
+      .prep_buf_release_id_i(prep_buf_release_id),
+      .jobq_ctx_valid_o(jobq_ctx_valid),
+      .prep_ctx_ready_i(prep_ctx_ready),
+      .jobq_ctx_o(jobq_ctx),
+      .res_rec_done_i(res_rec_done),
+      .res_wr_err_i(res_wr_err)
+  );
+
+  // memory contents and injected errors
+  logic [EJ_DESC_W-1:0] desc_mem[logic [39:0]];
+  bit desc_err[logic [39:0]];
+  bit snap_err[logic [31:0]];
+  bit rec_fail[logic [31:0]];
+  logic [EJ_CH_W-1:0] map_model[EJ_CH_MAX];
+
+  int ready_pct = 70;
+  int lat_max = 12;
+  int chain_max = 60;
+
+  // expected jobs in acceptance order
+  typedef struct {
+    logic [39:0] slot;
+    logic ring;
+    logic [EJ_RING_IDX_W-1:0] index;
+    bit abort_seen;
+    logic [EJ_DESC_W-1:0] desc;
+    bit desc_error;
+    bit snap_error;
+  } job_t;
+
+  job_t accepted_q[$];
+  int accepted_total = 0;
+  int recorded_total = 0;
+  int taken_total = 0;
+  int code_count[8];
+  longint abort_write_cycle = -1;
+  bit abort_window = 1'b0;
+  logic [2:0] ring_seq[$];
+
+  function automatic logic slot_ring(input logic [39:0] addr);
+    return (addr >= reg_urg_base) && (addr < reg_urg_base + 40'(reg_urg_size) * 32);
+  endfunction
+
+  // descriptor reads
+  typedef struct {
+    logic [39:0] addr;
+    longint due;
+  } pend_t;
+  pend_t desc_pend[$];
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      desc_pend.delete();
+      dma_desc_req_ready <= 1'b0;
+      dma_desc_rsp_valid <= 1'b0;
+      dma_desc_rsp_data <= '0;
+      dma_desc_rsp_err <= 1'b0;
+    end else begin
+      dma_desc_req_ready <= $urandom_range(99) < ready_pct;
+      dma_desc_rsp_valid <= 1'b0;
+      if (jobq_desc_req_valid && dma_desc_req_ready) begin
+        job_t job;
+        if (abort_write_cycle >= 0 && cycle > abort_write_cycle + 1 && jobq_abort)
+          fail("descriptor accepted during an abort");
+        job.slot = jobq_desc_req_addr;
+        job.ring = slot_ring(jobq_desc_req_addr);
+        job.index = EJ_RING_IDX_W'((jobq_desc_req_addr - (job.ring ? reg_urg_base : reg_nrm_base)) >> 5);
+        job.abort_seen = abort_window;
+        job.desc = '0;
+        job.desc_error = 1'b0;
+        job.snap_error = 1'b0;
+        accepted_q.push_back(job);
+        ring_seq.push_back({2'b00, job.ring});
+        accepted_total++;
+        desc_pend.push_back('{jobq_desc_req_addr, cycle + longint'($urandom_range(lat_max, 1))});
+      end
+      if (desc_pend.size() != 0 && desc_pend[0].due <= cycle) begin
+        logic [39:0] a;
+        a = desc_pend[0].addr;
+        void'(desc_pend.pop_front());
+        dma_desc_rsp_valid <= 1'b1;
+        dma_desc_rsp_err <= desc_err.exists(a);
+        dma_desc_rsp_data <= desc_err.exists(a) ? {8{32'hDEAD_BEEF}} :
+            (desc_mem.exists(a) ? desc_mem[a] : '0);
+
+        // software may reuse the slot from now on, so keep what was read
+        if (accepted_q.size() == 0 || accepted_q[$].slot != a) begin
+          fail("descriptor response for a slot that is not the last accepted");
+        end else begin
+          accepted_q[$].desc = desc_mem.exists(a) ? desc_mem[a] : '0;
+          accepted_q[$].desc_error = desc_err.exists(a);
+          accepted_q[$].snap_error = snap_err.exists(accepted_q[$].desc[EJ_D_TAG_LSB+:32]);
+        end
+      end
+    end
+  end
+
+  // snapshot reads
+  typedef struct {
+    logic [39:0] addr;
+    logic buffer;
+    bit error;
+    longint due;
+  } snap_t;
+  snap_t snap_pend[$];
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      snap_pend.delete();
+      dma_snap_req_ready <= 1'b0;
+      dma_snap_done_valid <= 1'b0;
+      dma_snap_done_buf <= 1'b0;
+      dma_snap_done_err <= 1'b0;
+    end else begin
+      dma_snap_req_ready <= $urandom_range(99) < ready_pct;
+      dma_snap_done_valid <= 1'b0;
+      if (jobq_snap_req_valid && dma_snap_req_ready) begin
+        logic [EJ_DESC_W-1:0] d;
+        int l;
+        if (accepted_q.size() != 1) fail("snapshot read without exactly one job in fetch");
+        else begin
+          d = accepted_q[0].desc;
+          l = int'(d[EJ_D_L_LSB+:8]);
+          if (jobq_snap_req_addr != d[39:0]) fail("snapshot address differs from the descriptor");
+          if (int'(jobq_snap_req_beats) != (l + 3) / 4)
+            fail($sformatf("snapshot of L = %0d asks for %0d beats", l, jobq_snap_req_beats));
+        end
+        snap_pend.push_back('{jobq_snap_req_addr, jobq_snap_req_buf,
+                              accepted_q.size() != 0 && accepted_q[0].snap_error,
+                              cycle + longint'($urandom_range(lat_max + 8, 1))});
+      end
+      if (snap_pend.size() != 0 && snap_pend[0].due <= cycle) begin
+        dma_snap_done_valid <= 1'b1;
+        dma_snap_done_buf <= snap_pend[0].buffer;
+        dma_snap_done_err <= snap_pend[0].error;
+        void'(snap_pend.pop_front());
+      end
+    end
+  end
+
+  // reference for the descriptor checks
+  function automatic logic [CodeW-1:0] ref_code(input job_t job);
+    logic [EJ_DESC_W-1:0] d;
+    int l, m, k, calset, count, step;
+    bit bad;
+    if (job.desc_error) return EJ_CODE_DESC_ERROR;
+    d = job.desc;
+    l = int'(d[EJ_D_L_LSB+:8]);
+    m = int'(d[EJ_D_M_LSB+:8]);
+    k = int'(d[EJ_D_K_LSB+:8]);
+    calset = int'(d[EJ_D_CALSET_LSB+:8]);
+    step = int'(d[EJ_D_STEP_LSB+:16]);
+    count = int'(d[EJ_D_COUNT_LSB+:16]);
+    bad = m < 4 || m > 16 || l < m || l > 32 || k > ((m - 1 < 4) ? m - 1 : 4) || calset > 3 ||
+        count == 0 || count > 512 || (count - 1) * step >= 65536 || d[255:176] != 0 ||
+        d[3:0] != 0 || d[63:40] != 0;
+    if (!bad) for (int i = 0; i < l; i++) if (int'(map_model[i]) >= l) bad = 1;
+    if (bad) return EJ_CODE_MALFORMED;
+    if (job.snap_error) return EJ_CODE_SNAP_ERROR;
+    return EJ_CODE_OK;
+  endfunction
+
+  // compute chain stand-in
+  logic chain_busy;
+  logic prep_accept_q;
+  longint chain_end;
+  longint release_at;
+  logic release_buf;
+  logic [EJ_CTX_W-1:0] chain_ctx;
+  logic [EJ_CTX_W-1:0] res_q[$];
+
+  assign prep_ctx_ready = ~chain_busy & prep_accept_q;
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      chain_busy <= 1'b0;
+      prep_accept_q <= 1'b0;
+      chain_end <= 0;
+      release_at <= -1;
+      release_buf <= 1'b0;
+      prep_buf_release <= 1'b0;
+      prep_buf_release_id <= 1'b0;
+      chain_ctx <= '0;
+      res_q.delete();
+    end else begin
+      prep_accept_q <= $urandom_range(99) < 80;
+      prep_buf_release <= 1'b0;
+      if (jobq_ctx_valid && prep_ctx_ready) begin
+        job_t job;
+        logic [CodeW-1:0] code;
+        logic [CodeW-1:0] expect_code;
+        logic [EJ_DESC_W-1:0] d;
+        longint length;
+        code = jobq_ctx[EJ_X_CODE_LSB+:CodeW];
+        taken_total++;
+        code_count[code]++;
+        if (accepted_q.size() == 0) fail("context with no accepted descriptor");
+        else begin
+          job = accepted_q.pop_front();
+          expect_code = ref_code(job);
+          d = job.desc;
+          if (jobq_ctx[EJ_X_RING_LSB] != job.ring ||
+              jobq_ctx[EJ_X_INDEX_LSB+:EJ_RING_IDX_W] != job.index)
+            fail("context ring or index differs from the slot read");
+          if (code != expect_code && !(job.abort_seen && code == EJ_CODE_ABORTED &&
+                                       expect_code != EJ_CODE_MALFORMED &&
+                                       expect_code != EJ_CODE_DESC_ERROR))
+            fail($sformatf("slot %h: code %0d, expected %0d", job.slot, code, expect_code));
+          if (expect_code == EJ_CODE_DESC_ERROR) begin
+            if (jobq_ctx[EJ_X_TAG_LSB+:32] != {job.ring, 21'd0, job.index})
+              fail("DESC_ERROR context does not carry ring and index");
+          end else if (jobq_ctx[EJ_X_TAG_LSB+:32] != d[EJ_D_TAG_LSB+:32]) begin
+            fail("context tag differs from the descriptor");
+          end
+          if (code == EJ_CODE_OK) begin
+            if (jobq_ctx[EJ_X_L_LSB+:EJ_L_W] != d[EJ_D_L_LSB+:EJ_L_W] ||
+                jobq_ctx[EJ_X_M_LSB+:EJ_M_W] != d[EJ_D_M_LSB+:EJ_M_W] ||
+                jobq_ctx[EJ_X_KREQ_LSB+:EJ_K_W] != d[EJ_D_K_LSB+:EJ_K_W] ||
+                jobq_ctx[EJ_X_START_LSB+:16] != d[EJ_D_START_LSB+:16] ||
+                jobq_ctx[EJ_X_STEP_LSB+:16] != d[EJ_D_STEP_LSB+:16] ||
+                jobq_ctx[EJ_X_COUNT_LSB+:EJ_BIN_W] != d[EJ_D_COUNT_LSB+:EJ_BIN_W] ||
+                jobq_ctx[EJ_X_CALSET_LSB+:EJ_CALSET_W] != d[EJ_D_CALSET_LSB+:EJ_CALSET_W])
+              fail("context fields differ from the descriptor");
+          end
+        end
+        length = longint'($urandom_range(chain_max, 3));
+        chain_busy <= 1'b1;
+        chain_end <= cycle + length;
+        chain_ctx <= jobq_ctx;
+        if (code == EJ_CODE_OK) begin
+          release_at <= cycle + longint'($urandom_range(int'(length) - 1, 1));
+          release_buf <= jobq_ctx[EJ_X_BUF_LSB];
+        end
+      end
+      if (release_at == cycle) begin
+        prep_buf_release <= 1'b1;
+        prep_buf_release_id <= release_buf;
+        release_at <= -1;
+      end
+      if (chain_busy && chain_end <= cycle && res_q.size() == 0) begin
+        chain_busy <= 1'b0;
+        res_q.push_back(chain_ctx);
+      end
+    end
+  end
+
+  // result ring stand-in
+  logic res_busy;
+  longint res_due;
+
+  function automatic logic [EJ_RING_IDX_W-1:0] res_next(input logic [EJ_RING_IDX_W-1:0] index);
+    return (EJ_RING_SIZE_W'(index) + 1 == reg_res_size) ? '0 : index + 1'b1;
+  endfunction
+
+  wire res_full = (reg_res_size < 2) || (res_next(res_prod) == reg_res_cons);
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      res_busy <= 1'b0;
+      res_due <= 0;
+      res_prod <= '0;
+      res_rec_done <= 1'b0;
+      res_wr_err <= 1'b0;
+      res_wr_err_index <= '0;
+    end else begin
+      res_rec_done <= 1'b0;
+      res_wr_err <= 1'b0;
+      if (!res_busy && res_q.size() != 0 && !res_full) begin
+        res_busy <= 1'b1;
+        res_due  <= cycle + longint'($urandom_range(10, 2));
+      end
+      if (res_busy && res_due == cycle) begin
+        logic [31:0] tag;
+        tag = res_q[0][EJ_X_TAG_LSB+:32];
+        void'(res_q.pop_front());
+        res_busy <= 1'b0;
+        res_rec_done <= 1'b1;
+        recorded_total++;
+        if (rec_fail.exists(tag)) begin
+          rec_fail.delete(tag);
+          res_wr_err <= 1'b1;
+          res_wr_err_index <= res_prod;
+        end else begin
+          res_prod <= res_next(res_prod);
+        end
+      end
+      if (reg_ring_clear[EJ_RING_CLR_RES]) res_prod <= '0;
+    end
+  end
+
+  // register access, with an idle cycle before each transfer
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data, input bit expect_err = 0);
+    logic err;
+    @(posedge clk);
+    u_apb.write(addr, data, 4'hF, 3'b000, err);
+    if (err != expect_err)
+      fail($sformatf("write %h = %h: PSLVERR %0d, expected %0d", addr, data, err, expect_err));
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data, input bit expect_err = 0);
+    logic err;
+    @(posedge clk);
+    u_apb.read(addr, 3'b000, data, err);
+    if (err != expect_err) fail($sformatf("read %h: PSLVERR %0d, expected %0d", addr, err, expect_err));
+  endtask
+
+  task automatic rd_check(input logic [11:0] addr, input logic [31:0] expect_value);
+    logic [31:0] data;
+    rd(addr, data);
+    if (data !== expect_value) fail($sformatf("read %h = %h, expected %h", addr, data, expect_value));
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    idle(3);
+    rst_n = 1'b1;
+    for (int i = 0; i < 32; i++) map_model[i] = EJ_CH_W'(i);
+    desc_mem.delete();
+    desc_err.delete();
+    snap_err.delete();
+    rec_fail.delete();
+    accepted_q.delete();
+    abort_write_cycle = -1;
+    abort_window = 1'b0;
+    while (!rst_n_sync) @(posedge clk);
+  endtask
+
+  // reset values
+  task automatic t_reset_values();
+    rd_check(EJ_REG_ID, EJ_ID_VALUE);
+    rd_check(EJ_REG_CTRL, 0);
+    rd_check(EJ_REG_STATUS, 0);
+    rd_check(EJ_REG_IRQ_STATUS, 0);
+    rd_check(EJ_REG_IRQ_ENABLE, 0);
+    rd_check(EJ_REG_COAL_COUNT, 0);
+    rd_check(EJ_REG_COAL_TIMEOUT, 0);
+    rd_check(EJ_REG_FAULT, 0);
+    rd_check(EJ_REG_JOB_CFG, 32'd16);
+    rd_check(EJ_REG_STARVE_LIMIT, 0);
+    rd_check(EJ_REG_AXI_ATTR, 0);
+    for (int r = 0; r < 3; r++) for (int o = 0; o < 5; o++) rd_check(12'(64 + 32 * r + 4 * o), 0);
+    for (int m = 0; m < 32; m++) rd_check(EJ_REG_CHMAP + 12'(4 * m), m);
+    for (int w = 0; w < 128; w++) rd_check(EJ_REG_CAL + 12'(4 * w), EJ_CAL_UNITY);
+  endtask
+
+  // access rules
+  task automatic t_access_rules();
+    logic [31:0] data;
+    logic err;
+    rd(12'h02C, data, 1);
+    rd(12'h180, data, 1);
+    rd(12'h400, data, 1);
+    rd(12'hFFC, data, 1);
+    wr(12'h054, 1, 1);
+    wr(EJ_REG_ID, 1, 1);
+    wr(EJ_REG_STATUS, 1, 1);
+    wr(EJ_REG_FAULT, 1, 1);
+    wr(EJ_REG_URG_CONS, 1, 1);
+    wr(EJ_REG_RES_PROD, 1, 1);
+    u_apb.write(EJ_REG_STARVE_LIMIT, 7, 4'h1, 3'b000, err);
+    if (!err) fail("partial write accepted");
+    rd_check(EJ_REG_STARVE_LIMIT, 0);
+    wr(EJ_REG_URG_SIZE, 1, 1);
+    wr(EJ_REG_URG_SIZE, 1025, 1);
+    wr(EJ_REG_URG_SIZE, 32'h0001_0004, 1);
+    wr(EJ_REG_URG_PROD, 0, 1);
+    wr(EJ_REG_URG_SIZE, 1024);
+    rd_check(EJ_REG_URG_SIZE, 1024);
+    wr(EJ_REG_URG_PROD, 1023);
+    wr(EJ_REG_URG_PROD, 1024, 1);
+    rd_check(EJ_REG_URG_PROD, 1023);
+    wr(EJ_REG_URG_SIZE, 8);
+    rd_check(EJ_REG_URG_PROD, 0);
+    wr(EJ_REG_URG_BASE_LO, 32'hFFFF_FFFF);
+    rd_check(EJ_REG_URG_BASE_LO, 32'hFFFF_FFE0);
+    wr(EJ_REG_URG_BASE_HI, 32'hFFFF_FFFF);
+    rd_check(EJ_REG_URG_BASE_HI, 32'h0000_00FF);
+    wr(EJ_REG_RES_BASE_LO, 32'hFFFF_FFFF);
+    rd_check(EJ_REG_RES_BASE_LO, 32'hFFFF_FFC0);
+    wr(EJ_REG_RES_SIZE, 4);
+    wr(EJ_REG_RES_CONS, 1, 1);
+    wr(EJ_REG_RES_CONS, 0);
+    wr(EJ_REG_JOB_CFG, 32'hFFFF_FFFF);
+    rd_check(EJ_REG_JOB_CFG, 32'h0000_3F1F);
+    wr(EJ_REG_AXI_ATTR, 32'hFFFF_FFFF);
+    rd_check(EJ_REG_AXI_ATTR, 32'h0000_007F);
+    wr(EJ_REG_COAL_COUNT, 32'hFFFF_FFFF);
+    rd_check(EJ_REG_COAL_COUNT, 32'h0000_07FF);
+    wr(EJ_REG_COAL_TIMEOUT, 32'hFFFF_FFFF);
+    rd_check(EJ_REG_COAL_TIMEOUT, 32'h00FF_FFFF);
+    wr(EJ_REG_COAL_COUNT, 0);
+    wr(EJ_REG_COAL_TIMEOUT, 0);
+    wr(EJ_REG_JOB_CFG, 32'd16);
+    wr(EJ_REG_AXI_ATTR, 0);
+
+    // configuration is refused while enabled
+    wr(EJ_REG_CTRL, 1);
+    rd_check(EJ_REG_CTRL, 1);
+    wr(EJ_REG_JOB_CFG, 5, 1);
+    wr(EJ_REG_STARVE_LIMIT, 5, 1);
+    wr(EJ_REG_AXI_ATTR, 5, 1);
+    wr(EJ_REG_NRM_BASE_LO, 32'h100, 1);
+    wr(EJ_REG_NRM_SIZE, 16, 1);
+    wr(EJ_REG_RES_BASE_HI, 1, 1);
+    wr(EJ_REG_CHMAP + 12'd8, 0, 1);
+    wr(EJ_REG_CAL + 12'd8, 0, 1);
+    wr(EJ_REG_COAL_COUNT, 3);
+    wr(EJ_REG_IRQ_ENABLE, 7);
+    wr(EJ_REG_CTRL, 0);
+    rd_check(EJ_REG_JOB_CFG, 16);
+    rd_check(EJ_REG_NRM_SIZE, 0);
+    rd_check(EJ_REG_CHMAP + 12'd8, 2);
+    rd_check(EJ_REG_CAL + 12'd8, EJ_CAL_UNITY);
+    rd_check(EJ_REG_COAL_COUNT, 3);
+    rd_check(EJ_REG_IRQ_ENABLE, 7);
+    wr(EJ_REG_IRQ_ENABLE, 0);
+    wr(EJ_REG_COAL_COUNT, 0);
+  endtask
+
+  // calibration table through both ports
+  task automatic t_calibration();
+    logic [31:0] table_model[128];
+    logic [31:0] data;
+    for (int w = 0; w < 128; w++) table_model[w] = EJ_CAL_UNITY;
+    for (int n = 0; n < 40; n++) begin
+      int w;
+      w = $urandom_range(127);
+      table_model[w] = $urandom;
+      wr(EJ_REG_CAL + 12'(4 * w), table_model[w]);
+    end
+    for (int w = 0; w < 128; w++) rd_check(EJ_REG_CAL + 12'(4 * w), table_model[w]);
+
+    // read port, latency one
+    for (int n = 0; n < 64; n++) begin
+      int w;
+      w = $urandom_range(127);
+      @(negedge clk);
+      prep_cal_rd_en = 1'b1;
+      prep_cal_rd_addr = 7'(w);
+      @(negedge clk);
+      prep_cal_rd_en = 1'b0;
+      if (reg_cal_rd_data !== table_model[w]) fail($sformatf("table read %0d returned %h", w,
+                                                             reg_cal_rd_data));
+    end
+
+    // an apb read waits while the read port is busy
+    fork
+      begin
+        @(negedge clk);
+        prep_cal_rd_en = 1'b1;
+        prep_cal_rd_addr = 7'd5;
+        repeat (12) @(negedge clk);
+        prep_cal_rd_en = 1'b0;
+      end
+      begin
+        idle(1);
+        rd_check(EJ_REG_CAL + 12'(4 * 77), table_model[77]);
+      end
+    join
+  endtask
+
+  // channel map and running maximum
+  task automatic write_map(input logic [EJ_CH_W-1:0] values[EJ_CH_MAX]);
+    for (int m = 0; m < EJ_CH_MAX; m++) begin
+      if (map_model[m] != values[m]) wr(EJ_REG_CHMAP + 12'(4 * m), 32'(values[m]));
+      map_model[m] = values[m];
+    end
+  endtask
+
+  task automatic t_map();
+    logic [EJ_CH_W-1:0] values[EJ_CH_MAX];
+    for (int n = 0; n < 6; n++) begin
+      for (int m = 0; m < EJ_CH_MAX; m++) values[m] = EJ_CH_W'($urandom);
+      write_map(values);
+      idle(34);
+      for (int m = 0; m < EJ_CH_MAX; m++) begin
+        logic [EJ_CH_W-1:0] run;
+        run = 0;
+        for (int i = 0; i <= m; i++) if (map_model[i] > run) run = map_model[i];
+        if (reg_chmap_pmax[m*EJ_CH_W+:EJ_CH_W] != run) fail($sformatf("map maximum %0d wrong", m));
+        rd_check(EJ_REG_CHMAP + 12'(4 * m), 32'(map_model[m]));
+      end
+    end
+    for (int m = 0; m < EJ_CH_MAX; m++) values[m] = EJ_CH_W'(m);
+    write_map(values);
+  endtask
+
+  // descriptors
+  function automatic logic [EJ_DESC_W-1:0] make_desc(input logic [31:0] tag, input int flaw);
+    logic [EJ_DESC_W-1:0] d;
+    int m, l, k, k_top, count, step, limit;
+    bit edge_value;
+    m = ($urandom_range(3) == 0) ? 4 + 12 * $urandom_range(1) : $urandom_range(16, 4);
+    l = ($urandom_range(3) == 0) ? (($urandom_range(1) == 1) ? m : 32) : $urandom_range(32, m);
+    k_top = (m - 1 < 4) ? m - 1 : 4;
+    k = ($urandom_range(3) == 0) ? k_top : $urandom_range(k_top, 0);
+    count = ($urandom_range(3) == 0) ? 1 + 511 * $urandom_range(1) : $urandom_range(512, 1);
+    limit = (count == 1) ? 65535 : 65535 / (count - 1);
+    step = ($urandom_range(3) == 0) ? limit : $urandom_range(limit, 0);
+    d = '0;
+    d[39:4] = 36'($urandom) ^ {4'($urandom), 32'd0};
+    d[EJ_D_TAG_LSB+:32] = tag;
+    d[EJ_D_L_LSB+:8] = 8'(l);
+    d[EJ_D_M_LSB+:8] = 8'(m);
+    d[EJ_D_K_LSB+:8] = 8'(k);
+    d[EJ_D_CALSET_LSB+:8] = 8'($urandom_range(3));
+    d[EJ_D_START_LSB+:16] = 16'($urandom);
+    d[EJ_D_STEP_LSB+:16] = 16'(step);
+    d[EJ_D_COUNT_LSB+:16] = 16'(count);
+    edge_value = $urandom_range(1) == 1;
+    case (flaw)
+      1: d[EJ_D_M_LSB+:8] = edge_value ? 8'(3 + 14 * $urandom_range(1)) : 8'($urandom_range(255, 17));
+      2: d[EJ_D_L_LSB+:8] = edge_value ? 8'(($urandom_range(1) == 1) ? m - 1 : 33) :
+          8'($urandom_range(255, 33));
+      3: begin
+        if (edge_value) begin
+          d[EJ_D_M_LSB+:8] = 8'd4;
+          d[EJ_D_K_LSB+:8] = 8'd4;
+        end else begin
+          d[EJ_D_K_LSB+:8] = 8'($urandom_range(255, k_top + 1));
+        end
+      end
+      4: d[EJ_D_CALSET_LSB+:8] = edge_value ? 8'd4 : 8'($urandom_range(255, 4));
+      5: d[EJ_D_COUNT_LSB+:16] = edge_value ? 16'(513 * $urandom_range(1)) :
+          16'($urandom_range(65535, 513));
+      6: begin
+        count = $urandom_range(512, 3);
+        d[EJ_D_COUNT_LSB+:16] = 16'(count);
+        d[EJ_D_STEP_LSB+:16] = 16'((65536 + count - 2) / (count - 1) + $urandom_range(1) *
+                                   $urandom_range(100));
+      end
+      7: d[176+$urandom_range(79)] = 1'b1;
+      8: d[$urandom_range(3)] = 1'b1;
+      9: d[40+$urandom_range(23)] = 1'b1;
+      default: ;
+    endcase
+    return d;
+  endfunction
+
+  // ring software
+  int posted[2];
+  int consumed;
+  int next_tag = 1;
+  logic [EJ_RING_IDX_W-1:0] sw_prod[2];
+  int ring_size_sw[2];
+  logic [39:0] ring_base_sw[2];
+
+  task automatic setup_rings(input int urg_size, input int nrm_size, input int res_size);
+    ring_size_sw[1] = urg_size;
+    ring_size_sw[0] = nrm_size;
+    ring_base_sw[1] = UrgRegion;
+    ring_base_sw[0] = NrmRegion;
+    wr(EJ_REG_URG_BASE_LO, UrgRegion[31:0]);
+    wr(EJ_REG_URG_BASE_HI, 32'(UrgRegion[39:32]));
+    wr(EJ_REG_URG_SIZE, urg_size);
+    wr(EJ_REG_NRM_BASE_LO, NrmRegion[31:0]);
+    wr(EJ_REG_NRM_BASE_HI, 32'(NrmRegion[39:32]));
+    wr(EJ_REG_NRM_SIZE, nrm_size);
+    wr(EJ_REG_RES_BASE_LO, ResRegion[31:0]);
+    wr(EJ_REG_RES_BASE_HI, 32'(ResRegion[39:32]));
+    wr(EJ_REG_RES_SIZE, res_size);
+    sw_prod[0] = 0;
+    sw_prod[1] = 0;
+  endtask
+
+  // posts up to count descriptors into one ring if it has room
+  task automatic post(input int ring, input int count, input int flaw_pct, input int err_pct);
+    logic [31:0] cons;
+    int room, n;
+    rd((ring != 0) ? EJ_REG_URG_CONS : EJ_REG_NRM_CONS, cons);
+    room = (int'(cons) - int'(sw_prod[ring]) - 1 + ring_size_sw[ring]) % ring_size_sw[ring];
+    n = (count < room) ? count : room;
+    for (int i = 0; i < n; i++) begin
+      logic [39:0] slot;
+      logic [EJ_DESC_W-1:0] d;
+      int flaw;
+      slot = ring_base_sw[ring] + 40'(sw_prod[ring]) * 32;
+      flaw = ($urandom_range(99) < flaw_pct) ? $urandom_range(9, 1) : 0;
+      d = make_desc(next_tag++, flaw);
+      desc_mem[slot] = d;
+      desc_err.delete(slot);
+      if ($urandom_range(99) < err_pct) desc_err[slot] = 1'b1;
+      if ($urandom_range(99) < err_pct) snap_err[d[EJ_D_TAG_LSB+:32]] = 1'b1;
+      sw_prod[ring] = (int'(sw_prod[ring]) + 1 == ring_size_sw[ring]) ? '0 : sw_prod[ring] + 1'b1;
+      posted[ring]++;
+    end
+    if (n != 0) wr((ring != 0) ? EJ_REG_URG_PROD : EJ_REG_NRM_PROD, 32'(sw_prod[ring]));
+  endtask
+
+  task automatic consume();
+    logic [31:0] prod;
+    rd(EJ_REG_RES_PROD, prod);
+    wr(EJ_REG_RES_CONS, prod);
+  endtask
+
+  task automatic drain(input int limit);
+    logic [31:0] status;
+    int waited = 0;
+    do begin
+      consume();
+      rd(EJ_REG_STATUS, status);
+      waited++;
+    end while ((status[EJ_STATUS_BUSY] || reg_urg_prod != jobq_urg_cons ||
+                reg_nrm_prod != jobq_nrm_cons) && waited < limit);
+    if (waited >= limit) fail("engine did not drain");
+    consume();
+  endtask
+
+  // random traffic on both rings
+  task automatic t_traffic(input int jobs, input int flaw_pct, input int err_pct);
+    int start_total;
+    start_total = accepted_total;
+    wr(EJ_REG_CTRL, 1);
+    while (posted[0] + posted[1] < jobs) begin
+      post($urandom_range(1), $urandom_range(4, 1), flaw_pct, err_pct);
+      if ($urandom_range(1) != 0) consume();
+      idle($urandom_range(40));
+    end
+    drain(4000);
+    if (accepted_q.size() != 0) fail("accepted jobs left without a context");
+    if (recorded_total != accepted_total) fail("records and accepted jobs differ");
+    wr(EJ_REG_CTRL, 0);
+    $display("traffic: %0d jobs, codes ok %0d malformed %0d desc %0d snap %0d aborted %0d",
+             accepted_total - start_total, code_count[0], code_count[1], code_count[2],
+             code_count[3], code_count[4]);
+  endtask
+
+  // ring choice with every doorbell rung before the engine starts
+  task automatic t_priority(input int limit);
+    int urgent, normal, count;
+    int predicted[$];
+    urgent = $urandom_range(9, 3);
+    normal = $urandom_range(6, 2);
+    setup_rings(16, 16, 4);
+    posted[0] = 0;
+    posted[1] = 0;
+    wr(EJ_REG_STARVE_LIMIT, limit);
+    post(1, urgent, 0, 0);
+    post(0, normal, 0, 0);
+    count = 0;
+    while (urgent + normal != 0) begin
+      if (urgent != 0 && !(limit != 0 && count >= limit && normal != 0)) begin
+        predicted.push_back(1);
+        count = (normal != 0) ? count + 1 : 0;
+        urgent--;
+      end else begin
+        predicted.push_back(0);
+        count = 0;
+        normal--;
+      end
+    end
+    ring_seq.delete();
+    wr(EJ_REG_CTRL, 1);
+    drain(2000);
+    wr(EJ_REG_CTRL, 0);
+    if (ring_seq.size() != predicted.size()) fail("priority run took a different number of jobs");
+    else
+      for (int i = 0; i < predicted.size(); i++)
+        if (ring_seq[i] != 3'(predicted[i]))
+          fail($sformatf("limit %0d: job %0d from ring %0d, expected %0d", limit, i, ring_seq[i],
+                         predicted[i]));
+    wr(EJ_REG_STARVE_LIMIT, 0);
+  endtask
+
+  // abort while idle and under traffic
+  task automatic wait_abort_done(input int limit);
+    logic [31:0] data;
+    int waited = 0;
+    do begin
+      rd(EJ_REG_IRQ_STATUS, data);
+      if (!data[EJ_IRQ_ABORT_DONE]) consume();
+      waited++;
+    end while (!data[EJ_IRQ_ABORT_DONE] && waited < limit);
+    if (waited >= limit) fail("abort did not complete");
+  endtask
+
+  task automatic t_abort_idle(input bit enabled);
+    longint start;
+    wr(EJ_REG_CTRL, 32'(enabled));
+    start = cycle;
+    wr(EJ_REG_CTRL, 2);
+    while (!jobq_abort_done && cycle < start + 12) @(posedge clk);
+    idle(2);
+    if (cycle > start + 2 + 4 + 3) fail("idle abort took too long");
+    rd_check(EJ_REG_CTRL, 0);
+    rd_check(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_ABORT_DONE));
+    wr(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_ABORT_DONE));
+    rd_check(EJ_REG_IRQ_STATUS, 0);
+  endtask
+
+  task automatic t_abort_traffic(input bit ring_full);
+    int start_accepted;
+    logic [31:0] status;
+    chain_max = 300;
+    wr(EJ_REG_CTRL, 1);
+    post(1, 5, 20, 10);
+    post(0, 5, 20, 10);
+    if (ring_full) begin
+      while (!(res_full && res_q.size() != 0)) @(posedge clk);
+    end else begin
+      idle($urandom_range(500, 5));
+    end
+    abort_window = 1'b1;
+    foreach (accepted_q[i]) accepted_q[i].abort_seen = 1'b1;
+    abort_write_cycle = cycle + 3;
+    wr(EJ_REG_CTRL, 2);
+    idle(1);
+    start_accepted = accepted_total;
+    if (ring_full) begin
+      idle(400);
+      if (jobq_abort_done || !jobq_abort) fail("abort completed with the result ring full");
+    end
+    wait_abort_done(2000);
+    abort_window = 1'b0;
+    if (accepted_total != start_accepted) fail("descriptor accepted after the abort write");
+    if (recorded_total != accepted_total) fail("abort completed with records missing");
+    rd_check(EJ_REG_CTRL, 0);
+    rd(EJ_REG_STATUS, status);
+    if (status[EJ_STATUS_BUSY]) fail("busy after the abort");
+    wr(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_ABORT_DONE));
+    abort_write_cycle = -1;
+
+    // the rest of the rings still runs afterwards
+    wr(EJ_REG_CTRL, 1);
+    drain(4000);
+    wr(EJ_REG_CTRL, 0);
+    if (recorded_total != accepted_total) fail("records missing after the abort");
+    chain_max = 60;
+  endtask
+
+  // record write error stops fetching
+  task automatic t_write_error();
+    logic [31:0] status;
+    int stop_accepted;
+    setup_rings(16, 16, 8);
+    posted[0] = 0;
+    posted[1] = 0;
+    wr(EJ_REG_IRQ_ENABLE, 32'(1 << EJ_IRQ_ERROR));
+    post(0, 6, 0, 0);
+    rec_fail[next_tag-5] = 1'b1;
+    rec_fail[next_tag-1] = 1'b1;
+    wr(EJ_REG_CTRL, 1);
+    while (!jobq_stopped) @(posedge clk);
+    stop_accepted = accepted_total;
+    idle(300);
+    if (accepted_total != stop_accepted) fail("descriptor accepted while stopped");
+    if (recorded_total != accepted_total) fail("accepted jobs did not finish while stopped");
+    rd(EJ_REG_STATUS, status);
+    if (!status[EJ_STATUS_STOPPED]) fail("STOPPED not shown");
+    rd_check(EJ_REG_FAULT, 1);
+    if (!irq) fail("no interrupt for the write error");
+    wr(EJ_REG_CTRL, 0);
+    rd(EJ_REG_STATUS, status);
+    if (status[EJ_STATUS_STOPPED]) fail("STOPPED not cleared by disabling");
+
+    // a later loss while ERROR is still set leaves FAULT alone
+    wr(EJ_REG_CTRL, 1);
+    drain(4000);
+    wr(EJ_REG_CTRL, 0);
+    if (rec_fail.size() != 0) fail("second write error was not injected");
+    rd_check(EJ_REG_FAULT, 1);
+    wr(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_ERROR));
+    idle(4);
+    if (irq) fail("interrupt stays after clearing ERROR");
+    rd_check(EJ_REG_FAULT, 1);
+    wr(EJ_REG_IRQ_ENABLE, 0);
+  endtask
+
+  // coalescing on the pending count
+  task automatic t_coalesce();
+    longint rise;
+    longint pend_start;
+    logic [EJ_RING_IDX_W-1:0] prod_seen;
+    setup_rings(16, 16, 16);
+    posted[0] = 0;
+    posted[1] = 0;
+    wr(EJ_REG_COAL_COUNT, 3);
+    wr(EJ_REG_IRQ_ENABLE, 32'(1 << EJ_IRQ_DONE));
+    post(0, 5, 0, 0);
+    wr(EJ_REG_CTRL, 1);
+    while (res_prod != 3) begin
+      @(negedge clk);
+      if (irq && res_prod < 3) fail("DONE before the count was reached");
+    end
+    idle(4);
+    if (!irq) fail("no DONE at the count");
+    wr(EJ_REG_RES_CONS, 1);
+    idle(4);
+    if (irq && res_prod < 4) fail("DONE stays below the count");
+    while (res_prod != 5) @(posedge clk);
+    wr(EJ_REG_RES_CONS, 5);
+    idle(4);
+    if (irq) fail("DONE with nothing pending");
+
+    // count 0 acts as 1
+    wr(EJ_REG_COAL_COUNT, 0);
+    post(0, 1, 0, 0);
+    while (res_prod != 6) @(posedge clk);
+    idle(4);
+    if (!irq) fail("COAL_COUNT 0 did not act as 1");
+    wr(EJ_REG_RES_CONS, 6);
+
+    // timeout
+    wr(EJ_REG_COAL_COUNT, 100);
+    wr(EJ_REG_COAL_TIMEOUT, 50);
+    idle(4);
+    prod_seen = res_prod;
+    post(0, 1, 0, 0);
+    while (res_prod == prod_seen) @(posedge clk);
+    pend_start = cycle;
+    while (!irq && cycle < pend_start + 200) @(posedge clk);
+    rise = cycle - pend_start;
+    if (rise < 50 || rise > 50 + 3 + 2) fail($sformatf("timeout DONE after %0d cycles", rise));
+    wr(EJ_REG_RES_CONS, 32'(res_prod));
+    idle(4);
+    if (irq) fail("DONE stays after consuming");
+    wr(EJ_REG_CTRL, 0);
+    wr(EJ_REG_COAL_TIMEOUT, 0);
+    wr(EJ_REG_COAL_COUNT, 0);
+    wr(EJ_REG_IRQ_ENABLE, 0);
+  endtask
+
+  // reset in the middle of traffic
+  task automatic t_reset_traffic();
+    logic [31:0] data;
+    setup_rings(8, 8, 4);
+    posted[0] = 0;
+    posted[1] = 0;
+    wr(EJ_REG_IRQ_ENABLE, 7);
+    wr(EJ_REG_CTRL, 1);
+    post(1, 6, 10, 10);
+    post(0, 6, 10, 10);
+    idle($urandom_range(300, 20));
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(posedge clk);
+    if (pready || irq || jobq_desc_req_valid || jobq_snap_req_valid || jobq_ctx_valid || reg_enable)
+      fail("an output is active in reset");
+    idle(3);
+    for (int i = 0; i < 32; i++) map_model[i] = EJ_CH_W'(i);
+    accepted_q.delete();
+    rst_n = 1'b1;
+
+    // an access that starts while the reset is still synchronized waits for it
+    rd_check(EJ_REG_ID, EJ_ID_VALUE);
+    rd_check(EJ_REG_CTRL, 0);
+    rd_check(EJ_REG_URG_SIZE, 0);
+
+    // an access in the first cycle after reset
+    rst_n = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    while (!rst_n_sync) @(posedge clk);
+    rd_check(EJ_REG_JOB_CFG, 16);
+    accepted_total = 0;
+    recorded_total = 0;
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int i = 0; i < 8; i++) code_count[i] = 0;
+
+    do_reset();
+    t_reset_values();
+    t_access_rules();
+    t_calibration();
+    t_map();
+
+    setup_rings(8, 5, 4);
+    posted[0] = 0;
+    posted[1] = 0;
+    t_traffic(60, 0, 0);
+
+    // permuted maps make short jobs malformed
+    begin
+      logic [EJ_CH_W-1:0] values[EJ_CH_MAX];
+      for (int m = 0; m < EJ_CH_MAX; m++) values[m] = EJ_CH_W'(m);
+      values[2] = 5'd9;
+      values[9] = 5'd2;
+      write_map(values);
+    end
+    setup_rings(3, 16, 2);
+    posted[0] = 0;
+    posted[1] = 0;
+    lat_max = 30;
+    ready_pct = 40;
+    t_traffic(120, 40, 15);
+    lat_max = 12;
+    ready_pct = 70;
+
+    t_priority(0);
+    t_priority(1);
+    t_priority(2);
+    t_abort_idle(0);
+    t_abort_idle(1);
+    setup_rings(8, 8, 3);
+    posted[0] = 0;
+    posted[1] = 0;
+    for (int n = 0; n < 6; n++) t_abort_traffic(n == 5);
+    t_write_error();
+    t_coalesce();
+    t_reset_traffic();
+    t_reset_values();
+
+    $display("codes ok %0d malformed %0d desc %0d snap %0d aborted %0d", code_count[0],
+             code_count[1], code_count[2], code_count[3], code_count[4]);
+    if (errors == 0) $display("PASS ej_jobq_tb seed %0d", seed);
+    else $display("FAIL ej_jobq_tb seed %0d: %0d errors", seed, errors);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("FAIL ej_jobq_tb: timeout");
+    $finish;
+  end
+
+endmodule
