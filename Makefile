@@ -26,8 +26,10 @@ test: $(TESTS)
 
 lint: lint-verilator lint-slang
 
+# UNUSEDPARAM is off because the shared include files declare every width, code
+# and offset, and no single unit uses all of them; other waivers are in rtl/lint.vlt
 lint-verilator:
-	$(VERILATOR) --lint-only -Wall -I$(RTL_INC) rtl/lint.vlt -f $(RTL_F) --top-module ej_top
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -I$(RTL_INC) rtl/lint.vlt -f $(RTL_F) --top-module ej_top
 
 lint-slang:
 	$(SLANG) -f $(RTL_F) --top ej_top -Wextra --error-limit 50

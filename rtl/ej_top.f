@@ -12,6 +12,7 @@ rtl/ej_cordic.v
 rtl/ej_jac_order.v
 rtl/ej_jac_angle.v
 rtl/ej_jac_sort.v
+rtl/ej_jac_rows.v
 rtl/ej_jac.v
 rtl/ej_rot.v
 rtl/ej_mdl.v

@@ -1,3 +1,3 @@
 `verilator_config
-// the shared include files declare every width, code and offset, and no single unit uses all of them
-lint_off -rule UNUSEDPARAM -file "*rtl/include/*"
+// the synchronizer's own flops drive the asynchronous resets of the block by design
+lint_off -rule SYNCASYNCNET -file "*ej_rst_sync.v"
