@@ -135,49 +135,699 @@ module ej_jac (
   output wire [EJ_BANKS-1:0] jac_ms_v_wr_mask_o;
   output wire [EJ_BANKS*EJ_V_W-1:0] jac_ms_v_wr_data_o;
 
-  assign jac_ctx_ready_o = 0;
-  assign jac_ctx_valid_o = 0;
-  assign jac_ctx_o = 0;
-  assign jac_own_o = 0;
-  assign jac_eig_o = 0;
-  assign jac_eig_idx_o = 0;
-  assign jac_rot_valid_o = 0;
-  assign jac_rot_op_o = 0;
-  assign jac_rot_tag_o = 0;
-  assign jac_rot_shift_o = 0;
-  assign jac_rot_vsat_o = 0;
-  assign jac_rot_a0_o = 0;
-  assign jac_rot_a1_o = 0;
-  assign jac_rot_b0_o = 0;
-  assign jac_rot_b1_o = 0;
-  assign jac_rot_b2_o = 0;
-  assign jac_rot_b3_o = 0;
-  assign jac_cor_valid_o = 0;
-  assign jac_cor_op_o = 0;
-  assign jac_cor_tag_o = 0;
-  assign jac_cor_gain_o = 0;
-  assign jac_cor_x_o = 0;
-  assign jac_cor_y_o = 0;
-  assign jac_cor_z_o = 0;
-  assign jac_ms_a_rd_en_o = 0;
-  assign jac_ms_a_rd_col_o = 0;
-  assign jac_ms_a_rd_line_o = 0;
-  assign jac_ms_a_rd_half_o = 0;
-  assign jac_ms_a_wr_en_o = 0;
-  assign jac_ms_a_wr_col_o = 0;
-  assign jac_ms_a_wr_line_o = 0;
-  assign jac_ms_a_wr_half_o = 0;
-  assign jac_ms_a_wr_mask_o = 0;
-  assign jac_ms_a_wr_data_o = 0;
-  assign jac_ms_v_rd_en_o = 0;
-  assign jac_ms_v_rd_col_o = 0;
-  assign jac_ms_v_rd_line_o = 0;
-  assign jac_ms_v_rd_half_o = 0;
-  assign jac_ms_v_wr_en_o = 0;
-  assign jac_ms_v_wr_col_o = 0;
-  assign jac_ms_v_wr_line_o = 0;
-  assign jac_ms_v_wr_half_o = 0;
-  assign jac_ms_v_wr_mask_o = 0;
-  assign jac_ms_v_wr_data_o = 0;
+  localparam PAIRS = EJ_M_MAX / 2;
+  localparam PAIR_W = 3;
+  localparam CNT_W = 8;
+  localparam GROUP_W = 4;
+  localparam LANE_B_W = EJ_LANES * EJ_LANE_B_W;
+  localparam THR_SHIFT_W = EJ_THRESH_W + 1;
+  localparam OFF_W = EJ_ACC_W + 2;
+
+  // tag kinds
+  localparam [1:0] TAG_MISC = 2'd3;
+
+  // sequencer states
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] S_IDLE = 4'd0;
+  localparam [STATE_W-1:0] S_THRESH = 4'd1;
+  localparam [STATE_W-1:0] S_THRESH_WAIT = 4'd2;
+  localparam [STATE_W-1:0] S_PRIME = 4'd3;
+  localparam [STATE_W-1:0] S_APASS = 4'd4;
+  localparam [STATE_W-1:0] S_VPASS = 4'd5;
+  localparam [STATE_W-1:0] S_OFF = 4'd6;
+  localparam [STATE_W-1:0] S_OFF_WAIT = 4'd7;
+  localparam [STATE_W-1:0] S_STEP = 4'd8;
+  localparam [STATE_W-1:0] S_DRAIN = 4'd9;
+  localparam [STATE_W-1:0] S_SORT = 4'd10;
+  localparam [STATE_W-1:0] S_OUT = 4'd11;
+
+  localparam [EJ_X_TRACE_W-1:0] TRACE_MAX = (1 << (EJ_A_W - 2)) - 1;
+
+  reg [STATE_W-1:0] jac_state_q;
+  reg [EJ_CTX_W-1:0] jac_ctx_q;
+  reg [EJ_M_W-1:0] jac_m_q;
+  reg jac_wide_q;
+  reg [EJ_IDX_W-1:0] jac_half_q;
+  reg [GROUP_W-1:0] jac_groups_q;
+  reg [EJ_IDX_W-1:0] jac_last_step_q;
+  reg [EJ_IDX_W-1:0] jac_step_q;
+  reg [EJ_IDX_W-1:0] jac_next_step_q;
+  reg [EJ_SWEEP_W-1:0] jac_sweeps_q;
+  reg [EJ_ACC_W-1:0] jac_thr_q;
+
+  wire jac_own;
+  wire [EJ_M_W-1:0] jac_ctx_m;
+  wire [EJ_M_W-1:0] jac_ctx_size;
+
+  assign jac_own = jac_state_q != S_IDLE;
+  assign jac_own_o = jac_own;
+  assign jac_ctx_ready_o = jac_state_q == S_IDLE;
+  assign jac_ctx_valid_o = jac_state_q == S_OUT;
+  assign jac_ctx_o = jac_ctx_q;
+  assign jac_ctx_m = cov_ctx_i[EJ_X_M_LSB+:EJ_M_W];
+  assign jac_ctx_size = jac_ctx_m + {{(EJ_M_W - 1) {1'b0}}, jac_ctx_m[0]};
+
+  // pair tables, the next step straight from the generator
+  wire [PAIRS*EJ_IDX_W-1:0] nxt_p;
+  wire [PAIRS*EJ_IDX_W-1:0] nxt_q;
+  wire [PAIRS-1:0] nxt_valid;
+  wire nxt_phantom;
+  wire [EJ_M_MAX*PAIR_W-1:0] nxt_col_pair;
+  wire [EJ_M_MAX-1:0] nxt_col_side;
+  reg [PAIRS*EJ_IDX_W-1:0] cur_p_q;
+  reg [PAIRS*EJ_IDX_W-1:0] cur_q_q;
+  reg [EJ_M_MAX*PAIR_W-1:0] cur_col_pair_q;
+  reg [EJ_M_MAX-1:0] cur_col_side_q;
+
+  ej_jac_order u_order (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ord_m_i       (jac_m_q),
+      .ord_step_i    (jac_next_step_q),
+      .ord_p_o       (nxt_p),
+      .ord_q_o       (nxt_q),
+      .ord_valid_o   (nxt_valid),
+      .ord_phantom_o (nxt_phantom),
+      .ord_col_pair_o(nxt_col_pair),
+      .ord_col_side_o(nxt_col_side)
+  );
+
+  // rotation coefficients of the current step
+  wire [PAIRS*EJ_OMC_W-1:0] nxt_omc;
+  wire [PAIRS*EJ_SIN_W-1:0] nxt_sin;
+  reg [PAIRS*EJ_OMC_W-1:0] cur_omc_q;
+  reg [PAIRS*EJ_SIN_W-1:0] cur_sin_q;
+  wire ang_done;
+  wire ang_clear;
+  wire [EJ_M_MAX-1:0] piv_row_done_q;
+  wire [EJ_M_MAX*EJ_A_W-1:0] piv_diag_q;
+  wire [PAIRS*EJ_A_W-1:0] piv_apq_q;
+
+  ej_jac_angle u_angle (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ang_own_i      (jac_own),
+      .ang_clear_i    (ang_clear),
+      .ang_p_i        (nxt_p),
+      .ang_q_i        (nxt_q),
+      .ang_valid_i    (nxt_valid),
+      .ang_phantom_i  (nxt_phantom),
+      .ang_row_done_i (piv_row_done_q),
+      .ang_diag_i     (piv_diag_q),
+      .ang_apq_i      (piv_apq_q),
+      .ang_omc_o      (nxt_omc),
+      .ang_sin_o      (nxt_sin),
+      .ang_done_o     (ang_done),
+      .jac_cor_valid_o(jac_cor_valid_o),
+      .jac_cor_op_o   (jac_cor_op_o),
+      .jac_cor_tag_o  (jac_cor_tag_o),
+      .jac_cor_gain_o (jac_cor_gain_o),
+      .jac_cor_x_o    (jac_cor_x_o),
+      .jac_cor_y_o    (jac_cor_y_o),
+      .jac_cor_z_o    (jac_cor_z_o),
+      .cor_valid_i    (cor_valid_i),
+      .cor_tag_i      (cor_tag_i),
+      .cor_x_i        (cor_x_i),
+      .cor_y_i        (cor_y_i),
+      .cor_z_i        (cor_z_i)
+  );
+
+  // table reads, written as plain multiplexers
+  function automatic [EJ_IDX_W-1:0] pick_index;
+    input [PAIRS*EJ_IDX_W-1:0] table_bus;
+    input [PAIR_W-1:0] sel;
+    integer e;
+    begin
+      pick_index = {EJ_IDX_W{1'b0}};
+      for (e = 0; e < PAIRS; e = e + 1) begin
+        if (sel == e[PAIR_W-1:0]) pick_index = table_bus[e*EJ_IDX_W+:EJ_IDX_W];
+      end
+    end
+  endfunction
+
+  function automatic [EJ_A_W-1:0] pick_diag;
+    input [EJ_M_MAX*EJ_A_W-1:0] table_bus;
+    input [EJ_IDX_W-1:0] sel;
+    integer e;
+    begin
+      pick_diag = {EJ_A_W{1'b0}};
+      for (e = 0; e < EJ_M_MAX; e = e + 1) begin
+        if (sel == e[EJ_IDX_W-1:0]) pick_diag = table_bus[e*EJ_A_W+:EJ_A_W];
+      end
+    end
+  endfunction
+
+  // pass lengths
+  wire [CNT_W-1:0] ap_end;
+  wire [CNT_W-1:0] ap_done;
+  wire [CNT_W-1:0] ap_lead;
+  wire [CNT_W-1:0] row_cycles;
+  wire [CNT_W-1:0] vp_end;
+  wire [CNT_W-1:0] vp_done;
+  wire [CNT_W-1:0] vp_lead;
+
+  // a pass issues its first lane request after the reads and captures of
+  // one row pair (or row), and is done once its last writes have left
+  assign ap_lead = jac_wide_q ? 8'd5 : 8'd3;
+  assign ap_end = {jac_groups_q, 4'd0} + ap_lead + 8'd2;
+  assign ap_done = ap_end + EJ_ROT_LAT + (jac_wide_q ? 8'd7 : 8'd5);
+  assign row_cycles = jac_wide_q ? {2'd0, jac_m_q, 1'b0} : {3'd0, jac_m_q};
+  assign vp_lead = jac_wide_q ? 8'd3 : 8'd2;
+  assign vp_end = row_cycles + vp_lead + 8'd2;
+  assign vp_done = vp_end + EJ_ROT_LAT + (jac_wide_q ? 8'd5 : 8'd4);
+
+  // slot decode of the row-pair schedule, {valid, pair, cycle}
+  function automatic [5:0] ap_slot;
+    input [CNT_W:0] count;
+    input wide;
+    input [GROUP_W-1:0] groups;
+    input [EJ_IDX_W-1:0] half;
+    reg [2:0] pair;
+    reg [1:0] cycle;
+    begin
+      if (wide) begin
+        pair  = {count[5:4], count[2]};
+        cycle = count[1:0];
+      end else begin
+        pair  = {1'b0, count[2:1]};
+        cycle = {1'b0, count[0]};
+      end
+      ap_slot = {
+        !count[CNT_W] && count[CNT_W-1:4] < groups && !count[3] && {1'b0, pair} < half, pair, cycle
+      };
+    end
+  endfunction
+
+  // row decode of the row-by-row schedule, {valid, row, cycle}
+  function automatic [5:0] row_slot;
+    input [CNT_W:0] count;
+    input wide;
+    input [EJ_M_W-1:0] size;
+    reg [EJ_M_W-1:0] row;
+    begin
+      row = wide ? count[EJ_M_W:1] : count[EJ_M_W-1:0];
+      row_slot = {
+        !count[CNT_W] && (wide ? count[CNT_W-1:EJ_M_W+1] == 0 : count[CNT_W-1:EJ_M_W] == 0) &&
+            row < size,
+        row[EJ_IDX_W-1:0],
+        wide & count[0]
+      };
+    end
+  endfunction
+
+  // pass counters
+  reg ap_active_q;
+  reg ap_prime_q;
+  reg [CNT_W-1:0] ap_cnt_q;
+  reg vp_active_q;
+  reg [CNT_W-1:0] vp_cnt_q;
+  reg op_active_q;
+  reg [CNT_W-1:0] op_cnt_q;
+  wire ap_start;
+  wire vp_start;
+  wire op_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ap_active_q <= 1'b0;
+      ap_prime_q <= 1'b0;
+      ap_cnt_q <= {CNT_W{1'b0}};
+      vp_active_q <= 1'b0;
+      vp_cnt_q <= {CNT_W{1'b0}};
+      op_active_q <= 1'b0;
+      op_cnt_q <= {CNT_W{1'b0}};
+    end else begin
+      if (ap_start) begin
+        ap_active_q <= 1'b1;
+        ap_prime_q <= jac_state_q == S_PRIME;
+        ap_cnt_q <= {CNT_W{1'b0}};
+      end else if (ap_active_q) begin
+        ap_active_q <= ap_cnt_q != ap_done;
+        ap_cnt_q <= ap_cnt_q + 1'b1;
+      end
+      if (vp_start) begin
+        vp_active_q <= 1'b1;
+        vp_cnt_q <= {CNT_W{1'b0}};
+      end else if (vp_active_q) begin
+        vp_active_q <= vp_cnt_q != vp_done;
+        vp_cnt_q <= vp_cnt_q + 1'b1;
+      end
+      if (op_start) begin
+        op_active_q <= 1'b1;
+        op_cnt_q <= {CNT_W{1'b0}};
+      end else if (op_active_q) begin
+        op_active_q <= op_cnt_q != row_cycles;
+        op_cnt_q <= op_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  // read requests
+  wire [5:0] ap_rd_slot;
+  wire [5:0] vp_rd_slot;
+  wire [5:0] op_rd_slot;
+  wire [EJ_IDX_W-1:0] ap_rd_row;
+  wire ap_rd_second;
+  wire ap_rd_half;
+
+  assign ap_rd_slot = ap_slot({1'b0, ap_cnt_q}, jac_wide_q, jac_groups_q, jac_half_q);
+  assign vp_rd_slot = row_slot({1'b0, vp_cnt_q}, jac_wide_q, jac_m_q);
+  assign op_rd_slot = row_slot({1'b0, op_cnt_q}, jac_wide_q, jac_m_q);
+  assign ap_rd_second = jac_wide_q ? ap_rd_slot[1] : ap_rd_slot[0];
+  assign ap_rd_half = jac_wide_q & ap_rd_slot[0];
+  assign ap_rd_row = ap_rd_second ? pick_index(
+      cur_q_q, ap_rd_slot[4:2]
+  ) : pick_index(
+      cur_p_q, ap_rd_slot[4:2]
+  );
+
+  reg a_rd_en_q;
+  reg [EJ_IDX_W-1:0] a_rd_line_q;
+  reg a_rd_half_q;
+  reg v_rd_en_q;
+  reg [EJ_IDX_W-1:0] v_rd_line_q;
+  reg v_rd_half_q;
+
+  // capture info, one stage for the request and one for the data
+  reg rd1_buf_valid_q;
+  reg rd1_off_q;
+  reg rd1_vrow_q;
+  reg rd1_buf_q;
+  reg rd1_slot_q;
+  reg rd1_first_q;
+  reg rd1_last_q;
+  reg rd2_buf_valid_q;
+  reg rd2_off_q;
+  reg rd2_vrow_q;
+  reg rd2_buf_q;
+  reg rd2_slot_q;
+  reg rd2_first_q;
+  reg rd2_last_q;
+  reg [EJ_IDX_W-1:0] rd2_line_q;
+  reg rd2_half_q;
+  wire ap_reading;
+  wire vp_reading;
+  wire op_reading;
+
+  assign ap_reading = ap_active_q && ap_rd_slot[5];
+  assign vp_reading = vp_active_q && vp_rd_slot[5];
+  assign op_reading = op_active_q && op_rd_slot[5];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_rd_en_q <= 1'b0;
+      a_rd_line_q <= {EJ_IDX_W{1'b0}};
+      a_rd_half_q <= 1'b0;
+      v_rd_en_q <= 1'b0;
+      v_rd_line_q <= {EJ_IDX_W{1'b0}};
+      v_rd_half_q <= 1'b0;
+      rd1_buf_valid_q <= 1'b0;
+      rd1_off_q <= 1'b0;
+      rd1_vrow_q <= 1'b0;
+      rd1_buf_q <= 1'b0;
+      rd1_slot_q <= 1'b0;
+      rd1_first_q <= 1'b0;
+      rd1_last_q <= 1'b0;
+      rd2_buf_valid_q <= 1'b0;
+      rd2_off_q <= 1'b0;
+      rd2_vrow_q <= 1'b0;
+      rd2_buf_q <= 1'b0;
+      rd2_slot_q <= 1'b0;
+      rd2_first_q <= 1'b0;
+      rd2_last_q <= 1'b0;
+      rd2_line_q <= {EJ_IDX_W{1'b0}};
+      rd2_half_q <= 1'b0;
+    end else begin
+      a_rd_en_q   <= ap_reading || op_reading;
+      a_rd_line_q <= {EJ_IDX_W{1'b0}};
+      a_rd_half_q <= 1'b0;
+      if (ap_reading) begin
+        a_rd_line_q <= ap_rd_row;
+        a_rd_half_q <= ap_rd_half;
+      end else if (op_reading) begin
+        a_rd_line_q <= op_rd_slot[4:1];
+        a_rd_half_q <= op_rd_slot[0];
+      end
+      v_rd_en_q <= vp_reading;
+      v_rd_line_q <= vp_reading ? vp_rd_slot[4:1] : {EJ_IDX_W{1'b0}};
+      v_rd_half_q <= vp_reading & vp_rd_slot[0];
+      rd1_buf_valid_q <= ap_reading || vp_reading;
+      rd1_off_q <= op_reading;
+      rd1_vrow_q <= vp_reading;
+      rd1_buf_q <= vp_reading ? vp_rd_slot[1] : ap_rd_slot[2];
+      rd1_slot_q <= ap_reading && ap_rd_second;
+      rd1_first_q <= op_cnt_q == 0;
+      rd1_last_q <= op_cnt_q == row_cycles - 1'b1;
+      rd2_buf_valid_q <= rd1_buf_valid_q;
+      rd2_off_q <= rd1_off_q;
+      rd2_vrow_q <= rd1_vrow_q;
+      rd2_buf_q <= rd1_buf_q;
+      rd2_slot_q <= rd1_slot_q;
+      rd2_first_q <= rd1_first_q;
+      rd2_last_q <= rd1_last_q;
+      rd2_line_q <= rd1_vrow_q ? v_rd_line_q : a_rd_line_q;
+      rd2_half_q <= rd1_vrow_q ? v_rd_half_q : a_rd_half_q;
+    end
+  end
+
+  assign jac_ms_a_rd_en_o   = a_rd_en_q;
+  assign jac_ms_a_rd_col_o  = 1'b0;
+  assign jac_ms_a_rd_line_o = a_rd_line_q;
+  assign jac_ms_a_rd_half_o = a_rd_half_q;
+  assign jac_ms_v_rd_en_o   = v_rd_en_q;
+  assign jac_ms_v_rd_col_o  = 1'b0;
+  assign jac_ms_v_rd_line_o = v_rd_line_q;
+  assign jac_ms_v_rd_half_o = v_rd_half_q;
+
+  // issue slots, a fixed lead behind the reads
+  wire [CNT_W:0] ap_iss_count;
+  wire [CNT_W:0] vp_iss_count;
+  wire [5:0] ap_iss_slot;
+  wire [5:0] vp_iss_slot;
+  reg iss_valid_q;
+  reg iss_vrow_q;
+  reg [EJ_IDX_W-1:0] iss_index_q;
+  reg [1:0] iss_cycle_q;
+
+  assign ap_iss_count = {1'b0, ap_cnt_q} - {1'b0, ap_lead};
+  assign vp_iss_count = {1'b0, vp_cnt_q} - {1'b0, vp_lead};
+  assign ap_iss_slot  = ap_slot(ap_iss_count, jac_wide_q, jac_groups_q, jac_half_q);
+  assign vp_iss_slot  = row_slot(vp_iss_count, jac_wide_q, jac_m_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_valid_q <= 1'b0;
+      iss_vrow_q  <= 1'b0;
+      iss_index_q <= {EJ_IDX_W{1'b0}};
+      iss_cycle_q <= 2'd0;
+    end else begin
+      iss_valid_q <= (ap_active_q && ap_iss_slot[5]) || (vp_active_q && vp_iss_slot[5]);
+      iss_vrow_q  <= vp_active_q && vp_iss_slot[5];
+      if (vp_active_q && vp_iss_slot[5]) begin
+        iss_index_q <= vp_iss_slot[4:1];
+        iss_cycle_q <= {1'b0, vp_iss_slot[0]};
+      end else begin
+        iss_index_q <= {1'b0, ap_iss_slot[4:2]};
+        iss_cycle_q <= ap_iss_slot[1:0];
+      end
+    end
+  end
+
+  // row datapath: buffers, crossbars, lane requests and row writes
+  wire thr_issue;
+
+  assign thr_issue = jac_state_q == S_THRESH;
+
+  // threshold operands: the clamped trace against its top bits
+  wire [EJ_X_TRACE_W-1:0] thr_trace;
+  wire [ EJ_LANE_A_W-1:0] thr_clamped;
+
+  assign thr_trace = jac_ctx_q[EJ_X_TRACE_LSB+:EJ_X_TRACE_W];
+  assign thr_clamped = (thr_trace > TRACE_MAX) ? TRACE_MAX[EJ_LANE_A_W-1:0] :
+      thr_trace[EJ_LANE_A_W-1:0];
+
+  ej_jac_rows u_rows (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .row_own_i         (jac_own),
+      .row_prime_i       (ap_prime_q),
+      .row_m_i           (jac_m_q),
+      .row_wide_i        (jac_wide_q),
+      .row_cur_p_i       (cur_p_q),
+      .row_cur_q_i       (cur_q_q),
+      .row_cur_col_pair_i(cur_col_pair_q),
+      .row_cur_col_side_i(cur_col_side_q),
+      .row_cur_omc_i     (cur_omc_q),
+      .row_cur_sin_i     (cur_sin_q),
+      .row_nxt_p_i       (nxt_p),
+      .row_nxt_q_i       (nxt_q),
+      .row_nxt_col_pair_i(nxt_col_pair),
+      .row_nxt_col_side_i(nxt_col_side),
+      .row_rd_valid_i    (rd2_buf_valid_q),
+      .row_rd_off_i      (rd2_off_q),
+      .row_rd_vrow_i     (rd2_vrow_q),
+      .row_rd_buf_i      (rd2_buf_q),
+      .row_rd_slot_i     (rd2_slot_q),
+      .row_rd_first_i    (rd2_first_q),
+      .row_rd_last_i     (rd2_last_q),
+      .row_rd_line_i     (rd2_line_q),
+      .row_rd_half_i     (rd2_half_q),
+      .ms_a_rd_data_i    (ms_a_rd_data_i),
+      .ms_v_rd_data_i    (ms_v_rd_data_i),
+      .row_iss_valid_i   (iss_valid_q),
+      .row_iss_vrow_i    (iss_vrow_q),
+      .row_iss_index_i   (iss_index_q),
+      .row_iss_cycle_i   (iss_cycle_q),
+      .row_thr_issue_i   (thr_issue),
+      .row_thr_value_i   (thr_clamped),
+      .row_piv_clear_i   (ang_clear),
+      .rot_valid_i       (rot_valid_i),
+      .rot_tag_i         (rot_tag_i),
+      .rot_r0_i          (rot_r0_i),
+      .rot_r1_i          (rot_r1_i),
+      .row_rot_valid_o   (jac_rot_valid_o),
+      .row_rot_op_o      (jac_rot_op_o),
+      .row_rot_tag_o     (jac_rot_tag_o),
+      .row_rot_vsat_o    (jac_rot_vsat_o),
+      .row_rot_a0_o      (jac_rot_a0_o),
+      .row_rot_a1_o      (jac_rot_a1_o),
+      .row_rot_b0_o      (jac_rot_b0_o),
+      .row_rot_b1_o      (jac_rot_b1_o),
+      .row_ms_a_wr_en_o  (jac_ms_a_wr_en_o),
+      .row_ms_a_wr_line_o(jac_ms_a_wr_line_o),
+      .row_ms_a_wr_half_o(jac_ms_a_wr_half_o),
+      .row_ms_a_wr_mask_o(jac_ms_a_wr_mask_o),
+      .row_ms_a_wr_data_o(jac_ms_a_wr_data_o),
+      .row_ms_v_wr_en_o  (jac_ms_v_wr_en_o),
+      .row_ms_v_wr_line_o(jac_ms_v_wr_line_o),
+      .row_ms_v_wr_half_o(jac_ms_v_wr_half_o),
+      .row_ms_v_wr_mask_o(jac_ms_v_wr_mask_o),
+      .row_ms_v_wr_data_o(jac_ms_v_wr_data_o),
+      .row_piv_row_done_o(piv_row_done_q),
+      .row_piv_diag_o    (piv_diag_q),
+      .row_piv_apq_o     (piv_apq_q)
+  );
+
+  // the second accumulators and the shift count are not used by this unit
+  wire unused_results;
+
+  assign unused_results = ^{rot_acc1_i, cor_shift_i};
+
+  assign jac_rot_shift_o = {EJ_ROT_SHIFT_W{1'b0}};
+  assign jac_rot_b2_o = {LANE_B_W{1'b0}};
+  assign jac_rot_b3_o = {LANE_B_W{1'b0}};
+  assign jac_ms_a_wr_col_o = 1'b0;
+  assign jac_ms_v_wr_col_o = 1'b0;
+
+  // off-diagonal norm and threshold
+  reg [2*(EJ_ACC_W+1)-1:0] off_half_q;
+  reg off_half_valid_q;
+  reg [OFF_W-1:0] off_sum_q;
+  reg off_valid_q;
+  wire rot_misc;
+  wire off_result;
+  wire thr_result;
+  wire [EJ_ACC_W-1:0] thr_product;
+  wire [THR_SHIFT_W-1:0] thr_shift;
+  wire jac_converged;
+
+  assign rot_misc = jac_own && rot_valid_i && rot_tag_i[EJ_ROT_TAG_W-1-:2] == TAG_MISC;
+  assign off_result = rot_misc && rot_tag_i[0];
+  assign thr_result = rot_misc && jac_state_q == S_THRESH_WAIT;
+  assign thr_product = rot_acc0_i[EJ_ACC_W-1:0];
+  assign thr_shift = {reg_thresh_i, 1'b0};
+  assign jac_converged = off_sum_q <= {2'd0, jac_thr_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      off_half_q <= {(2 * (EJ_ACC_W + 1)) {1'b0}};
+      off_half_valid_q <= 1'b0;
+      off_sum_q <= {OFF_W{1'b0}};
+      off_valid_q <= 1'b0;
+      jac_thr_q <= {EJ_ACC_W{1'b0}};
+    end else begin
+      off_half_valid_q <= off_result;
+      if (off_result) begin
+        off_half_q <= {
+          {rot_acc0_i[4*EJ_ACC_W-1], rot_acc0_i[3*EJ_ACC_W+:EJ_ACC_W]} +
+              {rot_acc0_i[3*EJ_ACC_W-1], rot_acc0_i[2*EJ_ACC_W+:EJ_ACC_W]},
+          {rot_acc0_i[2*EJ_ACC_W-1], rot_acc0_i[EJ_ACC_W+:EJ_ACC_W]} +
+              {rot_acc0_i[EJ_ACC_W-1], rot_acc0_i[0+:EJ_ACC_W]}
+        };
+      end
+      off_valid_q <= off_half_valid_q;
+      if (off_half_valid_q) begin
+        off_sum_q <= {off_half_q[2*EJ_ACC_W+1], off_half_q[EJ_ACC_W+1+:EJ_ACC_W+1]} +
+            {off_half_q[EJ_ACC_W], off_half_q[0+:EJ_ACC_W+1]};
+      end
+      if (thr_result) begin
+        jac_thr_q <= (thr_shift >= EJ_ACC_W) ? {EJ_ACC_W{1'b0}} : thr_product >> thr_shift;
+      end
+    end
+  end
+
+  // eigenvalue sort
+  reg [EJ_IDX_W-1:0] srt_index_q;
+  wire srt_clear;
+
+  assign srt_clear = cov_ctx_valid_i && jac_state_q == S_IDLE;
+
+  ej_jac_sort u_sort (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .srt_clear_i(srt_clear),
+      .srt_valid_i(jac_state_q == S_SORT),
+      .srt_value_i(pick_diag(piv_diag_q, srt_index_q)),
+      .srt_index_i(srt_index_q),
+      .srt_value_o(jac_eig_o),
+      .srt_index_o(jac_eig_idx_o)
+  );
+
+  // sequencer
+  wire step_ready;
+  wire sweep_end;
+
+  assign step_ready = !ap_active_q && !vp_active_q && ang_done;
+  assign sweep_end = jac_step_q == jac_last_step_q;
+  assign ang_clear = (jac_state_q == S_PRIME) || (jac_state_q == S_STEP && step_ready &&
+      !jobq_abort_i);
+  assign ap_start = ang_clear;
+  assign vp_start = jac_state_q == S_APASS && !ap_prime_q && ap_cnt_q == ap_end;
+  assign op_start = jac_state_q == S_OFF && !ap_active_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jac_state_q <= S_IDLE;
+      jac_ctx_q <= {EJ_CTX_W{1'b0}};
+      jac_m_q <= {EJ_M_W{1'b0}};
+      jac_wide_q <= 1'b0;
+      jac_half_q <= {EJ_IDX_W{1'b0}};
+      jac_groups_q <= {GROUP_W{1'b0}};
+      jac_last_step_q <= {EJ_IDX_W{1'b0}};
+      jac_step_q <= {EJ_IDX_W{1'b0}};
+      jac_next_step_q <= {EJ_IDX_W{1'b0}};
+      jac_sweeps_q <= {EJ_SWEEP_W{1'b0}};
+      cur_p_q <= {(PAIRS * EJ_IDX_W) {1'b0}};
+      cur_q_q <= {(PAIRS * EJ_IDX_W) {1'b0}};
+      cur_col_pair_q <= {(EJ_M_MAX * PAIR_W) {1'b0}};
+      cur_col_side_q <= {EJ_M_MAX{1'b0}};
+      cur_omc_q <= {(PAIRS * EJ_OMC_W) {1'b0}};
+      cur_sin_q <= {(PAIRS * EJ_SIN_W) {1'b0}};
+      srt_index_q <= {EJ_IDX_W{1'b0}};
+    end else begin
+      case (jac_state_q)
+        S_IDLE: begin
+          if (cov_ctx_valid_i) begin
+            jac_ctx_q <= cov_ctx_i;
+            jac_ctx_q[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W] <= {EJ_SWEEP_W{1'b0}};
+            jac_ctx_q[EJ_X_FLAG_LSB+EJ_FLAG_SWEEP_CAP] <= 1'b0;
+            jac_m_q <= jac_ctx_m;
+            jac_wide_q <= jac_ctx_m > 5'd8;
+            jac_half_q <= jac_ctx_size[EJ_M_W-1:1];
+            jac_groups_q <= (jac_ctx_m > 5'd8) ? {1'b0, jac_ctx_size[EJ_M_W-1:2]} +
+                {3'd0, jac_ctx_size[1]} : 4'd1;
+            jac_last_step_q <= jac_ctx_size[EJ_IDX_W-1:0] - 4'd2;
+            jac_next_step_q <= {EJ_IDX_W{1'b0}};
+            jac_sweeps_q <= {EJ_SWEEP_W{1'b0}};
+            if (cov_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W] != EJ_CODE_OK ||
+                cov_ctx_i[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL]) begin
+              jac_state_q <= S_OUT;
+            end else if (jobq_abort_i) begin
+              jac_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
+              jac_state_q <= S_OUT;
+            end else begin
+              jac_state_q <= S_THRESH;
+            end
+          end
+        end
+        S_THRESH: begin
+          jac_state_q <= S_THRESH_WAIT;
+        end
+        S_THRESH_WAIT: begin
+          if (thr_result) begin
+            cur_p_q <= nxt_p;
+            cur_q_q <= nxt_q;
+            cur_col_pair_q <= nxt_col_pair;
+            cur_col_side_q <= nxt_col_side;
+            cur_omc_q <= {(PAIRS * EJ_OMC_W) {1'b0}};
+            cur_sin_q <= {(PAIRS * EJ_SIN_W) {1'b0}};
+            jac_state_q <= S_PRIME;
+          end
+        end
+        S_PRIME: begin
+          jac_state_q <= S_APASS;
+        end
+        S_APASS: begin
+          if (ap_cnt_q == ap_end) begin
+            jac_state_q <= ap_prime_q ? S_STEP : S_VPASS;
+          end
+        end
+        S_VPASS: begin
+          if (vp_cnt_q == vp_end) begin
+            jac_state_q <= sweep_end ? S_OFF : S_STEP;
+          end
+        end
+        S_OFF: begin
+          if (op_start) begin
+            jac_state_q <= S_OFF_WAIT;
+          end
+        end
+        S_OFF_WAIT: begin
+          if (off_valid_q) begin
+            jac_sweeps_q <= jac_sweeps_q + 1'b1;
+            jac_ctx_q[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W] <= jac_sweeps_q + 1'b1;
+            if (jac_converged) begin
+              jac_state_q <= S_DRAIN;
+            end else if (jac_sweeps_q == EJ_SWEEP_MAX - 1) begin
+              jac_ctx_q[EJ_X_FLAG_LSB+EJ_FLAG_SWEEP_CAP] <= 1'b1;
+              jac_state_q <= S_DRAIN;
+            end else begin
+              jac_state_q <= S_STEP;
+            end
+          end
+        end
+        S_STEP: begin
+          if (step_ready) begin
+            if (jobq_abort_i) begin
+              jac_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
+              jac_ctx_q[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W] <= {EJ_SWEEP_W{1'b0}};
+              jac_state_q <= S_OUT;
+            end else begin
+              cur_p_q <= nxt_p;
+              cur_q_q <= nxt_q;
+              cur_col_pair_q <= nxt_col_pair;
+              cur_col_side_q <= nxt_col_side;
+              cur_omc_q <= nxt_omc;
+              cur_sin_q <= nxt_sin;
+              jac_step_q <= jac_next_step_q;
+              jac_next_step_q <= (jac_next_step_q == jac_last_step_q) ? {EJ_IDX_W{1'b0}} :
+                  jac_next_step_q + 1'b1;
+              jac_state_q <= S_APASS;
+            end
+          end
+        end
+        S_DRAIN: begin
+          srt_index_q <= {EJ_IDX_W{1'b0}};
+          if (step_ready) begin
+            jac_state_q <= S_SORT;
+          end
+        end
+        S_SORT: begin
+          srt_index_q <= srt_index_q + 1'b1;
+          if ({1'b0, srt_index_q} == jac_m_q - 1'b1) begin
+            jac_state_q <= S_OUT;
+          end
+        end
+        S_OUT: begin
+          if (mdl_ctx_ready_i) begin
+            jac_state_q <= S_IDLE;
+          end
+        end
+        default: begin
+          jac_state_q <= S_IDLE;
+        end
+      endcase
+    end
+  end
 
 endmodule

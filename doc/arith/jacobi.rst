@@ -47,9 +47,9 @@ Formats and notation
 n-bit signed range. ``ROT_A(x, y; c', s)`` is the lane ROTATE operation with
 24-bit saturation and ``ROT_V(x, y; c', s)`` the same operation with V
 saturation, both exactly as the lane section defines them, returning the pair
-(x - (c'x + sy), y - (c'y - sx)) after rounding. Note that ``ROT_A(x, y; 0,
-0) = (x, y)`` and ``ROT_V(x, y; 0, 0) = (x, y)`` exactly. The pair (0, 0) is
-called the identity rotation.
+(x - (c'x + sy), y - (c'y - sx)) after rounding. Note that
+``ROT_A(x, y; 0, 0) = (x, y)`` and ``ROT_V(x, y; 0, 0) = (x, y)`` exactly. The
+pair (0, 0) is called the identity rotation.
 
 A is held for indices 0 to M - 1. Where the ordering below uses the phantom
 index (odd M), every element in its row or column reads as zero and no result
@@ -265,5 +265,5 @@ with a_pp and a_qq taken before the step. Skipped pairs and the phantom's
 partner contribute nothing, because the identity rotation is exact. The drift
 of a job is bounded by the sum of its step bounds. ``|ε_k|`` is at most about
 2^-17 for a large angle (the rounding of s dominates) and shrinks with θ, so
-the bound is loose for the first sweep and close to 3 LSB per rotation once
+the bound is loose for the first sweep and close to 2 LSB per rotation once
 the angles are small.

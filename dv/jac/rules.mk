@@ -1,0 +1,22 @@
+JAC_OUT := $(BUILD)/jac
+JAC_RTL := rtl/ej_ram_1r1w.v rtl/ej_mstore.v rtl/ej_rot.v rtl/ej_cordic.v rtl/ej_jac_order.v \
+  rtl/ej_jac_angle.v rtl/ej_jac_sort.v rtl/ej_jac_rows.v rtl/ej_jac.v
+JAC_DV := dv/jac/ej_jac_ref_pkg.sv dv/jac/ej_jac_chk.sv dv/jac/ej_mstore_chk.sv dv/jac/tb_jac.sv
+JAC_MODEL := $(filter-out dv/model/ej_model_cli.c dv/model/ej_model_selftest.c,$(wildcard dv/model/*.c))
+
+# the cluster is also compared with the reference model of the whole phase
+JAC_PLUSARGS ?= +model
+
+TESTS += test-jac
+
+.PHONY: build-jac test-jac
+
+build-jac: $(JAC_OUT)/Vtb_jac
+
+$(JAC_OUT)/Vtb_jac: $(JAC_RTL) $(JAC_DV) $(JAC_MODEL) $(wildcard dv/model/*.h)
+	@mkdir -p $(JAC_OUT)
+	$(VERILATOR) $(VFLAGS) -Mdir $(JAC_OUT) --top-module tb_jac -o Vtb_jac \
+	  -CFLAGS "-I$(abspath dv/model)" $(JAC_RTL) $(JAC_DV) $(abspath $(JAC_MODEL))
+
+test-jac: $(JAC_OUT)/Vtb_jac
+	$(JAC_OUT)/Vtb_jac $(VRUN) +seed=1 $(JAC_PLUSARGS)
