@@ -1,0 +1,191 @@
+#!/usr/bin/env python3
+"""Float references for the bit-exact model.
+
+The model library is loaded through ctypes. eigh_of_model() returns the
+quantized matrix A that the model hands to its eigensolver, the model's
+eigenvalues and V, and numpy's float64 eigendecomposition of the same A.
+music() is a float64 unitary MUSIC with forward-backward spatial smoothing on
+the descriptor's grid, with the same minimum rule and parabolic refinement as
+the hardware.
+
+    python3 dv/scen/float_ref.py --lib build/model/libejmodel.so \\
+        --cases dv/tests/cases/every_m.hex --job 5
+"""
+
+import argparse
+import ctypes
+import os
+
+import numpy as np
+
+import gen_scenarios as scen
+
+Q15 = 32768
+A_ONE = 1 << 23
+V_ONE = 1 << 20
+STRIDE = 16
+
+
+class Model:
+    def __init__(self, path):
+        self.lib = ctypes.CDLL(os.path.abspath(path))
+        i32 = ctypes.POINTER(ctypes.c_int32)
+        u8 = ctypes.POINTER(ctypes.c_uint8)
+        self.lib.ej_model_job.argtypes = [i32, u8, u8, ctypes.c_int, ctypes.c_int, ctypes.c_int,
+                                          ctypes.c_int, u8]
+        self.lib.ej_model_job_trace.argtypes = [i32] * 6 + [ctypes.POINTER(ctypes.c_int)] * 3
+
+    def job(self, cfg, desc, snap, ring=0, index=0):
+        cfg_c = (ctypes.c_int32 * 256)(*cfg)
+        desc_c = (ctypes.c_uint8 * 32)(*desc)
+        snap_c = (ctypes.c_uint8 * 128)(*snap)
+        rec = (ctypes.c_uint8 * 64)()
+        self.lib.ej_model_job(cfg_c, desc_c, snap_c, ring, index, 0, 0, rec)
+        return bytes(rec)
+
+    def trace(self):
+        arrays = [(ctypes.c_int32 * n)() for n in (64, 256, 256, 256, 16, 16)]
+        scalars = [ctypes.c_int() for _ in range(3)]
+        self.lib.ej_model_job_trace(*arrays, *[ctypes.byref(s) for s in scalars])
+        names = ("snap_prep", "a_in", "a_out", "v_out", "eig", "idx")
+        out = {name: np.array(a[:], dtype=np.int64) for name, a in zip(names, arrays)}
+        out["trace"], out["blk_exp"], out["sweeps"] = (s.value for s in scalars)
+        return out
+
+
+def record(rec):
+    """Fields of a 64-byte record."""
+    def signed(value, bits):
+        return value - (1 << bits) if value >> (bits - 1) else value
+
+    k = rec[5]
+    return {
+        "tag": int.from_bytes(rec[0:4], "little"),
+        "code": rec[4] & 7,
+        "flags": (rec[4] >> 4) & 7,
+        "k": k,
+        "sweeps": rec[6],
+        "exp": signed(rec[7], 8),
+        "angles": [signed(int.from_bytes(rec[16 + 2 * j:18 + 2 * j], "little"), 16) / Q15
+                   for j in range(k)],
+        "peakm": [int.from_bytes(rec[24 + 2 * j:26 + 2 * j], "little") for j in range(k)],
+        "peake": [signed(rec[32 + j], 8) for j in range(k)],
+        "eig": [signed(int.from_bytes(rec[40 + 4 * j:44 + 4 * j], "little"), 32) for j in range(k)],
+    }
+
+
+def eigh_of_model(model, cfg, job):
+    """Runs one job and compares the model's eigensolver with numpy on its A."""
+    rec = model.job(cfg, scen.desc_bytes(job), scen.snap_bytes(job["re"], job["im"]))
+    t = model.trace()
+    m = job["m"]
+    a_in = t["a_in"].reshape(STRIDE, STRIDE)[:m, :m].astype(float)
+    a_out = t["a_out"].reshape(STRIDE, STRIDE)[:m, :m].astype(float)
+    v_out = t["v_out"].reshape(STRIDE, STRIDE)[:m, :m].astype(float) / V_ONE
+    w_float = np.linalg.eigh(a_in)[0][::-1]
+    w_model = np.sort(np.diag(a_out))[::-1]
+    return {"rec": record(rec), "a_in": a_in, "a_out": a_out, "v": v_out,
+            "w_float": w_float, "w_model": w_model, "sweeps": t["sweeps"]}
+
+
+def grid_sines(start, step, count):
+    codes = (start + step * np.arange(count)) & 0xFFFF
+    return np.where(codes >= Q15, codes - 2 * Q15, codes) / Q15
+
+
+def spectrum_float(x, l, m, k, sines):
+    """D(u) = M - |E_s^H a(u)|^2 with forward-backward spatial smoothing."""
+    r = np.zeros((m, m), dtype=complex)
+    for p in range(l - m + 1):
+        sub = x[p:p + m]
+        r += np.outer(sub, sub.conj())
+    exchange = np.eye(m)[::-1]
+    r = (r + exchange @ r.conj() @ exchange) / 2
+    w, e = np.linalg.eigh(r)
+    signal = e[:, np.argsort(w)[::-1][:k]]
+    phase = np.pi * np.outer(np.arange(m) - (m - 1) / 2, sines)
+    steer = np.exp(1j * phase)
+    proj = signal.conj().T @ steer
+    return np.maximum(m - np.sum(np.abs(proj) ** 2, axis=0), 0.0)
+
+
+def music(x, l, m, k, start, step, count):
+    """Angles (strongest first) with the hardware's minimum and refinement rules."""
+    sines = grid_sines(start, step, count)
+    d = spectrum_float(x, l, m, k, sines)
+    circle = count * step == 2 * Q15
+    found = []
+    for b in range(count):
+        left = b - 1 if b > 0 else (count - 1 if circle else None)
+        right = b + 1 if b < count - 1 else (0 if circle else None)
+        if (left is None or d[b] < d[left]) and (right is None or d[b] <= d[right]):
+            found.append(b)
+    found = sorted(found, key=lambda b: (d[b], b))[:k]
+    peaks = []
+    for b in found:
+        left = b - 1 if b > 0 else (count - 1 if circle else None)
+        right = b + 1 if b < count - 1 else (0 if circle else None)
+        delta = 0.0
+        vertex = d[b]
+        if left is not None and right is not None:
+            num = d[left] - d[right]
+            den = d[left] - 2 * d[b] + d[right]
+            delta = float(np.clip(num / den / 2, -0.5, 0.5)) if den > 0 else 0.0
+            vertex = max(d[b] - num * delta / 4, 0.0)
+        u = sines[b] + delta * step / Q15
+        u = (u + 1) % 2 - 1
+        peaks.append((vertex, u))
+    peaks.sort(key=lambda p: p[0])
+    return [u for _, u in peaks]
+
+
+def load_cases(path):
+    """Jobs of a case file written by gen_scenarios.py."""
+    words = []
+    with open(path) as f:
+        for line in f:
+            line = line.split("//")[0]
+            words += [int(w, 16) for w in line.split()]
+    jobs = []
+    for n in range(words[0]):
+        w = words[8 + 40 * n:48 + 40 * n]
+        snap = w[8:40]
+        re = np.array([((v & 0xFFFF) ^ 0x8000) - 0x8000 for v in snap])
+        im = np.array([((v >> 16) ^ 0x8000) - 0x8000 for v in snap])
+        start = ((w[2] & 0xFFFF) ^ 0x8000) - 0x8000
+        jobs.append({"tag": w[0], "l": w[1] & 0xFF, "m": (w[1] >> 8) & 0xFF,
+                     "k": (w[1] >> 16) & 0xFF, "calset": w[1] >> 24, "start": start,
+                     "step": w[2] >> 16, "count": w[3], "urgent": w[4] & 1, "re": re, "im": im,
+                     "angles": []})
+    return jobs
+
+
+def main():
+    parser = argparse.ArgumentParser(description="model against float64 on one job")
+    parser.add_argument("--lib", default="build/model/libejmodel.so")
+    parser.add_argument("--cases", default="dv/tests/cases/every_m.hex")
+    parser.add_argument("--job", type=int, default=0)
+    parser.add_argument("--thresh", type=int, default=16)
+    parser.add_argument("--load", type=int, default=0)
+    args = parser.parse_args()
+
+    model = Model(args.lib)
+    job = load_cases(args.cases)[args.job]
+    cfg = scen.cfg_image(args.thresh, args.load)
+    result = eigh_of_model(model, cfg, job)
+    lam_max = max(abs(result["w_float"][0]), 1.0)
+    print(f"M {job['m']} L {job['l']} K {job['k']} sweeps {result['sweeps']}")
+    print("eigenvalues, model  :", " ".join(f"{v:.0f}" for v in result["w_model"]))
+    print("eigenvalues, float64:", " ".join(f"{v:.1f}" for v in result["w_float"]))
+    err = np.max(np.abs(result["w_model"] - result["w_float"])) / lam_max
+    orth = np.max(np.abs(result["v"].T @ result["v"] - np.eye(job["m"])))
+    print(f"worst eigenvalue error {err:.3e} of lambda_max, max|V^T V - I| {orth:.3e}")
+    k = result["rec"]["k"]
+    x = job["re"] + 1j * job["im"]
+    ref = music(x, job["l"], job["m"], k, job["start"], job["step"], job["count"])
+    print("angles, model  :", " ".join(f"{u:+.5f}" for u in result["rec"]["angles"]))
+    print("angles, float64:", " ".join(f"{u:+.5f}" for u in ref))
+
+
+if __name__ == "__main__":
+    main()

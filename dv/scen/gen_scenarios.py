@@ -1,0 +1,295 @@
+#!/usr/bin/env python3
+"""Seeded scenarios for the top-level testbench.
+
+Writes the job sets and register images read by dv/tb into dv/tests/cases:
+
+    python3 dv/scen/gen_scenarios.py --seed 1
+
+A job set starts with its job count and seven zero words, followed by 40 words
+per job: tag, {calset, K, M, L}, {step, start}, count, flags, three zero words
+and the 32 snapshot channels as {imag, real}. A register image is the model's
+256-word configuration (threshold, loading, channel map, calibration).
+"""
+
+import argparse
+import os
+
+import numpy as np
+
+CHANNELS = 32
+Q15 = 32768
+CAL_ONE = 1 << 14
+
+
+def steering(u, channels=CHANNELS):
+    """Array response at sine u for half-wavelength spacing."""
+    return np.exp(1j * np.pi * np.arange(channels) * u)
+
+
+def snapshot(rng, angles, powers_db, snr_db, amplitude, coherent=False, gains=None):
+    """One complex snapshot of all channels as float, before quantization.
+
+    Each source has its own random phase unless the set is coherent. snr_db is
+    the per-channel ratio of the strongest source to the noise.
+    """
+    x = np.zeros(CHANNELS, dtype=complex)
+    common = rng.uniform(0, 2 * np.pi)
+    for u, p_db in zip(angles, powers_db):
+        phase = common if coherent else rng.uniform(0, 2 * np.pi)
+        x += 10 ** (p_db / 20) * np.exp(1j * phase) * steering(u)
+    peak = max(powers_db) if len(powers_db) else 0.0
+    sigma = 10 ** ((peak - snr_db) / 20) if snr_db is not None else 0.0
+    x += sigma * (rng.standard_normal(CHANNELS) + 1j * rng.standard_normal(CHANNELS)) / np.sqrt(2)
+    if gains is not None:
+        x = x * gains
+    scale = amplitude / max(np.max(np.abs(x.real)), np.max(np.abs(x.imag)), 1e-12)
+    return x * scale
+
+
+def quantize(x):
+    re = np.clip(np.round(x.real), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(x.imag), -32768, 32767).astype(np.int64)
+    return re, im
+
+
+def snap_words(re, im):
+    return [((int(i) & 0xFFFF) << 16) | (int(r) & 0xFFFF) for r, i in zip(re, im)]
+
+
+def snap_bytes(re, im):
+    out = bytearray(128)
+    for ch, (r, i) in enumerate(zip(re, im)):
+        out[4 * ch:4 * ch + 2] = int(r & 0xFFFF).to_bytes(2, "little")
+        out[4 * ch + 2:4 * ch + 4] = int(i & 0xFFFF).to_bytes(2, "little")
+    return bytes(out)
+
+
+def desc_bytes(job, addr=0x1000):
+    out = bytearray(32)
+    out[0:8] = addr.to_bytes(8, "little")
+    out[8:12] = (job["tag"] & 0xFFFFFFFF).to_bytes(4, "little")
+    out[12] = job["l"]
+    out[13] = job["m"]
+    out[14] = job["k"]
+    out[15] = job.get("calset", 0)
+    out[16:18] = (job["start"] & 0xFFFF).to_bytes(2, "little")
+    out[18:20] = (job["step"] & 0xFFFF).to_bytes(2, "little")
+    out[20:22] = (job["count"] & 0xFFFF).to_bytes(2, "little")
+    return bytes(out)
+
+
+def grid(rng, count):
+    """A grid of count bins whose span stays below 2 in sine."""
+    width = rng.uniform(1.0, 1.9)
+    step = max(1, min(int(width * Q15 / max(count - 1, 1)), (2 * Q15 - 1) // max(count - 1, 1)))
+    span = step * (count - 1)
+    start = int(rng.integers(-Q15, max(-Q15 + 1, Q15 - span)))
+    return start, step
+
+
+def grid_angles(rng, start, step, count, sources, separation=0.08):
+    """Source angles inside the grid, at least separation apart."""
+    low = start / Q15
+    high = (start + step * (count - 1)) / Q15
+    margin = min(0.05, (high - low) / 8)
+    for _ in range(100):
+        u = np.sort(rng.uniform(low + margin, high - margin, sources))
+        if sources < 2 or np.min(np.diff(u)) >= separation:
+            return list(u)
+    return list(np.linspace(low + margin, high - margin, sources))
+
+
+def cfg_image(thresh, load, chmap=None, cal=None):
+    cfg = [0] * 256
+    cfg[0] = thresh
+    cfg[1] = load
+    for m in range(CHANNELS):
+        cfg[32 + m] = m if chmap is None else chmap[m]
+    for i in range(128):
+        cfg[128 + i] = CAL_ONE if cal is None else cal[i]
+    return cfg
+
+
+def cal_word(g):
+    re = int(np.clip(np.round(g.real * CAL_ONE), -32768, 32767)) & 0xFFFF
+    im = int(np.clip(np.round(g.imag * CAL_ONE), -32768, 32767)) & 0xFFFF
+    return (im << 16) | re
+
+
+def make_job(rng, tag, m, l, k, sources, count, calset=0, snr_db=None, coherent=False,
+             gains=None, chmap=None, angles=None, start=None, step=None, amplitude=None):
+    if start is None:
+        start, step = grid(rng, count)
+    if angles is None:
+        angles = grid_angles(rng, start, step, count, sources)
+    powers = [0.0] + list(rng.uniform(-6, 0, len(angles) - 1))
+    if snr_db is None:
+        snr_db = rng.uniform(10, 30)
+    if amplitude is None:
+        amplitude = rng.choice([900.0, 6000.0, 20000.0, 32000.0])
+    x = snapshot(rng, angles, powers, snr_db, amplitude, coherent, gains)
+    if chmap is not None:
+        # snapshot channel chmap[m] carries virtual channel m
+        raw = x.copy()
+        for v in range(CHANNELS):
+            raw[chmap[v]] = x[v]
+        x = raw
+    re, im = quantize(x)
+    return {"tag": tag, "m": m, "l": l, "k": k, "calset": calset, "start": start,
+            "step": step, "count": count, "urgent": 0, "re": re, "im": im,
+            "angles": angles}
+
+
+def write_jobs(path, jobs):
+    with open(path, "w") as f:
+        f.write(f"{len(jobs):08x} 00000000 00000000 00000000 00000000 00000000 00000000 00000000\n")
+        for job in jobs:
+            angles = " ".join(f"{u:+.4f}" for u in job["angles"])
+            f.write(f"// tag {job['tag']:08x} M {job['m']} L {job['l']} K {job['k']} u {angles}\n")
+            head = [job["tag"], job["l"] | job["m"] << 8 | job["k"] << 16 | job["calset"] << 24,
+                    (job["start"] & 0xFFFF) | (job["step"] & 0xFFFF) << 16, job["count"],
+                    job["urgent"], 0, 0, 0]
+            f.write(" ".join(f"{w:08x}" for w in head) + "\n")
+            words = snap_words(job["re"], job["im"])
+            for row in range(4):
+                f.write(" ".join(f"{w:08x}" for w in words[8 * row:8 * row + 8]) + "\n")
+
+
+def write_cfg(path, cfg):
+    with open(path, "w") as f:
+        for row in range(32):
+            f.write(" ".join(f"{w & 0xFFFFFFFF:08x}" for w in cfg[8 * row:8 * row + 8]) + "\n")
+
+
+def smoke_jobs(rng):
+    jobs = []
+    for n in range(24):
+        sources = 1 + n % 2
+        k = 0 if n in (5, 17) else sources
+        l = 4 + n % 5
+        count = int(rng.integers(16, 65))
+        jobs.append(make_job(rng, 0x01000000 + n, 4, l, k, sources, count,
+                             coherent=(n % 7 == 3)))
+    return jobs
+
+
+def every_m_jobs(rng, gains, chmap):
+    jobs = []
+    n = 0
+    for m in range(4, 17):
+        for variant in range(3):
+            l = [m, int(rng.integers(m + 1, 33)) if m < 32 else m, 32][variant]
+            sources = int(rng.integers(1, min(4, m - 1) + 1))
+            k = [0, sources, min(4, m - 1)][variant]
+            count = int(rng.integers(32, 129))
+            jobs.append(make_job(rng, 0x02000000 + n, m, l, k, sources, count,
+                                 calset=n % 4, gains=gains, chmap=chmap,
+                                 coherent=(variant == 2)))
+            n += 1
+    return jobs
+
+
+def corner_jobs(rng):
+    jobs = []
+    tag = 0x04000000
+
+    def add(job):
+        nonlocal tag
+        job["tag"] = tag
+        tag += 1
+        jobs.append(job)
+
+    # no smoothing, and automatic K one channel above it
+    for m, k in ((4, 1), (9, 0), (16, 2), (16, 0)):
+        add(make_job(rng, 0, m, m, k, 2, 64))
+    for m in (8, 15):
+        add(make_job(rng, 0, m, m + 1, 0, 2, 64))
+
+    # minima in the first and the last bin, with sources exactly on them
+    start, step, count = -16384, 512, 64
+    add(make_job(rng, 0, 8, 16, 1, 1, count, start=start, step=step, angles=[start / Q15],
+                 snr_db=30))
+    add(make_job(rng, 0, 8, 16, 1, 1, count, start=start, step=step,
+                 angles=[(start + step * (count - 1)) / Q15], snr_db=30))
+
+    # two sources a bin apart on a coarse grid, and midway between two bins
+    start, step, count = -19661, 3277, 13
+    add(make_job(rng, 0, 12, 24, 2, 2, count, start=start, step=step,
+                 angles=[(start + 5 * step) / Q15, (start + 6 * step) / Q15], snr_db=40))
+    add(make_job(rng, 0, 12, 24, 1, 1, count, start=start, step=step,
+                 angles=[(start + 6.5 * step) / Q15], snr_db=40))
+
+    # a source exactly on a bin at very high SNR, so D is zero there
+    start, step, count = -8192, 256, 64
+    add(make_job(rng, 0, 16, 32, 1, 1, count, start=start, step=step,
+                 angles=[(start + 20 * step) / Q15], snr_db=90, amplitude=30000.0))
+
+    # coherent equal-power pair, and two exactly equal-power sources
+    add(make_job(rng, 0, 10, 20, 2, 2, 96, coherent=True))
+    for m in (5, 7, 11, 13):
+        add(make_job(rng, 0, m, 32, 0, 3, 128))
+
+    # a single non-zero channel, so most pivots of the first sweep are zero
+    job = make_job(rng, 0, 6, 6, 1, 1, 32)
+    job["re"][:] = 0
+    job["im"][:] = 0
+    job["re"][2] = 12000
+    add(job)
+
+    # candidates for the sweep cap
+    for job in cap_jobs(rng, 0, 6):
+        add(job)
+    return jobs
+
+
+def cap_jobs(rng, tag, count):
+    """M = L = 16 jobs. Most of them reach the sweep cap at THRESH = 20."""
+    return [make_job(rng, tag + n, 16, 16, 2, int(rng.integers(1, 5)), 256, start=-32640,
+                     step=255, snr_db=rng.uniform(0, 40)) for n in range(count)]
+
+
+def speed_jobs(rng):
+    jobs = []
+    start, step, count = -32640, 255, 256
+    for n in range(200):
+        angles = grid_angles(rng, start, step, count, 2, separation=0.1)
+        jobs.append(make_job(rng, 0x03000000 + n, 16, 32, 2, 2, count, start=start, step=step,
+                             angles=angles))
+    return jobs
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", default=os.path.join(os.path.dirname(__file__), "..", "tests",
+                                                      "cases"))
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+
+    # channel gain errors, corrected by calibration set 1
+    gains = (1 + rng.uniform(-0.2, 0.2, CHANNELS)) * np.exp(1j * rng.uniform(-0.5, 0.5, CHANNELS))
+    cal = []
+    for s in range(4):
+        for m in range(CHANNELS):
+            if s == 0:
+                g = 1.0
+            elif s == 1:
+                g = 1 / gains[m]
+            else:
+                g = rng.uniform(0.5, 1.9) * np.exp(1j * rng.uniform(-np.pi, np.pi))
+            cal.append(cal_word(np.complex128(g)))
+    chmap = list(range(CHANNELS))
+    chmap[0], chmap[1] = 1, 0
+
+    write_cfg(os.path.join(args.out, "cfg_default.hex"), cfg_image(16, 0))
+    write_cfg(os.path.join(args.out, "cfg_cal.hex"), cfg_image(14, 6, chmap, cal))
+    write_jobs(os.path.join(args.out, "smoke_m4.hex"), smoke_jobs(rng))
+    write_jobs(os.path.join(args.out, "every_m.hex"), every_m_jobs(rng, gains, chmap))
+    write_jobs(os.path.join(args.out, "corners.hex"), corner_jobs(rng))
+    write_jobs(os.path.join(args.out, "speed.hex"), speed_jobs(rng))
+    write_jobs(os.path.join(args.out, "speed_cap.hex"), cap_jobs(rng, 0x03100000, 30))
+
+
+if __name__ == "__main__":
+    main()

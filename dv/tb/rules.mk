@@ -1,0 +1,32 @@
+TOP_OUT := $(BUILD)/top
+TOP_SEED ?= 1
+TOP_MODEL_C := $(filter-out %_cli.c %_selftest.c,$(wildcard dv/model/*.c))
+TOP_MODEL_O := $(patsubst dv/model/%.c,$(TOP_OUT)/model/%.o,$(TOP_MODEL_C))
+TOP_VLTSTD := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+TOP_SV := dv/vip/ej_axi_mem.sv dv/vip/ej_apb_drv.sv dv/vip/ej_bus_chk.sv \
+  dv/tb/ej_tb_pkg.sv dv/tb/tb_top.sv
+TOP_NAMES := smoke_m4 smoke_m4_waits desc_checks bus_errors priority res_full coalesce \
+  cfg_busy abort reset rerun every_m corners speed
+TOP_TARGETS := $(addprefix test-top-,$(TOP_NAMES))
+
+TESTS += $(TOP_TARGETS)
+
+.PHONY: $(TOP_TARGETS) top-tb
+
+# the model is compiled as C so that its DPI functions keep C linkage
+$(TOP_OUT)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
+	@mkdir -p $(TOP_OUT)/model
+	$(CC) -std=c99 -O2 -Idv/model -I$(TOP_VLTSTD) -c $< -o $@
+
+$(TOP_OUT)/Vtb_top: $(TOP_SV) dv/tb/tb_tests.svh $(RTL_SRC) $(wildcard $(RTL_INC)/*.vh) $(TOP_MODEL_O)
+	@mkdir -p $(TOP_OUT)
+	$(VERILATOR) $(VFLAGS) --top-module tb_top -Mdir $(TOP_OUT) -o Vtb_top -Idv/tb --timescale 1ps/1ps \
+	  -f $(RTL_F) $(TOP_SV) $(abspath $(TOP_MODEL_O))
+
+top-tb: $(TOP_OUT)/Vtb_top
+
+# every test is its own run, and a run that stops early counts as a failure
+$(TOP_TARGETS): test-top-%: $(TOP_OUT)/Vtb_top
+	@$(TOP_OUT)/Vtb_top $(VRUN) +test=$* +seed=$(TOP_SEED) >$(TOP_OUT)/$*.log 2>&1; \
+	  status=$$?; tail -n 40 $(TOP_OUT)/$*.log; \
+	  if [ $$status -ne 0 ] || ! grep -q "^PASS $*" $(TOP_OUT)/$*.log; then echo "FAIL $*"; exit 1; fi

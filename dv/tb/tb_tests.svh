@@ -1,0 +1,1096 @@
+// test programs, included in tb_top
+
+localparam logic [31:0] CtrlEnable = 32'h1 << EJ_CTRL_ENABLE;
+localparam logic [31:0] CtrlAbort = 32'h1 << EJ_CTRL_ABORT;
+localparam logic [31:0] IrqDone = 32'h1 << EJ_IRQ_DONE;
+localparam logic [31:0] IrqError = 32'h1 << EJ_IRQ_ERROR;
+localparam logic [31:0] IrqAbortDone = 32'h1 << EJ_IRQ_ABORT_DONE;
+localparam logic [31:0] StatusBusy = 32'h1;
+localparam logic [31:0] StatusAborting = 32'h2;
+localparam logic [31:0] StatusStopped = 32'h4;
+localparam int FlagSweepCap = 1 << EJ_FLAG_SWEEP_CAP;
+localparam int FlagZeroSignal = 1 << EJ_FLAG_ZERO_SIGNAL;
+
+typedef struct {
+  job_t job;
+  int code;
+  string what;
+} probe_t;
+
+// helpers
+
+function automatic job_t find_case(int m, int skip);
+  foreach (cases[i]) begin
+    if (cases[i].m == m) begin
+      if (skip == 0) return cases[i];
+      skip--;
+    end
+  end
+  fail($sformatf("no case with M = %0d", m));
+  return cases[0];
+endfunction
+
+function automatic void fill_snap(ref job_t job, input int re, input int im);
+  for (int ch = 0; ch < 32; ch++) set_channel(job, ch, re, im);
+endfunction
+
+task automatic reconfigure(input int thresh, input int load);
+  enable(0);
+  wait_idle(2_000_000);
+  set_job_cfg(thresh, load);
+  enable(1);
+endtask
+
+task automatic wait_records(input longint unsigned count, input longint unsigned max_cycles);
+  longint unsigned start = cycle;
+  while (b_okay < count && cycle - start < max_cycles) @(posedge clk);
+  if (b_okay < count) fail($sformatf("%0d of %0d record writes after %0d cycles", b_okay, count,
+                                     max_cycles));
+endtask
+
+task automatic compare_runs(input string what, input rec_t first[$], input rec_t second[$]);
+  if (first.size() != second.size()) begin
+    fail($sformatf("%s: %0d records, then %0d", what, first.size(), second.size()));
+    return;
+  end
+  foreach (first[i]) begin
+    if (sb.diff($sformatf("%s, record %0d", what, i), first[i], second[i]) != 0)
+      fail($sformatf("%s: record %0d differs between runs", what, i));
+  end
+endtask
+
+// smoke
+
+task automatic test_smoke(input bit waits);
+  job_t jobs[$];
+  rec_t first[$];
+  start_env("cfg_default.hex", 16, 64, 64);
+  load_cases("smoke_m4.hex");
+  if (waits) u_mem.set_waits(tb_rand(), 30, 6);
+  enable(1);
+  jobs = cases;
+  run_jobs(jobs, 1'b0, 4_000_000);
+  if (!waits) return;
+
+  // once more under another pattern, byte for byte the same
+  first = sb.history;
+  sb.history.delete();
+  u_mem.set_waits(tb_rand(), 60, 12);
+  jobs = cases;
+  run_jobs(jobs, 1'b0, 4_000_000);
+  compare_runs("second wait pattern", first, sb.history);
+endtask
+
+// descriptor checks
+
+function automatic void add_probe(ref probe_t probes[$], input job_t job, input int code,
+                                  input string what);
+  probe_t probe;
+  probe.job = job;
+  probe.code = code;
+  probe.what = what;
+  probes.push_back(probe);
+endfunction
+
+task automatic run_probes(ref probe_t probes[$]);
+  int unsigned taken;
+  foreach (probes[i]) begin
+    place_job(probes[i].job, 1'b0);
+    sb.expect_record(probes[i].job.expect_rec, probes[i].what);
+    if (rec_code(probes[i].job.expect_rec) != probes[i].code)
+      fail($sformatf("model gives code %0d for %s, the specification %0d",
+                     rec_code(probes[i].job.expect_rec), probes[i].what, probes[i].code));
+  end
+  doorbell(1'b0);
+  collect(probes.size(), 4_000_000, taken);
+endtask
+
+task automatic check_no_snapshot_read(ref probe_t probes[$]);
+  for (int n = 0; n < u_mem.ar_count(); n++) begin
+    longint unsigned addr = u_mem.ar_addr(n);
+    foreach (probes[i]) begin
+      longint unsigned low = probes[i].job.snap_addr & 64'hFF_FFFF_FFF0;
+      if (probes[i].code != CodeOk && addr >= low && addr < low + 4 * probes[i].job.l)
+        fail($sformatf("snapshot of a malformed job read (%s)", probes[i].what));
+    end
+  end
+endtask
+
+task automatic test_desc_checks();
+  probe_t probes[$];
+  job_t base;
+  job_t job;
+  int spans[6][3] = '{
+      '{257, 256, CodeMalformed},
+      '{257, 255, CodeOk},
+      '{2, 65535, CodeOk},
+      '{3, 32768, CodeMalformed},
+      '{512, 128, CodeOk},
+      '{512, 129, CodeMalformed}
+  };
+
+  start_env("cfg_default.hex", 16, 128, 128);
+  load_cases("smoke_m4.hex");
+  enable(1);
+  base = cases[0];
+  base.m = 4;
+  base.l = 8;
+  base.k = 1;
+  base.calset = 0;
+  base.start = -16384;
+  base.step = 1024;
+  base.count = 32;
+
+  // geometry
+  job = base;
+  job.m = 3;
+  add_probe(probes, job, CodeMalformed, "M = 3");
+  job = base;
+  add_probe(probes, job, CodeOk, "M = 4");
+  job.m = 16;
+  job.l = 16;
+  add_probe(probes, job, CodeOk, "M = L = 16");
+  job.m = 17;
+  job.l = 17;
+  add_probe(probes, job, CodeMalformed, "M = L = 17");
+  job.m = 8;
+  job.l = 7;
+  add_probe(probes, job, CodeMalformed, "L = M - 1");
+  job.l = 32;
+  add_probe(probes, job, CodeOk, "L = 32");
+  job.l = 33;
+  add_probe(probes, job, CodeMalformed, "L = 33");
+
+  // source count
+  job = base;
+  job.k = 3;
+  add_probe(probes, job, CodeOk, "M = 4, K = 3");
+  job.k = 4;
+  add_probe(probes, job, CodeMalformed, "M = 4, K = 4");
+  job.m = 8;
+  job.l = 12;
+  add_probe(probes, job, CodeOk, "M = 8, K = 4");
+  job.k = 5;
+  add_probe(probes, job, CodeMalformed, "M = 8, K = 5");
+  job = base;
+  job.k = 0;
+  add_probe(probes, job, CodeOk, "K = 0");
+
+  // calibration set
+  job = base;
+  job.calset = 3;
+  add_probe(probes, job, CodeOk, "CALSET = 3");
+  job.calset = 4;
+  add_probe(probes, job, CodeMalformed, "CALSET = 4");
+
+  // bin count and span
+  job = base;
+  job.count = 0;
+  add_probe(probes, job, CodeMalformed, "COUNT = 0");
+  job.count = 1;
+  add_probe(probes, job, CodeOk, "COUNT = 1");
+  job.count = 512;
+  job.step = 64;
+  add_probe(probes, job, CodeOk, "COUNT = 512");
+  job.count = 513;
+  add_probe(probes, job, CodeMalformed, "COUNT = 513");
+  foreach (spans[i]) begin
+    job = base;
+    job.start = -32768;
+    job.count = spans[i][0];
+    job.step = spans[i][1];
+    add_probe(probes, job, spans[i][2], $sformatf("COUNT %0d STEP %0d", job.count, job.step));
+  end
+
+  // reserved bytes
+  for (int b = 22; b < 32; b++) begin
+    job = base;
+    job.snap_addr = alloc_snap(4 * job.l);
+    pack_desc(job);
+    job.desc[b] = 8'h01 << (b % 8);
+    job.raw_desc = 1'b1;
+    add_probe(probes, job, CodeMalformed, $sformatf("reserved byte %0d", b));
+  end
+
+  // snapshot address
+  job = base;
+  job.snap_addr = alloc_snap(4 * job.l) + 4;
+  add_probe(probes, job, CodeMalformed, "ADDR bit 2");
+  job.snap_addr = alloc_snap(4 * job.l) + 8;
+  add_probe(probes, job, CodeMalformed, "ADDR bit 3");
+  job.snap_addr = alloc_snap(4 * job.l) + 1;
+  add_probe(probes, job, CodeMalformed, "ADDR bit 0");
+  job.snap_addr = alloc_snap(4 * job.l) | (64'h1 << 40);
+  add_probe(probes, job, CodeMalformed, "ADDR bit 40");
+  job.snap_addr = alloc_snap(4 * job.l) | (64'h1 << 63);
+  add_probe(probes, job, CodeMalformed, "ADDR bit 63");
+  job.snap_addr = alloc_snap(4 * job.l) | (64'h1 << 39);
+  add_probe(probes, job, CodeOk, "ADDR bit 39");
+
+  foreach (probes[i]) probes[i].job.tag = 32'h0D00_0000 + i;
+  run_probes(probes);
+  check_no_snapshot_read(probes);
+
+  // channel map maximum, an entry at L - 1 and at L
+  probes.delete();
+  enable(0);
+  wait_idle(1_000_000);
+  set_map(7, 7);
+  set_map(8, 31);
+  job = base;
+  job.tag = 32'h0D00_0100;
+  add_probe(probes, job, CodeOk, "map[7] = L - 1");
+  enable(1);
+  run_probes(probes);
+
+  probes.delete();
+  enable(0);
+  wait_idle(1_000_000);
+  set_map(7, 8);
+  set_map(8, 8);
+  job = base;
+  job.tag = 32'h0D00_0101;
+  add_probe(probes, job, CodeMalformed, "map[7] = L");
+  job.tag = 32'h0D00_0102;
+  job.l = 9;
+  add_probe(probes, job, CodeOk, "map[7] = 8, L = 9");
+  job.tag = 32'h0D00_0103;
+  job.l = 7;
+  add_probe(probes, job, CodeOk, "map[7] = 8, L = 7");
+  enable(1);
+  run_probes(probes);
+  check_no_snapshot_read(probes);
+endtask
+
+// bus errors
+
+task automatic test_bus_errors();
+  job_t jobs[$];
+  job_t job;
+  int unsigned taken;
+  int unsigned prod_start;
+  int unsigned accepted;
+  int unsigned fault_slot;
+  logic [31:0] value;
+  longint unsigned start;
+
+  start_env("cfg_default.hex", 16, 64, 64);
+  load_cases("smoke_m4.hex");
+  enable(1);
+
+  // descriptor and snapshot reads
+  for (int n = 0; n < 10; n++) begin
+    job = cases[n%cases.size()];
+    job.tag = 32'h0E00_0000 + n;
+    job.l = 8;
+    case (n)
+      2: begin
+        u_mem.add_error(slot_addr(RingNrm, nrm_prod), slot_addr(RingNrm, nrm_prod) + 32,
+                        EJ_AXI_RESP_SLVERR, 1, 0);
+        job.desc_err = 1;
+      end
+      4: begin
+        u_mem.add_error(slot_addr(RingNrm, nrm_prod) + 16, slot_addr(RingNrm, nrm_prod) + 32,
+                        EJ_AXI_RESP_DECERR, 1, 0);
+        job.desc_err = 1;
+      end
+      5: begin
+        job.snap_addr = alloc_snap(32);
+        u_mem.add_error(job.snap_addr + 16, job.snap_addr + 32, EJ_AXI_RESP_SLVERR, 1, 0);
+        job.snap_err = 1;
+      end
+      7: begin
+        job.snap_addr = alloc_snap(32);
+        u_mem.add_error(job.snap_addr, job.snap_addr + 16, EJ_AXI_RESP_DECERR, 1, 0);
+        job.snap_err = 1;
+      end
+      8: begin
+        // two bursts across a 4 KB boundary, error on the second
+        job.snap_addr = ((snap_next + 4096) & ~64'hFFF) - 16;
+        snap_next = job.snap_addr + 4096;
+        u_mem.add_error(job.snap_addr + 16, job.snap_addr + 32, EJ_AXI_RESP_SLVERR, 1, 0);
+        job.snap_err = 1;
+      end
+      9: begin
+        // across a 4 KB boundary without error
+        job.snap_addr = ((snap_next + 4096) & ~64'hFFF) - 16;
+        snap_next = job.snap_addr + 4096;
+      end
+      default: ;
+    endcase
+    jobs.push_back(job);
+  end
+  run_jobs(jobs, 1'b0, 4_000_000);
+
+  // a lost record stops acceptance, the accepted jobs still finish
+  u_mem.clear_errors();
+  reg_write(EJ_REG_IRQ_ENABLE, IrqError);
+  fault_slot = ring_next(RingRes, ring_next(RingRes, res_cons));
+  u_mem.add_error(slot_addr(RingRes, fault_slot), slot_addr(RingRes, fault_slot) + RecSlot,
+                  EJ_AXI_RESP_DECERR, 0, 1, 1);
+  prod_start = nrm_prod;
+  jobs.delete();
+  for (int n = 0; n < 6; n++) begin
+    job = cases[n%cases.size()];
+    job.tag = 32'h0E00_0100 + n;
+    place_job(job, 1'b0);
+    jobs.push_back(job);
+  end
+  doorbell(1'b0);
+  start = cycle;
+  do begin
+    idle_cycles(100);
+    reg_read(EJ_REG_STATUS, value);
+  end while (!(value[2] && !value[0]) && cycle - start < 2_000_000);
+  if (!value[2]) fail("STATUS.STOPPED not set after a record write error");
+  reg_read(EJ_REG_NRM_CONS, value);
+  accepted = (value[9:0] + ring_size[RingNrm] - prod_start) % ring_size[RingNrm];
+  $display("record write error: %0d of 6 jobs accepted", accepted);
+  if (accepted < 3) fail("fewer jobs accepted than records written");
+  if (accepted == 6) fail("acceptance did not stop after the record write error");
+  if (!irq) fail("irq low with ERROR set and enabled");
+  reg_check(EJ_REG_IRQ_STATUS, IrqError, IrqError, "ERROR cause");
+  reg_check(EJ_REG_FAULT, 32'h3FF, fault_slot, "FAULT.INDEX");
+  if (b_error != 1) fail($sformatf("%0d record write errors seen, expected 1", b_error));
+  for (int n = 0; n < accepted; n++)
+  if (n != 2) sb.expect_record(jobs[n].expect_rec, $sformatf("tag %h", jobs[n].tag));
+  collect(accepted - 1, 1_000_000, taken);
+
+  // clear and restart
+  reg_write(EJ_REG_IRQ_STATUS, IrqError);
+  reg_check(EJ_REG_IRQ_STATUS, IrqError, 0, "ERROR after clearing");
+  reg_check(EJ_REG_FAULT, 32'h3FF, fault_slot, "FAULT.INDEX after clearing");
+  enable(0);
+  reg_check(EJ_REG_STATUS, StatusStopped, 0, "STOPPED after ENABLE = 0");
+  enable(1);
+  for (int n = accepted; n < 6; n++)
+  sb.expect_record(jobs[n].expect_rec, $sformatf("tag %h", jobs[n].tag));
+  collect(6 - accepted, 1_000_000, taken);
+endtask
+
+// ring priority
+
+task automatic run_priority(input int limit, input int urgent_jobs, input int normal_jobs,
+                            input string order, input int tag_base);
+  job_t urgent[$];
+  job_t normal[$];
+  job_t job;
+  int u = 0;
+  int n = 0;
+
+  enable(0);
+  wait_idle(1_000_000);
+  reg_write(EJ_REG_STARVE_LIMIT, limit);
+  for (int i = 0; i < urgent_jobs; i++) begin
+    job = cases[i%cases.size()];
+    job.tag = tag_base + 32'h100 + i;
+    place_job(job, 1'b1);
+    urgent.push_back(job);
+  end
+  for (int i = 0; i < normal_jobs; i++) begin
+    job = cases[(i+7)%cases.size()];
+    job.tag = tag_base + 32'h200 + i;
+    place_job(job, 1'b0);
+    normal.push_back(job);
+  end
+  foreach (order[i]) begin
+    if (order[i] == "U") begin
+      sb.expect_record(urgent[u].expect_rec, $sformatf("limit %0d, urgent %0d", limit, u));
+      u++;
+    end else begin
+      sb.expect_record(normal[n].expect_rec, $sformatf("limit %0d, normal %0d", limit, n));
+      n++;
+    end
+  end
+  doorbell(1'b1);
+  doorbell(1'b0);
+  enable(1);
+  collect_all(4_000_000);
+endtask
+
+task automatic test_priority();
+  start_env("cfg_default.hex", 16, 16, 64);
+  load_cases("smoke_m4.hex");
+  run_priority(2, 6, 4, "UUNUUNUUNN", 32'h0F00_0000);
+  run_priority(0, 3, 3, "UUUNNN", 32'h0F01_0000);
+  run_priority(1, 3, 3, "UNUNUN", 32'h0F02_0000);
+  run_priority(3, 2, 2, "UUNN", 32'h0F03_0000);
+endtask
+
+// result ring full
+
+task automatic test_res_full();
+  job_t job;
+  logic [31:0] value;
+  longint unsigned start;
+
+  start_env("cfg_default.hex", 16, 64, 4);
+  load_cases("smoke_m4.hex");
+  enable(1);
+  for (int n = 0; n < 7; n++) begin
+    job = cases[n%cases.size()];
+    job.tag = 32'h1000_0000 + n;
+    place_job(job, 1'b0);
+    sb.expect_record(job.expect_rec, $sformatf("tag %h", job.tag));
+  end
+  doorbell(1'b0);
+
+  // three records fill the ring, then the engine must wait
+  wait_records(3, 2_000_000);
+  idle_cycles(5000);
+  reg_check(EJ_REG_RES_PROD, 32'h3FF, 3, "RES_PROD with the ring full");
+  reg_check(EJ_REG_STATUS, 32'h03FF_0001, 32'h0003_0001, "STATUS with the ring full");
+  if (aw_times.size() != 3) fail($sformatf("%0d record writes into a ring of 4", aw_times.size()));
+  if (u_mem.read_byte(slot_addr(RingRes, 3)) != RecPoison) fail("slot 3 written with the ring full");
+
+  // drain one record at a time
+  start = cycle;
+  while (sb.outstanding() != 0 && cycle - start < 2_000_000) begin
+    rec_t rec;
+    reg_read(EJ_REG_RES_PROD, value);
+    if (value[9:0] != res_cons) begin
+      read_record(res_cons, rec);
+      void'(sb.check(rec));
+      u_mem.fill(slot_addr(RingRes, res_cons), RecSlot, RecPoison);
+      res_cons = ring_next(RingRes, res_cons);
+      consume(res_cons, 1);
+    end else idle_cycles(50);
+  end
+endtask
+
+// interrupt coalescing
+
+task automatic test_coalesce();
+  job_t job;
+  logic [31:0] prod;
+  longint unsigned written;
+  rec_t rec;
+  int unsigned taken;
+  localparam int Timeout = 20000;
+
+  start_env("cfg_default.hex", 16, 64, 64);
+  load_cases("smoke_m4.hex");
+  reg_write(EJ_REG_COAL_COUNT, 4);
+  reg_write(EJ_REG_COAL_TIMEOUT, Timeout);
+  done_count = 4;
+  done_timeout = Timeout;
+  done_check = 1'b1;
+  for (int n = 0; n < 6; n++) begin
+    job = cases[n%cases.size()];
+    job.tag = 32'h1100_0000 + n;
+    place_job(job, 1'b0);
+    sb.expect_record(job.expect_rec, $sformatf("tag %h", job.tag));
+  end
+  doorbell(1'b0);
+  enable(1);
+
+  // handler reads the producer index at the fourth record
+  wait_irq(4_000_000);
+  if (!irq) fail("no interrupt for four records");
+  reg_read(EJ_REG_RES_PROD, prod);
+  $display("coalesce: producer index %0d at the interrupt", prod[9:0]);
+  if (prod[9:0] < 4) fail($sformatf("interrupt with %0d records", prod[9:0]));
+  for (int n = 0; n < prod[9:0]; n++) begin
+    read_record(res_cons, rec);
+    void'(sb.check(rec));
+    res_cons = ring_next(RingRes, res_cons);
+  end
+
+  // and consumes them after the sixth has been written
+  wait_records(6, 2_000_000);
+  idle_cycles(20);
+  consume(res_cons, prod[9:0]);
+  written = cycle;
+  if (prod[9:0] < 6) begin
+    idle_cycles(12);
+    if (irq) fail("irq still high after consuming down to two records");
+    wait_irq(Timeout + 100);
+    if (!irq) fail("the remaining records never raised the interrupt");
+    else if (cycle - written < Timeout || cycle - written > Timeout + 12)
+      fail($sformatf("timeout interrupt after %0d cycles, expected %0d", cycle - written, Timeout));
+  end
+  collect(6 - prod[9:0], 100_000, taken);
+  idle_cycles(12);
+  if (irq) fail("irq high with no record pending");
+  idle_cycles(2 * Timeout);
+  if (irq) fail("irq high with no record pending");
+
+  // a count of 0 acts as 1
+  reg_write(EJ_REG_COAL_COUNT, 0);
+  reg_write(EJ_REG_COAL_TIMEOUT, 0);
+  done_count = 0;
+  done_timeout = 0;
+  for (int n = 0; n < 3; n++) begin
+    job = cases[(n+6)%cases.size()];
+    job.tag = 32'h1100_0100 + n;
+    submit(job, 1'b0);
+  end
+  collect_all(2_000_000);
+  done_check = 1'b0;
+endtask
+
+// configuration access rules
+
+task automatic test_cfg_busy();
+  job_t job;
+  logic [31:0] value;
+  logic err;
+  int unsigned taken;
+  longint unsigned start;
+  logic [11:0] unmapped[5] = '{12'h02C, 12'h0FC, 12'h180, 12'h400, 12'hFFC};
+
+  start_env("cfg_default.hex", 16, 64, 64);
+  load_cases("every_m.hex");
+  enable(1);
+
+  // enabled and idle
+  reg_write_expect(EJ_REG_JOB_CFG, 32'h0305, 1'b1);
+  reg_check(EJ_REG_JOB_CFG, 32'h3F1F, 32'(cfg[CfgThresh]) | (32'(cfg[CfgLoad]) << 8), "JOB_CFG");
+  reg_write_expect(EJ_REG_CHMAP + 12, 1, 1'b1);
+  reg_check(EJ_REG_CHMAP + 12, 32'h1F, 3, "CHMAP[3]");
+  reg_write_expect(EJ_REG_CAL + 4, 32'h1234_5678, 1'b1);
+  reg_check(EJ_REG_CAL + 4, 32'hFFFF_FFFF, CalUnity, "CAL[0][1]");
+  reg_write_expect(EJ_REG_URG_BASE_LO, 32'h0000_5000, 1'b1);
+  reg_check(EJ_REG_URG_BASE_LO, 32'hFFFF_FFFF, UrgBase[31:0], "URG_BASE_LO");
+  reg_write_expect(EJ_REG_NRM_SIZE, 8, 1'b1);
+  reg_check(EJ_REG_NRM_SIZE, 32'h7FF, 64, "NRM_SIZE");
+  reg_write_expect(EJ_REG_RES_BASE_HI, 8'h44, 1'b1);
+  reg_check(EJ_REG_RES_BASE_HI, 32'hFF, ResBase[39:32], "RES_BASE_HI");
+  reg_write_expect(EJ_REG_STARVE_LIMIT, 3, 1'b1);
+  reg_check(EJ_REG_STARVE_LIMIT, 32'hFF, 0, "STARVE_LIMIT");
+  reg_write_expect(EJ_REG_AXI_ATTR, 32'h5F, 1'b1);
+  reg_check(EJ_REG_AXI_ATTR, 32'h7F, 0, "AXI_ATTR");
+
+  // writable at any time
+  reg_write_expect(EJ_REG_COAL_TIMEOUT, 100, 1'b0);
+  reg_check(EJ_REG_COAL_TIMEOUT, 32'hFF_FFFF, 100, "COAL_TIMEOUT");
+  reg_write_expect(EJ_REG_COAL_TIMEOUT, 0, 1'b0);
+  reg_write_expect(EJ_REG_IRQ_ENABLE, IrqDone | IrqError, 1'b0);
+  reg_check(EJ_REG_IRQ_ENABLE, 32'h7, IrqDone | IrqError, "IRQ_ENABLE");
+
+  // partial strobes, read-only and unmapped addresses, protection ignored
+  apb(1'b1, EJ_REG_IRQ_ENABLE, 32'h7, 4'h3, 3'b000, value, err);
+  if (!err) fail("partial write completed without PSLVERR");
+  reg_check(EJ_REG_IRQ_ENABLE, 32'h7, IrqDone | IrqError, "IRQ_ENABLE after a partial write");
+  reg_write_expect(EJ_REG_ID, 0, 1'b1);
+  reg_write_expect(EJ_REG_RES_PROD, 1, 1'b1);
+  reg_write_expect(EJ_REG_URG_CONS, 1, 1'b1);
+  reg_write_expect(12'h0FC, 1, 1'b1);
+  foreach (unmapped[i]) begin
+    apb(1'b0, unmapped[i], '0, 4'h0, 3'b000, value, err);
+    if (!err || value != 0)
+      fail($sformatf("read of unmapped %h: PSLVERR %b data %h", unmapped[i], err, value));
+  end
+  apb(1'b0, EJ_REG_ID, '0, 4'h0, 3'b111, value, err);
+  if (err || value != EJ_ID_VALUE) fail("ID read with PPROT = 7 failed");
+
+  // index range checks
+  reg_write_expect(EJ_REG_NRM_PROD, 64, 1'b1);
+  reg_write_expect(EJ_REG_URG_PROD, 16, 1'b1);
+  reg_write_expect(EJ_REG_RES_CONS, 64, 1'b1);
+  reg_write_expect(EJ_REG_RES_CONS, 1, 1'b1);
+
+  // disabled while a job runs: still busy, so still refused
+  job = find_case(16, 0);
+  job.tag = 32'h1200_0000;
+  submit(job, 1'b0);
+  start = cycle;
+  do reg_read(EJ_REG_STATUS, value); while (!value[0] && cycle - start < 100_000);
+  if (!value[0]) fail("STATUS.BUSY never set");
+  enable(0);
+  reg_check(EJ_REG_STATUS, StatusBusy, StatusBusy, "BUSY after ENABLE = 0");
+  reg_write_expect(EJ_REG_JOB_CFG, 32'h0305, 1'b1);
+  reg_write_expect(EJ_REG_CHMAP, 5, 1'b1);
+  collect(1, 1_000_000, taken);
+  wait_idle(100_000);
+
+  // idle and disabled: accepted
+  reg_write_expect(EJ_REG_JOB_CFG, 32'h0305, 1'b0);
+  reg_check(EJ_REG_JOB_CFG, 32'h3F1F, 32'h0305, "JOB_CFG when idle");
+  cfg[CfgThresh] = 5;
+  cfg[CfgLoad] = 3;
+
+  // ring sizes and the index reset on a base write
+  reg_write_expect(EJ_REG_URG_SIZE, 0, 1'b1);
+  reg_write_expect(EJ_REG_URG_SIZE, 1, 1'b1);
+  reg_write_expect(EJ_REG_URG_SIZE, 1025, 1'b1);
+  reg_write_expect(EJ_REG_URG_SIZE, 1024, 1'b0);
+  reg_write_expect(EJ_REG_URG_SIZE, 2, 1'b0);
+  reg_check(EJ_REG_URG_SIZE, 32'h7FF, 2, "URG_SIZE");
+  reg_write_expect(EJ_REG_URG_PROD, 1, 1'b0);
+  reg_write_expect(EJ_REG_URG_BASE_LO, UrgBase[31:0] + 32'h1F, 1'b0);
+  reg_check(EJ_REG_URG_BASE_LO, 32'hFFFF_FFFF, UrgBase[31:0], "URG_BASE_LO low bits");
+  reg_check(EJ_REG_URG_PROD, 32'h3FF, 0, "URG_PROD after a base write");
+  reg_write_expect(EJ_REG_RES_BASE_LO, ResBase[31:0] + 32'h3F, 1'b0);
+  reg_check(EJ_REG_RES_BASE_LO, 32'hFFFF_FFFF, ResBase[31:0], "RES_BASE_LO low bits");
+  setup_ring(RingUrg, UrgBase, 16);
+  setup_ring(RingRes, ResBase, 64);
+
+  // AxCACHE and AxPROT
+  reg_write_expect(EJ_REG_AXI_ATTR, 32'h5B, 1'b0);
+  attr_cache = 4'hB;
+  attr_prot = 3'h5;
+  attr_check = 1'b1;
+  enable(1);
+  for (int n = 0; n < 3; n++) begin
+    job = cases[n];
+    job.tag = 32'h1200_0100 + n;
+    submit(job, n == 1);
+  end
+  collect_all(2_000_000);
+  attr_check = 1'b0;
+  if (attr_errors != 0) fail($sformatf("%0d bursts without the AXI_ATTR attributes", attr_errors));
+endtask
+
+// abort
+
+task automatic wait_abort_done(input longint unsigned max_cycles, output longint unsigned took);
+  logic [31:0] value;
+  longint unsigned start = cycle;
+  do reg_read(EJ_REG_IRQ_STATUS, value); while (!value[EJ_IRQ_ABORT_DONE] && cycle - start < max_cycles);
+  took = cycle - start;
+  if (!value[EJ_IRQ_ABORT_DONE]) fail($sformatf("no ABORT_DONE after %0d cycles", max_cycles));
+  reg_check(EJ_REG_CTRL, CtrlEnable | CtrlAbort, 0, "CTRL after the abort");
+  reg_check(EJ_REG_STATUS, StatusBusy | StatusAborting, 0, "STATUS after the abort");
+  reg_write(EJ_REG_IRQ_STATUS, IrqAbortDone);
+  reg_check(EJ_REG_IRQ_STATUS, IrqAbortDone, 0, "ABORT_DONE after clearing");
+endtask
+
+task automatic abort_idle();
+  longint unsigned start;
+  enable(1);
+  reg_write(EJ_REG_IRQ_ENABLE, IrqAbortDone);
+  reg_write(EJ_REG_CTRL, CtrlEnable | CtrlAbort);
+  start = cycle;
+  wait_irq(64);
+  if (!irq || cycle - start > 6)
+    fail($sformatf("idle abort: irq after %0d cycles, expected at most 6", cycle - start));
+  reg_check(EJ_REG_CTRL, CtrlEnable | CtrlAbort, 0, "CTRL after an idle abort");
+  reg_write(EJ_REG_IRQ_STATUS, IrqAbortDone);
+  reg_write(EJ_REG_IRQ_ENABLE, 0);
+endtask
+
+// abort three cycles after the descriptor read is issued
+task automatic abort_after_fetch(input job_t job, output rec_t rec);
+  int unsigned reads = u_mem.ar_count();
+  int unsigned taken;
+  longint unsigned took;
+  enable(1);
+  place_job(job, 1'b0);
+  sb.expect_record(job.expect_rec, $sformatf("tag %h", job.tag), 1'b1);
+  doorbell(1'b0);
+  while (u_mem.ar_count() == reads) @(posedge clk);
+  reg_write(EJ_REG_CTRL, CtrlEnable | CtrlAbort);
+  wait_abort_done(100_000, took);
+  collect(1, 100_000, taken);
+  rec = sb.history[$];
+endtask
+
+// abort while jobs compute, then restart and run the rest
+task automatic abort_running(input int pattern);
+  job_t jobs[$];
+  job_t job;
+  int unsigned prod_start = nrm_prod;
+  int unsigned accepted;
+  int unsigned taken;
+  int unsigned aborted = sb.aborted_seen;
+  longint unsigned took;
+  logic [31:0] value;
+
+  enable(1);
+  for (int n = 0; n < 6; n++) begin
+    job = find_case(12 + (n % 5), 0);
+    job.tag = 32'h1300_0100 + 16 * pattern + n;
+    place_job(job, 1'b0);
+    sb.expect_record(job.expect_rec, $sformatf("tag %h", job.tag), 1'b1);
+    jobs.push_back(job);
+  end
+  doorbell(1'b0);
+  wait_records(b_okay + 1, 2_000_000);
+  idle_cycles(300 + 700 * pattern);
+  reg_write(EJ_REG_CTRL, CtrlEnable | CtrlAbort);
+  wait_abort_done(200_000, took);
+  $display("abort pattern %0d: done %0d cycles after the write", pattern, took);
+  if (pattern == 0 && took > 512 + 8) fail($sformatf("abort took %0d cycles at zero wait", took));
+  reg_read(EJ_REG_NRM_CONS, value);
+  accepted = (value[9:0] + ring_size[RingNrm] - prod_start) % ring_size[RingNrm];
+  collect(accepted, 1_000_000, taken);
+  $display("abort pattern %0d: %0d jobs accepted, %0d aborted", pattern, accepted,
+           sb.aborted_seen - aborted);
+  if (sb.aborted_seen == aborted) fail("no job ended with ABORTED");
+
+  // the rest run normally once enabled again
+  sb.pending.delete();
+  for (int n = accepted; n < 6; n++)
+  sb.expect_record(jobs[n].expect_rec, $sformatf("tag %h after the abort", jobs[n].tag));
+  enable(1);
+  collect(6 - accepted, 2_000_000, taken);
+endtask
+
+// abort with the result ring full
+task automatic abort_full(input int pattern);
+  job_t job;
+  int unsigned prod_start = nrm_prod;
+  int unsigned accepted;
+  int unsigned taken;
+  longint unsigned took;
+  longint unsigned written;
+  logic [31:0] value;
+  rec_t rec;
+
+  enable(0);
+  wait_idle(1_000_000);
+  setup_ring(RingRes, ResBase, 4);
+  written = b_okay;
+  enable(1);
+  for (int n = 0; n < 6; n++) begin
+    job = cases[n%cases.size()];
+    job.tag = 32'h1300_0200 + 16 * pattern + n;
+    place_job(job, 1'b0);
+    sb.expect_record(job.expect_rec, $sformatf("tag %h", job.tag), 1'b1);
+  end
+  doorbell(1'b0);
+  wait_records(written + 3, 2_000_000);
+  idle_cycles(2000);
+  reg_write(EJ_REG_CTRL, CtrlEnable | CtrlAbort);
+  idle_cycles(3000);
+  reg_check(EJ_REG_IRQ_STATUS, IrqAbortDone, 0, "ABORT_DONE with the ring full");
+  reg_check(EJ_REG_STATUS, StatusAborting, StatusAborting, "ABORTING with the ring full");
+  reg_read(EJ_REG_NRM_CONS, value);
+  accepted = (value[9:0] + ring_size[RingNrm] - prod_start) % ring_size[RingNrm];
+  collect(accepted, 1_000_000, taken);
+  wait_abort_done(100_000, took);
+  sb.pending.delete();
+  $display("abort with the ring full, pattern %0d: %0d jobs accepted", pattern, accepted);
+  enable(0);
+  wait_idle(1000);
+  setup_ring(RingRes, ResBase, 64);
+  setup_ring(RingNrm, NrmBase, 64);
+endtask
+
+task automatic test_abort();
+  rec_t first;
+  rec_t rec;
+  job_t job;
+
+  start_env("cfg_default.hex", 16, 64, 64);
+  load_cases("every_m.hex");
+  abort_idle();
+  for (int pattern = 0; pattern < 3; pattern++) begin
+    u_mem.set_waits(32'h51 + pattern, 25 * pattern, 8 * pattern);
+
+    // record independent of bus timing
+    job = find_case(16, 0);
+    job.tag = 32'h1300_0000 + pattern;
+    abort_after_fetch(job, rec);
+    for (int i = 0; i < 4; i++) rec[i] = 8'h00;
+    if (pattern == 0) first = rec;
+    else if (sb.diff($sformatf("abort after fetch, pattern %0d", pattern), first, rec) != 0)
+      fail("abort after fetch gave a different record under another wait pattern");
+    job.tag = 32'h1300_0010 + pattern;
+    job.m = 3;
+    abort_after_fetch(job, rec);
+
+    abort_running(pattern);
+    abort_full(pattern);
+  end
+endtask
+
+// reset in traffic
+
+task automatic reset_in_traffic(input int pattern);
+  job_t job;
+  longint unsigned written = b_okay;
+  enable(1);
+  u_mem.set_waits(32'h77 + pattern, 30, 6);
+  for (int n = 0; n < 8; n++) begin
+    job = cases[n%cases.size()];
+    job.tag = 32'h1400_0000 + 16 * pattern + n;
+    place_job(job, 1'b0);
+  end
+  doorbell(1'b0);
+  wait_records(written + 2, 2_000_000);
+  idle_cycles(37 + 50 * pattern);
+  #(HalfPeriod / 3);
+  rst_n = 1'b0;
+  repeat (3) @(posedge clk);
+  sb.pending.delete();
+endtask
+
+task automatic check_reset_values();
+  reg_check(EJ_REG_CTRL, 32'hFFFF_FFFF, 0, "CTRL reset");
+  reg_check(EJ_REG_STATUS, 32'hFFFF_FFFF, 0, "STATUS reset");
+  reg_check(EJ_REG_IRQ_STATUS, 32'hFFFF_FFFF, 0, "IRQ_STATUS reset");
+  reg_check(EJ_REG_COAL_COUNT, 32'hFFFF_FFFF, 0, "COAL_COUNT reset");
+  reg_check(EJ_REG_COAL_TIMEOUT, 32'hFFFF_FFFF, 0, "COAL_TIMEOUT reset");
+  reg_check(EJ_REG_FAULT, 32'hFFFF_FFFF, 0, "FAULT reset");
+  reg_check(EJ_REG_JOB_CFG, 32'hFFFF_FFFF, 16, "JOB_CFG reset");
+  reg_check(EJ_REG_STARVE_LIMIT, 32'hFFFF_FFFF, 0, "STARVE_LIMIT reset");
+  reg_check(EJ_REG_AXI_ATTR, 32'hFFFF_FFFF, 0, "AXI_ATTR reset");
+  for (int r = 0; r < 3; r++) begin
+    for (int w = 0; w < 5; w++) begin
+      logic [11:0] addr = EJ_REG_URG_BASE_LO + 12'(32 * r + 4 * w);
+      reg_check(addr, 32'hFFFF_FFFF, 0, $sformatf("ring register %h reset", addr));
+    end
+  end
+  for (int m = 0; m < 32; m++) reg_check(EJ_REG_CHMAP + 12'(4 * m), 32'hFFFF_FFFF, m, "CHMAP reset");
+  for (int i = 0; i < 128; i++)
+  reg_check(EJ_REG_CAL + 12'(4 * i), 32'hFFFF_FFFF, CalUnity, "CAL reset");
+endtask
+
+task automatic restart_env();
+  cfg_t image;
+  setup_ring(RingUrg, UrgBase, 16);
+  setup_ring(RingNrm, NrmBase, 64);
+  setup_ring(RingRes, ResBase, 64);
+  load_cfg("cfg_default.hex", image);
+  apply_cfg(image);
+  reg_write(EJ_REG_COAL_COUNT, 1);
+  reg_write(EJ_REG_IRQ_ENABLE, IrqDone);
+endtask
+
+task automatic test_reset();
+  logic [31:0] value;
+  logic err;
+  longint unsigned start;
+  longint unsigned took;
+  job_t jobs[$];
+
+  start_env("cfg_default.hex", 16, 64, 64);
+  load_cases("smoke_m4.hex");
+
+  // an access that starts while the engine is still in reset
+  reset_in_traffic(0);
+  rst_n <= 1'b1;
+  reset_shadow();
+  apb(1'b0, EJ_REG_ID, '0, 4'h0, 3'b000, value, err);
+  if (err || value != EJ_ID_VALUE)
+    fail($sformatf("ID read across the reset release: PSLVERR %b data %h", err, value));
+  check_reset_values();
+  if (u_mem.rd_pending() != 0 || u_mem.wr_pending() != 0) fail("bursts left in memory after reset");
+  u_mem.set_waits(0, 0, 0);
+  restart_env();
+  enable(1);
+  jobs = cases[0:5];
+  run_jobs(jobs, 1'b0, 2_000_000);
+
+  // an access whose setup phase is the first cycle after reset
+  reset_in_traffic(1);
+  rst_n <= 1'b1;
+  reset_shadow();
+  @(posedge clk);
+  @(posedge clk);
+  start = cycle;
+  apb(1'b1, EJ_REG_IRQ_ENABLE, IrqDone | IrqAbortDone, 4'hF, 3'b000, value, err);
+  took = cycle - start;
+  if (err) fail("write in the first cycle after reset completed with PSLVERR");
+  reg_check(EJ_REG_IRQ_ENABLE, 32'h7, IrqDone | IrqAbortDone, "IRQ_ENABLE written at reset exit");
+  start = cycle;
+  apb(1'b1, EJ_REG_IRQ_ENABLE, IrqDone, 4'hF, 3'b000, value, err);
+  if (cycle - start != took)
+    fail($sformatf("first access took %0d cycles, a later one %0d", took, cycle - start));
+  u_mem.set_waits(0, 0, 0);
+  restart_env();
+  enable(1);
+  jobs = cases[6:11];
+  run_jobs(jobs, 1'b0, 2_000_000);
+endtask
+
+// a job gives the same record whatever ran prod_start it
+
+task automatic test_rerun();
+  job_t jobs[$];
+  job_t probe;
+  rec_t first;
+  rec_t second;
+
+  start_env("cfg_cal.hex", 16, 64, 64);
+  load_cases("every_m.hex");
+  enable(1);
+  probe = find_case(6, 0);
+  probe.calset = 1;
+  probe.tag = 32'h1500_0000;
+
+  jobs.push_back(find_case(16, 0));
+  jobs.push_back(find_case(16, 1));
+  jobs[1].calset = 2;
+  jobs.push_back(probe);
+  run_jobs(jobs, 1'b0, 2_000_000);
+  first = sb.history[$];
+
+  jobs.delete();
+  jobs.push_back(find_case(5, 0));
+  jobs.push_back(find_case(9, 1));
+  jobs[1].calset = 3;
+  jobs.push_back(probe);
+  run_jobs(jobs, 1'b1, 2_000_000);
+  second = sb.history[$];
+  if (sb.diff("job run twice", first, second) != 0)
+    fail("a job gave different records after different earlier jobs");
+endtask
+
+// every subarray size
+
+task automatic test_every_m();
+  job_t jobs[$];
+  start_env("cfg_cal.hex", 16, 64, 64);
+  load_cases("every_m.hex");
+  enable(1);
+  jobs = cases;
+  run_jobs(jobs, 1'b0, 20_000_000);
+endtask
+
+// corner cases
+
+task automatic corner_job(inout job_t job, input int code, input int flags, input string what);
+  int unsigned taken;
+  submit(job, 1'b0);
+  if (rec_code(job.expect_rec) != code || (rec_flags(job.expect_rec) & flags) != flags)
+    fail($sformatf("%s: model gives code %0d flags %0h", what, rec_code(job.expect_rec),
+                   rec_flags(job.expect_rec)));
+  collect(1, 2_000_000, taken);
+endtask
+
+task automatic test_corners();
+  job_t jobs[$];
+  job_t job;
+  job_t base;
+  int loads[3] = '{0, 1, 4};
+  int capped = 0;
+
+  start_env("cfg_default.hex", 16, 64, 64);
+  load_cases("corners.hex");
+  enable(1);
+  jobs = cases;
+  run_jobs(jobs, 1'b0, 8_000_000);
+
+  base = find_case(16, 0);
+  base.l = 32;
+  base.k = 0;
+
+  // all-zero snapshot, without and with loading
+  job = base;
+  job.tag = 32'h1600_0000;
+  fill_snap(job, 0, 0);
+  corner_job(job, CodeOk, FlagZeroSignal, "all-zero snapshot");
+  reconfigure(16, 4);
+  job.tag = 32'h1600_0001;
+  corner_job(job, CodeOk, 0, "all-zero snapshot with loading");
+
+  // full-scale inputs
+  foreach (loads[i]) begin
+    reconfigure(16, loads[i]);
+    job = base;
+    job.tag = 32'h1600_0010 + i;
+    fill_snap(job, -32768, -32768);
+    corner_job(job, CodeOk, 0, $sformatf("every input at -32768, LOAD %0d", loads[i]));
+    job.tag = 32'h1600_0020 + i;
+    fill_snap(job, 32767, 32767);
+    corner_job(job, CodeOk, 0, $sformatf("every input at 32767, LOAD %0d", loads[i]));
+  end
+
+  // Sweep cap. No register value guarantees it, because off(A) can reach
+  // zero, so M = L = 16 jobs are run at a threshold where most of them stop
+  // at the cap, and at least one must.
+  reconfigure(20, 0);
+  foreach (cases[i]) begin
+    if (cases[i].m == 16 && cases[i].l == 16) begin
+      job = cases[i];
+      job.tag = 32'h1600_0100 + i;
+      corner_job(job, CodeOk, 0, "sweep cap candidate");
+      if ((rec_flags(job.expect_rec) & FlagSweepCap) != 0) capped++;
+    end
+  end
+  $display("corners: %0d jobs at the sweep cap", capped);
+  if (capped == 0) fail("no job reached the sweep cap");
+endtask
+
+// cycles per job
+
+task automatic test_speed();
+  job_t job;
+  int unsigned jobs = 200;
+  int unsigned capped = 0;
+  int unsigned first_aw;
+  longint unsigned start;
+  longint unsigned interval;
+  longint unsigned worst_cap = 0;
+  longint unsigned worst = 0;
+  real mean;
+  real steady;
+  int unsigned taken;
+
+  if ($value$plusargs("jobs=%d", jobs)) $display("speed: %0d jobs", jobs);
+  start_env("cfg_default.hex", 16, 256, 256);
+  load_cases("speed.hex");
+  if (jobs > cases.size()) jobs = cases.size();
+  for (int n = 0; n < jobs; n++) begin
+    job = cases[n];
+    place_job(job, 1'b0);
+    sb.expect_record(job.expect_rec, $sformatf("tag %h", job.tag));
+  end
+  doorbell(1'b0);
+  first_aw = aw_times.size();
+  start = cycle;
+  enable(1);
+  wait_records(jobs, 64'd40_000 * jobs);
+  collect(jobs, 1_000_000, taken);
+
+  for (int n = 0; n < jobs && first_aw + n < aw_times.size(); n++) begin
+    interval = aw_times[first_aw+n] - ((n == 0) ? start : aw_times[first_aw+n-1]);
+    if (n > 0 && interval > worst) worst = interval;
+    if (n > 0 && (rec_flags(sb.history[n]) & FlagSweepCap) != 0) begin
+      capped++;
+      if (interval > worst_cap) worst_cap = interval;
+    end
+  end
+  mean = real'(aw_times[first_aw+jobs-1] - start) / jobs;
+  steady = real'(aw_times[first_aw+jobs-1] - aw_times[first_aw]) / (jobs - 1);
+  $display("speed: mean %0.1f cycles per job over %0d jobs (target at most 20000)", mean, jobs);
+  $display("speed: %0.1f cycles per job after the first, worst %0d", steady, worst);
+  if (mean > 20000.0) fail("mean cycles per job above the target");
+
+  // M = L = 16 jobs, most of which stop at the sweep cap at this threshold
+  reconfigure(20, 0);
+  load_cases("speed_cap.hex");
+  sb.history.delete();
+  first_aw = aw_times.size();
+  foreach (cases[n]) begin
+    job = cases[n];
+    place_job(job, 1'b0);
+    sb.expect_record(job.expect_rec, $sformatf("tag %h", job.tag));
+  end
+  doorbell(1'b0);
+  collect(cases.size(), 64'd40_000 * cases.size(), taken);
+  for (int n = 1; n < cases.size() && first_aw + n < aw_times.size(); n++) begin
+    if ((rec_flags(sb.history[n]) & FlagSweepCap) != 0) begin
+      capped++;
+      interval = aw_times[first_aw+n] - aw_times[first_aw+n-1];
+      if (interval > worst_cap) worst_cap = interval;
+    end
+  end
+  $display("speed: worst job at the sweep cap %0d cycles over %0d capped jobs (target at most 28000)",
+           worst_cap, capped);
+  if (capped == 0) fail("no job reached the sweep cap");
+  if (worst_cap > 28000) fail("a job at the sweep cap above the target");
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "smoke_m4": test_smoke(1'b0);
+    "smoke_m4_waits": test_smoke(1'b1);
+    "desc_checks": test_desc_checks();
+    "bus_errors": test_bus_errors();
+    "priority": test_priority();
+    "res_full": test_res_full();
+    "coalesce": test_coalesce();
+    "cfg_busy": test_cfg_busy();
+    "abort": test_abort();
+    "reset": test_reset();
+    "rerun": test_rerun();
+    "every_m": test_every_m();
+    "corners": test_corners();
+    "speed": test_speed();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
