@@ -36,23 +36,25 @@ CONTROL = re.compile(
 SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|`|module|"
                   r"endmodule|end\b|begin\b|else\s*$|\)|\.|[a-z_0-9]+,$)")
 
-# unit file, mutants drawn, test target that must catch them
+# unit, its files, mutants drawn, the test that must catch them
 UNITS = [
-    ("rtl/ej_jac.v", 3, "test-jac"),
-    ("rtl/ej_cordic.v", 3, "test-cordic"),
-    ("rtl/ej_rot.v", 3, "test-jac"),
-    ("rtl/ej_spec.v", 3, "test-back"),
-    ("rtl/ej_cov.v", 3, "test-front"),
-    ("rtl/ej_jobq.v", 3, "test-top-smoke_m4"),
-    ("rtl/ej_reg.v", 2, "test-top-smoke_m4"),
-    ("rtl/ej_dma.v", 2, "test-top-smoke_m4"),
-    ("rtl/ej_prep.v", 2, "test-front"),
-    ("rtl/ej_mdl.v", 2, "test-back"),
-    ("rtl/ej_res.v", 2, "test-top-smoke_m4"),
-    ("rtl/ej_mstore.v", 2, "test-jac"),
+    ("jac", ["rtl/ej_jac.v", "rtl/ej_jac_order.v", "rtl/ej_jac_angle.v",
+             "rtl/ej_jac_sort.v", "rtl/ej_jac_rows.v"], 3, "test-jac"),
+    ("cordic", ["rtl/ej_cordic.v"], 3, "test-cordic"),
+    ("rot", ["rtl/ej_rot.v"], 3, "test-rot"),
+    ("spec", ["rtl/ej_spec.v", "rtl/ej_spec_min.v", "rtl/ej_spec_vbuf.v",
+              "rtl/ej_spec_rank.v"], 3, "test-back"),
+    ("cov", ["rtl/ej_cov.v", "rtl/ej_cov_scale.v"], 3, "test-front"),
+    ("jobq", ["rtl/ej_jobq.v"], 3, "test-jobq"),
+    ("reg", ["rtl/ej_reg.v"], 2, "test-jobq"),
+    ("dma", ["rtl/ej_dma.v"], 2, "test-dma"),
+    ("prep", ["rtl/ej_prep.v"], 2, "test-front"),
+    ("mdl", ["rtl/ej_mdl.v"], 2, "test-back"),
+    ("res", ["rtl/ej_res.v"], 2, "test-dma"),
+    ("mstore", ["rtl/ej_mstore.v"], 2, "test-jac"),
 ]
 
-FIELDS = ["id", "file", "line", "class", "old", "new", "test", "status"]
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
 
 
 def candidates(path):
@@ -88,26 +90,28 @@ def main():
     if os.path.exists(args.table):
         with open(args.table) as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
-    drawn = {row["file"] for row in rows}
+    drawn = {row["unit"] for row in rows}
     rng = random.Random(args.seed)
     next_id = len(rows) + 1
     want_control = True
-    for path, count, test in UNITS:
-        if path in drawn or not os.path.exists(path):
+    for unit, paths, count, test in UNITS:
+        if unit in drawn or not all(os.path.exists(path) for path in paths):
             continue
-        pool = shuffled(candidates(path), args.seed + next_id)
+        pool = [(path,) + item for path in paths for item in candidates(path)]
+        pool = shuffled(pool, args.seed + next_id)
         for _ in range(count):
             kind = "control" if want_control else "data"
-            pick = next((c for c in pool if c[1] == kind), pool[0] if pool else None)
+            pick = next((c for c in pool if c[2] == kind), pool[0] if pool else None)
             if pick is None:
                 break
             pool.remove(pick)
-            number, kind, text = pick
+            path, number, kind, text = pick
             choices = [(p, r) for p, r in OPERATORS if re.search(p, text)]
             pattern, replacement = rng.choice(choices)
             new = re.sub(pattern, replacement, text, count=1)
-            rows.append(dict(id=f"m{next_id:02d}", file=path, line=number, **{"class": kind},
-                             old=text.strip(), new=new.strip(), test=test, status="drawn"))
+            rows.append(dict(id=f"m{next_id:02d}", unit=unit, file=path, line=number,
+                             **{"class": kind}, old=text.strip(), new=new.strip(), test=test,
+                             status="drawn"))
             next_id += 1
             want_control = not want_control
 
