@@ -1,0 +1,1544 @@
+==========
+Arithmetic
+==========
+
+This document fixes every arithmetic step of the engine bit for bit, so that
+the reference model and the RTL compute the same record from the same
+descriptor, snapshot and registers. The shared lanes and the CORDIC come
+first, because every phase uses them, and the phases follow in job order.
+
+Formats
+=======
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Format
+   * - Snapshot input
+     - 2 x 16
+     - complex int16, real part first in memory
+   * - Calibration gain
+     - 2 x 16
+     - complex Q2.14
+   * - Calibrated sample z
+     - 2 x 24
+     - input LSB with five fraction bits
+   * - Prepared snapshot x
+     - 2 x 16
+     - block-floating, shared shift s
+   * - Unitary subarray vector y
+     - 2 x 17
+     - signed integer
+   * - Covariance accumulation
+     - 40
+     - signed integer, lane accumulator
+   * - Trace and loaded diagonal
+     - 44
+     - unsigned integer
+   * - A
+     - 24
+     - Q1.23 with the block exponent EXP, loaded trace in [1/4, 1/2)
+   * - V
+     - 21
+     - Q1.20, identity diagonal 2^20 - 1
+   * - sin θ
+     - 18
+     - signed, LSB 2^-17
+   * - 1 - cos θ
+     - 18
+     - unsigned, LSB 2^-19
+   * - CORDIC angle
+     - 24
+     - binary angle, 2^24 is one turn
+   * - CORDIC ROTATE output
+     - 24
+     - Q2.22
+   * - RECIP quotient
+     - 24 and 6
+     - Q2.22 mantissa and signed exponent
+   * - Steering component
+     - 24
+     - Q2.21 lane operand
+   * - Eigenvector operand
+     - 18
+     - Q1.17 lane operand
+   * - Grid and result angles
+     - 16
+     - Q1.15 sine
+   * - Peak value
+     - 16 and 8
+     - mantissa and signed exponent
+
+Lanes
+=====
+
+The four lanes of ``ej_rot`` are identical and independent except for the
+shared saturation count. Lane ``l`` takes its operands from bits
+``24 l + 23`` to ``24 l`` of ``rot_a0_i`` and ``rot_a1_i`` and bits
+``18 l + 17`` to ``18 l`` of ``rot_b0_i`` to ``rot_b3_i``, and drives the same
+positions of ``rot_r0_o``, ``rot_r1_o`` and bits ``40 l + 39`` to ``40 l`` of
+``rot_acc0_o`` and ``rot_acc1_o``.
+
+In the formulas below every value is an integer of unlimited width,
+``a >> n`` is ``floor(a / 2^n)`` and ``a << n`` is ``a * 2^n``.
+
+Operand formats
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - a0, a1
+     - b0
+     - b1
+     - b2, b3
+   * - ROTATE
+     - x, y, signed 24-bit
+     - 1 - cos θ, unsigned 18-bit, LSB 2^-19
+     - sin θ, signed 18-bit, LSB 2^-17
+     - unused
+   * - CMUL
+     - real and imaginary part of a, signed 24-bit
+     - real part of b, signed 18-bit
+     - imaginary part of b, signed 18-bit
+     - unused
+   * - DOT, DOTACC
+     - signed 24-bit
+     - signed 18-bit
+     - signed 18-bit
+     - signed 18-bit
+
+The scale of a0 and a1 is the caller's. ROTATE returns r0 and r1 at the
+scale of x and y, and CMUL returns its products shifted right by
+``rot_shift_i``.
+
+Products
+--------
+
+Each lane has four multipliers. Each takes a 24-bit signed operand and an
+18-bit operand, which is read as unsigned for the products with 1 - cos θ of
+ROTATE and as signed in every other case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Product
+     - ROTATE
+     - CMUL
+     - DOT, DOTACC
+   * - m0
+     - a0 × b0 (b0 unsigned)
+     - a0 × b0
+     - a0 × b0
+   * - m1
+     - a1 × b1
+     - a1 × b1
+     - a1 × b1
+   * - m2
+     - a1 × b0 (b0 unsigned)
+     - a1 × b0
+     - a1 × b3
+   * - m3
+     - a0 × b1
+     - a0 × b1
+     - a0 × b2
+
+The sums and the shift n applied to them are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - S0
+     - S1
+     - n
+   * - ROTATE
+     - (a0 << 19) - m0 - (m1 << 2)
+     - (a1 << 19) - m2 + (m3 << 2)
+     - 19
+   * - CMUL
+     - m0 - m1
+     - m2 + m3
+     - ``rot_shift_i``, 0 to 63
+   * - DOT, DOTACC
+     - m0 + m1
+     - m2 + m3
+     - none
+
+Because sin θ has two fraction bits fewer than 1 - cos θ, ROTATE scales its
+sine products by 4 so that both terms carry 19 fraction bits. S0 and S1 are
+exact. They need at most 46 bits.
+
+Rounding and saturation
+-----------------------
+
+ROTATE and CMUL round each sum once, to nearest with ties away from zero:
+
+.. code-block:: text
+
+   rnd(S, 0) = S
+   rnd(S, n) = (S + 2^(n-1) - (S < 0 ? 1 : 0)) >> n        for n >= 1
+
+For n of 46 or more the rounded value is 0. The rounded value is then
+clamped to the output range, and the clamped value is sign-extended to 24
+bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``rot_vsat_i``
+     - Range of r0 and r1
+   * - 0
+     - -2^23 to 2^23 - 1 (A width)
+   * - 1
+     - -2^20 to 2^20 - 1 (V width)
+
+An output whose rounded value lies outside the range is one saturation.
+
+DOT and DOTACC leave r0 and r1 at zero and write the two 40-bit accumulators
+of the lane, which saturate rather than wrap:
+
+.. code-block:: text
+
+   DOT:     acc0 = sat40(S0)          acc1 = sat40(S1)
+   DOTACC:  acc0 = sat40(acc0 + S0)   acc1 = sat40(acc1 + S1)
+
+``sat40`` clamps to -2^39 to 2^39 - 1, and every accumulator that is clamped
+is one saturation. ROTATE and CMUL leave the accumulators unchanged. The
+accumulators are cleared by reset only. ``rot_acc0_o`` and ``rot_acc1_o``
+always show the current accumulator values, which in the cycle of a result
+include that request.
+
+Saturation count
+----------------
+
+``rot_sat_count_o`` is a 16-bit count of saturations over all four lanes, so
+one request adds 0 to 8. The count stops at 65535. A result's saturations
+are included from the cycle after the result is presented. A cycle with
+``rot_sat_clear_i`` high sets the count to zero and discards the
+saturations of the result presented in that cycle.
+
+Timing
+------
+
+Every result appears ``EJ_ROT_LAT`` = 4 cycles after its request, with
+``rot_valid_o`` and the request's tag, whatever the operation. The stages are
+the operand select, the products, the sums with the rounding constant, and
+the rounding, saturation and accumulation. Back-to-back DOTACC requests
+accumulate correctly, because the accumulator is read and written in the
+last stage. r0 and r1 are valid only while ``rot_valid_o`` is high.
+
+CORDIC
+======
+
+``ej_cordic`` is a circular CORDIC of 12 micro-rotation stages followed by a
+one-step tail. The micro-rotations settle the upper half of the result bits,
+and the tail finishes the rotation with one multiply by the residual angle or,
+for vectoring, one multiply by a reciprocal. This is the low-latency hybrid
+scheme of section 3.2 (DSP-enabled CORDIC arithmetic cell modification for
+Vector and Rotation modes) of the thesis on a CORDIC-based SVD and QR
+accelerator. The reciprocal comes from a 256-entry seed table and one Newton
+step, and RECIP uses the same tail with the micro-rotations bypassed.
+
+In the formulas below every value is an integer of unlimited width,
+``a >> n`` is ``floor(a / 2^n)``, ``a << n`` is ``a * 2^n`` and ``lead(v)``
+is the position of the most significant one of ``v > 0`` (``lead(1) = 0``).
+
+Formats
+-------
+
+An angle is a 24-bit binary angle in which 2^24 is one full turn. It may be
+read as signed (-2^23 is a half turn) or unsigned, because the CORDIC wraps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Operands
+     - ``cor_x_o``
+     - ``cor_y_o``
+     - ``cor_z_o``
+     - ``cor_shift_o``
+   * - ROTATE (0)
+     - z angle, ``cor_gain_i`` (0 for g = 1, 1 for g = √2)
+     - g cos z, Q2.22
+     - g sin z, Q2.22
+     - 0
+     - 0
+   * - VECTOR (1)
+     - x, y signed 24-bit, any common scale
+     - 0
+     - 0
+     - atan(y / x), angle
+     - 0
+   * - RECIP (2)
+     - x (divisor), y (dividend), signed 24-bit
+     - 0
+     - quotient mantissa q, Q2.22
+     - 0
+     - exponent e, signed 6-bit
+
+RECIP returns y / x as ``q * 2^(e - 22)``. Operands that an op does not use
+are ignored. Op 3 is reserved and returns zeros.
+
+Input stage
+-----------
+
+ROTATE folds the angle into a half turn around zero. With z read as unsigned,
+if bits 23 and 22 of z differ, ``z' = z XOR 0x800000`` and ``s = -1``,
+otherwise ``z' = z`` and ``s = 1``. Then z' is read as signed and
+
+.. code-block:: text
+
+   x0 = s * C[g]    y0 = 0    z0 = z' << 8
+
+VECTOR and RECIP fold the vector into the right half plane. If x < 0, x and
+y are replaced by -x and -y, so x lies in 0 to 2^23 and y in -2^23 to 2^23.
+The fold leaves y / x and the angle atan(y / x) unchanged.
+
+VECTOR then normalizes by the larger of ``|x|`` and ``|y|``, which keeps the
+angle:
+
+.. code-block:: text
+
+   p  = lead(x OR |y|)
+   x0 = x << (26 - p)    y0 = y << (26 - p)    z0 = 0
+
+so the larger component lies in 2^26 to 2^27 - 1, a quarter to a half in a
+Q2.28 reading. RECIP normalizes x and y separately:
+
+.. code-block:: text
+
+   px = lead(x)    py = lead(|y|)
+   xr = x << (28 - px)    yr = y << (28 - py)
+
+Micro-rotations
+---------------
+
+Stages i = 0 to 11 work on x and y in 30 bits (Q2.28) and on z in 32 bits,
+with z in units of 2^-32 turn. ROTATE steers by the sign of z and VECTOR by
+the sign of y:
+
+.. code-block:: text
+
+   ROTATE, z_i >= 0 or VECTOR, y_i < 0:
+     x_i+1 = x_i - (y_i >> i)   y_i+1 = y_i + (x_i >> i)   z_i+1 = z_i - A[i]
+   otherwise:
+     x_i+1 = x_i + (y_i >> i)   y_i+1 = y_i - (x_i >> i)   z_i+1 = z_i + A[i]
+
+RECIP passes xr and yr through the stages unchanged. x12, y12 and z12 are
+the values after stage 11. ``A[i] = round(atan(2^-i) * 2^32 / (2 pi))``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - A[i]
+     - i
+     - A[i]
+   * - 0
+     - 536870912
+     - 6
+     - 10679838
+   * - 1
+     - 316933406
+     - 7
+     - 5340245
+   * - 2
+     - 167458907
+     - 8
+     - 2670163
+   * - 3
+     - 85004756
+     - 9
+     - 1335087
+   * - 4
+     - 42667331
+     - 10
+     - 667544
+   * - 5
+     - 21354465
+     - 11
+     - 333772
+
+The gain of the 12 stages, K = 1.6467602 (the product of
+``sqrt(1 + 2^-2i)``), is folded into the ROTATE start vector:
+``C[g] = round(g * 2^28 / K)``, so C[0] = 163008225 for g = 1 and
+C[1] = 230528443 for g = √2.
+
+After stage 11 the residual angle of ROTATE and the residual y of VECTOR
+correspond to less than atan(2^-11) rad.
+
+ROTATE tail
+-----------
+
+The residual angle is converted to radians with LSB 2^-27, using
+25736 / 2^12 for 2π, and the rotation by it is done to first order:
+
+.. code-block:: text
+
+   zr  = (z12 * 25736) >> 17
+   X   = x12 >> 6               Y = y12 >> 6
+   x_o = ((x12 << 21) - Y * zr + 2^26) >> 27
+   y_o = ((y12 << 21) + X * zr + 2^26) >> 27
+
+x_o and y_o never exceed 1.4143 × 2^22 in magnitude, so no saturation is
+needed.
+
+Reciprocal and Newton step
+--------------------------
+
+VECTOR first brings x12 into 2^28 to 2^29 - 1 (one to two):
+
+.. code-block:: text
+
+   k = 0 if x12 >= 2^28, else 1 if x12 >= 2^27, else 2
+   X = (x12 << k) >> 6      Y = y12 << k
+
+RECIP takes ``X = xr >> 6`` and ``Y = yr >> 6``. In both ops X lies in 2^22
+to 2^23 - 1 (Q2.22, one to two), and ``|Y|`` is below 2^23. The seed table is
+read with the eight bits below the leading one of X, and one Newton step
+follows:
+
+.. code-block:: text
+
+   R  = SEED[(X >> 14) AND 255]
+   Px = X * R               Py = Y * R
+   D  = (2^36 - 1 - Px) >> 11
+   F  = Py >> 14
+   G  = F * D
+
+``SEED[i] = round(2^23 / (513 + 2 i))`` is the reciprocal of the middle of
+the interval 1 + i / 256 to 1 + (i + 1) / 256 with 14 fraction bits. It runs
+from 16352 (i = 0) down to 8200 (i = 255), and no tie can occur because
+513 + 2 i is odd. D is 1 - x r0 with LSB 2^-25 and always lies within
+-2^17 to 2^17 - 1. F + G / 2^25 is y r0 (2 - x r0), the Newton-corrected
+quotient.
+
+.. code-block:: text
+
+   VECTOR:  z_o = ((z12 << 12) + (F + (G >> 25)) * 10430 + 2^19) >> 20
+   RECIP:   q   = clamp(F + ((G + 2^24) >> 25), -2^23, 2^23 - 1)
+            e   = py - px
+
+For VECTOR, F + (G >> 25) is the residual angle in radians with LSB 2^-28,
+and 10430 / 2^12 converts it to units of 2^-32 turn. z_o is the low 24 bits
+of the rounded sum and lies within -2^22 to 2^22, because the fold gives
+x >= 0. For RECIP, q 2^-22 is (y / x) 2^-e, whose magnitude lies between one
+half and two. Because of the reciprocal error, q can fall up to 2 LSB below
+2^21 when the normalized divisor is close to two. e lies within -23 to 23.
+
+Special cases
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Operands
+     - Result
+   * - VECTOR
+     - x = 0 and y > 0
+     - z_o = 2^22 (a quarter turn)
+   * - VECTOR
+     - x = 0 and y < 0
+     - z_o = -2^22
+   * - VECTOR
+     - x = 0 and y = 0
+     - z_o = 0
+   * - RECIP
+     - x = 0
+     - q = 2^23 - 1 if y >= 0, else -(2^23 - 1), and e = 31
+   * - RECIP
+     - y = 0 and x ≠ 0
+     - q = 0 and e = 0
+
+Every other operand pair follows the general formulas, including
+-2^23 in x or y.
+
+Accuracy
+--------
+
+The errors below are against double precision over random operands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Maximum error
+     - RMS error
+   * - ROTATE, g = 1
+     - 1.05 LSB of 2^-22
+     - 0.33 LSB
+   * - ROTATE, g = √2
+     - 1.26 LSB of 2^-22
+     - 0.37 LSB
+   * - VECTOR
+     - 0.62 LSB of 2^-24 turn
+     - 0.28 LSB
+   * - RECIP
+     - 2^-17.8 relative
+     - 2^-19 relative
+
+The ROTATE error is dominated by the first-order tail, whose error
+x (1 - cos zr) reaches 0.7 LSB at g = √2. The RECIP error is the square of
+the seed error, which the 8-bit index bounds by about 2^-9. The testbench
+limits are 1.5 LSB for ROTATE, 1 LSB for VECTOR and 2^-17 relative for
+RECIP.
+
+Timing
+------
+
+Every result appears ``EJ_COR_LAT`` = 17 cycles after its request, with
+``cor_valid_o`` and the request's tag, whatever the op. Stage 1 holds the
+fold and the leading-one positions, stage 2 the normalization shift and
+micro-rotation 0, stages 3 to 13 micro-rotations 1 to 11, stage 14 the seed
+lookup or the angle conversion, stage 15 the products Px and Py (X zr and
+Y zr for ROTATE), stage 16 the product G and the ROTATE result, and stage 17
+the final sum and rounding. The results are valid only while
+``cor_valid_o`` is high.
+
+Preparation and covariance
+==========================
+
+``ej_prep`` maps and calibrates the virtual channels and normalizes them into
+a block-floating snapshot of 16-bit parts. ``ej_cov`` forms the real
+covariance of the unitary model from that snapshot, adds the diagonal loading,
+scales the result into 24-bit A codes with a shared exponent, and sets V to
+the identity. Every product runs on the lanes, so the lane section fixes each
+rounding. All sums are exact integers, so the order in which the hardware
+forms them does not change any result.
+
+Notation
+--------
+
+All quantities are integers of unlimited width unless a width is given.
+``x >> s`` is floor(x / 2^s). ``rnd(x, s)`` is x / 2^s rounded to nearest
+with ties away from zero, the rounding of the lane section:
+
+.. code-block:: text
+
+   rnd(x, 0) = x
+   rnd(x, s) = (x + 2^(s-1) - (x < 0 ? 1 : 0)) >> s        for s >= 1
+
+``clamp(x, lo, hi)`` limits x to the closed range. ``Re v`` and ``Im v`` are
+the two parts of a complex integer v. L, M and the calibration set are the
+descriptor's, ``map`` is the channel map and ``LOAD`` the loading field of
+``JOB_CFG``.
+
+Preparation (ej_prep)
+---------------------
+
+Calibration
+~~~~~~~~~~~
+
+For each virtual channel m = 0 .. L - 1, let X be snapshot channel map[m]
+(real and imaginary int16 as they sit in memory) and G be calibration word
+m of the selected set (real part in bits 15:0, imaginary part in bits 31:16,
+each a signed Q2.14 value). The complex product is exact:
+
+.. code-block:: text
+
+   P_r = Re X Re G - Im X Im G
+   P_i = Re X Im G + Im X Re G
+   z_r = rnd(P_r, 9)
+   z_i = rnd(P_i, 9)
+
+P_r and P_i are at most 2^31 in magnitude, so each part of z is at most 2^22
+in magnitude and never saturates. z carries five fraction bits of the input LSB: a unity gain
+(16384 + 0j) gives z = 32 X exactly.
+
+Block exponent
+~~~~~~~~~~~~~~
+
+The normalization shift comes from the redundant sign bits of every part of z
+over the first L channels:
+
+.. code-block:: text
+
+   u(v) = v            for v >= 0
+   u(v) = -v - 1       for v < 0
+   U    = OR over m < L of (u(z_r[m]) | u(z_i[m]))
+   n    = 0 if U = 0, else floor(log2 U) + 1          (0 .. 23)
+   s    = n - 15                                      (-15 .. 8)
+
+Every part of z then lies in -2^n .. 2^n - 1.
+
+Normalization
+~~~~~~~~~~~~~
+
+The prepared snapshot x has 32 channels of 16-bit signed parts:
+
+.. code-block:: text
+
+   s >= 0:  x_r[m] = clamp(rnd(z_r[m], s), -2^15, 2^15 - 1)   (same for x_i)
+   s <  0:  x_r[m] = z_r[m] << -s                             (same for x_i)
+   x[m] = 0 for m = L .. 31
+
+A left shift is exact and cannot overflow. The clamp acts only on a positive
+part that rounds up to 2^15, so -32768 is kept. Unless the snapshot is zero,
+the largest part magnitude of x lies in 2^14 .. 2^15. Every input at -32768
+with unity gain gives z = -2^20, s = 5 and x = -32768 on every part, and every
+input at +32767 gives x = 32767. An all-zero snapshot (or all-zero gains) gives
+U = 0, s = -15 and x = 0.
+
+The calibrated sample in input LSBs, X G / 2^14, is approximately
+x[m] 2^(s - 5). Prep writes its share of the block exponent into the EXP field
+of the context:
+
+.. code-block:: text
+
+   E_prep = 2 s + 12
+
+Lane operands
+~~~~~~~~~~~~~
+
+Calibration and normalization are two CMUL passes. The second pass applies
+the shift on the lanes, so z is rounded twice, exactly as written above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - a0, a1 (24-bit)
+     - b0, b1 (18-bit)
+     - b2, b3
+     - shift
+     - r0, r1
+   * - calibration
+     - Re X, Im X, sign-extended
+     - Re G, Im G, sign-extended
+     - 0
+     - 9
+     - z_r, z_i
+   * - normalization
+     - z_r, z_i
+     - 2^max(0, -s), 0
+     - 0
+     - max(0, s)
+     - x_r, x_i before the clamp
+
+Neither pass can saturate the 24-bit lane outputs, so prep adds nothing to the
+saturation count.
+
+Covariance (ej_cov)
+-------------------
+
+Unitary transform
+~~~~~~~~~~~~~~~~~
+
+The covariance is smoothed over the P = L - M + 1 subarrays of M consecutive
+channels. With h = floor(M / 2), subarray p = 0 .. P - 1 forms the real
+vectors Re y and Im y of length M from channels p .. p + M - 1 of x. For each
+pair i = 0 .. h - 1, with lo = p + i and hi = p + M - 1 - i:
+
+.. code-block:: text
+
+   Re y[2i]     = Re x[lo] + Re x[hi]        Im y[2i]     = Im x[lo] + Im x[hi]
+   Re y[2i + 1] = Im x[lo] - Im x[hi]        Im y[2i + 1] = Re x[hi] - Re x[lo]
+
+For odd M the center channel c = p + h gives the last element:
+
+.. code-block:: text
+
+   Re y[M - 1] = rnd(K Re x[c], 16)          Im y[M - 1] = rnd(K Im x[c], 16)
+   K = 92682 = 2^16 + 2^14 + 2^13 + 2^11 + 2^9 + 2^3 + 2^1
+
+K is sqrt 2 × 2^16 rounded, and the product is formed as the sum of the seven
+shifted copies of x[c]. Every part of y fits 17 bits signed: a sum lies in
+-65536 .. 65534, a difference in -65535 .. 65535 and a center part in
+-46341 .. 46341.
+
+These formulas are y = sqrt 2 Q^H x_p, where x_p is the subarray vector and Q
+is the unitary matrix whose conjugate-transposed rows are, with e_k the unit
+vector of subarray element k:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row of Q^H
+     - Value
+     - For a plane wave
+   * - 2i (cosine coordinate)
+     - (e_lo + e_hi)^T / sqrt 2
+     - sqrt 2 cos φ_i
+   * - 2i + 1 (sine coordinate)
+     - j (e_hi - e_lo)^T / sqrt 2
+     - sqrt 2 sin φ_i
+   * - M - 1, odd M only (center)
+     - e_c^T
+     - 1
+
+The last column is Q^H a(u) for the steering vector of the subarray,
+a_k(u) = exp(j π (k - (M - 1) / 2) u), which is real. φ_i = π (i - (M - 1)/2) u
+is the phase of the lower element of pair i, so element offset
+d = (M - 1)/2 - i has its cosine part at index 2i and its sine part, taken
+with the phase -π d u, at index 2i + 1. The spectrum must use this order and
+these signs. A source at sine u gives channel m the phase π m u relative to
+channel 0 (plus a common phase that cancels in the covariance).
+
+Accumulation
+~~~~~~~~~~~~
+
+.. code-block:: text
+
+   C[j][k] = sum over p of (Re y[j] Re y[k] + Im y[j] Im y[k])     j, k < M
+
+This is the real part of the sum of y y^H, which equals the unitary form of
+the forward-backward averaged covariance, so no separate averaging pass
+exists. Every part of y is at most 2^16 in magnitude, so one subarray adds at
+most 2^33 to an entry and C[j][k] is below 29 × 2^33 < 2^38 in magnitude. The
+sum is exact in the 40-bit lane accumulators, which never saturate here.
+
+Each lane request is a DOT (first subarray) or DOTACC (the others) with:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operand
+     - Value (17-bit part, sign-extended)
+   * - a0, a1
+     - Re y[j], Im y[j]
+   * - b0, b1
+     - Re y[k], Im y[k]
+   * - b2, b3
+     - Re y[k + 1], Im y[k + 1]
+
+so acc0 ends at C[j][k] and acc1 at C[j][k + 1], where k is even.
+
+Trace and loading
+~~~~~~~~~~~~~~~~~
+
+The trace and the loaded values are unsigned and carried in 44 bits.
+
+.. code-block:: text
+
+   T     = sum over j < M of C[j][j]
+   delta = 0                               for LOAD = 0
+   delta = (T + 2^(LOAD - 1)) >> LOAD      for LOAD = 1 .. 63
+   C'[j][j] = C[j][j] + delta
+   C'[j][k] = C[j][k]                      for j != k
+   T_L   = T + M delta
+
+T is the unloaded trace, and delta is T shifted right with rounding to
+nearest, ties up (T is never negative). delta is 0 for LOAD of 42 or more.
+Per subarray the diagonal sums to twice the squared norm of x_p, plus a little for the rounded
+center, so T is below 272 × 2^32 + 2^18 < 2^40.1. With LOAD = 1 and M = 16,
+T_L is below 9 T + 8 < 2^43.3, which is why 44 bits are needed.
+
+Exponent and A codes
+~~~~~~~~~~~~~~~~~~~~
+
+If T_L is 0 the job is a zero signal (below). Otherwise:
+
+.. code-block:: text
+
+   e  = floor(log2 T_L)                    (28 .. 43)
+   sh = e - 21                             (7 .. 22)
+   A[j][k] = rnd(C'[j][k], sh)             j, k < M
+
+so T_L / 2^sh lies in [2^21, 2^22), which is [1/4, 1/2) in Q1.23. e is at
+least 28 because a non-zero prepared snapshot has a part of magnitude 2^14 or
+more in some channel below L, and that part alone adds at least 2^29 to T.
+Every C'[j][k] is at most T_L in magnitude, so every code is at most 2^22 in magnitude and
+no clamp is applied. A[j][k] and A[k][j] are written from one computed value,
+so A is exactly symmetric. Elements outside the leading M × M block are not
+written.
+
+Context fields
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - TRACE
+     - sum over j < M of A[j][j], unsigned, in A LSBs
+   * - EXP
+     - E_prep + sh = 2 s + 12 + sh, signed 8-bit (-9 .. 50)
+   * - FLAG ZERO_SIGNAL
+     - 0
+
+An A code a stands for the real number a 2^(EXP - 23) in squared input LSBs,
+the (j, k) element of the sum over p of Re(Q^H w_p w_p^H Q) plus the loading
+on the diagonal, where w_p is the calibrated subarray vector X G / 2^14. The
+identity follows from x = w 2^(5 - s) and y = sqrt 2 Q^H x, which give
+C = 2^(11 - 2s) times that sum.
+
+V is set to the identity over the leading M × M block: V[j][j] = 2^20 - 1,
+the largest 21-bit code, and V[j][k] = 0 for j != k.
+
+Zero signal
+~~~~~~~~~~~
+
+T_L is 0 exactly when the first L channels of the prepared snapshot are all
+zero, whatever LOAD is. Every C'[j][k] is then 0 and A is written as zeros
+(sh is taken as 0). ej_cov sets the ZERO_SIGNAL flag, TRACE = 0 and EXP = 0,
+and V is still set to the identity. Downstream units skip the eigensolver and
+the scan and report K = 0.
+
+Order of work
+-------------
+
+This section is informative. The entries of the upper triangle are taken in
+slots of two, row j and columns k, k + 1 with k even, and four slots (one per
+lane) form a group that accumulates over all P subarrays. The first M slots
+hold the diagonal, the slot of row j being the one with k = 2 floor(j / 2).
+The remaining slots follow row by row, columns ascending. The group results
+wait in a small buffer until the loaded trace, and so sh, is known. Each slot
+is then written as a row segment (row j) and a column segment (column j) of
+the matrix store, which places C'[j][k] at (j, k) and (k, j). For M = 16 and
+L = 32 there are 18 groups of 17 requests.
+
+Model entry point
+-----------------
+
+A covariance-only entry point avoids running the eigensolver in unit tests:
+
+.. code-block:: c
+
+   void ej_dpi_prep_cov(const int *cfg, const unsigned char *desc,
+                        const unsigned char *snap, int *snap_prep,
+                        int *a_in, int *trace, int *blk_exp, int *flags);
+
+The arguments follow ``ej_dpi_job`` and ``ej_dpi_job_trace``: ``snap_prep``
+has 64 entries (real and imaginary part of each channel), ``a_in`` has 256
+entries at a row stride of 16 with zeros outside the leading M × M block,
+``trace`` and ``blk_exp`` are the TRACE and EXP fields, and ``flags`` holds
+the status flags set so far (only ZERO_SIGNAL can be set). The job is taken as
+having code OK.
+
+Jacobi eigensolver
+==================
+
+The eigensolver diagonalizes the symmetric matrix A left in the matrix store
+by the covariance phase and accumulates the rotations in V. It runs cyclic
+sweeps in the round-robin (tournament) ordering, in which every step rotates
+up to M/2 disjoint index pairs at once, as in the parallel cyclic Jacobi
+method of *FPGA Implementation of PCA Dimensionality Reduction Technique*
+(section 3.2.2). The rotation angle of each pair comes from one CORDIC VECTOR
+operation and its coefficients from one CORDIC ROTATE operation (section
+4.1.1 of the same work). The updates themselves are lane ROTATE operations.
+Everything below is integer arithmetic, and the result does not depend on
+the order in which the hardware happens to compute independent values.
+
+Formats and notation
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Format
+   * - a_ij
+     - 24
+     - signed, Q1.23
+   * - v_ij
+     - 21
+     - signed, Q1.20, the identity diagonal is 2^20 - 1
+   * - s (sin θ)
+     - 18
+     - signed, LSB 2^-17
+   * - c' (1 - cos θ)
+     - 18
+     - unsigned, LSB 2^-19
+   * - CORDIC angle
+     - 24
+     - binary angle, 2^24 is one full turn
+   * - TRACE
+     - 28
+     - unsigned, in A LSBs, taken from the job context
+   * - off(A), threshold
+     - 42, 40
+     - unsigned, LSB 2^-40
+
+``>>`` is an arithmetic shift right (floor). ``sat_n(x)`` clamps x to the
+n-bit signed range. ``ROT_A(x, y; c', s)`` is the lane ROTATE operation with
+24-bit saturation and ``ROT_V(x, y; c', s)`` the same operation with V
+saturation, both exactly as the lane section defines them, returning the pair
+(x - (c'x + sy), y - (c'y - sx)) after rounding. Note that
+``ROT_A(x, y; 0, 0) = (x, y)`` and ``ROT_V(x, y; 0, 0) = (x, y)`` exactly. The
+pair (0, 0) is called the identity rotation.
+
+A is held for indices 0 to M - 1. Where the ordering below uses the phantom
+index (odd M), every element in its row or column reads as zero and no result
+for it is kept.
+
+Ordering
+--------
+
+Let N = M for even M and N = M + 1 for odd M, and n = N - 1. For odd M the
+index n = M is the phantom. A sweep has n steps, s = 0 to n - 1, and step s
+has N/2 pairs numbered k = 0 to N/2 - 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pair
+     - Indices
+   * - k = 0
+     - {s, n}
+   * - 1 ≤ k < N/2
+     - {(s + k) mod n, (s - k) mod n}
+
+Within a pair, p_k is the smaller index and q_k the larger, so p_k < q_k. The
+mod gives a result in 0 to n - 1. Every unordered pair of indices below N
+appears in exactly one step of a sweep, and the pairs of one step are
+disjoint. For odd M, pair 0 holds the phantom (q_0 = M), and its real index
+s is the phantom's partner. The pair number k is the pair index used by the
+update order below.
+
+Example for M = 4 (N = 4, n = 3): step 0 has {0, 3} and {1, 2}, step 1 has
+{1, 3} and {0, 2}, step 2 has {2, 3} and {0, 1}.
+
+Rotation coefficients
+---------------------
+
+The coefficients of step s are computed from A as it stands after step s - 1
+(after the previous sweep's last step for s = 0, and from the input A for the
+first step of the job). For each pair k:
+
+1. If q_k is the phantom, or ``|a_pq| < 4`` (p = p_k, q = q_k), the pair is
+   skipped and (c'_k, s_k) = (0, 0). No CORDIC operation is issued for it.
+2. Otherwise one VECTOR operation is applied to
+
+   x = sat_24(a_qq - a_pp), y = sat_24(2 a_pq).
+
+   It returns z, the angle atan(y/x) in [-2^22, 2^22] (with x folded to be
+   non-negative, x = 0 gives plus or minus a quarter turn by the sign of y),
+   so z is 2θ with ``|2θ| ≤ π/2``. The saturations never act while every
+   ``|a_ij| < 1/2``, which holds for a matrix whose trace is below 1/2 and which
+   is positive semidefinite up to rounding.
+3. θ = z >> 1, as a 24-bit angle.
+4. One ROTATE operation with gain select 0 is applied to θ. It returns
+   C = cos θ (on x) and S = sin θ (on y) as 24-bit Q2.22 values.
+5. The coefficients are rounded to nearest, ties away from zero, and clamped:
+
+   s_k = sat_18(round(S / 2^5)),
+
+   c'_k = min(max(round((2^22 - C) / 2^3), 0), 2^18 - 1),
+
+   where ``round(u) = sign(u) floor(|u| + 1/2)`` for a rational u.
+
+a_pp = a_qq gives x = 0 and a quarter turn for 2θ, so θ is an eighth of a
+turn and no division by zero arises anywhere.
+
+The two coefficients are rounded independently from the same CORDIC output.
+Deriving c' from the rounded s would make each rotation closer to orthogonal,
+but it needs a square root or a multiply outside the lanes for no gain in the
+required bounds.
+
+A pivot of at most three LSB is skipped, not only a zero one, because its
+rotation only moves rounding noise. In the null space of a rank-deficient A
+(a_pp and a_qq near zero) such pivots would keep turning pairs of columns of V
+by an eighth of a turn in every sweep, which can push ``max|V^T V - I|`` above the
+required bound at the sweep cap. The skipped pivot is still set to zero by the
+A update below, which changes that element by at most three LSB.
+
+The rotation of pair k is the matrix J_k with J_k(p, p) = J_k(q, q) = 1 - c'_k
+2^-19, J_k(p, q) = s_k 2^-17 and J_k(q, p) = -s_k 2^-17 on rows and columns
+(p_k, q_k). ROT applied to the pair (x, y) computes (x, y) J_k. With the VECTOR
+operands above, (J^T A J)_pq = 0 in exact arithmetic.
+
+A update
+--------
+
+Each step replaces A by a new matrix computed entirely from the A at the start
+of the step. The matrix is split into 2x2 blocks B(k, l), rows (p_k, q_k) and
+columns (p_l, q_l), for every k and l in 0 to N/2 - 1 (a phantom row or column
+is zero). Every block, including the blocks of skipped pairs and of the
+phantom's partner, is updated as J_k^T B J_l by two passes of ROT_A, with the
+pass of the smaller pair index first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - First pass
+     - Second pass
+   * - k ≤ l
+     - rows: for c in (p_l, q_l), (b_pc, b_qc) ← ROT_A(b_pc, b_qc; J_k)
+     - columns: for r in (p_k, q_k), (b_r,pl, b_r,ql) ← ROT_A(b_r,pl, b_r,ql; J_l)
+   * - k > l
+     - columns with J_l
+     - rows with J_k
+
+The second pass takes the rounded results of the first. After the two passes
+of a diagonal block (k = l), a_pq and a_qp of that pair are set to exactly
+zero, whether the pair rotated or was skipped.
+
+Every ROT application in this section and the next is one lane operation
+whose saturations count towards the job's saturation total, including the
+results of a diagonal block that are then set to zero. A skipped pair, the
+phantom and its zero elements never saturate.
+
+Block (l, k) is then bit for bit the transpose of block (k, l), because the
+same ROT operations are applied to the same operand pairs in the same order,
+so A stays exactly symmetric. A skipped pair keeps its own rows unchanged by
+its identity rotation but takes the other pairs' rotations on its columns.
+
+V update
+--------
+
+After the A update of step s, every row i < M of V is replaced using the
+coefficients of the same step:
+
+(v_i,pk, v_i,qk) ← ROT_V(v_i,pk, v_i,qk; J_k) for every pair k.
+
+The pairs are disjoint, so the order over k does not matter. A phantom column
+reads as zero and its result is dropped. V starts as the identity written by
+the covariance phase (2^20 - 1 on the diagonal, zero elsewhere).
+
+Convergence
+-----------
+
+After the last step of each sweep the off-diagonal measure is
+
+off(A) = sum over i ≠ j, i, j < M, of a_ij (a_ij >> 6),
+
+in units of 2^-40. Each term uses the full 24-bit a_ij and its top 18 bits
+(``a_ij >> 6``), so every term is non-negative, and the sum equals twice the
+sum over i < j because A is exactly symmetric. For a positive semidefinite A
+with trace below 1/2 the sum is below 2^38.
+
+The lanes accumulate the terms in four 40-bit accumulators that saturate at
+2^39 - 1: the terms of elements 8h + 2j and 8h + 2j + 1 of every row (half h)
+go to lane j. Every request that clamps an accumulator counts one saturation,
+as the lane section defines. The convergence decision is still that of the
+exact sum, because a saturated accumulator already exceeds the largest
+possible threshold.
+
+The threshold uses the TRACE field T of the context and the register value e
+(``reg_thresh_i``, 0 to 31):
+
+T_c = min(T, 2^22 - 1),
+
+thr = (T_c (T_c >> 6)) >> 2e.
+
+The job has converged when off(A) ≤ thr, as an unsigned integer compare. This
+is the test off(A) ≤ trace^2 2^-2e of the plan, with the same 18-bit
+truncation of one factor on both sides.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - SWEEPS
+     - SWEEP_CAP
+   * - converged after sweep n (n = 1 to 10)
+     - n
+     - 0
+   * - not converged after sweep 10
+     - 10
+     - 1
+   * - job not run (ZERO_SIGNAL set, or code not OK on arrival)
+     - 0
+     - 0
+   * - aborted at a step boundary
+     - 0
+     - 0
+
+The test is made only after complete sweeps, so even a diagonal A runs one
+sweep (all pairs skipped) and reports SWEEPS = 1. A and V are left as they
+stand after the last sweep run. With the exact zeros of the A update an
+ordinary matrix reaches off(A) = 0 within a few sweeps, so the cap is a guard
+rather than an expected outcome.
+
+Sorted eigenvalues
+------------------
+
+The eigenvalues are the final diagonal a_ii, i < M. They are sorted in
+descending order as signed values, and equal values keep ascending index
+order. Entry r of ``jac_eig_o`` is the r-th value of that list and entry r of
+``jac_eig_idx_o`` its index i, so that the eigenvector is column i of V.
+Entries r ≥ M are zero with index zero. For a job that is not run, every entry
+and index is zero.
+
+Trace drift
+-----------
+
+Let ε_k = (1 - c'_k 2^-19)^2 + (s_k 2^-17)^2 - 1, computed exactly from the
+codes of a rotating pair. A rotation changes a_pp + a_qq in exact arithmetic
+by ε_k (a_pp + a_qq), and the two roundings on each diagonal element add at
+most 1/2 LSB each, the first scaled by at most ``1 - c'_k 2^-19 + |s_k| 2^-17``.
+A diagonal element lies in the diagonal block of its own pair, so no other
+rotation of the step changes it. The design therefore guarantees, for every
+step in which no lane saturated:
+
+.. code-block:: text
+
+   |trace(A after) - trace(A before)| <= sum over rotating pairs k of
+       |ε_k| (|a_pp| + |a_qq|) + (1 - c'_k 2^-19) + |s_k| 2^-17 + 1   (in LSB)
+
+with a_pp and a_qq taken before the step. Skipped pairs and the phantom's
+partner contribute nothing, because the identity rotation is exact. The drift
+of a job is bounded by the sum of its step bounds. ``|ε_k|`` is at most about
+2^-17 for a large angle (the rounding of s dominates) and shrinks with θ, so
+the bound is loose for the first sweep and close to 2 LSB per rotation once
+the angles are small.
+
+Model order and spectrum
+========================
+
+``ej_mdl`` takes the sorted eigenvalues from ``ej_jac``, chooses the number
+of sources K with the MDL criterion (or takes the descriptor's source count)
+and forms the mean noise eigenvalue. ``ej_spec`` scans the grid with the
+signal-subspace form of the MUSIC pseudo-spectrum, keeps the K deepest minima,
+refines each with a parabola and reports the angle and the peak value 1/D of
+each. Every product runs on the lanes and every steering value and reciprocal
+on the CORDIC, with the operands given below, so the results follow bit for bit
+from the lane and CORDIC sections.
+
+Notation
+--------
+
+All quantities are integers. ``x >> s`` is an arithmetic shift right
+(floor of x / 2^s). ``rnd(x, s)`` is x / 2^s rounded to nearest with ties
+away from zero, the rounding of the lane results. ``clamp(x, lo, hi)`` limits
+x to the closed range. ``lg`` is the logarithm defined below, and ``log2`` is
+the exact logarithm, used only to define tables.
+
+Model order (ej_mdl)
+--------------------
+
+Inputs
+~~~~~~
+
+Entry r of ``jac_eig_i`` is the r-th largest diagonal element of A after
+Jacobi (24-bit signed code), and entry r of ``jac_eig_idx_i`` is its column in
+V. M and L are taken from the context. With
+
+* N = 2(L - M + 1), the number of real snapshot vectors,
+* r = min(M, N), the number of eigenvalues that can carry power,
+* kmax = min(4, r - 1),
+
+every eigenvalue code below 1 is taken as 1: lambda_i = max(eig_i, 1) for
+i = 0 .. M - 1.
+
+The matrix has rank at most N, so when N < M the M - N smallest eigenvalues
+are rounding residue, mostly clamped to 1. Counting them as
+noise makes a very quiet noise floor, and the criterion then reports noise
+eigenvalues as sources. The criterion therefore runs on the r largest
+eigenvalues only. For M = L = 16 (N = 2) it can report K = 0 or 1, and for
+L = M + 1 (N = 4) at most K = 3.
+
+Logarithm
+~~~~~~~~~
+
+For an integer v >= 1 below 2^27, let e be the position of its leading one
+(v in [2^e, 2^(e+1))) and f the six bits below the leading one, filled with
+zeros where v has fewer bits:
+
+  f = ((v << 6) >> e) - 64,   lg(v) = 4096 e + T[f]
+
+T has 64 entries, T[f] = round(4096 log2(1 + f / 64)), 12 bits unsigned. The
+values are generated by ``rtl/gen/ej_mdl_tables.py`` into
+``rtl/include/ej_mdl_tables.vh`` and are, for f = 0 to 63 in rows of eight:
+
+.. code-block:: text
+
+   0, 92, 182, 271, 358, 445, 530, 613,
+   696, 778, 858, 937, 1016, 1093, 1169, 1244,
+   1319, 1392, 1465, 1536, 1607, 1677, 1746, 1814,
+   1882, 1949, 2015, 2080, 2145, 2208, 2272, 2334,
+   2396, 2457, 2518, 2578, 2637, 2696, 2754, 2812,
+   2869, 2926, 2982, 3037, 3092, 3146, 3200, 3254,
+   3307, 3359, 3412, 3463, 3514, 3565, 3615, 3665,
+   3715, 3764, 3812, 3861, 3908, 3956, 4003, 4050
+
+For v below 128 the mantissa bits are exact, and lg(v) / 4096 is log2 v to
+within the rounding of T. Above that, lg(v) / 4096 is low by at most 0.023.
+
+MDL
+~~~
+
+For k = 0 .. kmax, with n_k = r - k:
+
+* S_k = sum of lambda_i for i = k .. r - 1 (27 bits unsigned),
+* G_k = sum of lg(lambda_i) for i = k .. r - 1,
+* X_k = n_k lg(S_k) - C[n_k] - G_k,
+* P_k = k (2r - k),
+* W_k = 2N X_k + P_k lg(N).
+
+C[n] = round(4096 n log2 n) is a 16-entry table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - C[n]
+     - 0
+     - 8192
+     - 19476
+     - 32768
+     - 47553
+     - 63528
+     - 80492
+     - 98304
+   * - n
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+     - 16
+   * - C[n]
+     - 116856
+     - 136066
+     - 155868
+     - 176208
+     - 197041
+     - 218329
+     - 240039
+     - 262144
+
+W_k is 8192 times the criterion N n_k (log2 of the arithmetic mean minus the
+mean of log2 over the n_k smallest) + k(2r - k)/2 log2 N. The estimate is the k
+with the smallest W_k, ties going to the smaller k. Both products are DOT
+requests, X_k on lane 0 and W_k on lane 1, one of each per k:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Lane
+     - a0
+     - b0
+     - a1
+     - b1
+   * - X_k = acc0
+     - 0
+     - lg(S_k)
+     - n_k
+     - -(C[n_k] + G_k)
+     - 1
+   * - W_k = acc0
+     - 1
+     - X_k
+     - 2N
+     - lg(N)
+     - P_k
+
+Every operand is inside its lane width (``|X_k|`` < 2^21, lg(S_k) < 2^17,
+C[n_k] + G_k < 2^21, 2N <= 116, P_k <= 112), and W_k is exact in the 40-bit
+accumulator.
+
+A non-zero KREQ in the context overrides the estimate, K = KREQ, and no MDL
+requests are made. The descriptor checks keep KREQ at or below min(4, M - 1),
+so M - K >= 1.
+
+Noise mean
+~~~~~~~~~~
+
+SN = sum of lambda_i for i = K .. M - 1 (clamped values, all M, not only r).
+With n = M - K, one CMUL request on lane 0 forms
+
+  NOISE = rnd(min(SN, 2^23 - 1) R[n], s[n])
+
+with a0 = min(SN, 2^23 - 1), b0 = R[n], a1 = b1 = 0 and shift s[n]. R[1] = 65536
+with s[1] = 16, and R[n] = round(2^17 / n) with s[n] = 17 for n = 2 .. 16:
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - R[n]
+     - 65536
+     - 65536
+     - 43691
+     - 32768
+     - 26214
+     - 21845
+     - 18725
+     - 16384
+   * - n
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+     - 16
+   * - R[n]
+     - 14564
+     - 13107
+     - 11916
+     - 10923
+     - 10082
+     - 9362
+     - 8738
+     - 8192
+
+The sum of the eigenvalues is the trace, which is below 2^22, so the limit at
+2^23 - 1 does not act on a real matrix.
+
+Context
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - K
+     - the estimate, or KREQ when it is non-zero
+   * - NOISE
+     - the noise mean above, 24 bits
+   * - EIG[j], j < K
+     - eig_j, the unclamped code of the j-th largest eigenvalue
+   * - EIGIDX[j], j < K
+     - entry j of ``jac_eig_idx_i``
+   * - EIG[j], EIGIDX[j], j >= K
+     - zero
+
+A context with ZERO_SIGNAL set gets K = 0, NOISE = 0 and zero EIG and EIGIDX,
+and ``jac_eig_i`` is not read because Jacobi did not run. A context whose code
+is not OK passes unchanged. If ``jobq_abort_i`` is high when ``ej_mdl``
+receives a job or when it has formed K, the code is set to ABORTED and K,
+NOISE, EIG and EIGIDX are zero.
+
+Spectrum (ej_spec)
+------------------
+
+Grid and phase
+~~~~~~~~~~~~~~
+
+START and STEP are 16-bit codes in units of 2^-15 of sine. START is signed and
+STEP unsigned (a step of 0 to 2 - 2^-15). The sine of bin b = 0 .. COUNT - 1 is
+
+  U_b = (START + b STEP) mod 2^16, read as a signed 16-bit code,
+
+so a grid that runs past +1 continues from -1. With n = floor(M/2), element
+i = 0 .. n - 1 of the complex steering vector has the phase pi (i - (M - 1)/2) u,
+which as a 24-bit binary angle (2^24 per turn) is
+
+  Z_(b,i) = ((2i - M + 1) U_b 2^7) mod 2^24
+
+with U_b taken as signed. This is exact, because the grid is already quantized.
+The phase accumulator produces Z for i = n - 1, n - 2, .. 0 in that order, from
+-U_b 2^7 (even M) or -U_b 2^8 (odd M), subtracting U_b 2^8 at each step.
+
+Steering vector
+~~~~~~~~~~~~~~~
+
+One ROTATE request with ``cor_gain_i`` = 1 and z = Z_(b,i) returns x_(b,i)
+and y_(b,i), the Q2.22 values of sqrt 2 cos and sqrt 2 sin of that phase. The
+real steering vector is Q^H a(u) for the unitary transform Q of the covariance
+section, whose element 2i is sqrt 2 Re a_i and element 2i + 1 is
+sqrt 2 Im a_i. For odd M, element M - 1 is 1. The
+steering values enter the lanes as 24-bit a operands with one fraction bit
+dropped:
+
+  c_(b,i) = x_(b,i) >> 1,   s_(b,i) = y_(b,i) >> 1   (LSB 2^-21)
+
+Eigenvector operands
+~~~~~~~~~~~~~~~~~~~~
+
+For j < K the signal eigenvector e_j is column EIGIDX[j] of V. Its elements
+are rounded from Q1.20 to 18-bit Q1.17:
+
+  w_(j,m) = clamp((v_(m, EIGIDX[j]) + 4) >> 3, -2^17, 2^17 - 1)
+
+and w_(j,m) = 0 for j >= K. The columns are read once at the start of the
+scan.
+
+Projection and D(u)
+~~~~~~~~~~~~~~~~~~~
+
+With i_c = 2i and i_s = 2i + 1, the requests of bin
+b are DOT requests, one for each i = n - 1 .. 0, whose lanes 0 and 1 hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - a0
+     - a1
+     - b0
+     - b1
+     - b2
+     - b3
+   * - 0
+     - c_(b,i)
+     - s_(b,i)
+     - w_(0,i_c)
+     - w_(0,i_s)
+     - w_(1,i_c)
+     - w_(1,i_s)
+   * - 1
+     - c_(b,i)
+     - s_(b,i)
+     - w_(2,i_c)
+     - w_(2,i_s)
+     - w_(3,i_c)
+     - w_(3,i_s)
+
+acc0 and acc1 of lane 0 are the terms of eigenvectors 0 and 1, and those of
+lane 1 the terms of eigenvectors 2 and 3. ``ej_spec`` sums them in its own
+registers:
+
+  p_j = [M odd] w_(j,M-1) 2^21 + sum over i of the term of request i
+
+p_j is e_j^T a(u_b) in units of 2^-38 (at most 4.001 in value, 42 bits
+signed). Each DOT term is below sqrt 2 in value, so no lane accumulator
+overflows. It is rounded to Q3.20 and split for an exact square:
+
+  q_j = (p_j + 2^17) >> 18,   h_j = q_j >> 6,   l_j = q_j - 64 h_j
+
+One DOT request per bin carries the squares on lanes 2 and 3 (a0 = q_0,
+a1 = q_1, b0 = h_0, b1 = h_1, b2 = l_0, b3 = l_1 on lane 2, the same for
+eigenvectors 2 and 3 on lane 3). With A2, B2, A3, B3 the acc0 and acc1 results
+of lanes 2 and 3,
+
+  SQ = 64 (A2 + A3) + B2 + B3,   which equals q_0^2 + q_1^2 + q_2^2 + q_3^2,
+
+  D_b = clamp((M 2^40 - SQ + 2^21) >> 22, 0, 2^22 - 1)   (LSB 2^-18)
+
+Lanes 0 and 1 and lanes 2 and 3 may share a request. The operands of a lane
+that has no work in a request are zero.
+
+Minima
+~~~~~~
+
+The grid is a full circle when COUNT STEP = 2^16, which for COUNT <= 512 holds
+exactly when COUNT = 2^c and STEP = 2^(16 - c). On a full circle, bins 0 and
+COUNT - 1 are neighbours. Bin b has a left neighbour b - 1 (for b = 0, COUNT -
+1 on a full circle and none otherwise) and a right neighbour b + 1 (for
+b = COUNT - 1, bin 0 on a full circle and none otherwise). Bin b is a minimum
+when
+
+  (no left neighbour or D_b < D_left) and (no right neighbour or D_b <= D_right)
+
+so a single bin (COUNT = 1) is a minimum. Among the minima the K with the
+smallest D_b are kept, ties going to the lower bin. Fewer than K minima set
+FEWER_PEAKS.
+
+Without the full-circle rule a source between the last and the first bin would
+pass the one-sided test at both ends, take two of the K places and be reported
+unrefined half a bin off.
+
+Refinement
+~~~~~~~~~~
+
+A minimum with both neighbours is refined. With D0 = D_b, Dm = D_left and
+Dp = D_right:
+
+  num = Dm - Dp,   den = Dm - 2 D0 + Dp
+
+den is positive, because Dm > D0 and Dp >= D0, and ``|num| <= den``. One RECIP
+request with x = den and y = num returns q and e with num / den = q 2^(e - 22),
+where e <= 0. The vertex offset in bins, (num / den) / 2 in Q0.17, is
+
+  delta = clamp(rnd(q, 6 - e), -2^16, 2^16)
+
+and the rounding can run as a CMUL request with a0 = q, b0 = 1 and shift
+6 - e. A minimum without two neighbours has delta = 0 and makes no requests.
+
+The angle and the vertex value come from one CMUL request with shift 19,
+lane 0 holding a0 = 4 STEP, b0 = delta and lane 1 holding a0 = num,
+b0 = delta (a1 = b1 = 0):
+
+  ANGLE = (U_b + rnd(4 STEP delta, 19)) mod 2^16
+
+  DV = max(D0 - rnd(num delta, 19), 0)
+
+ANGLE is u_b + delta step rounded to Q1.15 and wrapped like the grid, so a
+refined angle past +1 continues from -1. DV is the vertex value
+D0 - (Dm - Dp) delta / 4, clamped at zero because a D0 of zero with unequal
+neighbours gives a negative vertex (D0 = 0, Dm = 0.20, Dp = 0.21 gives about
+-3e-5).
+
+Peak values
+~~~~~~~~~~~
+
+The peak value is 1/D at the vertex, 2^18 / DV in value. It is written as a
+16-bit mantissa PEAKM with bit 15 set and a signed 8-bit exponent PEAKE,
+truncated:
+
+  1 / D = PEAKM 2^(PEAKE - 15)
+
+One RECIP request with x = DV and y = 1 returns q and e, so that
+2^18 / DV = q 2^(e - 4), and
+
+* if q >= 2^22, PEAKM = q >> 7 and PEAKE = e + 18,
+* if 2^21 <= q < 2^22, PEAKM = q >> 6 and PEAKE = e + 17,
+* otherwise PEAKM = q >> 5 and PEAKE = e + 16.
+
+The last case is needed because the rounding of RECIP can return q a few
+codes below 2^21 (for example DV = 2^21 - 1).
+
+For DV >= 1, PEAKE lies within -5 and 18. DV = 0 takes the CORDIC's result
+for a zero divisor (q = 2^23 - 1, e = 31) through the same rule and gives
+PEAKM = 0xFFFF and PEAKE = 49, above every other code.
+
+Peaks are reported strongest first: by PEAKE (signed) descending, then PEAKM
+descending, then the lower bin first. Entries K .. 3 and entries left empty
+by FEWER_PEAKS have ANGLE, PEAKM and PEAKE zero.
+
+Context
+~~~~~~~
+
+``ej_spec`` writes ANGLE, PEAKM, PEAKE, the FEWER_PEAKS flag, and SAT, the
+value of ``rot_sat_count_i`` after its own last lane result has returned. K = 0
+(a ZERO_SIGNAL job or an estimate of zero sources) runs no scan and no
+request, and only SAT is written. A context whose code is not OK passes
+unchanged. An abort is taken at a bin boundary: no new bin is started, the
+outstanding results are drained, the code is set to ABORTED, and ANGLE, PEAKM,
+PEAKE and FEWER_PEAKS are zero while SAT is still written.
+
+Model entry point
+-----------------
+
+The reference model provides the whole of both phases, from the eigenvalues
+and V to the fields of the context, for the unit testbench:
+
+.. code-block:: systemverilog
+
+   import "DPI-C" function void ej_dpi_back(
+     input int m, input int l, input int kreq, input int flags,
+     input int start, input int step, input int count,
+     input int eig[16], input int idx[16], input int v[256],
+     output int k, output int noise, output int eig_out[4],
+     output int eigidx[4], output int angle[4], output int peakm[4],
+     output int peake[4], output int flags_out);
+
+Verilator gives it the C prototype below, which the model implements with C
+linkage:
+
+.. code-block:: c
+
+   void ej_dpi_back(int m, int l, int kreq, int flags, int start, int step,
+                    int count, const int *eig, const int *idx, const int *v,
+                    int *k, int *noise, int *eig_out, int *eigidx, int *angle,
+                    int *peakm, int *peake, int *flags_out);
+
+eig and idx are the 16 entries of ``jac_eig_i`` and ``jac_eig_idx_i`` (entries
+at and above M are ignored), and v[16 i + j] is the Q1.20 code of element
+(i, j) of V. start, step and count are the descriptor codes, and flags is the
+FLAG field on entry, of which only ZERO_SIGNAL is read. The outputs are the
+context fields as integers (angle and peake sign-extended from 16 and 8
+bits), and flags_out is flags with FEWER_PEAKS set when it applies.
