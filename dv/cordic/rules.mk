@@ -2,7 +2,7 @@ CORDIC_DIR := $(BUILD)/cordic
 CORDIC_DPI ?= $(filter-out %_cli.c %_selftest.c,$(wildcard dv/model/*.c))
 CORDIC_VLTSTD := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 CORDIC_SEED ?= 1
-CORDIC_SRC := dv/cordic/ej_cordic_chk.sv dv/cordic/tb_cordic.sv rtl/ej_cordic.v
+CORDIC_SRC := dv/formal/ej_cordic_tag_chk.sv dv/cordic/ej_cordic_chk.sv dv/cordic/tb_cordic.sv rtl/ej_cordic.v
 
 .PHONY: build-cordic test-cordic
 TESTS += test-cordic

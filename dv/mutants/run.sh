@@ -6,10 +6,10 @@ id=$1
 table=dv/mutants/mutants.tsv
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [ -n "$row" ] || { echo "no mutant $id"; exit 2; }
-file=$(cut -f2 <<<"$row")
-old=$(cut -f5 <<<"$row")
-new=$(cut -f6 <<<"$row")
-test=$(cut -f7 <<<"$row")
+file=$(cut -f3 <<<"$row")
+old=$(cut -f6 <<<"$row")
+new=$(cut -f7 <<<"$row")
+test=$(cut -f8 <<<"$row")
 
 copy=${BUILD:-build}/mutants/$id
 rm -rf "$copy"
@@ -31,12 +31,12 @@ PY
 
 area=${test#test-}
 area=${area%%-*}
-if ! make -C "$copy" --no-print-directory "build-$area" >"$copy/build.log" 2>&1; then
+if ! make -C "$copy" --no-print-directory BUILD=build "build-$area" >"$copy/build.log" 2>&1; then
   echo "$id does not build: not a kill"
   tail -5 "$copy/build.log"
   exit 2
 fi
-if make -C "$copy" --no-print-directory "$test" >"$copy/test.log" 2>&1; then
+if make -C "$copy" --no-print-directory BUILD=build "$test" >"$copy/test.log" 2>&1; then
   echo "$id survived $test"
   exit 1
 fi

@@ -1,0 +1,186 @@
+Formal verification
+===================
+
+Four parts of the design are proved with SymbiYosys at small sizes: the
+CORDIC tag path, the matrix-store mapping, the Jacobi pair ordering and the
+job path from ``ej_jobq`` to ``ej_res``. Each proof has its own harness
+module in ``dv/formal`` (``ej_<unit>_prop.sv``) with a ``.sby`` file beside
+it. The harness instantiates the unit, leaves every input free except where
+an assumption below restricts it, starts the solver in reset and allows a
+further reset in any later cycle. The Yosys front end (``read_slang``) takes
+immediate assertions but no implications or sequences, so each rule is
+written as immediate assertions over registered history in the harness.
+Each harness also carries cover statements that must be reached, so that no
+proof passes on an empty set of traces.
+
+``make formal`` runs every job into ``build/formal`` and fails if any task
+fails, ends undecided, times out or does not build. ``make formal-<name>``
+runs one job (``cordic``, ``mstore``, ``jac-order``, ``jobq``). The
+``formal`` target is not part of ``make test``, and a whole run with its
+cover tasks takes about eight minutes on two cores.
+
+Properties
+----------
+
+A k-induction proof passes both its base case and its induction step at the
+stated depth, so it holds for traces of any length. PDR proves the property
+for traces of any length with no depth. Each job proves all the rules of its
+harness at once, and the time given is the wall-clock time of that job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 16 14 24
+
+   * - Property
+     - Unit
+     - Engine
+     - Proof
+     - Result as run
+   * - Every request gives exactly one result ``EJ_COR_LAT`` cycles later,
+       with the request's tag, and no result appears without a request. So
+       results leave in request order, and none is lost or duplicated.
+     - ej_cordic
+     - abc pdr
+     - unbounded
+     - proved, 1 s
+   * - Every read or write of a row or column (line 0 to 15, half 0 or 1) of
+       A or V puts its eight elements in eight different banks.
+     - ej_mstore
+     - smtbmc yices
+     - k-induction, depth 5
+     - proved, 27 s
+   * - Element (i, j), i, j < 16, is held in bank (i + j) mod 8 at address
+       2i + floor(j / 8), and a read returns the last value written to it,
+       whether it was written and read through a row or a column.
+     - ej_mstore
+     - smtbmc yices
+     - k-induction, depth 5
+     - proved, 27 s
+   * - Every step has N/2 valid pairs with p < q < N, the pairs are disjoint,
+       and for odd M pair 0 holds the phantom. The column tables give the pair
+       and side of every index of the step.
+     - ej_jac_order
+     - abc pdr
+     - unbounded, M = 4, 5, 6 and M = 16
+     - proved, 19 s and 189 s
+   * - Over steps 0 to n - 1 every unordered pair (p, q), p < q < M, is
+       produced exactly once.
+     - ej_jac_order
+     - abc pdr
+     - unbounded, M = 4, 5, 6 and M = 16
+     - proved, 19 s and 189 s
+   * - Each accepted descriptor leaves ``ej_jobq`` as exactly one context, and
+       each context taken by ``ej_res`` gives exactly one record write and one
+       ``res_rec_done_o``. The jobs in flight never go below zero or above
+       four, and ``accepted_q`` and ``jobq_busy_o`` always match them.
+     - ej_jobq, ej_res
+     - abc pdr
+     - unbounded
+     - proved, 95 s
+   * - A job counted in ``ej_jobq`` keeps its fetch sequence out of the idle
+       and request states, and a job counted in ``ej_res`` keeps
+       ``rec_valid_q`` or ``res_busy_q`` set.
+     - ej_jobq, ej_res
+     - abc pdr
+     - unbounded
+     - proved, 95 s
+   * - Contexts and records leave in acceptance order: the tag of each
+       carries the sequence number of the oldest job in line, and a
+       descriptor read error carries its ring and index instead.
+     - ej_jobq, ej_res
+     - abc pdr
+     - unbounded
+     - proved, 95 s
+
+Assumptions
+-----------
+
+The CORDIC data inputs are free and its results are not checked, because the
+rule concerns only the valid and tag path. The arithmetic is checked by the
+CORDIC testbench against the C model.
+
+The matrix-store harness watches one element (i, j), chosen freely by the
+solver and held for the whole trace, so the proof covers every element.
+
+N is M rounded up to even and n = N - 1, as in the ordering section of the
+Jacobi eigensolver document. The ordering harness holds M constant for a
+trace and steps the generator through 0 to n - 1 in order, with any number
+of idle cycles between steps, as ``ej_jac`` does. One run takes M from 4 to
+6 and one fixes M = 16. The generator was not proved for M = 7 to 15,
+because a run over the whole range did not finish in 20 minutes.
+
+The job-path harness contains ``ej_jobq`` and ``ej_res`` with the compute
+chain replaced by an in-order queue of two contexts that may take and give a
+context in any cycle and may change code OK into ABORTED. Its environment
+behaves as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Assumption
+   * - descriptor read
+     - one response for each accepted request, with any data and error bit,
+       and a tag whose low three bits are the job's sequence number
+   * - snapshot read
+     - one completion for each accepted request, on the buffer requested,
+       with any error bit
+   * - record write
+     - one response for each accepted write, with any error bit
+   * - rings
+     - two entries each, producer and consumer indices below two, normal ring
+       base 0 and urgent ring base 2^20 so that the address names the ring
+   * - registers
+     - enable, abort, starvation limit, ring clears and channel map free
+
+Out-of-range selects of the channel-map maximum in ``ej_jobq`` are given free
+values in the proof, which can only add behavior.
+
+Left out
+--------
+
+The compute chain from ``ej_prep`` to ``ej_spec`` is too large for these
+engines, so its one-job-at-a-time ordering is not proved. Liveness is not
+proved either. A job may wait forever in every harness, and no progress bound
+is shown. A job that a unit drops is still caught, because the unit then sits
+idle while the harness counts a job in it. Rings of two entries are the
+smallest that wrap, and larger rings or other ring bases are not covered.
+
+Simulation checkers
+-------------------
+
+The same rules are written as concurrent SVA in checker modules, each bound
+into its unit with ``bind`` in the same file, so a testbench includes them by
+adding the file to its source list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - Testbenches
+   * - ``ej_cordic_tag_chk.sv``
+     - ej_cordic
+     - tb_cordic, tb_jac, ej_back_tb, tb_top
+   * - ``ej_mstore_map_chk.sv``
+     - ej_mstore
+     - tb_jac, ej_back_tb, tb_top
+   * - ``ej_jac_order_chk.sv``
+     - ej_jac_order
+     - tb_jac, tb_top
+   * - ``ej_job_flow_chk.sv``
+     - ej_top
+     - tb_top
+
+All four checkers were run with seed 1 without a failure: the first three in
+tb_cordic, tb_jac and ej_back_tb, and all four in tb_top with the smoke_m4,
+bus_errors, abort, reset, every_m, desc_checks and res_full tests. Each
+checker was also shown to fire on a one-line fault in its unit. Column
+accesses of the matrix store come only from the spectrum scan, because the
+Jacobi sequencer reads and writes whole rows, so tb_jac checks the row path
+alone.
+
+The simulation form of the sweep rule also checks that ``ej_jac`` steps
+through 0 to n - 1 in order, which the ordering proof takes as given. The job
+checker follows the real compute chain, so it covers the ordering that the
+job-path proof leaves out.

@@ -1,0 +1,278 @@
+module ej_mstore_prop (
+    input logic clk,
+    input logic rst_n,
+    input logic [3:0] watch_row_i,
+    input logic [3:0] watch_col_i,
+    input logic ms_a_rd_en_i,
+    input logic ms_a_rd_col_i,
+    input logic [3:0] ms_a_rd_line_i,
+    input logic ms_a_rd_half_i,
+    input logic ms_a_wr_en_i,
+    input logic ms_a_wr_col_i,
+    input logic [3:0] ms_a_wr_line_i,
+    input logic ms_a_wr_half_i,
+    input logic [7:0] ms_a_wr_mask_i,
+    input logic [8*24-1:0] ms_a_wr_data_i,
+    input logic ms_v_rd_en_i,
+    input logic ms_v_rd_col_i,
+    input logic [3:0] ms_v_rd_line_i,
+    input logic ms_v_rd_half_i,
+    input logic ms_v_wr_en_i,
+    input logic ms_v_wr_col_i,
+    input logic [3:0] ms_v_wr_line_i,
+    input logic ms_v_wr_half_i,
+    input logic [7:0] ms_v_wr_mask_i,
+    input logic [8*21-1:0] ms_v_wr_data_i
+);
+
+  `include "ej_defs.vh"
+
+  localparam ELEM_W = 3;
+
+  logic [EJ_BANKS*EJ_A_W-1:0] ms_a_rd_data_o;
+  logic [EJ_BANKS*EJ_V_W-1:0] ms_v_rd_data_o;
+
+  ej_mstore u_mstore (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ms_a_rd_en_i  (ms_a_rd_en_i),
+      .ms_a_rd_col_i (ms_a_rd_col_i),
+      .ms_a_rd_line_i(ms_a_rd_line_i),
+      .ms_a_rd_half_i(ms_a_rd_half_i),
+      .ms_a_rd_data_o(ms_a_rd_data_o),
+      .ms_a_wr_en_i  (ms_a_wr_en_i),
+      .ms_a_wr_col_i (ms_a_wr_col_i),
+      .ms_a_wr_line_i(ms_a_wr_line_i),
+      .ms_a_wr_half_i(ms_a_wr_half_i),
+      .ms_a_wr_mask_i(ms_a_wr_mask_i),
+      .ms_a_wr_data_i(ms_a_wr_data_i),
+      .ms_v_rd_en_i  (ms_v_rd_en_i),
+      .ms_v_rd_col_i (ms_v_rd_col_i),
+      .ms_v_rd_line_i(ms_v_rd_line_i),
+      .ms_v_rd_half_i(ms_v_rd_half_i),
+      .ms_v_rd_data_o(ms_v_rd_data_o),
+      .ms_v_wr_en_i  (ms_v_wr_en_i),
+      .ms_v_wr_col_i (ms_v_wr_col_i),
+      .ms_v_wr_line_i(ms_v_wr_line_i),
+      .ms_v_wr_half_i(ms_v_wr_half_i),
+      .ms_v_wr_mask_i(ms_v_wr_mask_i),
+      .ms_v_wr_data_i(ms_v_wr_data_i)
+  );
+
+  // reset first, then at any time
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) assume (!rst_n);
+  end
+
+  // watched element (i, j)
+  always_ff @(posedge clk) begin
+    if (!first_q) begin
+      assume (watch_row_i == $past(watch_row_i));
+      assume (watch_col_i == $past(watch_col_i));
+    end
+  end
+
+  // watched element in an access
+  function automatic logic holds(logic col, logic [3:0] line, logic half);
+    return col ? (line == watch_col_i && half == watch_row_i[3]) :
+        (line == watch_row_i && half == watch_col_i[3]);
+  endfunction
+
+  function automatic logic [ELEM_W-1:0] place(logic col);
+    return col ? watch_row_i[ELEM_W-1:0] : watch_col_i[ELEM_W-1:0];
+  endfunction
+
+  // no bank sees two elements of one access
+  function automatic logic [EJ_BANKS-1:0] banks_hit(logic [EJ_BANKS*ELEM_W-1:0] elem);
+    logic [EJ_BANKS-1:0] seen;
+    seen = '0;
+    for (int b = 0; b < EJ_BANKS; b++) seen[elem[ELEM_W*b+:ELEM_W]] = 1'b1;
+    return seen;
+  endfunction
+
+  logic [EJ_BANKS*ELEM_W-1:0] a_rd_elem;
+  logic [EJ_BANKS*ELEM_W-1:0] a_wr_elem;
+  logic [EJ_BANKS*ELEM_W-1:0] v_rd_elem;
+  logic [EJ_BANKS*ELEM_W-1:0] v_wr_elem;
+
+  assign a_rd_elem = {
+    u_mstore.g_bank[7].a_rd_elem,
+    u_mstore.g_bank[6].a_rd_elem,
+    u_mstore.g_bank[5].a_rd_elem,
+    u_mstore.g_bank[4].a_rd_elem,
+    u_mstore.g_bank[3].a_rd_elem,
+    u_mstore.g_bank[2].a_rd_elem,
+    u_mstore.g_bank[1].a_rd_elem,
+    u_mstore.g_bank[0].a_rd_elem
+  };
+  assign a_wr_elem = {
+    u_mstore.g_bank[7].a_wr_elem,
+    u_mstore.g_bank[6].a_wr_elem,
+    u_mstore.g_bank[5].a_wr_elem,
+    u_mstore.g_bank[4].a_wr_elem,
+    u_mstore.g_bank[3].a_wr_elem,
+    u_mstore.g_bank[2].a_wr_elem,
+    u_mstore.g_bank[1].a_wr_elem,
+    u_mstore.g_bank[0].a_wr_elem
+  };
+  assign v_rd_elem = {
+    u_mstore.g_bank[7].v_rd_elem,
+    u_mstore.g_bank[6].v_rd_elem,
+    u_mstore.g_bank[5].v_rd_elem,
+    u_mstore.g_bank[4].v_rd_elem,
+    u_mstore.g_bank[3].v_rd_elem,
+    u_mstore.g_bank[2].v_rd_elem,
+    u_mstore.g_bank[1].v_rd_elem,
+    u_mstore.g_bank[0].v_rd_elem
+  };
+  assign v_wr_elem = {
+    u_mstore.g_bank[7].v_wr_elem,
+    u_mstore.g_bank[6].v_wr_elem,
+    u_mstore.g_bank[5].v_wr_elem,
+    u_mstore.g_bank[4].v_wr_elem,
+    u_mstore.g_bank[3].v_wr_elem,
+    u_mstore.g_bank[2].v_wr_elem,
+    u_mstore.g_bank[1].v_wr_elem,
+    u_mstore.g_bank[0].v_wr_elem
+  };
+
+  always_comb begin
+    assert (banks_hit(a_rd_elem) == '1);
+    assert (banks_hit(a_wr_elem) == '1);
+    assert (banks_hit(v_rd_elem) == '1);
+    assert (banks_hit(v_wr_elem) == '1);
+  end
+
+  // watched value
+  logic a_known_q;
+  logic v_known_q;
+  logic [EJ_A_W-1:0] a_value_q;
+  logic [EJ_V_W-1:0] v_value_q;
+  logic a_write_hit;
+  logic v_write_hit;
+
+  assign a_write_hit = ms_a_wr_en_i && holds(
+      ms_a_wr_col_i, ms_a_wr_line_i, ms_a_wr_half_i
+  ) && ms_a_wr_mask_i[place(
+      ms_a_wr_col_i
+  )];
+  assign v_write_hit = ms_v_wr_en_i && holds(
+      ms_v_wr_col_i, ms_v_wr_line_i, ms_v_wr_half_i
+  ) && ms_v_wr_mask_i[place(
+      ms_v_wr_col_i
+  )];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_known_q <= 1'b0;
+      v_known_q <= 1'b0;
+    end else begin
+      if (a_write_hit) a_known_q <= 1'b1;
+      if (v_write_hit) v_known_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_write_hit) a_value_q <= ms_a_wr_data_i[EJ_A_W*place(ms_a_wr_col_i)+:EJ_A_W];
+    if (v_write_hit) v_value_q <= ms_v_wr_data_i[EJ_V_W*place(ms_v_wr_col_i)+:EJ_V_W];
+  end
+
+  // read check, one cycle later
+  logic a_check_q;
+  logic v_check_q;
+  logic [ELEM_W-1:0] a_place_q;
+  logic [ELEM_W-1:0] v_place_q;
+  logic [EJ_A_W-1:0] a_expect_q;
+  logic [EJ_V_W-1:0] v_expect_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_check_q <= 1'b0;
+      v_check_q <= 1'b0;
+    end else begin
+      a_check_q <= ms_a_rd_en_i && holds(
+          ms_a_rd_col_i, ms_a_rd_line_i, ms_a_rd_half_i
+      ) && a_known_q;
+      v_check_q <= ms_v_rd_en_i && holds(
+          ms_v_rd_col_i, ms_v_rd_line_i, ms_v_rd_half_i
+      ) && v_known_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    a_place_q  <= place(ms_a_rd_col_i);
+    v_place_q  <= place(ms_v_rd_col_i);
+    a_expect_q <= a_value_q;
+    v_expect_q <= v_value_q;
+  end
+
+  always_comb begin
+    if (rst_n && a_check_q) assert (ms_a_rd_data_o[EJ_A_W*a_place_q+:EJ_A_W] == a_expect_q);
+    if (rst_n && v_check_q) assert (ms_v_rd_data_o[EJ_V_W*v_place_q+:EJ_V_W] == v_expect_q);
+  end
+
+  // bank (i + j) mod 8, address 2i + j / 8
+  logic [ELEM_W-1:0] watch_bank;
+  logic [EJ_BANK_ADDR_W-1:0] watch_addr;
+  logic [EJ_A_W-1:0] a_stored;
+  logic [EJ_V_W-1:0] v_stored;
+
+  assign watch_bank = watch_row_i[ELEM_W-1:0] + watch_col_i[ELEM_W-1:0];
+  assign watch_addr = {watch_row_i, watch_col_i[3]};
+
+  always_comb begin
+    case (watch_bank)
+      3'd0: a_stored = u_mstore.g_bank[0].u_a_ram.mem[watch_addr];
+      3'd1: a_stored = u_mstore.g_bank[1].u_a_ram.mem[watch_addr];
+      3'd2: a_stored = u_mstore.g_bank[2].u_a_ram.mem[watch_addr];
+      3'd3: a_stored = u_mstore.g_bank[3].u_a_ram.mem[watch_addr];
+      3'd4: a_stored = u_mstore.g_bank[4].u_a_ram.mem[watch_addr];
+      3'd5: a_stored = u_mstore.g_bank[5].u_a_ram.mem[watch_addr];
+      3'd6: a_stored = u_mstore.g_bank[6].u_a_ram.mem[watch_addr];
+      default: a_stored = u_mstore.g_bank[7].u_a_ram.mem[watch_addr];
+    endcase
+    case (watch_bank)
+      3'd0: v_stored = u_mstore.g_bank[0].u_v_ram.mem[watch_addr];
+      3'd1: v_stored = u_mstore.g_bank[1].u_v_ram.mem[watch_addr];
+      3'd2: v_stored = u_mstore.g_bank[2].u_v_ram.mem[watch_addr];
+      3'd3: v_stored = u_mstore.g_bank[3].u_v_ram.mem[watch_addr];
+      3'd4: v_stored = u_mstore.g_bank[4].u_v_ram.mem[watch_addr];
+      3'd5: v_stored = u_mstore.g_bank[5].u_v_ram.mem[watch_addr];
+      3'd6: v_stored = u_mstore.g_bank[6].u_v_ram.mem[watch_addr];
+      default: v_stored = u_mstore.g_bank[7].u_v_ram.mem[watch_addr];
+    endcase
+  end
+
+  always_comb begin
+    if (rst_n && a_known_q) assert (a_stored == a_value_q);
+    if (rst_n && v_known_q) assert (v_stored == v_value_q);
+  end
+
+  // non-vacuity
+  logic a_row_written_q;
+  logic v_col_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_row_written_q <= 1'b0;
+      v_col_written_q <= 1'b0;
+    end else begin
+      if (a_write_hit) a_row_written_q <= !ms_a_wr_col_i;
+      if (v_write_hit) v_col_written_q <= ms_v_wr_col_i;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (a_check_q && a_row_written_q && watch_row_i == 4'd13 && watch_col_i == 4'd6);
+      cover (v_check_q && v_col_written_q && watch_row_i == 4'd2 && watch_col_i == 4'd15);
+    end
+  end
+
+endmodule
