@@ -46,9 +46,13 @@ module ej_dma_chk (
   default clocking cb @(posedge clk);
   endclocking
 
+  // the flops start random and take their reset at the first edge
+  logic powered_q = 1'b0;
+  always @(posedge clk) powered_q <= 1'b1;
+
   // nothing is offered or taken in reset
   a_quiet_in_reset :
-  assert property (!rst_n |-> !(axi_arvalid_o || axi_awvalid_o || axi_wvalid_o || axi_rready_o ||
+  assert property (powered_q && !rst_n |-> !(axi_arvalid_o || axi_awvalid_o || axi_wvalid_o || axi_rready_o ||
       axi_bready_o || dma_desc_req_ready_o || dma_snap_req_ready_o || dma_rec_ready_o ||
       dma_desc_rsp_valid_o || dma_snap_done_valid_o || dma_rec_done_valid_o))
   else $error("ej_dma_chk: valid or ready high in reset");

@@ -22,11 +22,15 @@ module ej_res_chk (
   default clocking cb @(posedge clk);
   endclocking
 
+  // the flops start random and take their reset at the first edge
+  logic powered_q = 1'b0;
+  always @(posedge clk) powered_q <= 1'b1;
+
   logic [10:0] prod_after;
   assign prod_after = (11'(res_prod_o) + 11'd1 == reg_res_size_i) ? 11'd0 : 11'(res_prod_o) + 11'd1;
 
   a_quiet_in_reset :
-  assert property (!rst_n |-> !(res_ctx_ready_o || res_rec_valid_o || res_rec_done_o || res_wr_err_o))
+  assert property (powered_q && !rst_n |-> !(res_ctx_ready_o || res_rec_valid_o || res_rec_done_o || res_wr_err_o))
   else $error("ej_res_chk: valid or ready high in reset");
 
   // one slot always stays empty

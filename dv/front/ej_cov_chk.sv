@@ -89,3 +89,5 @@ module ej_cov_chk (
     cov_exp_valid && !cov_zero |-> cov_sh >= 5'd7 && cov_sh <= 5'd22);
 
 endmodule
+
+bind ej_cov ej_cov_chk u_cov_chk (.*);

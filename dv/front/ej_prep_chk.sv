@@ -80,3 +80,5 @@ module ej_prep_chk (
     handoff && taken_ok_q |-> released_q || prep_buf_release_o);
 
 endmodule
+
+bind ej_prep ej_prep_chk u_prep_chk (.*);

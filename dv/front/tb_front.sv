@@ -324,8 +324,6 @@ module tb_front;
       .ms_v_wr_data_i(cov_ms_v_wr_data)
   );
 
-  bind ej_prep ej_prep_chk u_prep_chk (.*);
-  bind ej_cov ej_cov_chk u_cov_chk (.*);
 
   // scoreboard state
   job_t pending[$];

@@ -57,6 +57,10 @@ module ej_jac_chk (
       sweep_ok_q   <= 1'b1;
     end else begin
       sweep_done_q <= 1'b0;
+      // an aborted job leaves its sweep unfinished, so the count restarts with each job
+      if (!jac_own_o) begin
+        for (int i = 0; i < 16; i++) seen_q[i] <= '0;
+      end
       if (advance) begin
         logic [15:0] seen[16];
         logic ok;

@@ -122,6 +122,7 @@ package ej_tb_pkg;
       rec_t rec;
       string name;
       bit abort_allowed;
+      bit capped;
     } expect_t;
 
     expect_t pending[$];
@@ -168,6 +169,19 @@ package ej_tb_pkg;
       entry.rec = rec;
       entry.name = name;
       entry.abort_allowed = abort_allowed && (rec_code(rec) == CodeOk);
+      entry.capped = 1'b0;
+      pending.push_back(entry);
+    endfunction
+
+    // a job held at the sweep cap by a forced convergence test ends from a
+    // matrix the model never produces, so only its tag, code, flag and sweep
+    // count are known
+    function void expect_capped(int unsigned tag, string name);
+      expect_t entry;
+      bare_record(entry.rec, tag, CodeOk);
+      entry.name = name;
+      entry.abort_allowed = 1'b0;
+      entry.capped = 1'b1;
       pending.push_back(entry);
     endfunction
 
@@ -189,24 +203,60 @@ package ej_tb_pkg;
       return count;
     endfunction
 
-    // Records must arrive in acceptance order, so each one is compared with
-    // the oldest pending expectation and never searched for.
+    // records must arrive in acceptance order, so each one is compared with
+    // the oldest pending expectation and never searched for
     function bit check(rec_t seen);
       expect_t entry;
       checked++;
       history.push_back(seen);
       codes[rec_code(seen)]++;
       if (show)
-        $display("  record tag %h code %0d flags %0h k %0d sweeps %0d angles %h %h %h %h", rec_tag(seen),
-                 rec_code(seen), rec_flags(seen), 8'(rec_field(seen, 40, 8)), 8'(rec_field(seen, 48, 8)),
-                 16'(rec_field(seen, 128, 16)), 16'(rec_field(seen, 144, 16)), 16'(rec_field(seen, 160, 16)),
-                 16'(rec_field(seen, 176, 16)));
+        $display(
+            "  record tag %h code %0d flags %0h k %0d sweeps %0d angles %h %h %h %h",
+            rec_tag(
+                seen
+            ),
+            rec_code(
+                seen
+            ),
+            rec_flags(
+                seen
+            ),
+            8'(rec_field(
+                seen, 40, 8
+            )),
+            8'(rec_field(
+                seen, 48, 8
+            )),
+            16'(rec_field(
+                seen, 128, 16
+            )),
+            16'(rec_field(
+                seen, 144, 16
+            )),
+            16'(rec_field(
+                seen, 160, 16
+            )),
+            16'(rec_field(
+                seen, 176, 16
+            ))
+        );
       if (pending.size() == 0) begin
         $display("  unexpected record, tag %h code %0d", rec_tag(seen), rec_code(seen));
         mismatches++;
         return 1'b0;
       end
       entry = pending.pop_front();
+      if (entry.capped) begin
+        if (rec_tag(seen) == rec_tag(entry.rec) && rec_code(seen) == CodeOk &&
+            rec_flags(seen)[0] && rec_field(seen, 48, 8) == 10)
+          return 1'b1;
+        $display("  record %s: tag %h code %0d flags %0h sweeps %0d, expected the sweep cap",
+                 entry.name, rec_tag(seen), rec_code(seen), rec_flags(seen),
+                 rec_field(seen, 48, 8));
+        mismatches++;
+        return 1'b0;
+      end
       if (entry.abort_allowed && rec_code(seen) == CodeAborted) begin
         rec_t aborted;
         aborted_seen++;

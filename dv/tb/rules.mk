@@ -3,15 +3,21 @@ TOP_SEED ?= 1
 TOP_MODEL_C := $(filter-out %_cli.c %_selftest.c,$(wildcard dv/model/*.c))
 TOP_MODEL_O := $(patsubst dv/model/%.c,$(TOP_OUT)/model/%.o,$(TOP_MODEL_C))
 TOP_VLTSTD := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
-TOP_SV := dv/vip/ej_axi_mem.sv dv/vip/ej_apb_drv.sv dv/vip/ej_bus_chk.sv \
+TOP_CHK := dv/chain/ej_chain_chk.sv dv/dma/ej_dma_chk.sv dv/dma/ej_res_chk.sv \
+  dv/jobq/ej_reg_chk.sv dv/jobq/ej_jobq_chk.sv dv/front/ej_prep_chk.sv dv/front/ej_cov_chk.sv \
+  dv/jac/ej_jac_chk.sv dv/jac/ej_mstore_chk.sv dv/back/ej_mdl_chk.sv dv/back/ej_spec_chk.sv \
+  dv/rot/ej_rot_chk.sv dv/cordic/ej_cordic_chk.sv dv/formal/ej_cordic_tag_chk.sv \
+  dv/formal/ej_mstore_map_chk.sv dv/formal/ej_jac_order_chk.sv dv/formal/ej_job_flow_chk.sv
+TOP_SV := dv/vip/ej_axi_mem.sv dv/vip/ej_apb_drv.sv dv/vip/ej_bus_chk.sv $(TOP_CHK) \
   dv/tb/ej_tb_pkg.sv dv/tb/tb_top.sv
 TOP_NAMES := smoke_m4 smoke_m4_waits desc_checks bus_errors priority res_full coalesce \
-  cfg_busy abort reset rerun every_m corners speed
+  cfg_busy abort reset rerun every_m corners sweep_cap speed speed_cap sweep_cap_forced \
+  speed_cap_forced
 TOP_TARGETS := $(addprefix test-top-,$(TOP_NAMES))
 
 TESTS += $(TOP_TARGETS)
 
-.PHONY: $(TOP_TARGETS) top-tb
+.PHONY: $(TOP_TARGETS) top-tb build-top
 
 # the model is compiled as C so that its DPI functions keep C linkage
 $(TOP_OUT)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
@@ -25,8 +31,26 @@ $(TOP_OUT)/Vtb_top: $(TOP_SV) dv/tb/tb_tests.svh $(RTL_SRC) $(wildcard $(RTL_INC
 
 top-tb: $(TOP_OUT)/Vtb_top
 
+build-top: top-tb
+
 # every test is its own run, and a run that stops early counts as a failure
 $(TOP_TARGETS): test-top-%: $(TOP_OUT)/Vtb_top
 	@$(TOP_OUT)/Vtb_top $(VRUN) +test=$* +seed=$(TOP_SEED) >$(TOP_OUT)/$*.log 2>&1; \
 	  status=$$?; tail -n 40 $(TOP_OUT)/$*.log; \
 	  if [ $$status -ne 0 ] || ! grep -q "^PASS $*" $(TOP_OUT)/$*.log; then echo "FAIL $*"; exit 1; fi
+
+# float references and the accuracy and resolution targets, on the model
+TOP_PY_TARGETS := test-top-accuracy test-top-resolution
+TESTS += $(TOP_PY_TARGETS)
+
+.PHONY: $(TOP_PY_TARGETS) top-cases
+
+test-top-accuracy: $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/accuracy.py --lib $< --jobs 200
+
+test-top-resolution: $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution.py --lib $< --trials 500
+
+# rewrites the scenario files read by the top-level tests
+top-cases:
+	$(PYTHON) dv/scen/gen_scenarios.py --seed 1

@@ -17,7 +17,7 @@ typedef struct {
   string what;
 } probe_t;
 
-// helpers
+// common tasks
 
 function automatic job_t find_case(int m, int skip);
   foreach (cases[i]) begin
@@ -44,8 +44,8 @@ endtask
 task automatic wait_records(input longint unsigned count, input longint unsigned max_cycles);
   longint unsigned start = cycle;
   while (b_okay < count && cycle - start < max_cycles) @(posedge clk);
-  if (b_okay < count) fail($sformatf("%0d of %0d record writes after %0d cycles", b_okay, count,
-                                     max_cycles));
+  if (b_okay < count)
+    fail($sformatf("%0d of %0d record writes after %0d cycles", b_okay, count, max_cycles));
 endtask
 
 task automatic compare_runs(input string what, input rec_t first[$], input rec_t second[$]);
@@ -62,7 +62,7 @@ endtask
 // smoke
 
 task automatic test_smoke(input bit waits);
-  job_t jobs[$];
+  job_t jobs [$];
   rec_t first[$];
   start_env("cfg_default.hex", 16, 64, 64);
   load_cases("smoke_m4.hex");
@@ -86,7 +86,7 @@ endtask
 function automatic void add_probe(ref probe_t probes[$], input job_t job, input int code,
                                   input string what);
   probe_t probe;
-  probe.job = job;
+  probe.job  = job;
   probe.code = code;
   probe.what = what;
   probes.push_back(probe);
@@ -98,8 +98,14 @@ task automatic run_probes(ref probe_t probes[$]);
     place_job(probes[i].job, 1'b0);
     sb.expect_record(probes[i].job.expect_rec, probes[i].what);
     if (rec_code(probes[i].job.expect_rec) != probes[i].code)
-      fail($sformatf("model gives code %0d for %s, the specification %0d",
-                     rec_code(probes[i].job.expect_rec), probes[i].what, probes[i].code));
+      fail($sformatf(
+           "model gives code %0d for %s, the specification %0d",
+           rec_code(
+               probes[i].job.expect_rec
+           ),
+           probes[i].what,
+           probes[i].code
+           ));
   end
   doorbell(1'b0);
   collect(probes.size(), 4_000_000, taken);
@@ -162,7 +168,7 @@ task automatic test_desc_checks();
   add_probe(probes, job, CodeMalformed, "L = 33");
 
   // source count
-  job = base;
+  job   = base;
   job.k = 3;
   add_probe(probes, job, CodeOk, "M = 4, K = 3");
   job.k = 4;
@@ -172,7 +178,7 @@ task automatic test_desc_checks();
   add_probe(probes, job, CodeOk, "M = 8, K = 4");
   job.k = 5;
   add_probe(probes, job, CodeMalformed, "M = 8, K = 5");
-  job = base;
+  job   = base;
   job.k = 0;
   add_probe(probes, job, CodeOk, "K = 0");
 
@@ -190,7 +196,7 @@ task automatic test_desc_checks();
   job.count = 1;
   add_probe(probes, job, CodeOk, "COUNT = 1");
   job.count = 512;
-  job.step = 64;
+  job.step  = 64;
   add_probe(probes, job, CodeOk, "COUNT = 512");
   job.count = 513;
   add_probe(probes, job, CodeMalformed, "COUNT = 513");
@@ -207,7 +213,7 @@ task automatic test_desc_checks();
     job = base;
     job.snap_addr = alloc_snap(4 * job.l);
     pack_desc(job);
-    job.desc[b] = 8'h01 << (b % 8);
+    job.desc[b]  = 8'h01 << (b % 8);
     job.raw_desc = 1'b1;
     add_probe(probes, job, CodeMalformed, $sformatf("reserved byte %0d", b));
   end
@@ -252,10 +258,10 @@ task automatic test_desc_checks();
   job.tag = 32'h0D00_0101;
   add_probe(probes, job, CodeMalformed, "map[7] = L");
   job.tag = 32'h0D00_0102;
-  job.l = 9;
+  job.l   = 9;
   add_probe(probes, job, CodeOk, "map[7] = 8, L = 9");
   job.tag = 32'h0D00_0103;
-  job.l = 7;
+  job.l   = 7;
   add_probe(probes, job, CodeOk, "map[7] = 8, L = 7");
   enable(1);
   run_probes(probes);
@@ -278,20 +284,19 @@ task automatic test_bus_errors();
   load_cases("smoke_m4.hex");
   enable(1);
 
-  // descriptor and snapshot reads
+  // descriptor and snapshot reads, the jobs going to consecutive slots
   for (int n = 0; n < 10; n++) begin
+    longint unsigned slot = slot_addr(RingNrm, (nrm_prod + n) % ring_size[RingNrm]);
     job = cases[n%cases.size()];
     job.tag = 32'h0E00_0000 + n;
     job.l = 8;
     case (n)
       2: begin
-        u_mem.add_error(slot_addr(RingNrm, nrm_prod), slot_addr(RingNrm, nrm_prod) + 32,
-                        EJ_AXI_RESP_SLVERR, 1, 0);
+        u_mem.add_error(slot, slot + 32, EJ_AXI_RESP_SLVERR, 1, 0);
         job.desc_err = 1;
       end
       4: begin
-        u_mem.add_error(slot_addr(RingNrm, nrm_prod) + 16, slot_addr(RingNrm, nrm_prod) + 32,
-                        EJ_AXI_RESP_DECERR, 1, 0);
+        u_mem.add_error(slot + 16, slot + 32, EJ_AXI_RESP_DECERR, 1, 0);
         job.desc_err = 1;
       end
       5: begin
@@ -353,7 +358,7 @@ task automatic test_bus_errors();
   reg_check(EJ_REG_FAULT, 32'h3FF, fault_slot, "FAULT.INDEX");
   if (b_error != 1) fail($sformatf("%0d record write errors seen, expected 1", b_error));
   for (int n = 0; n < accepted; n++)
-  if (n != 2) sb.expect_record(jobs[n].expect_rec, $sformatf("tag %h", jobs[n].tag));
+    if (n != 2) sb.expect_record(jobs[n].expect_rec, $sformatf("tag %h", jobs[n].tag));
   collect(accepted - 1, 1_000_000, taken);
 
   // clear and restart
@@ -361,10 +366,11 @@ task automatic test_bus_errors();
   reg_check(EJ_REG_IRQ_STATUS, IrqError, 0, "ERROR after clearing");
   reg_check(EJ_REG_FAULT, 32'h3FF, fault_slot, "FAULT.INDEX after clearing");
   enable(0);
+  idle_cycles(4);
   reg_check(EJ_REG_STATUS, StatusStopped, 0, "STOPPED after ENABLE = 0");
   enable(1);
   for (int n = accepted; n < 6; n++)
-  sb.expect_record(jobs[n].expect_rec, $sformatf("tag %h", jobs[n].tag));
+    sb.expect_record(jobs[n].expect_rec, $sformatf("tag %h", jobs[n].tag));
   collect(6 - accepted, 1_000_000, taken);
 endtask
 
@@ -375,8 +381,8 @@ task automatic run_priority(input int limit, input int urgent_jobs, input int no
   job_t urgent[$];
   job_t normal[$];
   job_t job;
-  int u = 0;
-  int n = 0;
+  int   u = 0;
+  int   n = 0;
 
   enable(0);
   wait_idle(1_000_000);
@@ -441,7 +447,8 @@ task automatic test_res_full();
   reg_check(EJ_REG_RES_PROD, 32'h3FF, 3, "RES_PROD with the ring full");
   reg_check(EJ_REG_STATUS, 32'h03FF_0001, 32'h0003_0001, "STATUS with the ring full");
   if (aw_times.size() != 3) fail($sformatf("%0d record writes into a ring of 4", aw_times.size()));
-  if (u_mem.read_byte(slot_addr(RingRes, 3)) != RecPoison) fail("slot 3 written with the ring full");
+  if (u_mem.read_byte(slot_addr(RingRes, 3)) != RecPoison)
+    fail("slot 3 written with the ring full");
 
   // drain one record at a time
   start = cycle;
@@ -472,9 +479,9 @@ task automatic test_coalesce();
   load_cases("smoke_m4.hex");
   reg_write(EJ_REG_COAL_COUNT, 4);
   reg_write(EJ_REG_COAL_TIMEOUT, Timeout);
-  done_count = 4;
+  done_count   = 4;
   done_timeout = Timeout;
-  done_check = 1'b1;
+  done_check   = 1'b1;
   for (int n = 0; n < 6; n++) begin
     job = cases[n%cases.size()];
     job.tag = 32'h1100_0000 + n;
@@ -518,7 +525,7 @@ task automatic test_coalesce();
   // a count of 0 acts as 1
   reg_write(EJ_REG_COAL_COUNT, 0);
   reg_write(EJ_REG_COAL_TIMEOUT, 0);
-  done_count = 0;
+  done_count   = 0;
   done_timeout = 0;
   for (int n = 0; n < 3; n++) begin
     job = cases[(n+6)%cases.size()];
@@ -608,7 +615,7 @@ task automatic test_cfg_busy();
   reg_write_expect(EJ_REG_JOB_CFG, 32'h0305, 1'b0);
   reg_check(EJ_REG_JOB_CFG, 32'h3F1F, 32'h0305, "JOB_CFG when idle");
   cfg[CfgThresh] = 5;
-  cfg[CfgLoad] = 3;
+  cfg[CfgLoad]   = 3;
 
   // ring sizes and the index reset on a base write
   reg_write_expect(EJ_REG_URG_SIZE, 0, 1'b1);
@@ -629,7 +636,7 @@ task automatic test_cfg_busy();
   // AxCACHE and AxPROT
   reg_write_expect(EJ_REG_AXI_ATTR, 32'h5B, 1'b0);
   attr_cache = 4'hB;
-  attr_prot = 3'h5;
+  attr_prot  = 3'h5;
   attr_check = 1'b1;
   enable(1);
   for (int n = 0; n < 3; n++) begin
@@ -647,7 +654,9 @@ endtask
 task automatic wait_abort_done(input longint unsigned max_cycles, output longint unsigned took);
   logic [31:0] value;
   longint unsigned start = cycle;
-  do reg_read(EJ_REG_IRQ_STATUS, value); while (!value[EJ_IRQ_ABORT_DONE] && cycle - start < max_cycles);
+  do
+    reg_read(EJ_REG_IRQ_STATUS, value);
+  while (!value[EJ_IRQ_ABORT_DONE] && cycle - start < max_cycles);
   took = cycle - start;
   if (!value[EJ_IRQ_ABORT_DONE]) fail($sformatf("no ABORT_DONE after %0d cycles", max_cycles));
   reg_check(EJ_REG_CTRL, CtrlEnable | CtrlAbort, 0, "CTRL after the abort");
@@ -722,7 +731,7 @@ task automatic abort_running(input int pattern);
   // the rest run normally once enabled again
   sb.pending.delete();
   for (int n = accepted; n < 6; n++)
-  sb.expect_record(jobs[n].expect_rec, $sformatf("tag %h after the abort", jobs[n].tag));
+    sb.expect_record(jobs[n].expect_rec, $sformatf("tag %h after the abort", jobs[n].tag));
   enable(1);
   collect(6 - accepted, 2_000_000, taken);
 endtask
@@ -788,7 +797,7 @@ task automatic test_abort();
     else if (sb.diff($sformatf("abort after fetch, pattern %0d", pattern), first, rec) != 0)
       fail("abort after fetch gave a different record under another wait pattern");
     job.tag = 32'h1300_0010 + pattern;
-    job.m = 3;
+    job.m   = 3;
     abort_after_fetch(job, rec);
 
     abort_running(pattern);
@@ -833,9 +842,10 @@ task automatic check_reset_values();
       reg_check(addr, 32'hFFFF_FFFF, 0, $sformatf("ring register %h reset", addr));
     end
   end
-  for (int m = 0; m < 32; m++) reg_check(EJ_REG_CHMAP + 12'(4 * m), 32'hFFFF_FFFF, m, "CHMAP reset");
+  for (int m = 0; m < 32; m++)
+    reg_check(EJ_REG_CHMAP + 12'(4 * m), 32'hFFFF_FFFF, m, "CHMAP reset");
   for (int i = 0; i < 128; i++)
-  reg_check(EJ_REG_CAL + 12'(4 * i), 32'hFFFF_FFFF, CalUnity, "CAL reset");
+    reg_check(EJ_REG_CAL + 12'(4 * i), 32'hFFFF_FFFF, CalUnity, "CAL reset");
 endtask
 
 task automatic restart_env();
@@ -896,7 +906,7 @@ task automatic test_reset();
   run_jobs(jobs, 1'b0, 2_000_000);
 endtask
 
-// a job gives the same record whatever ran prod_start it
+// a job gives the same record whatever ran before it
 
 task automatic test_rerun();
   job_t jobs[$];
@@ -946,17 +956,24 @@ task automatic corner_job(inout job_t job, input int code, input int flags, inpu
   int unsigned taken;
   submit(job, 1'b0);
   if (rec_code(job.expect_rec) != code || (rec_flags(job.expect_rec) & flags) != flags)
-    fail($sformatf("%s: model gives code %0d flags %0h", what, rec_code(job.expect_rec),
-                   rec_flags(job.expect_rec)));
+    fail($sformatf(
+         "%s: model gives code %0d flags %0h",
+         what,
+         rec_code(
+             job.expect_rec
+         ),
+         rec_flags(
+             job.expect_rec
+         )
+         ));
   collect(1, 2_000_000, taken);
 endtask
 
 task automatic test_corners();
-  job_t jobs[$];
+  job_t jobs [$];
   job_t job;
   job_t base;
-  int loads[3] = '{0, 1, 4};
-  int capped = 0;
+  int   loads[3] = '{0, 1, 4};
 
   start_env("cfg_default.hex", 16, 64, 64);
   load_cases("corners.hex");
@@ -988,21 +1005,6 @@ task automatic test_corners();
     fill_snap(job, 32767, 32767);
     corner_job(job, CodeOk, 0, $sformatf("every input at 32767, LOAD %0d", loads[i]));
   end
-
-  // Sweep cap. No register value guarantees it, because off(A) can reach
-  // zero, so M = L = 16 jobs are run at a threshold where most of them stop
-  // at the cap, and at least one must.
-  reconfigure(20, 0);
-  foreach (cases[i]) begin
-    if (cases[i].m == 16 && cases[i].l == 16) begin
-      job = cases[i];
-      job.tag = 32'h1600_0100 + i;
-      corner_job(job, CodeOk, 0, "sweep cap candidate");
-      if ((rec_flags(job.expect_rec) & FlagSweepCap) != 0) capped++;
-    end
-  end
-  $display("corners: %0d jobs at the sweep cap", capped);
-  if (capped == 0) fail("no job reached the sweep cap");
 endtask
 
 // cycles per job
@@ -1018,6 +1020,11 @@ task automatic test_speed();
   longint unsigned worst = 0;
   real mean;
   real steady;
+  real sum_x = 0.0;
+  real sum_y = 0.0;
+  real sum_xx = 0.0;
+  real sum_xy = 0.0;
+  real points = 0.0;
   int unsigned taken;
 
   if ($value$plusargs("jobs=%d", jobs)) $display("speed: %0d jobs", jobs);
@@ -1044,16 +1051,47 @@ task automatic test_speed();
       if (interval > worst_cap) worst_cap = interval;
     end
   end
-  mean = real'(aw_times[first_aw+jobs-1] - start) / jobs;
+  mean   = real'(aw_times[first_aw+jobs-1] - start) / jobs;
   steady = real'(aw_times[first_aw+jobs-1] - aw_times[first_aw]) / (jobs - 1);
   $display("speed: mean %0.1f cycles per job over %0d jobs (target at most 20000)", mean, jobs);
   $display("speed: %0.1f cycles per job after the first, worst %0d", steady, worst);
   if (mean > 20000.0) fail("mean cycles per job above the target");
+  $display("speed: %0d jobs at the sweep cap, worst %0d cycles (target at most 28000)", capped,
+           worst_cap);
 
-  // M = L = 16 jobs, most of which stop at the sweep cap at this threshold
-  reconfigure(20, 0);
+  // straight-line fit of cycles on sweeps, an estimate only
+  for (int n = 1; n < jobs && first_aw + n < aw_times.size(); n++) begin
+    real x = real'(rec_field(sb.history[n], 48, 8));
+    real y = real'(aw_times[first_aw+n] - aw_times[first_aw+n-1]);
+    sum_x += x;
+    sum_y += y;
+    sum_xx += x * x;
+    sum_xy += x * y;
+    points += 1.0;
+  end
+  if (points > 1.0 && points * sum_xx != sum_x * sum_x) begin
+    real slope = (points * sum_xy - sum_x * sum_y) / (points * sum_xx - sum_x * sum_x);
+    real offset = (sum_y - slope * sum_x) / points;
+    $display("speed: %0.0f cycles per sweep, %0.0f at 10 sweeps by extrapolation (not measured)",
+             slope, offset + 10.0 * slope);
+  end
+  if (worst_cap > 28000) fail("a job at the sweep cap above the target");
+endtask
+
+// no register value forces the sweep cap, because off(A) can reach zero, so
+// M = L = 16 jobs are run at the largest threshold and each one that stops at
+// the cap is timed
+task automatic test_sweep_cap(input bit timed);
+  job_t job;
+  int unsigned capped = 0;
+  int unsigned first_aw;
+  int unsigned taken;
+  longint unsigned interval;
+  longint unsigned worst_cap = 0;
+
+  start_env("cfg_default.hex", 16, 64, 64);
   load_cases("speed_cap.hex");
-  sb.history.delete();
+  set_job_cfg(31, 0);
   first_aw = aw_times.size();
   foreach (cases[n]) begin
     job = cases[n];
@@ -1061,18 +1099,58 @@ task automatic test_speed();
     sb.expect_record(job.expect_rec, $sformatf("tag %h", job.tag));
   end
   doorbell(1'b0);
+  enable(1);
   collect(cases.size(), 64'd40_000 * cases.size(), taken);
-  for (int n = 1; n < cases.size() && first_aw + n < aw_times.size(); n++) begin
+  for (int n = 0; n < cases.size() && first_aw + n < aw_times.size(); n++) begin
     if ((rec_flags(sb.history[n]) & FlagSweepCap) != 0) begin
       capped++;
-      interval = aw_times[first_aw+n] - aw_times[first_aw+n-1];
-      if (interval > worst_cap) worst_cap = interval;
+      if (n > 0) begin
+        interval = aw_times[first_aw+n] - aw_times[first_aw+n-1];
+        if (interval > worst_cap) worst_cap = interval;
+      end
     end
   end
-  $display("speed: worst job at the sweep cap %0d cycles over %0d capped jobs (target at most 28000)",
-           worst_cap, capped);
-  if (capped == 0) fail("no job reached the sweep cap");
-  if (worst_cap > 28000) fail("a job at the sweep cap above the target");
+  $display("sweep cap: %0d of %0d jobs stopped at the cap", capped, cases.size());
+  if (capped == 0) fail("no job reached the sweep cap, so the cap is not covered");
+  if (timed) begin
+    $display("speed: worst job at the sweep cap %0d cycles (target at most 28000)", worst_cap);
+    if (worst_cap > 28000) fail("a job at the sweep cap above the target");
+  end
+endtask
+
+// The convergence test of ej_jac is forced false, so every job runs the ten
+// sweeps of the cap. This times the cap and checks that the flag is set and
+// the record still written, which no seeded input reaches on its own.
+task automatic test_sweep_cap_forced(input bit timed);
+  job_t job;
+  int unsigned first_aw;
+  int unsigned taken;
+  int unsigned jobs = timed ? 12 : 4;
+  longint unsigned interval;
+  longint unsigned worst_cap = 0;
+
+  start_env("cfg_default.hex", 16, 64, 64);
+  load_cases("speed.hex");
+  first_aw = aw_times.size();
+  force u_dut.u_jac.jac_converged = 1'b0;
+  for (int n = 0; n < jobs; n++) begin
+    job = cases[n%cases.size()];
+    place_job(job, 1'b0);
+    sb.expect_capped(job.tag, $sformatf("tag %h", job.tag));
+  end
+  doorbell(1'b0);
+  enable(1);
+  collect(jobs, 64'd40_000 * jobs, taken);
+  release u_dut.u_jac.jac_converged;
+  for (int n = 1; n < jobs && first_aw + n < aw_times.size(); n++) begin
+    interval = aw_times[first_aw+n] - aw_times[first_aw+n-1];
+    if (interval > worst_cap) worst_cap = interval;
+  end
+  $display("sweep cap forced: %0d jobs, worst %0d cycles between records", taken, worst_cap);
+  if (timed) begin
+    $display("speed: worst job at the sweep cap %0d cycles (target at most 28000)", worst_cap);
+    if (worst_cap > 28000) fail("a job at the sweep cap above the target");
+  end
 endtask
 
 task automatic run_test(input string name);
@@ -1091,6 +1169,10 @@ task automatic run_test(input string name);
     "every_m": test_every_m();
     "corners": test_corners();
     "speed": test_speed();
+    "sweep_cap": test_sweep_cap(1'b0);
+    "speed_cap": test_sweep_cap(1'b1);
+    "sweep_cap_forced": test_sweep_cap_forced(1'b0);
+    "speed_cap_forced": test_sweep_cap_forced(1'b1);
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

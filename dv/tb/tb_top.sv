@@ -263,7 +263,7 @@ module tb_top;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      b_okay <= 0;
+      b_okay  <= 0;
       b_error <= 0;
     end else if (bvalid && bready) begin
       if (bresp[1]) b_error <= b_error + 1;
@@ -285,9 +285,9 @@ module tb_top;
     end
   end
 
-  // Reference for the DONE level: the pending count is taken from OKAY write
-  // responses and the consumer writes of the test, and irq may trail it by
-  // up to nine cycles because of the register and timeout latencies.
+  // reference for the DONE level, with the pending count taken from OKAY write
+  // responses and the consumer writes of the test. irq may trail it by up to
+  // nine cycles because of the register and timeout latencies.
   bit done_check = 1'b0;
   int unsigned done_count = 1;
   int unsigned done_timeout = 0;
@@ -350,9 +350,9 @@ module tb_top;
     fail_count++;
   endfunction
 
-  // Register accesses are served by one process. Verilator inlines a task
-  // with timing at every call, so the driver's transfer must not be called
-  // from hundreds of places.
+  // register accesses are served by one process. Verilator inlines a task
+  // with timing at every call, and hundreds of inlined transfers made the
+  // testbench take half an hour to compile.
   bit apb_trace = 1'b0;
   bit apb_go = 1'b0;
   bit apb_lock = 1'b0;
@@ -369,16 +369,32 @@ module tb_top;
       wait (apb_go);
       u_apb.transfer(apb_write, apb_addr, apb_wdata, apb_strb, apb_prot, apb_rdata, apb_err);
       if (apb_trace)
-        $display("[%0d] apb %s %h data %h err %b", cycle, apb_write ? "write" : "read ", apb_addr,
-                 apb_write ? apb_wdata : apb_rdata, apb_err);
+        $display(
+            "[%0d] apb %s %h data %h err %b",
+            cycle,
+            apb_write ? "write" : "read ",
+            apb_addr,
+            apb_write ? apb_wdata : apb_rdata,
+            apb_err
+        );
       apb_go = 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (apb_trace && psel)
-      $display("[%0d] apb pins sel %b en %b wr %b addr %h wdata %h ready %b rdata %h err %b", cycle,
-               psel, penable, pwrite, paddr, pwdata, pready, prdata, pslverr);
+      $display(
+          "[%0d] apb pins sel %b en %b wr %b addr %h wdata %h ready %b rdata %h err %b",
+          cycle,
+          psel,
+          penable,
+          pwrite,
+          paddr,
+          pwdata,
+          pready,
+          prdata,
+          pslverr
+      );
   end
 
   task automatic apb(input logic write, input logic [EJ_APB_ADDR_W-1:0] addr,
@@ -425,8 +441,8 @@ module tb_top;
     logic [31:0] data;
     reg_read(addr, data);
     if ((data & mask) !== (expected & mask))
-      fail($sformatf("%s: register %h reads %h, expected %h (mask %h)", what, addr, data, expected,
-                     mask));
+      fail($sformatf(
+           "%s: register %h reads %h, expected %h (mask %h)", what, addr, data, expected, mask));
   endtask
 
   task automatic idle_cycles(input int unsigned count);
@@ -437,7 +453,7 @@ module tb_top;
   function automatic void reset_shadow();
     foreach (cfg[i]) cfg[i] = 0;
     cfg[CfgThresh] = 16;
-    cfg[CfgLoad] = 0;
+    cfg[CfgLoad]   = 0;
     for (int m = 0; m < 32; m++) cfg[CfgMap+m] = m;
     for (int i = 0; i < 128; i++) cfg[CfgCal+i] = CalUnity;
     urg_prod = 0;
@@ -456,7 +472,7 @@ module tb_top;
     rst_n <= 1'b1;
     reset_shadow();
     sb.pending.delete();
-    b_okay = 0;
+    b_okay  = 0;
     b_error = 0;
   endtask
 
@@ -464,7 +480,7 @@ module tb_top;
   task automatic set_job_cfg(input int thresh, input int load);
     reg_write(EJ_REG_JOB_CFG, 32'(thresh) | (32'(load) << EJ_JOB_CFG_LOAD_LSB));
     cfg[CfgThresh] = thresh;
-    cfg[CfgLoad] = load;
+    cfg[CfgLoad]   = load;
   endtask
 
   task automatic set_map(input int m, input int value);
@@ -481,11 +497,11 @@ module tb_top;
     set_job_cfg(image[CfgThresh], image[CfgLoad]);
     for (int m = 0; m < 32; m++) if (image[CfgMap+m] != cfg[CfgMap+m]) set_map(m, image[CfgMap+m]);
     for (int i = 0; i < 128; i++)
-    if (image[CfgCal+i] != cfg[CfgCal+i]) set_cal(i / 32, i % 32, image[CfgCal+i]);
+      if (image[CfgCal+i] != cfg[CfgCal+i]) set_cal(i / 32, i % 32, image[CfgCal+i]);
   endtask
 
   task automatic load_cfg(input string file, output cfg_t image);
-    logic [31:0] words[0:255];
+    logic [31:0] words[256];
     string path;
     if (!$value$plusargs("cases=%s", path)) path = "dv/tests/cases";
     foreach (words[i]) words[i] = 0;
@@ -493,7 +509,8 @@ module tb_top;
     foreach (image[i]) image[i] = int'(words[i]);
   endtask
 
-  task automatic setup_ring_body(input int ring, input longint unsigned base, input int unsigned size);
+  task automatic setup_ring_body(input int ring, input longint unsigned base,
+                                 input int unsigned size);
     logic [EJ_APB_ADDR_W-1:0] lo;
     case (ring)
       RingUrg: lo = EJ_REG_URG_BASE_LO;
@@ -546,7 +563,7 @@ module tb_top;
   endtask
 
   // scenario files
-  logic [31:0] words[0:65535];
+  logic [31:0] words[65536];
 
   task automatic load_cases_body(input string file);
     string path;
@@ -559,7 +576,7 @@ module tb_top;
     if (count == 0) fail($sformatf("no jobs in %s", file));
     for (int n = 0; n < count; n++) begin
       job_t job;
-      int base = 8 + 40 * n;
+      int   base = 8 + 40 * n;
       job.tag = words[base];
       job.l = words[base+1][7:0];
       job.m = words[base+1][15:8];
@@ -596,8 +613,7 @@ module tb_top;
     return (index + 1 == ring_size[ring]) ? 0 : index + 1;
   endfunction
 
-  // Writes the snapshot and descriptor into memory and takes the expected
-  // record from the model. The producer index is not moved here.
+  // memory image and expected record of one job, the doorbell is left to the caller
   task automatic place_job_body(inout job_t job, input bit urgent);
     int ring = urgent ? RingUrg : RingNrm;
     int unsigned prod = urgent ? urg_prod : nrm_prod;
@@ -611,10 +627,12 @@ module tb_top;
     do begin
       reg_read(urgent ? EJ_REG_URG_CONS : EJ_REG_NRM_CONS, cons);
       if (ring_next(ring, prod) == cons[9:0]) idle_cycles(64);
-    end while (ring_next(ring, prod) == cons[9:0]);
+    end while (ring_next(
+        ring, prod
+    ) == cons[9:0]);
 
     job.urgent = urgent;
-    job.index = prod;
+    job.index  = prod;
     if (job.snap_addr == 0) job.snap_addr = alloc_snap(4 * job.l);
     if (!job.raw_desc) pack_desc(job);
     for (int i = 0; i < 4 * job.l && i < 128; i++) u_mem.write_byte(job.snap_addr + i, job.snap[i]);
@@ -656,8 +674,7 @@ module tb_top;
     for (int unsigned i = 0; i < max_cycles && !irq; i++) @(posedge clk);
   endtask
 
-  // Takes records as they arrive and checks each one against the oldest
-  // expectation. Returns the number taken.
+  // record checks in arrival order
   task automatic collect_body(input int unsigned count, input longint unsigned max_cycles,
                               output int unsigned taken);
     longint unsigned start = cycle;
@@ -687,7 +704,7 @@ module tb_top;
     end
   endtask
 
-  // the larger helpers, each served by its own process for the same reason
+  // the larger tasks, each served by its own process for the same reason
   bit ring_go = 1'b0;
   bit ring_lock = 1'b0;
   int ring_arg;
@@ -726,14 +743,14 @@ module tb_top;
 
   task automatic load_cases(input string file);
     cases_file = file;
-    cases_go = 1'b1;
+    cases_go   = 1'b1;
     wait (!cases_go);
   endtask
 
-  bit place_go = 1'b0;
-  bit place_lock = 1'b0;
+  bit   place_go = 1'b0;
+  bit   place_lock = 1'b0;
   job_t place_arg;
-  bit place_urgent;
+  bit   place_urgent;
 
   initial begin
     forever begin
@@ -841,19 +858,20 @@ module tb_top;
   initial begin
     int unsigned seed;
     longint unsigned limit;
+    int flag;
     seed = 1;
     sb = new();
 
-    // Reset falls after time zero so that its assertion is an event, as it is
-    // for the flops of a real power-up.
+    // reset falls after time zero so that its assertion is an event for the
+    // flops, as at a real power-up
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     reset_shadow();
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke_m4";
     if ($value$plusargs("seed=%d", seed)) rng = (seed == 0) ? 32'h1234_5678 : seed;
     if ($value$plusargs("watchdog=%d", limit)) watchdog_limit = limit;
-    apb_trace = $test$plusargs("apb_trace");
-    sb.show = $test$plusargs("show_records");
+    if ($value$plusargs("apb_trace=%d", flag)) apb_trace = flag != 0;
+    if ($value$plusargs("show_records=%d", flag)) sb.show = flag != 0;
     $display("test %s seed %0d", test_name, seed);
     run_test(test_name);
     finish_test();
