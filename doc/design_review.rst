@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second time by reading alone. Each row is a
 failing case that a reviewer worked through, the fix taken into the plan or the
-specification, and the test or run that covers it. A row whose test column
-reads "not yet covered" has no passing test in the suite yet.
+specification, and the test or run that covers it. Rows 14 and 15 come from
+the second reading.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +24,7 @@ reads "not yet covered" has no passing test in the suite yet.
      - Every row of A and V is read, updated and written in every step. A
        skipped pair and the phantom's partner take the identity as their own
        rotation and still take the other pairs' rotations on their columns.
-     - not yet covered
+     - ``make test-jac`` (every M from 4 to 16, a skipped pair among rotating pairs, exact symmetry after every step) and ``make test-top-every_m``
    * - 2
      - The channel map is set for L = 32 (map[0] = 31) and a job with L = 8
        follows. Prep reads a snapshot channel that was never fetched, so the
@@ -32,7 +32,7 @@ reads "not yet covered" has no passing test in the suite yet.
      - serious
      - MALFORMED when any of the first L map entries is at or above L, checked
        against the running maximum that ej_reg keeps.
-     - not yet covered
+     - ``make test-top-desc_checks`` (a map entry at L - 1 and at L) and ``make test-top-rerun`` (a job run twice after different earlier jobs)
    * - 3
      - M = L = 16 without loading leaves 14 eigenvalues at zero or a few LSB
        below, and log2 has no value there. An all-zero snapshot has a zero
@@ -41,28 +41,28 @@ reads "not yet covered" has no passing test in the suite yet.
      - Eigenvalues below 1 LSB count as 1 LSB in MDL and the noise mean. A zero
        trace sets ZERO_SIGNAL, leaves A zero, skips Jacobi and the scan and
        reports K = 0.
-     - not yet covered
+     - ``make test-front`` (M = L for every M, an all-zero snapshot with and without loading), ``make test-back`` (zero signal, M = L) and ``make test-top-corners``
    * - 4
      - A 20-bit V with sin and 1 - cos rounded independently reaches
        max|V^T V - I| = 2^-13.9 in about one job in 400, and the trace drifts
        by up to 84 LSB of A.
      - serious
      - V is 21-bit Q1.20 and 1 - cos is 18-bit unsigned with LSB 2^-19.
-     - not yet covered
+     - ``make test-top-accuracy`` (200 seeded jobs against numpy.linalg.eigh on the bit-exact model) and ``make test-jac`` (max|V^T V - I| at most 2^-14 on every job)
    * - 5
      - D0 clamped at zero with D- = 0.20 and D+ = 0.21 gives a parabola vertex
        of -3e-5, so the reciprocal receives a negative operand.
      - serious
      - The vertex value is clamped at zero before the reciprocal, and zero
        gives the largest peak code.
-     - not yet covered
+     - ``make test-back`` (directed vertex case with D0 = 0 and unequal neighbours, compared with the model)
    * - 6
      - Every input at -32768 with M = 16 and L = 32 gives a trace of 2^40.09,
        which overflows a 40-bit accumulation, and loading makes it worse.
      - serious
      - The trace and the loaded diagonal are carried in 44 bits, and the
        exponent is taken from them.
-     - not yet covered
+     - ``make test-front`` (every input at -32768 and at +32767 with loading fields 0, 1 and 4) and ``make test-top-corners``
    * - 7
      - ABORT written three cycles after a descriptor read is issued. The record
        carries the tag at low read latency and no tag at high latency, so the
@@ -70,20 +70,20 @@ reads "not yet covered" has no passing test in the suite yet.
      - serious
      - Descriptor beats of accepted jobs are always captured. Only snapshot
        beats are discarded by the drain.
-     - not yet covered
+     - ``make test-top-abort`` (abort after a descriptor read, identical records over three wait patterns)
    * - 8
      - ABORT while idle. No last record is ever written, so ABORT_DONE never
        rises and ENABLE never clears.
      - serious
      - With no job in flight the abort completes at once.
-     - not yet covered
+     - ``make test-top-abort`` and ``make test-jobq`` (abort while idle)
    * - 9
      - 512 bins with a step of 1/128 span 4 in sine, so one source is reported
        twice.
      - serious
      - MALFORMED when (count - 1) x step reaches 2, checked with shifts and
        adds.
-     - not yet covered
+     - ``make test-top-desc_checks`` and ``make test-model`` (both sides of the span limit)
    * - 10
      - COAL_COUNT = 4 and six records. The handler reads the producer index
        after the fourth and clears DONE after the sixth is written, so the
@@ -91,39 +91,73 @@ reads "not yet covered" has no passing test in the suite yet.
      - minor
      - DONE follows the pending count (producer minus consumer index), so only
        consuming records clears it. A count of 0 acts as 1.
-     - not yet covered
+     - ``make test-top-coalesce`` (COAL_COUNT = 4 with six records and that handler sequence, and a count of 0)
    * - 11
      - A descriptor ring based at an address ending in 0xFF0 makes descriptor 0
        a burst across 4 KB.
      - minor
      - Ring bases ignore their low 5 bits (descriptor rings) or 6 bits (result
        ring).
-     - not yet covered
+     - ``make test-jobq`` (low base bits read back as zero) and the 4 KB assertion of the AXI memory model in every top-level test
    * - 12
      - The storage tally left out the prepared snapshot, which fits in neither
        snapshot buffer, and its operand selection.
      - minor
      - A 32-word prepared-snapshot register read through a shift window is
        added to the plan and the tally.
-     - not yet covered
+     - ``make synth`` area report (doc/synthesis.rst)
    * - 13
      - A CORDIC latency of 18 to 21 cycles makes a Jacobi step 110 to 127
        cycles, not 110.
      - minor
      - The budget is corrected. The targets still hold at the sweep cap.
-     - not yet covered
+     - ``make test-jac`` (122.2 cycles per step on average and 153 at worst at M = 16) and ``make test-top-speed``
    * - 14
      - M = L = 16 with automatic source count. One subarray gives a rank-2
        matrix, the fourteen clamped eigenvalues act as a very quiet noise
        floor, and MDL picks K = 2 for one source (K = 4 at L = M + 1).
      - serious
-     - Settled in the arithmetic specification (model order section).
-     - not yet covered
+     - MDL runs on the r = min(M, 2(L - M + 1)) largest eigenvalues only, with
+       r in place of M and k at most min(4, r - 1).
+     - ``make test-back`` (review_rank and review_rank_l17, compared with the model)
    * - 15
      - A full-circle grid (count x step = 2). The first and last bins are
        neighbours in phase, but the scan treats them as open ends, so a source
        between them is found twice and can displace a weaker source, and with
        K = 1 it is not refined.
      - serious
-     - Settled in the arithmetic specification (spectrum section).
-     - not yet covered
+     - When COUNT x STEP is exactly 2, the first and last bins are neighbours in
+       the minimum test and in the parabola, and the refined angle wraps.
+     - ``make test-back`` (review_wrap_k1 and review_wrap_k2, compared with the model)
+
+Departures from the plan
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Plan
+     - Specification and reason
+   * - A two-entry job context FIFO
+     - ej_jobq holds one context, because it fetches exactly one job ahead and
+       a second entry could never fill.
+   * - A rotation is skipped when a_pq = 0
+     - A pair is skipped when |a_pq| is below 4 LSB and its pivot is written as
+       zero. A rank-1 matrix at the largest threshold otherwise ran to the sweep
+       cap with max|V^T V - I| = 2^-12.95, above the 2^-14 target.
+   * - MDL over all M eigenvalues
+     - MDL over the r = min(M, 2(L - M + 1)) largest eigenvalues (row 14).
+   * - 18-bit steering vector
+     - The steering component enters the lanes as a 24-bit Q2.21 operand and
+       the eigenvector as an 18-bit Q1.17 operand, so one lane serves two
+       eigenvectors and the squares are exact.
+   * - Prep in about 40 cycles, covariance in 17 groups
+     - Prep takes 55 cycles at L = 32 because the calibration table gives one
+       word a cycle. The covariance takes 18 groups (338 to 341 cycles at
+       M = 16, L = 32) because column pairs are aligned, which keeps the
+       operand multiplexers at 8 to 1. The job budget still holds.
+   * - The sweep cap reached by hard matrices
+     - With exact zeros in the diagonal blocks off(A) reaches zero within 8
+       sweeps for every matrix tried, so the cap is tested by forcing the
+       convergence test false.
