@@ -40,7 +40,7 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 
 ci:
-	@dv/ci.sh lint elab $(TESTS) formal $(MUTANTS)
+	@dv/ci.sh lint elab $(TESTS) formal coverage $(MUTANTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,698 @@
+// job level, at the record handshake and the bus ports
+module ej_cover_top (
+    input logic clk,
+    input logic rst_n,
+    input logic rst_n_sync,
+    input logic psel,
+    input logic irq,
+    input logic record,
+    input logic [2:0] code,
+    input logic [2:0] flag,
+    input logic [4:0] m,
+    input logic [5:0] l,
+    input logic [2:0] kreq,
+    input logic [2:0] k,
+    input logic abort_req,
+    input logic [4:0] own,
+    input logic busy,
+    input logic rec_done,
+    input logic rec_err
+);
+
+  `include "ej_defs.vh"
+
+  logic record_ok;
+  logic abort_start;
+  logic abort_before;
+
+  assign record_ok = record && code == EJ_CODE_OK;
+  assign abort_start = abort_req && !abort_before;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_before <= 1'b0;
+    else abort_before <= abort_req;
+  end
+
+  covergroup cg_record;
+    code: coverpoint code {
+      bins ok = {EJ_CODE_OK};
+      bins malformed = {EJ_CODE_MALFORMED};
+      bins desc_error = {EJ_CODE_DESC_ERROR};
+      bins snap_error = {EJ_CODE_SNAP_ERROR};
+      bins aborted = {EJ_CODE_ABORTED};
+    }
+  endgroup
+
+  covergroup cg_record_ok;
+    m: coverpoint m {
+      bins m4 = {4};
+      bins m5 = {5};
+      bins m6 = {6};
+      bins m7 = {7};
+      bins m8 = {8};
+      bins m9 = {9};
+      bins m10 = {10};
+      bins m11 = {11};
+      bins m12 = {12};
+      bins m13 = {13};
+      bins m14 = {14};
+      bins m15 = {15};
+      bins m16 = {16};
+    }
+    k: coverpoint k {
+      bins k0 = {0};
+      bins k1 = {1};
+      bins k2 = {2};
+      bins k3 = {3};
+      bins k4 = {4};
+    }
+    kreq: coverpoint kreq {
+      bins auto_k = {0};
+      bins given = {[1 : 4]};
+    }
+  endgroup
+
+  cg_record record_codes = new();
+  cg_record_ok record_results = new();
+
+  always @(posedge clk) begin
+    if (record) record_codes.sample();
+    if (record_ok) record_results.sample();
+  end
+
+  // status flags and corner cases
+  cp_top_sweep_cap : cover property (@(posedge clk) record_ok && flag[EJ_FLAG_SWEEP_CAP]);
+  cp_top_fewer_peaks : cover property (@(posedge clk) record_ok && flag[EJ_FLAG_FEWER_PEAKS]);
+  cp_top_zero_signal : cover property (@(posedge clk) record_ok && flag[EJ_FLAG_ZERO_SIGNAL]);
+  cp_top_m_equals_l : cover property (@(posedge clk) record_ok && {1'b0, m} == l);
+  cp_top_m_below_l : cover property (@(posedge clk) record_ok && {1'b0, m} + 6'd1 == l);
+
+  // abort against the owner of the chain
+  cp_top_abort_prep : cover property (@(posedge clk) abort_start && own[EJ_OWN_PREP]);
+  cp_top_abort_cov : cover property (@(posedge clk) abort_start && own[EJ_OWN_COV]);
+  cp_top_abort_jac : cover property (@(posedge clk) abort_start && own[EJ_OWN_JAC]);
+  cp_top_abort_mdl : cover property (@(posedge clk) abort_start && own[EJ_OWN_MDL]);
+  cp_top_abort_spec : cover property (@(posedge clk) abort_start && own[EJ_OWN_SPEC]);
+
+  // records, interrupt and reset
+  cp_top_rec_error : cover property (@(posedge clk) rec_done && rec_err);
+  cp_top_irq : cover property (@(posedge clk) ##1 irq && !$past(irq));
+  cp_top_reset_busy : cover property (@(posedge clk) rst_n && busy ##1 !rst_n);
+  cp_top_apb_in_reset : cover property (@(posedge clk) psel && !rst_n_sync);
+  cp_top_apb_after_reset : cover property (@(posedge clk) !rst_n_sync ##1 rst_n_sync && psel);
+
+endmodule
+
+// registers, interrupt coalescing
+module ej_cover_reg (
+    input logic clk,
+    input logic rst_n,
+    input logic config_locked_write,
+    input logic partial_write,
+    input logic unmapped,
+    input logic res_cons_bad,
+    input logic cal_stall,
+    input logic done,
+    input logic [10:0] coal_count,
+    input logic [9:0] pending,
+    input logic error_clear,
+    input logic wr_err,
+    input logic map_walk,
+    input logic enable_write,
+    input logic abort,
+    input logic busy
+);
+
+  logic done_rise;
+  logic done_before;
+  logic abort_before;
+
+  assign done_rise = done && !done_before;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_before  <= 1'b0;
+      abort_before <= 1'b0;
+    end else begin
+      done_before  <= done;
+      abort_before <= abort;
+    end
+  end
+
+  cp_reg_config_locked : cover property (@(posedge clk) disable iff (!rst_n) config_locked_write);
+  cp_reg_partial_write : cover property (@(posedge clk) disable iff (!rst_n) partial_write);
+  cp_reg_unmapped : cover property (@(posedge clk) disable iff (!rst_n) unmapped);
+  cp_reg_res_cons_bad : cover property (@(posedge clk) disable iff (!rst_n) res_cons_bad);
+  cp_reg_cal_stall : cover property (@(posedge clk) disable iff (!rst_n) cal_stall);
+  cp_reg_done_count : cover property (@(posedge clk) disable iff (!rst_n)
+      done_rise && coal_count > 1 && {1'b0, pending} >= coal_count);
+  cp_reg_done_count_zero : cover property (@(posedge clk) disable iff (!rst_n)
+      done_rise && coal_count == 0);
+  cp_reg_done_timeout : cover property (@(posedge clk) disable iff (!rst_n)
+      done_rise && {1'b0, pending} < coal_count);
+  cp_reg_done_consumed : cover property (@(posedge clk) disable iff (!rst_n)
+      !done && done_before && pending == 0);
+  cp_reg_error_clear_race : cover property (@(posedge clk) disable iff (!rst_n)
+      error_clear && wr_err);
+  cp_reg_map_then_enable : cover property (@(posedge clk) disable iff (!rst_n)
+      map_walk && enable_write);
+  cp_reg_abort_idle : cover property (@(posedge clk) disable iff (!rst_n)
+      abort && !abort_before && !busy);
+
+endmodule
+
+// fetch, descriptor checks, ring choice and abort
+module ej_cover_jobq (
+    input logic clk,
+    input logic rst_n,
+    input logic check_done,
+    input logic malformed,
+    input logic m_bad,
+    input logic l_bad,
+    input logic k_bad,
+    input logic calset_bad,
+    input logic count_bad,
+    input logic span_bad,
+    input logic span_near,
+    input logic map_bad,
+    input logic format_bad,
+    input logic desc_error,
+    input logic snap_error,
+    input logic abort,
+    input logic aborting,
+    input logic idle,
+    input logic desc_wait,
+    input logic checking,
+    input logic snap_wait,
+    input logic ready,
+    input logic in_flight,
+    input logic pick_starved,
+    input logic pick_urgent,
+    input logic ring_wrap,
+    input logic both_buffers,
+    input logic stop
+);
+
+  logic abort_start;
+
+  assign abort_start = abort && !aborting;
+
+  cp_jobq_check_m : cover property (@(posedge clk) disable iff (!rst_n) check_done && m_bad);
+  cp_jobq_check_l : cover property (@(posedge clk) disable iff (!rst_n) check_done && l_bad);
+  cp_jobq_check_k : cover property (@(posedge clk) disable iff (!rst_n) check_done && k_bad);
+  cp_jobq_check_calset : cover property (@(posedge clk) disable iff (!rst_n)
+      check_done && calset_bad);
+  cp_jobq_check_count : cover property (@(posedge clk) disable iff (!rst_n)
+      check_done && count_bad);
+  cp_jobq_check_span : cover property (@(posedge clk) disable iff (!rst_n)
+      check_done && span_bad);
+  cp_jobq_check_map : cover property (@(posedge clk) disable iff (!rst_n) check_done && map_bad);
+  cp_jobq_check_format : cover property (@(posedge clk) disable iff (!rst_n)
+      check_done && format_bad);
+  cp_jobq_span_edge_ok : cover property (@(posedge clk) disable iff (!rst_n)
+      check_done && !malformed && span_near);
+  cp_jobq_span_edge_bad : cover property (@(posedge clk) disable iff (!rst_n)
+      check_done && span_bad && span_near);
+  cp_jobq_desc_error : cover property (@(posedge clk) disable iff (!rst_n) desc_error);
+  cp_jobq_snap_error : cover property (@(posedge clk) disable iff (!rst_n) snap_error);
+
+  cp_jobq_abort_idle : cover property (@(posedge clk) disable iff (!rst_n)
+      abort_start && !in_flight);
+  cp_jobq_abort_fetch_idle : cover property (@(posedge clk) disable iff (!rst_n)
+      abort_start && in_flight && idle);
+  cp_jobq_abort_desc_wait : cover property (@(posedge clk) disable iff (!rst_n)
+      abort_start && desc_wait);
+  cp_jobq_abort_check : cover property (@(posedge clk) disable iff (!rst_n)
+      abort_start && checking);
+  cp_jobq_abort_snap_wait : cover property (@(posedge clk) disable iff (!rst_n)
+      abort_start && snap_wait);
+  cp_jobq_abort_ready : cover property (@(posedge clk) disable iff (!rst_n)
+      abort_start && ready);
+  cp_jobq_abort_malformed : cover property (@(posedge clk) disable iff (!rst_n)
+      check_done && malformed && aborting);
+
+  cp_jobq_pick_starved : cover property (@(posedge clk) disable iff (!rst_n) pick_starved);
+  cp_jobq_pick_urgent : cover property (@(posedge clk) disable iff (!rst_n) pick_urgent);
+  cp_jobq_ring_wrap : cover property (@(posedge clk) disable iff (!rst_n) ring_wrap);
+  cp_jobq_both_buffers : cover property (@(posedge clk) disable iff (!rst_n) both_buffers);
+  cp_jobq_stop : cover property (@(posedge clk) disable iff (!rst_n) stop);
+
+endmodule
+
+// bus errors, bursts and the abort drain
+module ej_cover_dma (
+    input logic clk,
+    input logic rst_n,
+    input logic r_beat,
+    input logic [1:0] rresp,
+    input logic b_beat,
+    input logic [1:0] bresp,
+    input logic split,
+    input logic [3:0] outstanding,
+    input logic beat_dropped
+);
+
+  `include "ej_defs.vh"
+
+  cp_dma_r_slverr : cover property (@(posedge clk) disable iff (!rst_n)
+      r_beat && rresp == EJ_AXI_RESP_SLVERR);
+  cp_dma_r_decerr : cover property (@(posedge clk) disable iff (!rst_n)
+      r_beat && rresp == EJ_AXI_RESP_DECERR);
+  cp_dma_r_exokay : cover property (@(posedge clk) disable iff (!rst_n)
+      r_beat && rresp == EJ_AXI_RESP_EXOKAY);
+  cp_dma_b_slverr : cover property (@(posedge clk) disable iff (!rst_n)
+      b_beat && bresp == EJ_AXI_RESP_SLVERR);
+  cp_dma_b_decerr : cover property (@(posedge clk) disable iff (!rst_n)
+      b_beat && bresp == EJ_AXI_RESP_DECERR);
+  cp_dma_split_4k : cover property (@(posedge clk) disable iff (!rst_n) split);
+  cp_dma_outstanding_max : cover property (@(posedge clk) disable iff (!rst_n)
+      outstanding == EJ_AXI_OUTSTANDING);
+  cp_dma_abort_drop : cover property (@(posedge clk) disable iff (!rst_n) beat_dropped);
+
+endmodule
+
+// result ring
+module ej_cover_res (
+    input logic clk,
+    input logic rst_n,
+    input logic waiting,
+    input logic ring_full,
+    input logic size_zero
+);
+
+  cp_res_ring_full : cover property (@(posedge clk) disable iff (!rst_n)
+      waiting && ring_full && !size_zero);
+
+endmodule
+
+// preparation
+module ej_cover_prep (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic [1:0] calset
+);
+
+  covergroup cg_prep;
+    calset: coverpoint calset {
+      bins set0 = {0};
+      bins set1 = {1};
+      bins set2 = {2};
+      bins set3 = {3};
+    }
+  endgroup
+
+  cg_prep prep_sets = new();
+
+  always @(posedge clk) begin
+    if (rst_n && start) prep_sets.sample();
+  end
+
+endmodule
+
+// covariance
+module ej_cover_cov (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic [5:0] subarrays,
+    input logic [5:0] load,
+    input logic zero
+);
+
+  cp_cov_no_smoothing : cover property (@(posedge clk) disable iff (!rst_n)
+      start && subarrays == 1);
+  cp_cov_max_smoothing : cover property (@(posedge clk) disable iff (!rst_n)
+      start && subarrays == 29);
+  cp_cov_loading : cover property (@(posedge clk) disable iff (!rst_n) start && load != 0);
+  cp_cov_zero_trace : cover property (@(posedge clk) disable iff (!rst_n) zero);
+
+endmodule
+
+// eigensolver sequencer
+module ej_cover_jac (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic [4:0] m,
+    input logic sweep_cap,
+    input logic first_sweep_done,
+    input logic abort_step,
+    input logic bypass
+);
+
+  covergroup cg_jac;
+    m: coverpoint m {
+      bins m4 = {4};
+      bins m5 = {5};
+      bins m6 = {6};
+      bins m7 = {7};
+      bins m8 = {8};
+      bins m9 = {9};
+      bins m10 = {10};
+      bins m11 = {11};
+      bins m12 = {12};
+      bins m13 = {13};
+      bins m14 = {14};
+      bins m15 = {15};
+      bins m16 = {16};
+    }
+  endgroup
+
+  cg_jac jac_sizes = new();
+
+  always @(posedge clk) begin
+    if (rst_n && start) jac_sizes.sample();
+  end
+
+  cp_jac_sweep_cap : cover property (@(posedge clk) disable iff (!rst_n) sweep_cap);
+  cp_jac_one_sweep : cover property (@(posedge clk) disable iff (!rst_n) first_sweep_done);
+  cp_jac_abort_step : cover property (@(posedge clk) disable iff (!rst_n) abort_step);
+  cp_jac_bypass : cover property (@(posedge clk) disable iff (!rst_n) bypass);
+
+endmodule
+
+// rotation angles
+module ej_cover_jac_angle (
+    input logic clk,
+    input logic rst_n,
+    input logic own,
+    input logic phantom,
+    input logic [7:0] skip,
+    input logic [7:0] cand,
+    input logic vector_issue,
+    input logic [23:0] vector_x,
+    input logic [23:0] vector_y,
+    input logic diff_sat
+);
+
+  cp_ang_phantom : cover property (@(posedge clk) disable iff (!rst_n) own && phantom);
+  cp_ang_skip : cover property (@(posedge clk) disable iff (!rst_n) own && skip != 0);
+  cp_ang_skip_mixed : cover property (@(posedge clk) disable iff (!rst_n)
+      own && skip != 0 && cand != 0);
+  cp_ang_quarter_turn : cover property (@(posedge clk) disable iff (!rst_n)
+      vector_issue && vector_x == 0 && vector_y != 0);
+  cp_ang_diff_sat : cover property (@(posedge clk) disable iff (!rst_n) diff_sat);
+
+endmodule
+
+// shared cordic
+module ej_cover_cordic (
+    input logic clk,
+    input logic rst_n,
+    input logic valid,
+    input logic [1:0] op,
+    input logic gain,
+    input logic [23:0] x,
+    input logic [23:0] y
+);
+
+  `include "ej_defs.vh"
+
+  covergroup cg_cordic;
+    op: coverpoint op {
+      bins rotate = {EJ_COR_OP_ROTATE};
+      bins vector = {EJ_COR_OP_VECTOR};
+      bins recip = {EJ_COR_OP_RECIP};
+    }
+    gain: coverpoint gain {
+      bins one = {1'b0};
+      bins two = {1'b1};
+    }
+  endgroup
+
+  cg_cordic cordic_ops = new();
+
+  always @(posedge clk) begin
+    if (rst_n && valid) cordic_ops.sample();
+  end
+
+  cp_cordic_back_to_back : cover property (@(posedge clk) disable iff (!rst_n)
+      valid ##1 valid);
+  cp_cordic_vector_zero : cover property (@(posedge clk) disable iff (!rst_n)
+      valid && op == EJ_COR_OP_VECTOR && x == 0 && y == 0);
+  cp_cordic_vector_x_negative : cover property (@(posedge clk) disable iff (!rst_n)
+      valid && op == EJ_COR_OP_VECTOR && x[23]);
+
+endmodule
+
+// lanes
+module ej_cover_rot (
+    input logic clk,
+    input logic rst_n,
+    input logic valid,
+    input logic [1:0] op,
+    input logic vsat,
+    input logic saturated
+);
+
+  `include "ej_defs.vh"
+
+  covergroup cg_rot;
+    op: coverpoint op {
+      bins rotate = {EJ_ROT_OP_ROTATE};
+      bins cmul = {EJ_ROT_OP_CMUL};
+      bins dot = {EJ_ROT_OP_DOT};
+      bins dotacc = {EJ_ROT_OP_DOTACC};
+    }
+  endgroup
+
+  cg_rot rot_ops = new();
+
+  always @(posedge clk) begin
+    if (rst_n && valid) rot_ops.sample();
+  end
+
+  cp_rot_back_to_back : cover property (@(posedge clk) disable iff (!rst_n) valid ##1 valid);
+  cp_rot_vsat : cover property (@(posedge clk) disable iff (!rst_n) valid && vsat);
+  cp_rot_saturated : cover property (@(posedge clk) disable iff (!rst_n) saturated);
+
+endmodule
+
+// model order
+module ej_cover_mdl (
+    input logic clk,
+    input logic rst_n,
+    input logic hand_off,
+    input logic automatic_k
+);
+
+  cp_mdl_automatic : cover property (@(posedge clk) disable iff (!rst_n)
+      hand_off && automatic_k);
+  cp_mdl_given : cover property (@(posedge clk) disable iff (!rst_n) hand_off && !automatic_k);
+
+endmodule
+
+// spectrum peak refinement
+module ej_cover_spec (
+    input logic clk,
+    input logic rst_n,
+    input logic vertex_back,
+    input logic vertex_negative
+);
+
+  cp_spec_vertex_clamp : cover property (@(posedge clk) disable iff (!rst_n)
+      vertex_back && vertex_negative);
+
+endmodule
+
+// spectrum minima
+module ej_cover_spec_min (
+    input logic clk,
+    input logic rst_n,
+    input logic first_bin,
+    input logic last_bin,
+    input logic wrap_bin,
+    input logic single_bin,
+    input logic flat_pair,
+    input logic candidate
+);
+
+  cp_min_first_bin : cover property (@(posedge clk) disable iff (!rst_n) first_bin && candidate);
+  cp_min_last_bin : cover property (@(posedge clk) disable iff (!rst_n) last_bin && candidate);
+  cp_min_wrap : cover property (@(posedge clk) disable iff (!rst_n) wrap_bin && candidate);
+  cp_min_single_bin : cover property (@(posedge clk) disable iff (!rst_n)
+      single_bin && candidate);
+  cp_min_flat_pair : cover property (@(posedge clk) disable iff (!rst_n) flat_pair && candidate);
+
+endmodule
+
+bind ej_top ej_cover_top u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rst_n_sync(rst_n_sync),
+    .psel(psel),
+    .irq(irq),
+    .record(spec_ctx_valid && res_ctx_ready),
+    .code(spec_ctx[EJ_X_CODE_LSB+:EJ_CODE_W]),
+    .flag(spec_ctx[EJ_X_FLAG_LSB+:EJ_FLAG_W]),
+    .m(spec_ctx[EJ_X_M_LSB+:EJ_M_W]),
+    .l(spec_ctx[EJ_X_L_LSB+:EJ_L_W]),
+    .kreq(spec_ctx[EJ_X_KREQ_LSB+:EJ_K_W]),
+    .k(spec_ctx[EJ_X_K_LSB+:EJ_K_W]),
+    .abort_req(jobq_abort),
+    .own(own),
+    .busy(jobq_busy),
+    .rec_done(dma_rec_done_valid),
+    .rec_err(dma_rec_done_err)
+);
+
+bind ej_reg ej_cover_reg u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .config_locked_write(apb_access && pwrite_i && hit_config && config_locked),
+    .partial_write(apb_access && pwrite_i && pstrb_i != 4'hf),
+    .unmapped(apb_access && !hit_any),
+    .res_cons_bad(apb_access && pwrite_i && hit_res_cons && res_cons_bad),
+    .cal_stall(cal_stall),
+    .done(done_q),
+    .coal_count(coal_count_q),
+    .pending(pending_q),
+    .error_clear(apb_access && pwrite_i && hit_irq_status && pwdata_i[EJ_IRQ_ERROR]),
+    .wr_err(res_wr_err_i),
+    .map_walk(walk_q),
+    .enable_write(apb_access && pwrite_i && hit_ctrl && pwdata_i[EJ_CTRL_ENABLE]),
+    .abort(abort_q),
+    .busy(jobq_busy_i)
+);
+
+bind ej_jobq ej_cover_jobq u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .check_done(check_done),
+    .malformed(malformed),
+    .m_bad(m_bad),
+    .l_bad(l_bad),
+    .k_bad(k_bad),
+    .calset_bad(calset_bad),
+    .count_bad(count_bad),
+    .span_bad(span_bad),
+    .span_near((span_acc_q < 25'h10000 + {9'd0, step_q}) &&
+               (span_acc_q + {9'd0, step_q} >= 25'h10000)),
+    .map_bad(map_bad),
+    .format_bad(format_bad_q),
+    .desc_error(desc_done && dma_desc_rsp_err_i),
+    .snap_error(snap_done && dma_snap_done_err_i),
+    .abort(reg_abort_i),
+    .aborting(aborting_q),
+    .idle(state_q == ST_IDLE),
+    .desc_wait(state_q == ST_DESC_WAIT),
+    .checking(state_q == ST_CHECK),
+    .snap_wait(state_q == ST_SNAP_WAIT),
+    .ready(state_q == ST_READY),
+    .in_flight(accepted_q != 0),
+    .pick_starved(fetch_start && starved && urg_ready),
+    .pick_urgent(fetch_start && urg_ready && nrm_ready && !starved),
+    .ring_wrap(desc_done && cons_next == 0),
+    .both_buffers(buf_busy_q == 2'b11),
+    .stop(res_wr_err_i)
+);
+
+bind ej_dma ej_cover_dma u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .r_beat(axi_rvalid_i && axi_rready_o),
+    .rresp(axi_rresp_i),
+    .b_beat(axi_bvalid_i && axi_bready_o),
+    .bresp(axi_bresp_i),
+    .split(split_valid_q),
+    .outstanding(trk_cnt_q),
+    .beat_dropped(r_valid_s1 && !r_desc_s1 && jobq_abort_i)
+);
+
+bind ej_res ej_cover_res u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .waiting(spec_ctx_valid_i && res_live_q && !res_busy_q),
+    .ring_full(ring_full),
+    .size_zero(reg_res_size_i == 0)
+);
+
+bind ej_prep ej_cover_prep u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(prep_accept && prep_in_ok),
+    .calset(jobq_ctx_i[EJ_X_CALSET_LSB+:EJ_CALSET_W])
+);
+
+bind ej_cov ej_cover_cov u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(cov_accept && cov_in_ok),
+    .subarrays(prep_ctx_i[EJ_X_L_LSB+:EJ_L_W] - {1'b0, prep_ctx_i[EJ_X_M_LSB+:EJ_M_W]} + 6'd1),
+    .load(reg_load_i),
+    .zero(cov_handoff && cov_ctx_q[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL])
+);
+
+bind ej_jac ej_cover_jac u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(jac_state_q == S_IDLE && cov_ctx_valid_i &&
+           cov_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK &&
+           !cov_ctx_i[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL]),
+    .m(jac_ctx_m),
+    .sweep_cap(jac_state_q == S_OFF_WAIT && off_valid_q && !jac_converged &&
+               jac_sweeps_q == EJ_SWEEP_MAX - 1),
+    .first_sweep_done(jac_state_q == S_OFF_WAIT && off_valid_q && jac_converged &&
+                      jac_sweeps_q == 0),
+    .abort_step(jac_state_q == S_STEP && step_ready && jobq_abort_i),
+    .bypass(jac_state_q == S_IDLE && cov_ctx_valid_i &&
+            cov_ctx_i[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL])
+);
+
+bind ej_jac_angle ej_cover_jac_angle u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .own(ang_own_i),
+    .phantom(ang_phantom_i && ang_valid_i[0]),
+    .skip(ang_skip),
+    .cand(ang_cand),
+    .vector_issue(ang_vec_fire && !ang_clear_i),
+    .vector_x(ang_vec_x_q),
+    .vector_y(ang_vec_y_q),
+    .diff_sat(ang_sel_valid_q && ang_vec_free && ang_diff[DIFF_W-1] != ang_diff[DIFF_W-2])
+);
+
+bind ej_cordic ej_cover_cordic u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(cor_valid_i),
+    .op(cor_op_i),
+    .gain(cor_gain_i),
+    .x(cor_x_i),
+    .y(cor_y_i)
+);
+
+bind ej_rot ej_cover_rot u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(rot_valid_i),
+    .op(rot_op_i),
+    .vsat(rot_vsat_i),
+    .saturated(rot_sat_flag_s4 != 0 && rot_valid_s4)
+);
+
+bind ej_mdl ej_cover_mdl u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .hand_off(mdl_hand_off && mdl_ctx_code == EJ_CODE_OK),
+    .automatic_k(mdl_automatic_q)
+);
+
+bind ej_spec ej_cover_spec u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .vertex_back(spec_vtx_back),
+    .vertex_negative(spec_vertex_diff[EJ_A_W+1])
+);
+
+bind ej_spec_min ej_cover_spec_min u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .first_bin(min_valid_s4 && min_received_q == 1 && !min_wrap_i),
+    .last_bin(min_end_q == END_LAST && !min_wrap_i && !min_single),
+    .wrap_bin(min_end_q == END_FIRST),
+    .single_bin(min_end_q == END_LAST && min_single),
+    .flat_pair(min_fine_d && min_dc_d == min_dp_d),
+    .candidate(min_cand_d)
+);
