@@ -243,7 +243,7 @@ def corner_jobs(rng):
 
 
 def cap_jobs(rng, tag, count):
-    """M = L = 16 jobs. Most of them reach the sweep cap at THRESH = 20."""
+    """M = L = 16 jobs without smoothing, which need the most sweeps."""
     return [make_job(rng, tag + n, 16, 16, 2, int(rng.integers(1, 5)), 256, start=-32640,
                      step=255, snr_db=rng.uniform(0, 40)) for n in range(count)]
 

@@ -31,7 +31,7 @@ module ej_apb_drv #(
     pprot = '0;
   end
 
-  // Pins change at the falling edge, away from the sampling edge. Verilator can
+  // pins change at the falling edge, away from the sampling edge. Verilator can
   // commit the nonblocking writes of two transfers that meet in one time step
   // in the wrong order, which lost every setup phase after the first.
   bit active = 1'b0;
@@ -43,8 +43,8 @@ module ej_apb_drv #(
     end
   end
 
-  // A transfer called right after a rising edge has its setup phase sampled at
-  // the next one, so an access can begin in the first cycle after reset.
+  // a transfer called right after a rising edge has its setup phase sampled at
+  // the next one, so an access can begin in the first cycle after reset
   task automatic transfer(input logic write, input logic [ADDR_W-1:0] addr,
                           input logic [DATA_W-1:0] data, input logic [DATA_W/8-1:0] strb,
                           input logic [2:0] prot, output logic [DATA_W-1:0] rdata,
@@ -52,7 +52,7 @@ module ej_apb_drv #(
     int unsigned waited = 0;
 
     while (busy) @(posedge clk);
-    busy = 1'b1;
+    busy   = 1'b1;
     active = 1'b1;
 
     // setup
@@ -77,10 +77,10 @@ module ej_apb_drv #(
     if (!pready) begin
       $error("ej_apb_drv: no PREADY after %0d cycles at %h", timeout_cycles, addr);
       rdata = 'x;
-      err = 1'b1;
+      err   = 1'b1;
     end else begin
       rdata = prdata;
-      err = pslverr;
+      err   = pslverr;
     end
 
     active = 1'b0;

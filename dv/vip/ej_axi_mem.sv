@@ -124,8 +124,8 @@ module ej_axi_mem #(
   endfunction
 
   function automatic void set_waits(int unsigned seed, int unsigned pct, int unsigned delay_max);
-    rng_state = (seed == 0) ? 32'h1 : seed;
-    stall_pct = pct;
+    rng_state   = (seed == 0) ? 32'h1 : seed;
+    stall_pct   = pct;
     b_delay_max = delay_max;
   endfunction
 
@@ -264,7 +264,7 @@ module ej_axi_mem #(
     else $error("ej_axi_mem: WLAST on beat %0d of a %0d-beat burst", last_at, burst.len + 1);
 
     for (int beat = 0; beat <= last_at && hit < 0; beat++)
-      hit = fault_match(burst.addr + beat * BeatBytes, 1'b0);
+    hit = fault_match(burst.addr + beat * BeatBytes, 1'b0);
     resp = fault_take(hit);
     if (resp == RespOkay) begin
       for (int beat = 0; beat <= last_at; beat++) begin
@@ -278,9 +278,9 @@ module ej_axi_mem #(
     end
     for (int beat = 0; beat <= last_at; beat++) void'(w_queue.pop_front());
 
-    response.id = burst.id;
+    response.id   = burst.id;
     response.resp = resp;
-    response.due = cycle + ((b_delay_max == 0) ? 0 : (next_rand() % (b_delay_max + 1)));
+    response.due  = cycle + ((b_delay_max == 0) ? 0 : (next_rand() % (b_delay_max + 1)));
     b_queue.push_back(response);
     wr_bursts++;
   endfunction
@@ -362,8 +362,8 @@ module ej_axi_mem #(
           rd_next <= (next == rd_queue[0].len) ? 0 : next + 1;
           if (resp != RespOkay) rd_error_beats++;
         end else begin
-          rvalid <= 1'b0;
-          rlast <= 1'b0;
+          rvalid  <= 1'b0;
+          rlast   <= 1'b0;
           rd_next <= next;
         end
       end
@@ -383,7 +383,7 @@ module ej_axi_mem #(
       // ready for the next cycle
       arready <= (rd_queue.size() < QUEUE_DEPTH) && willing();
       awready <= (aw_queue.size() < QUEUE_DEPTH) && willing();
-      wready <= (w_queue.size() < QUEUE_DEPTH * (WR_LEN + 1)) && willing();
+      wready  <= (w_queue.size() < QUEUE_DEPTH * (WR_LEN + 1)) && willing();
     end
   end
 
@@ -392,22 +392,25 @@ module ej_axi_mem #(
   assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid)
   else $error("ej_axi_mem: ARVALID dropped before ARREADY");
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=>
-      $stable({arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos}))
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> $stable(
+      {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos}
+  ))
   else $error("ej_axi_mem: AR payload changed while waiting");
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid)
   else $error("ej_axi_mem: AWVALID dropped before AWREADY");
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=>
-      $stable({awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos}))
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> $stable(
+      {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos}
+  ))
   else $error("ej_axi_mem: AW payload changed while waiting");
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid)
   else $error("ej_axi_mem: WVALID dropped before WREADY");
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=>
-      $stable({wdata, wstrb, wlast}))
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> $stable(
+      {wdata, wstrb, wlast}
+  ))
   else $error("ej_axi_mem: W payload changed while waiting");
 
   // bursts as the block issues them

@@ -50,10 +50,22 @@ module ej_bus_chk (
   default clocking cb @(posedge clk);
   endclocking
 
+  // flops that start in a random state see no reset edge when the reset
+  // synchronizer also starts low, so they are reset by the first clock edge.
+  // The reset values are checked from the second edge on.
+  logic powered;
+
+  always @(posedge clk) powered <= 1'b1;
+
+  initial powered = 1'b0;
+
   // apb slave
   a_apb_idle_in_reset :
-  assert property (!rst_n |-> !pready && !pslverr && prdata == '0)
-  else $error("ej_bus_chk: APB response driven in reset");
+  assert property (powered && !rst_n |-> !pready && !pslverr && prdata == '0)
+  else
+    $error(
+        "ej_bus_chk: APB response in reset, pready %b pslverr %b prdata %h", pready, pslverr, prdata
+    );
   a_apb_ready_known :
   assert property (disable iff (!rst_n) psel && penable |-> !$isunknown(pready))
   else $error("ej_bus_chk: PREADY unknown in an access phase");
@@ -62,7 +74,9 @@ module ej_bus_chk (
   else $error("ej_bus_chk: PSLVERR unknown at completion");
   a_apb_rdata_known :
   assert property (disable iff (!rst_n)
-      psel && penable && pready && !pwrite && !pslverr |-> !$isunknown(prdata))
+      psel && penable && pready && !pwrite && !pslverr |-> !$isunknown(
+      prdata
+  ))
   else $error("ej_bus_chk: PRDATA unknown at %h", paddr);
 
   // apb master, so a driver fault is not blamed on the block
@@ -70,33 +84,39 @@ module ej_bus_chk (
   assert property (disable iff (!rst_n) psel && !penable |=> psel && penable)
   else $error("ej_bus_chk: setup phase not followed by access");
   a_apb_hold :
-  assert property (disable iff (!rst_n) psel && penable && !pready |=>
-      psel && penable && $stable({paddr, pwrite, pwdata, pstrb, pprot}))
+  assert property (disable iff (!rst_n) psel && penable && !pready |=> psel && penable && $stable(
+      {paddr, pwrite, pwdata, pstrb, pprot}
+  ))
   else $error("ej_bus_chk: APB request changed during wait states");
 
   // reset
   a_axi_quiet_in_reset :
-  assert property (!rst_n |-> !arvalid && !awvalid && !wvalid && !rready && !bready)
+  assert property (powered && !rst_n |-> !arvalid && !awvalid && !wvalid && !rready && !bready)
   else $error("ej_bus_chk: AXI VALID or READY high in reset");
   a_irq_low_in_reset :
-  assert property (!rst_n |-> !irq)
+  assert property (powered && !rst_n |-> !irq)
   else $error("ej_bus_chk: irq high in reset");
   a_outputs_known :
-  assert property (disable iff (!rst_n) !$isunknown({arvalid, awvalid, wvalid, rready, bready, irq}))
+  assert property (disable iff (!rst_n) !$isunknown(
+      {arvalid, awvalid, wvalid, rready, bready, irq}
+  ))
   else $error("ej_bus_chk: block control output unknown");
 
   // block as master
   a_ar_hold :
-  assert property (disable iff (!rst_n) arvalid && !arready |=> arvalid &&
-      $stable({araddr, arlen, arsize, arburst, arid, arcache, arprot}))
+  assert property (disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      {araddr, arlen, arsize, arburst, arid, arcache, arprot}
+  ))
   else $error("ej_bus_chk: AR request dropped or changed before ARREADY");
   a_aw_hold :
-  assert property (disable iff (!rst_n) awvalid && !awready |=> awvalid &&
-      $stable({awaddr, awlen, awsize, awburst, awid, awcache, awprot}))
+  assert property (disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awaddr, awlen, awsize, awburst, awid, awcache, awprot}
+  ))
   else $error("ej_bus_chk: AW request dropped or changed before AWREADY");
   a_w_hold :
-  assert property (disable iff (!rst_n) wvalid && !wready |=> wvalid &&
-      $stable({wdata, wstrb, wlast}))
+  assert property (disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ))
   else $error("ej_bus_chk: W beat dropped or changed before WREADY");
   a_ar_known :
   assert property (disable iff (!rst_n) arvalid |-> !$isunknown({araddr, arlen, arsize, arburst}))
@@ -110,8 +130,9 @@ module ej_bus_chk (
 
   // memory as slave
   a_r_hold :
-  assert property (disable iff (!rst_n) rvalid && !rready |=> rvalid &&
-      $stable({rdata, rresp, rlast}))
+  assert property (disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      {rdata, rresp, rlast}
+  ))
   else $error("ej_bus_chk: R beat dropped or changed before RREADY");
   a_b_hold :
   assert property (disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(bresp))
