@@ -74,8 +74,6 @@ module ej_rot (
   reg rot_valid_s3;
   reg rot_valid_s4;
   reg [EJ_ROT_OP_W-1:0] rot_op_s1;
-  reg [EJ_ROT_OP_W-1:0] rot_op_s2;
-  reg [EJ_ROT_OP_W-1:0] rot_op_s3;
   reg [EJ_ROT_TAG_W-1:0] rot_tag_s1;
   reg [EJ_ROT_TAG_W-1:0] rot_tag_s2;
   reg [EJ_ROT_TAG_W-1:0] rot_tag_s3;
@@ -83,11 +81,8 @@ module ej_rot (
   reg [EJ_ROT_SHIFT_W-1:0] rot_shift_s1;
   reg rot_vsat_s1;
   reg rot_vsat_s2;
-  reg rot_vsat_s3;
   reg [ROT_NSHIFT_W-1:0] rot_nshift_s2;
-  reg [ROT_NSHIFT_W-1:0] rot_nshift_s3;
   reg rot_zero_s2;
-  reg rot_zero_s3;
   reg [ROT_SUM_W-1:0] rot_bias0_s2;
   reg [ROT_SUM_W-1:0] rot_bias1_s2;
 
@@ -107,8 +102,6 @@ module ej_rot (
 
   always @(posedge clk) begin
     rot_op_s1 <= rot_op_i;
-    rot_op_s2 <= rot_op_s1;
-    rot_op_s3 <= rot_op_s2;
     rot_tag_s1 <= rot_tag_i;
     rot_tag_s2 <= rot_tag_s1;
     rot_tag_s3 <= rot_tag_s2;
@@ -116,9 +109,6 @@ module ej_rot (
     rot_shift_s1 <= rot_shift_i;
     rot_vsat_s1 <= rot_vsat_i;
     rot_vsat_s2 <= rot_vsat_s1;
-    rot_vsat_s3 <= rot_vsat_s2;
-    rot_nshift_s3 <= rot_nshift_s2;
-    rot_zero_s3 <= rot_zero_s2;
   end
 
   // rounding constants
@@ -165,14 +155,11 @@ module ej_rot (
     rot_bias1_s2  <= rot_half_d + {{(ROT_SUM_W - 2) {1'b0}}, rot_carry1_d};
   end
 
-  wire rot_is_rotate_s2 = (rot_op_s2 == EJ_ROT_OP_ROTATE);
-  wire rot_is_cmul_s2 = (rot_op_s2 == EJ_ROT_OP_CMUL);
-  wire rot_is_rotate_s3 = (rot_op_s3 == EJ_ROT_OP_ROTATE);
-  wire rot_is_cmul_s3 = (rot_op_s3 == EJ_ROT_OP_CMUL);
-  wire rot_is_dot_s3 = (rot_op_s3 == EJ_ROT_OP_DOT) || (rot_op_s3 == EJ_ROT_OP_DOTACC);
-  wire rot_is_dotacc_s3 = (rot_op_s3 == EJ_ROT_OP_DOTACC);
-  wire rot_has_r_s3 = rot_is_rotate_s3 || rot_is_cmul_s3;
-  wire [ROT_SUM_W-1:0] rot_low_mask_s3 = ~({ROT_SUM_W{1'b1}} << rot_nshift_s3);
+  wire rot_is_rotate_s1 = (rot_op_s1 == EJ_ROT_OP_ROTATE);
+  wire rot_is_cmul_s1 = (rot_op_s1 == EJ_ROT_OP_CMUL);
+  wire rot_is_dot_s1 = (rot_op_s1 == EJ_ROT_OP_DOT) || (rot_op_s1 == EJ_ROT_OP_DOTACC);
+  wire rot_is_dotacc_s1 = (rot_op_s1 == EJ_ROT_OP_DOTACC);
+  wire [ROT_SUM_W-1:0] rot_low_mask_s2 = ~({ROT_SUM_W{1'b1}} << rot_nshift_s2);
 
   wire [2*EJ_LANES-1:0] rot_sat_flag_d;
 
@@ -199,6 +186,37 @@ module ej_rot (
       reg signed [EJ_LANE_B_W-1:0] mb1_s1;
       reg signed [ROT_MB_W-1:0] mb2_s1;
       reg signed [EJ_LANE_B_W-1:0] mb3_s1;
+
+      // decoded operation and round mask
+      reg is_rotate_s2;
+      reg is_cmul_s2;
+      reg is_dot_s2;
+      reg is_dotacc_s2;
+      reg is_rotate_s3;
+      reg is_cmul_s3;
+      reg is_dot_s3;
+      reg is_dotacc_s3;
+      reg vsat_s3;
+      reg zero_s3;
+      reg [ROT_NSHIFT_W-1:0] nshift_s3;
+      reg [ROT_SUM_W-1:0] low_mask_s3;
+
+      always @(posedge clk) begin
+        is_rotate_s2 <= rot_is_rotate_s1;
+        is_cmul_s2 <= rot_is_cmul_s1;
+        is_dot_s2 <= rot_is_dot_s1;
+        is_dotacc_s2 <= rot_is_dotacc_s1;
+        is_rotate_s3 <= is_rotate_s2;
+        is_cmul_s3 <= is_cmul_s2;
+        is_dot_s3 <= is_dot_s2;
+        is_dotacc_s3 <= is_dotacc_s2;
+        vsat_s3 <= rot_vsat_s2;
+        zero_s3 <= rot_zero_s2;
+        nshift_s3 <= rot_nshift_s2;
+        low_mask_s3 <= rot_low_mask_s2;
+      end
+
+      wire has_r_s3 = is_rotate_s3 || is_cmul_s3;
 
       always @(posedge clk) begin
         a0_s1  <= a0_d;
@@ -232,17 +250,17 @@ module ej_rot (
       wire [ROT_SUM_W-1:0] m1_ext = {{(ROT_SUM_W - ROT_PROD_W + 1) {m1_s2[ROT_PROD_W-2]}}, m1_s2};
       wire [ROT_SUM_W-1:0] m2_ext = {{(ROT_SUM_W - ROT_PROD_W) {m2_s2[ROT_PROD_W-1]}}, m2_s2};
       wire [ROT_SUM_W-1:0] m3_ext = {{(ROT_SUM_W - ROT_PROD_W + 1) {m3_s2[ROT_PROD_W-2]}}, m3_s2};
-      wire [ROT_SUM_W-1:0] x0_term = rot_is_rotate_s2 ?
+      wire [ROT_SUM_W-1:0] x0_term = is_rotate_s2 ?
           {{(ROT_SUM_W - EJ_LANE_A_W - ROT_FIXED_SHIFT) {a0_s2[EJ_LANE_A_W-1]}}, a0_s2,
            {ROT_FIXED_SHIFT{1'b0}}} : {ROT_SUM_W{1'b0}};
-      wire [ROT_SUM_W-1:0] x1_term = rot_is_rotate_s2 ?
+      wire [ROT_SUM_W-1:0] x1_term = is_rotate_s2 ?
           {{(ROT_SUM_W - EJ_LANE_A_W - ROT_FIXED_SHIFT) {a1_s2[EJ_LANE_A_W-1]}}, a1_s2,
            {ROT_FIXED_SHIFT{1'b0}}} : {ROT_SUM_W{1'b0}};
-      wire [ROT_SUM_W-1:0] p0_term = rot_is_rotate_s2 ? ~m0_ext : m0_ext;
-      wire [ROT_SUM_W-1:0] q0_term = rot_is_rotate_s2 ? ~(m1_ext << ROT_SIN_SCALE) :
-          (rot_is_cmul_s2 ? ~m1_ext : m1_ext);
-      wire [ROT_SUM_W-1:0] p1_term = rot_is_rotate_s2 ? ~m2_ext : m2_ext;
-      wire [ROT_SUM_W-1:0] q1_term = rot_is_rotate_s2 ? (m3_ext << ROT_SIN_SCALE) : m3_ext;
+      wire [ROT_SUM_W-1:0] p0_term = is_rotate_s2 ? ~m0_ext : m0_ext;
+      wire [ROT_SUM_W-1:0] q0_term = is_rotate_s2 ? ~(m1_ext << ROT_SIN_SCALE) :
+          (is_cmul_s2 ? ~m1_ext : m1_ext);
+      wire [ROT_SUM_W-1:0] p1_term = is_rotate_s2 ? ~m2_ext : m2_ext;
+      wire [ROT_SUM_W-1:0] q1_term = is_rotate_s2 ? (m3_ext << ROT_SIN_SCALE) : m3_ext;
 
       reg [ROT_SUM_W-1:0] sum0_s3;
       reg [ROT_SUM_W-1:0] sum1_s3;
@@ -253,34 +271,34 @@ module ej_rot (
       end
 
       // round and saturate
-      wire [ROT_SUM_W-1:0] shifted0 = $signed(sum0_s3) >>> rot_nshift_s3;
-      wire [ROT_SUM_W-1:0] shifted1 = $signed(sum1_s3) >>> rot_nshift_s3;
-      wire up0 = (rot_nshift_s3 != 0) && !sum0_s3[ROT_SUM_W-1] && (&(sum0_s3 | ~rot_low_mask_s3));
-      wire up1 = (rot_nshift_s3 != 0) && !sum1_s3[ROT_SUM_W-1] && (&(sum1_s3 | ~rot_low_mask_s3));
-      wire [ROT_SUM_W-1:0] rounded0 = rot_zero_s3 ? {ROT_SUM_W{1'b0}} :
+      wire [ROT_SUM_W-1:0] shifted0 = $signed(sum0_s3) >>> nshift_s3;
+      wire [ROT_SUM_W-1:0] shifted1 = $signed(sum1_s3) >>> nshift_s3;
+      wire up0 = (nshift_s3 != 0) && !sum0_s3[ROT_SUM_W-1] && (&(sum0_s3 | ~low_mask_s3));
+      wire up1 = (nshift_s3 != 0) && !sum1_s3[ROT_SUM_W-1] && (&(sum1_s3 | ~low_mask_s3));
+      wire [ROT_SUM_W-1:0] rounded0 = zero_s3 ? {ROT_SUM_W{1'b0}} :
           shifted0 + {{(ROT_SUM_W - 1) {1'b0}}, up0};
-      wire [ROT_SUM_W-1:0] rounded1 = rot_zero_s3 ? {ROT_SUM_W{1'b0}} :
+      wire [ROT_SUM_W-1:0] rounded1 = zero_s3 ? {ROT_SUM_W{1'b0}} :
           shifted1 + {{(ROT_SUM_W - 1) {1'b0}}, up1};
 
       wire fits_a0 = (&rounded0[ROT_SUM_W-1:EJ_A_W-1]) || !(|rounded0[ROT_SUM_W-1:EJ_A_W-1]);
       wire fits_a1 = (&rounded1[ROT_SUM_W-1:EJ_A_W-1]) || !(|rounded1[ROT_SUM_W-1:EJ_A_W-1]);
       wire fits_v0 = (&rounded0[ROT_SUM_W-1:EJ_V_W-1]) || !(|rounded0[ROT_SUM_W-1:EJ_V_W-1]);
       wire fits_v1 = (&rounded1[ROT_SUM_W-1:EJ_V_W-1]) || !(|rounded1[ROT_SUM_W-1:EJ_V_W-1]);
-      wire sat_r0 = rot_vsat_s3 ? !fits_v0 : !fits_a0;
-      wire sat_r1 = rot_vsat_s3 ? !fits_v1 : !fits_a1;
-      wire [EJ_A_W-1:0] max_r = rot_vsat_s3 ? ROT_V_MAX : ROT_A_MAX;
-      wire [EJ_A_W-1:0] min_r = rot_vsat_s3 ? ROT_V_MIN : ROT_A_MIN;
-      wire [EJ_A_W-1:0] r0_d = !rot_has_r_s3 ? {EJ_A_W{1'b0}} :
+      wire sat_r0 = vsat_s3 ? !fits_v0 : !fits_a0;
+      wire sat_r1 = vsat_s3 ? !fits_v1 : !fits_a1;
+      wire [EJ_A_W-1:0] max_r = vsat_s3 ? ROT_V_MAX : ROT_A_MAX;
+      wire [EJ_A_W-1:0] min_r = vsat_s3 ? ROT_V_MIN : ROT_A_MIN;
+      wire [EJ_A_W-1:0] r0_d = !has_r_s3 ? {EJ_A_W{1'b0}} :
           (sat_r0 ? (rounded0[ROT_SUM_W-1] ? min_r : max_r) : rounded0[EJ_A_W-1:0]);
-      wire [EJ_A_W-1:0] r1_d = !rot_has_r_s3 ? {EJ_A_W{1'b0}} :
+      wire [EJ_A_W-1:0] r1_d = !has_r_s3 ? {EJ_A_W{1'b0}} :
           (sat_r1 ? (rounded1[ROT_SUM_W-1] ? min_r : max_r) : rounded1[EJ_A_W-1:0]);
 
       // accumulators
       reg [EJ_ACC_W-1:0] acc0_q;
       reg [EJ_ACC_W-1:0] acc1_q;
-      wire [ROT_ACC_SUM_W-1:0] acc0_base = rot_is_dotacc_s3 ?
+      wire [ROT_ACC_SUM_W-1:0] acc0_base = is_dotacc_s3 ?
           {{(ROT_ACC_SUM_W - EJ_ACC_W) {acc0_q[EJ_ACC_W-1]}}, acc0_q} : {ROT_ACC_SUM_W{1'b0}};
-      wire [ROT_ACC_SUM_W-1:0] acc1_base = rot_is_dotacc_s3 ?
+      wire [ROT_ACC_SUM_W-1:0] acc1_base = is_dotacc_s3 ?
           {{(ROT_ACC_SUM_W - EJ_ACC_W) {acc1_q[EJ_ACC_W-1]}}, acc1_q} : {ROT_ACC_SUM_W{1'b0}};
       wire [ROT_ACC_SUM_W-1:0] acc0_sum = acc0_base + {sum0_s3[ROT_SUM_W-1], sum0_s3};
       wire [ROT_ACC_SUM_W-1:0] acc1_sum = acc1_base + {sum1_s3[ROT_SUM_W-1], sum1_s3};
@@ -292,7 +310,7 @@ module ej_rot (
           (acc0_sum[ROT_ACC_SUM_W-1] ? ROT_ACC_MIN : ROT_ACC_MAX);
       wire [EJ_ACC_W-1:0] acc1_d = acc1_fits ? acc1_sum[EJ_ACC_W-1:0] :
           (acc1_sum[ROT_ACC_SUM_W-1] ? ROT_ACC_MIN : ROT_ACC_MAX);
-      wire acc_we = rot_valid_s3 && rot_is_dot_s3;
+      wire acc_we = rot_valid_s3 && is_dot_s3;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -313,9 +331,9 @@ module ej_rot (
       end
 
       assign rot_sat_flag_d[2*lane] = rot_valid_s3 &&
-          (rot_is_dot_s3 ? !acc0_fits : (rot_has_r_s3 && sat_r0));
+          (is_dot_s3 ? !acc0_fits : (has_r_s3 && sat_r0));
       assign rot_sat_flag_d[2*lane+1] = rot_valid_s3 &&
-          (rot_is_dot_s3 ? !acc1_fits : (rot_has_r_s3 && sat_r1));
+          (is_dot_s3 ? !acc1_fits : (has_r_s3 && sat_r1));
 
       assign rot_r0_o[lane*EJ_A_W+:EJ_A_W] = r0_s4;
       assign rot_r1_o[lane*EJ_A_W+:EJ_A_W] = r1_s4;

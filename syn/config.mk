@@ -7,8 +7,11 @@ export VERILOG_INCLUDE_DIRS = $(EJ_ROOT)/rtl/include
 export SDC_FILE = $(EJ_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+export SYNTH_ARGS = -noabc -booth
 export ADDER_MAP_FILE :=
+
+# units stay separate modules so that the area report is per unit
+export SYNTH_HIERARCHICAL = 1
 
 export CORNER = WC
 export CORNERS = WC BC

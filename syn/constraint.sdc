@@ -1,5 +1,3 @@
-current_design ej_top
-
 set clk_period 2778
 create_clock -name core_clock -period $clk_period [get_ports clk]
 
@@ -10,6 +8,6 @@ set_input_delay -min 20 -clock core_clock $io_inputs
 set_output_delay -max [expr $clk_period * 0.3] -clock core_clock [all_outputs]
 set_output_delay -min -20 -clock core_clock [all_outputs]
 
-# the reset input is synchronized inside; only its release is timed
+# the reset input is synchronized inside, so only its release is timed
 set_input_delay -max [expr $clk_period * 0.3] -clock core_clock [get_ports rst_n]
 set_input_delay -min 20 -clock core_clock [get_ports rst_n]
