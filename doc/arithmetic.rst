@@ -1021,7 +1021,7 @@ T_c = min(T, 2^22 - 1),
 thr = (T_c (T_c >> 6)) >> 2e.
 
 The job has converged when off(A) ≤ thr, as an unsigned integer compare. This
-is the test off(A) ≤ trace^2 2^-2e of the plan, with the same 18-bit
+is the test off(A) ≤ trace^2 2^-2e, with the same 18-bit
 truncation of one factor on both sides.
 
 .. list-table::
