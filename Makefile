@@ -40,7 +40,7 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 
 ci:
-	@dv/ci.sh lint elab $(TESTS) formal coverage $(MUTANTS)
+	@dv/ci.sh lint elab $(TESTS) formal coverage $(MUTANTS_EQY) $(MUTANTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -8,6 +8,16 @@ module ej_cov_chk (
     input logic [462:0] cov_ctx_o,
     input logic cov_own_o,
     input logic cov_rot_valid_o,
+    input logic [1:0] cov_rot_op_o,
+    input logic [7:0] cov_rot_tag_o,
+    input logic [5:0] cov_rot_shift_o,
+    input logic cov_rot_vsat_o,
+    input logic [95:0] cov_rot_a0_o,
+    input logic [95:0] cov_rot_a1_o,
+    input logic [71:0] cov_rot_b0_o,
+    input logic [71:0] cov_rot_b1_o,
+    input logic [71:0] cov_rot_b2_o,
+    input logic [71:0] cov_rot_b3_o,
     input logic cov_ms_a_wr_en_o,
     input logic cov_ms_a_wr_col_o,
     input logic [3:0] cov_ms_a_wr_line_o,
@@ -15,6 +25,7 @@ module ej_cov_chk (
     input logic [7:0] cov_ms_a_wr_mask_o,
     input logic [191:0] cov_ms_a_wr_data_o,
     input logic cov_ms_v_wr_en_o,
+    input logic cov_ms_v_wr_col_o,
     input logic [3:0] cov_fifo_cnt_q,
     input logic [3:0] cov_reserved_q,
     input logic [3:0] cov_flight_q,
@@ -38,6 +49,18 @@ module ej_cov_chk (
   a_requests_own :
   assert property (@(posedge clk) disable iff (!rst_n)
     (cov_rot_valid_o || cov_ms_a_wr_en_o || cov_ms_v_wr_en_o) |-> cov_own_o);
+
+  // the owner multiplexers need zero requests from a unit that does not own the chain
+  a_idle_lane_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !cov_own_o |-> {cov_rot_op_o, cov_rot_tag_o, cov_rot_shift_o, cov_rot_vsat_o} == '0 &&
+        {cov_rot_a0_o, cov_rot_a1_o} == '0 &&
+        {cov_rot_b0_o, cov_rot_b1_o, cov_rot_b2_o, cov_rot_b3_o} == '0);
+
+  a_idle_store_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !cov_own_o |-> !cov_ms_a_wr_en_o && !cov_ms_a_wr_col_o && !cov_ms_v_wr_en_o &&
+        !cov_ms_v_wr_col_o);
 
   // group buffer
   a_buf_bound :

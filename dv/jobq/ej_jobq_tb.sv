@@ -1050,6 +1050,12 @@ module ej_jobq_tb;
     rst_n = 1'b1;
     while (!rst_n_sync) @(posedge clk);
     rd_check(EJ_REG_JOB_CFG, 16);
+
+    // interrupt causes read by an access held over the end of reset
+    rst_n = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    rd_check(EJ_REG_IRQ_STATUS, 0);
     accepted_total = 0;
     recorded_total = 0;
   endtask

@@ -8,3 +8,4 @@ mutants-draw:
 
 mutant-%:
 	BUILD=$(abspath $(BUILD)) dv/mutants/run.sh $*
+include dv/mutants/eqy.mk

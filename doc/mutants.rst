@@ -1,0 +1,296 @@
+Mutation testing
+================
+
+The mutants are deliberate test faults. Each one changes a single line of the
+RTL in a copy of the tree under ``build/mutants``, and is never applied to the
+product. ``dv/mutants/draw.py`` drew the 30 lines with ``shuf`` from a fixed
+seed across the units, half of them in control logic, and took each fault
+from a fixed list of operators. The table in ``dv/mutants/mutants.tsv`` was
+committed before the first run and keeps every row with its old text, new
+text and the test that must catch it.
+
+``make mutant-<id>`` runs ``dv/mutants/run.sh``, which copies the tree,
+replaces the line, builds the row's test area and runs the row's test. The
+mutant is killed when the test fails, and a build error or a wall-clock
+time-out does not count as a kill. A testbench that stops on its own cycle
+watchdog does count. A mutant that survives gets a new check or test, or is
+proved equivalent to the unit with eqy. ``make mutant-eqy-<id>`` applies the
+row to a copy of ``rtl`` in ``build/mutants/eqy/<id>`` and proves the copy
+(gate) equivalent to the unchanged files (gold) with the configuration
+``dv/mutants/eqy/<id>.eqy``. An undecided partition fails the target. At most
+two mutants may be waived, each with a reason.
+
+Results
+-------
+
+Every row was run once with ``run.sh``. The seven survivors of that run were
+run again after the checks below were added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 7 7 28 28 9 16
+
+   * - Id
+     - Unit
+     - Class
+     - Old text
+     - New text
+     - Test
+     - Outcome
+   * - m01
+     - jac
+     - control
+     - ``ap_active_q <= ap_cnt_q != ap_done;``
+     - ``ap_active_q <= ap_cnt_q == ap_done;``
+     - ``test-jac``
+     - Killed
+   * - m02
+     - jac
+     - data
+     - ``row < size,``
+     - ``row <= size,``
+     - ``test-jac``
+     - Killed
+   * - m03
+     - jac
+     - control
+     - ``jac_cor_valid_o <= 1'b1;``
+     - ``jac_cor_valid_o <= 1'b0;``
+     - ``test-jac``
+     - Killed
+   * - m04
+     - cordic
+     - data
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-cordic``
+     - Killed
+   * - m05
+     - cordic
+     - control
+     - ``y_q <= y_in + y_step;``
+     - ``y_q <= y_in - y_step;``
+     - ``test-cordic``
+     - Killed
+   * - m06
+     - cordic
+     - data
+     - ``if (cor_op_r == EJ_COR_OP_ROTATE) begin``
+     - ``if (cor_op_r != EJ_COR_OP_ROTATE) begin``
+     - ``test-cordic``
+     - Killed
+   * - m07
+     - rot
+     - control
+     - ``assign rot_sat_flag_d[2*lane+1] = rot_valid_s3 &&``
+     - ``assign rot_sat_flag_d[2*lane+1] = rot_valid_s3 ||``
+     - ``test-rot``
+     - Killed
+   * - m08
+     - rot
+     - data
+     - ``{{(ROT_ACC_SUM_W - EJ_ACC_W) {acc0_q[EJ_ACC_W-1]}}, acc0_q} : {ROT_ACC_SUM_W{1'b0}};``
+     - ``{{(ROT_ACC_SUM_W + EJ_ACC_W) {acc0_q[EJ_ACC_W-1]}}, acc0_q} : {ROT_ACC_SUM_W{1'b0}};``
+     - ``test-rot``
+     - Proved equivalent by eqy (``mutant-eqy-m08``)
+   * - m09
+     - rot
+     - control
+     - ``rot_valid_s3 <= 1'b0;``
+     - ``rot_valid_s3 <= 1'b1;``
+     - ``test-rot``
+     - Killed
+   * - m10
+     - spec
+     - data
+     - ``assign spec_dot_back = spec_rot_back && rot_tag_i[ROT_TAG_DOT];``
+     - ``assign spec_dot_back = spec_rot_back || rot_tag_i[ROT_TAG_DOT];``
+     - ``test-back``
+     - Killed
+   * - m11
+     - spec
+     - control
+     - ``spec_phase_q <= spec_phase_q - {spec_u_q, 8'd0};``
+     - ``spec_phase_q <= spec_phase_q + {spec_u_q, 8'd0};``
+     - ``test-back``
+     - Killed
+   * - m12
+     - spec
+     - data
+     - ``for (slot = 0; slot < EJ_K_MAX; slot = slot + 1) begin``
+     - ``for (slot = 0; slot < EJ_K_MAX; slot = slot - 1) begin``
+     - ``test-back``
+     - Killed
+   * - m13
+     - cov
+     - control
+     - ``assign scale_busy_o = scale_valid_s1 | scale_valid_s2 | scale_wb_valid_q | scale_wc_valid_q |``
+     - ``assign scale_busy_o = scale_valid_s1 & scale_valid_s2 | scale_wb_valid_q | scale_wc_valid_q |``
+     - ``test-front``
+     - Waived, see below
+   * - m14
+     - cov
+     - data
+     - ``cov_req_first_q <= 1'b0;``
+     - ``cov_req_first_q <= 1'b1;``
+     - ``test-front``
+     - Waived, see below
+   * - m15
+     - cov
+     - control
+     - ``scale_wr_col_q <= 1'b0;``
+     - ``scale_wr_col_q <= 1'b1;``
+     - ``test-front``
+     - Killed by the new check ``a_idle_store_write`` in ``ej_cov_chk``
+   * - m16
+     - jobq
+     - data
+     - ``span_addend_q <= {SPAN_W{1'b0}};``
+     - ``span_addend_q <= {SPAN_W{1'b1}};``
+     - ``test-jobq``
+     - Survived, see below
+   * - m17
+     - jobq
+     - control
+     - ``assign jobq_busy_o = accepted_q != 0;``
+     - ``assign jobq_busy_o = accepted_q == 0;``
+     - ``test-jobq``
+     - Killed
+   * - m18
+     - jobq
+     - data
+     - ``span_n_q <= desc[EJ_D_COUNT_LSB+:SPAN_N_W] - 1'b1;``
+     - ``span_n_q <= desc[EJ_D_COUNT_LSB+:SPAN_N_W] + 1'b1;``
+     - ``test-jobq``
+     - Killed
+   * - m19
+     - reg
+     - control
+     - ``done_q <= 1'b0;``
+     - ``done_q <= 1'b1;``
+     - ``test-jobq``
+     - Killed by the new case in ``ej_jobq_tb`` that reads ``IRQ_STATUS`` with an access held over the end of reset
+   * - m20
+     - reg
+     - data
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-jobq``
+     - Killed
+   * - m21
+     - dma
+     - control
+     - ``split_valid_q <= 1'b0;``
+     - ``split_valid_q <= 1'b1;``
+     - ``test-dma``
+     - Killed
+   * - m22
+     - dma
+     - data
+     - ``dma_live_q <= 1'b0;``
+     - ``dma_live_q <= 1'b1;``
+     - ``test-dma``
+     - Killed
+   * - m23
+     - prep
+     - control
+     - ``prep_norm_rd_q <= 1'b0;``
+     - ``prep_norm_rd_q <= 1'b1;``
+     - ``test-front``
+     - Killed
+   * - m24
+     - prep
+     - data
+     - ``prep_req_a0_q <= {EJ_LANES * EJ_LANE_A_W{1'b0}};``
+     - ``prep_req_a0_q <= {EJ_LANES * EJ_LANE_A_W{1'b1}};``
+     - ``test-front``
+     - Survived, see below
+   * - m25
+     - mdl
+     - control
+     - ``if ((mdl_in_code == EJ_CODE_OK) && jobq_abort_i) begin``
+     - ``if ((mdl_in_code == EJ_CODE_OK) || jobq_abort_i) begin``
+     - ``test-back``
+     - Killed
+   * - m26
+     - mdl
+     - data
+     - ``mdl_emit_s3 <= mdl_scan_s2 && mdl_in_model && mdl_automatic_q && (mdl_pos_s2 <= {1'b0, mdl_kmax_q});``
+     - ``mdl_emit_s3 <= mdl_scan_s2 || mdl_in_model && mdl_automatic_q && (mdl_pos_s2 <= {1'b0, mdl_kmax_q});``
+     - ``test-back``
+     - Killed
+   * - m27
+     - res
+     - control
+     - ``assign ring_full = (prod_next == reg_res_cons_i) | (reg_res_size_i == {EJ_RING_SIZE_W{1'b0}});``
+     - ``assign ring_full = (prod_next == reg_res_cons_i) & (reg_res_size_i == {EJ_RING_SIZE_W{1'b0}});``
+     - ``test-dma``
+     - Killed
+   * - m28
+     - res
+     - data
+     - ``rec_addr_q <= {slot_addr, {EJ_RES_RING_ALIGN{1'b0}}};``
+     - ``rec_addr_q <= {slot_addr, {EJ_RES_RING_ALIGN{1'b1}}};``
+     - ``test-dma``
+     - Killed
+   * - m29
+     - mstore
+     - control
+     - ``assign v_wr_elem = b[ROT_W-1:0] - ms_v_wr_line_i[ROT_W-1:0];``
+     - ``assign v_wr_elem = b[ROT_W-1:0] + ms_v_wr_line_i[ROT_W-1:0];``
+     - ``test-jac``
+     - Killed
+   * - m30
+     - mstore
+     - data
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-jac``
+     - Killed
+
+Survivors
+---------
+
+Seven mutants survived their tests in the first run. Two of them changed a
+behavior that the specification fixes, and the tests gained a check for it:
+
+* m15 sets the column select of the A write port during reset. A unit that
+  does not own the chain must drive its requests to zero, so ``ej_cov_chk``
+  now asserts that the lane request and the enables and column selects of
+  both store write ports are zero whenever ``cov_own_o`` is low.
+* m19 sets ``IRQ_STATUS.DONE`` during reset. An APB access held over the end
+  of reset must return the reset value, so ``ej_jobq_tb`` now reads
+  ``IRQ_STATUS`` with an access that starts while reset is still
+  synchronized.
+
+The line, half, mask and data outputs of the two store write ports keep
+their last value after a job. The owner multiplexer masks them, but they
+do not meet the rule that every request output is zero, so the new check
+leaves them out.
+
+The other five cannot be seen at the unit's ports, or only as timing:
+
+* m08 widens a sign extension whose result is truncated to the same width,
+  so the logic is unchanged. eqy proves it.
+* m14, m16 and m24 change the reset value of a register that is written
+  before any output reads it. ``cov_req_first_q`` is read only together with
+  ``cov_req_valid_q``, ``span_addend_q`` only in ``ST_CHECK`` after the
+  descriptor load has written it, and ``prep_req_a0_q`` only under
+  ``prep_req_valid_q`` after the read walk has written all four lanes.
+  A proof that starts both copies from the reset state (``sim -w``) and
+  leaves the changed register unmatched does not close for any of them.
+  eqy always matches output ports, so for m14 and m24 the qualifying valid
+  (``cov_rot_valid_o``, ``prep_rot_valid_o``) becomes a free input of the
+  partition, and the proof fails on a reset state with the valid high,
+  which no run reaches. For m16 the partition of ``span_acc_q`` still fails
+  with ``state_q``, ``desc_done`` and ``check_done`` unmatched, because the
+  step counter and the remaining count stay free inputs.
+* m13 is waived because it only lets a job aborted during its first
+  subarray groups leave ``ej_cov`` up to two cycles earlier, while the
+  diagonal sums are still in the trace adder whose result an aborted job
+  never uses, and the specification leaves that latency free.
+* m14 is waived because ``cov_rot_op_o`` is forced to zero whenever
+  ``cov_req_valid_q`` is low, and the register is rewritten on the first
+  clock after reset, before the valid can rise.
+* m16 and m24 have no waiver left and stay survivors until a proof from
+  reset closes them.

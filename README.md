@@ -58,7 +58,8 @@ AXI4 master.
 The specification is in `doc/`: `interface.rst` (ports, registers,
 descriptor and record layouts, job flow), `arithmetic.rst` (bit-exact
 arithmetic), `microarchitecture.rst` (units and the ports between them),
-`design_review.rst`, `test_plan.rst`, `formal.rst` and `synthesis.rst`. The
+`design_review.rst`, `test_plan.rst`, `formal.rst`, `mutants.rst` and
+`synthesis.rst`. The
 register header for software is `sw/ej_regs.h`.
 
 ## Layout
@@ -105,7 +106,7 @@ every unit and top-level test matches bit for bit on the RTL's own outputs.
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
 | line and branch coverage | 99.6 % and 99.2 % | at least 90 % | `make coverage` |
 | formal proofs (CORDIC tags, bank mapping, Jacobi ordering at M = 4, 5, 6 and 16, job path) | all proved, unbounded | proved | `make formal` |
-| mutants caught | see `doc/mutants.rst` | 30 of 30, at most two waived | `make ci` |
+| mutants | 25 of 30 killed, 1 proved equivalent, 2 waived, 2 survive (`doc/mutants.rst`) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
 | standard-cell area, ASAP7, after synthesis | 49,584 um^2 (missed) | at most 35,000 um^2 | `make synth` |
 | worst setup slack at 2,778 ps, WC corner, before placement | +291 ps, no failing endpoint | at least 0 | `make synth` |
@@ -138,6 +139,10 @@ that they run in CI without failing it.
   MDL counts the overlapping subarrays as independent observations.
 - The abort latency bound of `doc/interface.rst` is not measured at the top
   level beyond the cases of `test-top-abort`.
+- Mutants m16 (`ej_jobq`) and m24 (`ej_prep`) survive their tests. Both
+  change the reset value of a register that is written before it is read, and
+  no eqy proof was closed for them. m13 and m14 use the two waivers and m08 is
+  proved equivalent (`doc/mutants.rst`).
 - `make pnr` and the gate-level simulation of the synthesized netlist from
   unknown state were not run.
 - `make ci` takes about an hour on 8 cores, against the half hour that CI
