@@ -120,7 +120,7 @@ run again after the checks below were added.
      - ``for (slot = 0; slot < EJ_K_MAX; slot = slot + 1) begin``
      - ``for (slot = 0; slot < EJ_K_MAX; slot = slot - 1) begin``
      - ``test-back``
-     - Killed
+     - Survived (wall-clock time-out)
    * - m13
      - cov
      - control
@@ -294,3 +294,9 @@ The other five cannot be seen at the unit's ports, or only as timing:
   clock after reset, before the valid can rise.
 * m16 and m24 have no waiver left and stay survivors until a proof from
   reset closes them.
+* m12 turns the four-step loop over the kept minima into an endless one. The
+  loop runs inside one evaluation, so simulated time stops and neither the
+  cycle watchdog nor any assertion can fire. ``run.sh`` stops the test after
+  ``MUTANT_TIMEOUT`` seconds (600 by default), and a wall-clock time-out is
+  not a kill, so m12 survives. An earlier run counted it as killed because
+  the hung simulation was stopped by hand.

@@ -36,7 +36,15 @@ if ! make -C "$copy" --no-print-directory BUILD=build "build-$area" >"$copy/buil
   tail -5 "$copy/build.log"
   exit 2
 fi
-if make -C "$copy" --no-print-directory BUILD=build "$test" >"$copy/test.log" 2>&1; then
+# a fault can stop simulated time in an endless loop, where no watchdog fires
+timeout "${MUTANT_TIMEOUT:-600}" make -C "$copy" --no-print-directory BUILD=build "$test" \
+  >"$copy/test.log" 2>&1
+status=$?
+if [ "$status" -eq 124 ]; then
+  echo "$id: wall-clock time-out in $test, not a kill"
+  exit 1
+fi
+if [ "$status" -eq 0 ]; then
   echo "$id survived $test"
   exit 1
 fi

@@ -106,7 +106,7 @@ every unit and top-level test matches bit for bit on the RTL's own outputs.
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
 | line and branch coverage | 99.6 % and 99.2 % | at least 90 % | `make coverage` |
 | formal proofs (CORDIC tags, bank mapping, Jacobi ordering at M = 4, 5, 6 and 16, job path) | all proved, unbounded | proved | `make formal` |
-| mutants | 25 of 30 killed, 1 proved equivalent, 2 waived, 2 survive (`doc/mutants.rst`) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08` |
+| mutants | 24 of 30 killed, 1 proved equivalent, 2 waived, 3 survive (`doc/mutants.rst`) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
 | standard-cell area, ASAP7, after synthesis | 49,584 um^2 (missed) | at most 35,000 um^2 | `make synth` |
 | worst setup slack at 2,778 ps, WC corner, before placement | +291 ps, no failing endpoint | at least 0 | `make synth` |
@@ -141,7 +141,9 @@ that they run in CI without failing it.
   level beyond the cases of `test-top-abort`.
 - Mutants m16 (`ej_jobq`) and m24 (`ej_prep`) survive their tests. Both
   change the reset value of a register that is written before it is read, and
-  no eqy proof was closed for them. m13 and m14 use the two waivers and m08 is
+  no eqy proof was closed for them. m12 (`ej_spec`) makes a loop endless
+  within one evaluation, so simulated time stops and the test ends only by a
+  wall-clock time-out, which is no kill. m13 and m14 use the two waivers and m08 is
   proved equivalent (`doc/mutants.rst`).
 - `make pnr` and the gate-level simulation of the synthesized netlist from
   unknown state were not run.
