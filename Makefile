@@ -14,6 +14,10 @@ VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-UNUSEDPARAM \
   -I$(RTL_INC) --x-assign unique --x-initial unique
 VRUN := +verilator+rand+reset+2
 
+# every simulation builds the arrays from the register-file macro models
+MACRO_MODELS := dv/macros/fakeregfile_32x46.v dv/macros/fakeregfile_64x64.v
+VFLAGS += +define+EJ_RAM_MACRO $(MACRO_MODELS) dv/macros/ej_ram_chk.sv
+
 TESTS :=
 MUTANTS :=
 
@@ -30,14 +34,18 @@ lint: lint-verilator lint-slang
 # and offset, and no single unit uses all of them; other waivers are in rtl/lint.vlt
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -I$(RTL_INC) rtl/lint.vlt -f $(RTL_F) --top-module ej_top
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -I$(RTL_INC) rtl/lint.vlt +define+EJ_RAM_MACRO \
+	  -f $(RTL_F) $(MACRO_MODELS) --top-module ej_top
 
 lint-slang:
 	$(SLANG) -f $(RTL_F) --top ej_top -Wextra --error-limit 50
+	$(SLANG) -D EJ_RAM_MACRO -f $(RTL_F) $(MACRO_MODELS) --top ej_top -Wextra --error-limit 50
 
 # no latch, no loop, no undriven or multiply driven net in the whole design
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	$(YOSYS) -q -l $(BUILD)/elab/elab_macro.log -s syn/elab_macro.ys
 
 ci:
 	@dv/ci.sh lint elab $(TESTS) formal coverage $(MUTANTS_EQY) $(MUTANTS)
@@ -45,22 +53,4 @@ ci:
 clean:
 	rm -rf $(BUILD)
 
-# synthesis and layout in the OpenROAD flow, outside continuous integration
-FLOW_HOME ?= /opt/orfs/flow
-NUM_CORES ?= $(shell nproc)
-FLOW_REPORTS = $(abspath $(BUILD)/flow)/reports/asap7/esja_doa/base
-FLOW = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-  EJ_ROOT=$(abspath .) WORK_HOME=$(abspath $(BUILD)/flow) NUM_CORES=$(NUM_CORES)
-
-.PHONY: synth pnr
-synth:
-	$(FLOW) synth
-	$(FLOW) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=1_3_sta
-	@grep -A1 "Chip area for top module" $(FLOW_REPORTS)/synth_stat.txt
-	@syn/operators.sh $(RTL_F) $(FLOW_REPORTS)/synth_mults.txt
-	@echo "failing setup endpoints: $$(grep -c VIOLATED $(FLOW_REPORTS)/synth_setup_endpoints.rpt)"
-	@syn/unit_paths.sh $(FLOW_REPORTS)/synth_setup_paths.rpt | head -1
-	@syn/unit_paths.sh $(FLOW_REPORTS)/synth_unit_paths.rpt
-
-pnr:
-	$(FLOW)
+include syn/rules.mk

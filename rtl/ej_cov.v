@@ -572,6 +572,7 @@ module ej_cov (
       .rd_data_o(cov_fifo_rd_data),
       .wr_en_i(cov_capture),
       .wr_addr_i(cov_fifo_wptr_q),
+      .wr_mask_i({(FIFO_W) {1'b1}}),
       .wr_data_i({rot_acc1_i, rot_acc0_i})
   );
 

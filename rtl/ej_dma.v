@@ -325,6 +325,7 @@ module ej_dma (
       .rd_data_o(trk_head),
       .wr_en_i(ar_load),
       .wr_addr_i(trk_wr_ptr_q[TRK_ADDR_W-1:0]),
+      .wr_mask_i({(TRK_W) {1'b1}}),
       .wr_data_i(trk_entry_d)
   );
 
@@ -433,6 +434,7 @@ module ej_dma (
       .rd_data_o(dma_snap_rd_data_o),
       .wr_en_i(snap_wr_en),
       .wr_addr_i({r_buf_s1, r_word_s1}),
+      .wr_mask_i({(EJ_AXI_DATA_W) {1'b1}}),
       .wr_data_i(r_data_s1)
   );
 

@@ -128,6 +128,7 @@ module ej_mstore (
           .rd_data_o(ms_a_bank_word[b*EJ_A_W+:EJ_A_W]),
           .wr_en_i  (ms_a_wr_en_i & a_wr_keep),
           .wr_addr_i(a_wr_addr),
+          .wr_mask_i({(EJ_A_W) {1'b1}}),
           .wr_data_i(a_wr_word)
       );
 
@@ -142,6 +143,7 @@ module ej_mstore (
           .rd_data_o(ms_v_bank_word[b*EJ_V_W+:EJ_V_W]),
           .wr_en_i  (ms_v_wr_en_i & v_wr_keep),
           .wr_addr_i(v_wr_addr),
+          .wr_mask_i({(EJ_V_W) {1'b1}}),
           .wr_data_i(v_wr_word)
       );
 

@@ -443,6 +443,7 @@ module ej_prep (
       .rd_data_o(prep_zram_rd_data),
       .wr_en_i(prep_res_cal),
       .wr_addr_i(prep_res_word),
+      .wr_mask_i({(ZWORD_W) {1'b1}}),
       .wr_data_i(prep_res_zword)
   );
 

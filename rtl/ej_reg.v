@@ -418,6 +418,7 @@ module ej_reg (
       .rd_data_o(cal_ram_data),
       .wr_en_i(write_cal),
       .wr_addr_i(apb_cal_index),
+      .wr_mask_i({(2 * EJ_CAL_W) {1'b1}}),
       .wr_data_i(wdata)
   );
 

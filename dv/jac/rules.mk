@@ -21,3 +21,5 @@ $(JAC_OUT)/Vtb_jac: $(JAC_RTL) $(JAC_DV) $(JAC_MODEL) $(wildcard dv/model/*.h)
 
 test-jac: $(JAC_OUT)/Vtb_jac
 	$(JAC_OUT)/Vtb_jac $(VRUN) +seed=1 $(JAC_PLUSARGS)
+
+include dv/jac/eig.mk

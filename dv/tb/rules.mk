@@ -24,7 +24,7 @@ $(TOP_OUT)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
 	@mkdir -p $(TOP_OUT)/model
 	$(CC) -std=c99 -O2 -Idv/model -I$(TOP_VLTSTD) -c $< -o $@
 
-$(TOP_OUT)/Vtb_top: $(TOP_SV) dv/tb/tb_tests.svh $(RTL_SRC) $(wildcard $(RTL_INC)/*.vh) $(TOP_MODEL_O)
+$(TOP_OUT)/Vtb_top: $(TOP_SV) $(wildcard dv/tb/*.svh) $(RTL_SRC) $(wildcard $(RTL_INC)/*.vh) $(TOP_MODEL_O)
 	@mkdir -p $(TOP_OUT)
 	$(VERILATOR) $(VFLAGS) --top-module tb_top -Mdir $(TOP_OUT) -o Vtb_top -Idv/tb --timescale 1ps/1ps \
 	  -f $(RTL_F) $(TOP_SV) $(abspath $(TOP_MODEL_O))
@@ -38,6 +38,18 @@ $(TOP_TARGETS): test-top-%: $(TOP_OUT)/Vtb_top
 	@$(TOP_OUT)/Vtb_top $(VRUN) +test=$* +seed=$(TOP_SEED) >$(TOP_OUT)/$*.log 2>&1; \
 	  status=$$?; tail -n 40 $(TOP_OUT)/$*.log; \
 	  if [ $$status -ne 0 ] || ! grep -q "^PASS $*" $(TOP_OUT)/$*.log; then echo "FAIL $*"; exit 1; fi
+
+# random traffic on fixed seeds
+TOP_RANDOM_SEEDS := 1 2 3 4
+TOP_RANDOM_TARGETS := $(addprefix test-top-random-,$(TOP_RANDOM_SEEDS))
+TESTS += $(TOP_RANDOM_TARGETS)
+
+.PHONY: $(TOP_RANDOM_TARGETS)
+
+$(TOP_RANDOM_TARGETS): test-top-random-%: $(TOP_OUT)/Vtb_top
+	@$(TOP_OUT)/Vtb_top $(VRUN) +test=random +seed=$* >$(TOP_OUT)/random-$*.log 2>&1; \
+	  status=$$?; tail -n 40 $(TOP_OUT)/random-$*.log; \
+	  if [ $$status -ne 0 ] || ! grep -q "^PASS random" $(TOP_OUT)/random-$*.log; then echo "FAIL random-$*"; exit 1; fi
 
 # float references and the accuracy and resolution targets, on the model
 TOP_PY_TARGETS := test-top-accuracy test-top-resolution

@@ -1173,6 +1173,7 @@ task automatic run_test(input string name);
     "speed_cap": test_sweep_cap(1'b1);
     "sweep_cap_forced": test_sweep_cap_forced(1'b0);
     "speed_cap_forced": test_sweep_cap_forced(1'b1);
+    "random": test_random();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

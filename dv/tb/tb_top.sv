@@ -853,6 +853,7 @@ module tb_top;
     end
   endtask
 
+  `include "tb_random.svh"
   `include "tb_tests.svh"
 
   initial begin

@@ -1,0 +1,1 @@
+# eigensolver accuracy on the cluster

@@ -1,0 +1,60 @@
+// simulation model written from the liberty view of the register-file macro:
+// synchronous read, per-bit write mask, separate read and write clocks
+module fakeregfile_32x46 (
+    input  wire        rclk,
+    input  wire        ren_in,
+    input  wire [ 4:0] raddr_in,
+    output reg  [45:0] rdata_out,
+    input  wire        wclk,
+    input  wire        wen_in,
+    input  wire [ 4:0] waddr_in,
+    input  wire [45:0] wmask_in,
+    input  wire [45:0] wdata_in
+);
+
+  localparam WORDS = 32;
+  localparam BITS = 46;
+
+  reg [BITS-1:0] mem[0:WORDS-1];
+
+`ifdef VERILATOR
+  // two-state simulation: unknown data is drawn at random so that a consumer
+  // that relies on it fails its checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [BITS-1:0] unknown_word;
+    input integer unused;
+    reg [63:0] noise;
+    begin
+      noise = {$urandom, $urandom};
+      unknown_word = noise[BITS-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+`else
+  function [BITS-1:0] unknown_word;
+    input integer unused;
+    begin
+      unknown_word = {BITS{1'bx}};
+    end
+  endfunction
+`endif
+
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // data is unknown after a cycle without a read, and for a read of the word
+  // written in the same cycle
+  always @(posedge rclk) begin
+    if (!ren_in) begin
+      rdata_out <= unknown_word(0);
+    end else if (wen_in && (waddr_in == raddr_in) && (|wmask_in)) begin
+      rdata_out <= unknown_word(0);
+    end else begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+endmodule
