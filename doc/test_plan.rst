@@ -37,6 +37,11 @@ Testbenches
      - ej_jac and its submodules, ej_rot, ej_cordic, ej_mstore
      - Every M with random matrices, symmetry of A after every step, skipped
        and equal pivots, equal eigenvalues, zero matrix, sweep cap, abort
+   * - ``test-jac-accuracy``
+     - ej_jac and its submodules, ej_rot, ej_cordic, ej_mstore
+     - Eigenvalues and V of the accuracy jobs, read back through the store's
+       read ports, against ``numpy.linalg.eigh`` and bit for bit against the
+       model
    * - ``test-back``
      - ej_mdl, ej_spec and its submodules, ej_rot, ej_cordic, ej_mstore
      - Model order, spectrum scan, minima and refinement on random and
@@ -55,9 +60,44 @@ Testbenches
      - One top-level test per name in ``TOP_NAMES``, selected with
        ``+test=<name>``
 
-The SymbiYosys proofs in ``dv/formal`` and the accuracy and resolution runs
-in ``dv/scen`` have no make target yet, so they are not part of the suite or
-of the coverage measurement.
+The SymbiYosys proofs in ``dv/formal`` and the resolution run in ``dv/scen``
+have no make target yet, so they are not part of the suite or of the coverage
+measurement.
+
+Accuracy
+--------
+
+The eigensolver accuracy is measured on 200 seeded jobs of every M from 4 to
+16 (``dv/scen/accuracy.py``, seed 7). Every fifth job has M = L, no loading
+and a threshold register of 20, which gives the most sweeps, although no job
+of the set reaches the sweep cap. The other jobs have a threshold of 16 and
+loading fields of 0, 4 or 8. The matrix of each job is the quantized A that
+the model's covariance phase gives, and the reference is
+``numpy.linalg.eigh`` in float64 on that same matrix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 28 48
+
+   * - Make target
+     - Eigensolver
+     - Checks
+   * - ``test-top-accuracy``
+     - bit-exact model
+     - Eigenvalue error and max|V^T V - I| against the targets, trace drift
+       reported
+   * - ``test-jac-accuracy``
+     - RTL of the Jacobi cluster
+     - The same two targets on the diagonal of A and on V read through
+       ``ms_a_rd_*`` and ``ms_v_rd_*`` once ``ej_jac`` has handed the job
+       on, and A's diagonal, V, the sorted list and SWEEPS equal to the
+       model's
+
+The eigenvalue error of a job is the largest difference between the sorted
+diagonal of A and the sorted eigenvalues of numpy, divided by the largest
+eigenvalue magnitude. It must be at most 2^-13, and max|V^T V - I| with V
+in Q1.20 at most 2^-14, on every job. Both targets report their worst and
+median values.
 
 Coverage
 --------
@@ -212,8 +252,9 @@ Corner cases
    * - Minimum in the first or last grid bin
      - ``test-back``
      - ``cp_min_first_bin``, ``cp_min_last_bin``
-   * - Two minima in adjacent bins
-     - ``test-back``
+   * - Two minima in adjacent bins, taken as two adjacent bins with the
+       same minimum D
+     - ``test-back`` (plateau job: bin 17 reported, refined half a bin up)
      - ``cp_min_flat_pair``, ``cp_top_fewer_peaks``
 
 Design review
@@ -239,8 +280,8 @@ The numbers are those of the design review table.
      - ``test-top-corners``, ``test-front``
      - ``cp_cov_zero_trace``, ``cp_top_m_below_l``
    * - 4
-     - ``test-jac`` checks max|V^T V - I| per job. The accuracy run over
-       200 jobs is not yet covered.
+     - ``test-top-accuracy`` and ``test-jac-accuracy`` over 200 jobs,
+       ``test-jac`` checks max|V^T V - I| per job
      - ``cp_jac_sweep_cap``
    * - 5
      - ``test-back``
