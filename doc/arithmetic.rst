@@ -1441,6 +1441,12 @@ Without the full-circle rule a source between the last and the first bin would
 pass the one-sided test at both ends, take two of the K places and be reported
 unrefined half a bin off.
 
+Two adjacent bins b and b + 1 can hold exactly the same D, for example when a
+signal eigenvector lies midway between their steering vectors. Only bin b can
+then be a minimum, because the left test is strict and the right test is not,
+so the pair takes one of the K places. A run of equal values is likewise
+represented by its first bin.
+
 Refinement
 ~~~~~~~~~~
 
@@ -1471,6 +1477,14 @@ refined angle past +1 continues from -1. DV is the vertex value
 D0 - (Dm - Dp) delta / 4, clamped at zero because a D0 of zero with unequal
 neighbours gives a negative vertex (D0 = 0, Dm = 0.20, Dp = 0.21 gives about
 -3e-5).
+
+For the equal pair described under Minima, Dp = D0 gives num = den. RECIP
+then returns e = 0 and q from 2^22 - 17 to 2^22 for every den, so delta is
+exactly 2^16 and the clamp is not needed. The vertex lies half a bin above bin b:
+
+  ANGLE = (U_b + rnd(STEP, 1)) mod 2^16,   DV = max(D0 - rnd(Dm - D0, 3), 0)
+
+which is midway between the two bins, rounded up for an odd STEP.
 
 Peak values
 ~~~~~~~~~~~

@@ -5,10 +5,13 @@ Each job is one line: name, M, L, KREQ, FLAG, START, STEP, COUNT, the 16
 sorted eigenvalue codes, their 16 column indices and the 256 codes of V
 (row-major). The matrix is the real unitary covariance of one snapshot with
 spatial smoothing, as the chain forms it, scaled so that its trace lies in
-[1/4, 1/2) of the A format.
+[1/4, 1/2) of the A format. The plateau job is searched for with the model's
+CORDIC and lane arithmetic, so the model library is needed.
 """
 
 import argparse
+import ctypes
+import os
 
 import numpy as np
 
@@ -112,6 +115,100 @@ def vertex_job(rng):
     return job_line("vertex", m, 32, 2, 0, q15(start), step, count, eig, idx, v)
 
 
+class Spectrum:
+    """D(u) of one bin in the model's arithmetic (LSB 2^-18), for signal vectors of V codes."""
+
+    DOT = 2
+    ROTATE = 0
+
+    def __init__(self, path):
+        self.lib = ctypes.CDLL(os.path.abspath(path))
+        self.back = self.lib.ej_model_back
+        self.back.argtypes = [ctypes.c_int] * 7 + [ctypes.POINTER(ctypes.c_int32)] * 3 + \
+            [ctypes.POINTER(ctypes.c_int)] * 2 + [ctypes.POINTER(ctypes.c_int32)] * 5 + \
+            [ctypes.POINTER(ctypes.c_int)]
+
+    def cordic_rotate(self, phase):
+        out = [ctypes.c_int() for _ in range(4)]
+        self.lib.ej_model_cordic(self.ROTATE, 1, 0, 0, phase, *[ctypes.byref(o) for o in out])
+        return out[0].value, out[1].value
+
+    def dot(self, a0, a1, b0, b1, b2, b3):
+        acc = [ctypes.c_int64(0), ctypes.c_int64(0)]
+        out = [ctypes.c_int() for _ in range(3)]
+        self.lib.ej_model_lane(self.DOT, 0, 0, a0, a1, b0, b1, b2, b3,
+                               *[ctypes.byref(a) for a in acc], *[ctypes.byref(o) for o in out])
+        return acc[0].value, acc[1].value
+
+    def depth(self, m, columns, sine):
+        weight = [[min(max((int(c[row]) + 4) >> 3, -(1 << 17)), (1 << 17) - 1) for row in range(m)]
+                  for c in columns] + [[0] * m for _ in range(4 - len(columns))]
+        proj = [weight[j][m - 1] << 21 if m & 1 else 0 for j in range(4)]
+        for i in range(m // 2 - 1, -1, -1):
+            x, y = self.cordic_rotate(((2 * i - m + 1) * sine * 128) & 0xFFFFFF)
+            for lane in range(2):
+                first, second = weight[2 * lane], weight[2 * lane + 1]
+                acc = self.dot(x >> 1, y >> 1, first[2 * i], first[2 * i + 1], second[2 * i],
+                               second[2 * i + 1])
+                proj[2 * lane] += acc[0]
+                proj[2 * lane + 1] += acc[1]
+        q = [(p + (1 << 17)) >> 18 for p in proj]
+        high = [v >> 6 for v in q]
+        low = [v - 64 * h for v, h in zip(q, high)]
+        squares = [self.dot(q[2 * j], q[2 * j + 1], high[2 * j], high[2 * j + 1], low[2 * j],
+                            low[2 * j + 1]) for j in range(2)]
+        square = 64 * (squares[0][0] + squares[1][0]) + squares[0][1] + squares[1][1]
+        return min(max((m * (1 << 40) - square + (1 << 21)) >> 22, 0), (1 << 22) - 1)
+
+    def angles(self, m, l, kreq, start, step, count, eig, idx, v):
+        def ints(values, n):
+            return (ctypes.c_int32 * n)(*[int(x) for x in values])
+
+        k, noise, flags = ctypes.c_int(), ctypes.c_int(), ctypes.c_int()
+        out = [(ctypes.c_int32 * 4)() for _ in range(5)]
+        self.back(m, l, kreq, 0, start, step, count, ints(eig, 16), ints(idx, 16),
+                  ints(v.reshape(-1), 256), ctypes.byref(k), ctypes.byref(noise), *out,
+                  ctypes.byref(flags))
+        return list(out[2])[:k.value]
+
+
+def grid_code(start, step, b):
+    return ((start + b * step + 32768) % 65536) - 32768
+
+
+def plateau_job(seed, spectrum):
+    """One signal vector between the steering vectors of bins b and b + 1, moved until
+    the quantized D of the two bins is exactly equal."""
+    m, l, start, step, count, b = 8, 16, q15(-0.3), 512, 40, 17
+    sines = [grid_code(start, step, b + d) for d in (-1, 0, 1, 2)]
+    left = steering(m, sines[1] / 32768).real
+    right = steering(m, sines[2] / 32768).real
+    # a generator of its own keeps the other jobs of the seed unchanged
+    basis, _ = np.linalg.qr(np.random.default_rng([seed, 1]).standard_normal((m, m)))
+    tilts = np.linspace(-2 ** -8, 2 ** -8, 4097)
+    for tilt in tilts[np.argsort(np.abs(tilts), kind="stable")]:
+        e = left * (1 + tilt) + right * (1 - tilt)
+        e /= np.linalg.norm(e)
+        column = np.clip(np.round(e * V_ONE), -V_ONE, V_ONE - 1).astype(np.int64)
+        d = [spectrum.depth(m, [column], s) for s in sines]
+        if d[1] == d[2] and d[0] > d[1] and d[3] > d[2]:
+            break
+    else:
+        raise SystemExit("plateau: no signal vector gives equal D in bins 17 and 18")
+    v = np.zeros((M_MAX, M_MAX), dtype=np.int64)
+    v[:m, :m] = np.clip(np.round(basis * V_ONE), -V_ONE, V_ONE - 1)
+    v[:m, 0] = column
+    eig = np.zeros(M_MAX, dtype=np.int64)
+    eig[:m] = [1 << 21] + [3000 - 100 * i for i in range(m - 1)]
+    idx = np.arange(M_MAX)
+
+    # the lower bin is the minimum and the vertex lies half a bin above it
+    angles = spectrum.angles(m, l, 1, start, step, count, eig, idx, v)
+    if angles != [sines[1] + step // 2]:
+        raise SystemExit(f"plateau: model reports {angles}, expected {sines[1] + step // 2}")
+    return job_line("plateau", m, l, 1, 0, start, step, count, eig, idx, v)
+
+
 def flat_job(name, kreq, start, step, count):
     """A zero eigenvector gives D = M in every bin, so only the plateau rule decides."""
     m = 8
@@ -121,7 +218,7 @@ def flat_job(name, kreq, start, step, count):
     return job_line(name, m, 16, kreq, 0, q15(start), step, count, eig, np.arange(M_MAX), v)
 
 
-def directed(rng):
+def directed(rng, seed, spectrum):
     jobs = [vertex_job(rng)]
     jobs.append(flat_job("flat", 2, -0.5, 256, 100))
     jobs.append(flat_job("flat_wrap", 1, -1.0, 512, 128))
@@ -144,6 +241,7 @@ def directed(rng):
                            [(-0.2, 0), (0.4, -3)], 20))
     jobs.append(source_job(rng, "single_bin", 6, 12, 1, 0.1, 100, 1, [(0.1, 0)], 20))
     jobs.append(source_job(rng, "two_bin_wrap", 4, 8, 1, 0.0, 32768, 2, [(0.5, 0)], 20))
+    jobs.append(plateau_job(seed, spectrum))
     return jobs
 
 
@@ -169,9 +267,11 @@ def main():
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--random", type=int, default=40)
+    parser.add_argument("--lib", default="build/model/libejmodel.so")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
-    jobs = directed(rng) + [random_job(rng, i) for i in range(args.random)]
+    jobs = directed(rng, args.seed, Spectrum(args.lib))
+    jobs += [random_job(rng, i) for i in range(args.random)]
     with open(args.out, "w", encoding="ascii") as out:
         out.write(f"{len(jobs)}\n")
         for line in jobs:

@@ -458,6 +458,11 @@ module ej_back_tb;
       check("vertex peakm", ctx[EJ_X_PEAKM_LSB+:EJ_PEAK_W], 16'hffff);
       check("vertex peake", ctx[EJ_X_PEAKE_LSB+:EJ_PEAK_EXP_W], 49);
     end
+    // bins 17 and 18 hold the same D, so bin 17 is the minimum and its vertex lies half a bin up
+    if (name == "plateau") begin
+      check("plateau: one peak", k, 1);
+      check("plateau: angle half a bin above bin 17", a0, job_start + 17 * job_step + job_step / 2);
+    end
     if (name == "flat") begin
       check("flat: one minimum at the first bin", ctx[EJ_X_FLAG_LSB+EJ_FLAG_FEWER_PEAKS], 1);
       check("flat: first bin angle", a0, -16384);

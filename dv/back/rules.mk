@@ -20,10 +20,11 @@ $(BACK_OUT)/Vej_back_tb: $(BACK_RTL) $(BACK_TB) $(BACK_MODEL_SRC) $(wildcard $(R
 	$(VERILATOR) $(VFLAGS) --top-module ej_back_tb -Mdir $(BACK_OUT) -o Vej_back_tb \
 	  $(BACK_RTL) $(BACK_TB) $(abspath $(BACK_MODEL_SRC))
 
-test-back: $(BACK_OUT)/Vej_back_tb
+# the case script searches the plateau job with the model's arithmetic
+test-back: $(BACK_OUT)/Vej_back_tb $(BUILD)/model/libejmodel.so
 	@for seed in $(BACK_SEEDS); do \
 	  $(PYTHON) dv/back/ej_back_cases.py $(BACK_OUT)/cases$$seed.txt --seed $$seed \
-	    --random $(BACK_RANDOM) || exit 1; \
+	    --random $(BACK_RANDOM) --lib $(BUILD)/model/libejmodel.so || exit 1; \
 	  $(BACK_OUT)/Vej_back_tb $(VRUN) +verilator+seed+$$seed +seed=$$seed \
 	    +cases=$(BACK_OUT)/cases$$seed.txt | tee $(BACK_OUT)/seed$$seed.log | tail -n 4; \
 	  grep -q "^PASS ej_back_tb" $(BACK_OUT)/seed$$seed.log || exit 1; \
