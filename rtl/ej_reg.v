@@ -97,6 +97,10 @@ module ej_reg (
   localparam ALIGN_DESC = EJ_DESC_RING_ALIGN;
   localparam ALIGN_RES = EJ_RES_RING_ALIGN;
   localparam CAL_ADDR_W = EJ_CALSET_W + EJ_CH_W;
+  localparam CAL_ENTRY_W = 2 * EJ_CAL_W;
+  localparam CAL_WORD_W = 2 * CAL_ENTRY_W;
+  localparam CAL_RAM_ADDR_W = CAL_ADDR_W - 1;
+  localparam CAL_RAM_DEPTH = 1 << CAL_RAM_ADDR_W;
   localparam [EJ_CH_W-1:0] LAST_CHANNEL = {EJ_CH_W{1'b1}};
   localparam [EJ_COAL_TIMEOUT_W-1:0] TIMER_MAX = {EJ_COAL_TIMEOUT_W{1'b1}};
 
@@ -400,43 +404,48 @@ module ej_reg (
     end
   end
 
-  // calibration table, unity until an entry is written
+  // calibration table, two channels a word, unity until a channel is written
   reg [EJ_REG_CAL_WORDS-1:0] cal_written_q;
   reg cal_written_rd_q;
+  reg cal_half_rd_q;
   wire cal_rd_en = prep_cal_rd_en_i | cal_issue;
   wire [CAL_ADDR_W-1:0] cal_rd_addr = prep_cal_rd_en_i ? prep_cal_rd_addr_i : apb_cal_index;
-  wire [2*EJ_CAL_W-1:0] cal_ram_data;
+  wire cal_wr_half = apb_cal_index[0];
+  wire [CAL_WORD_W-1:0] cal_ram_data;
 
   ej_ram_1r1w #(
-      .DEPTH (EJ_REG_CAL_WORDS),
-      .WIDTH (2 * EJ_CAL_W),
-      .ADDR_W(CAL_ADDR_W)
+      .DEPTH (CAL_RAM_DEPTH),
+      .WIDTH (CAL_WORD_W),
+      .ADDR_W(CAL_RAM_ADDR_W)
   ) u_cal_ram (
       .clk(clk),
       .rd_en_i(cal_rd_en),
-      .rd_addr_i(cal_rd_addr),
+      .rd_addr_i(cal_rd_addr[CAL_ADDR_W-1:1]),
       .rd_data_o(cal_ram_data),
       .wr_en_i(write_cal),
-      .wr_addr_i(apb_cal_index),
-      .wr_mask_i({(2 * EJ_CAL_W) {1'b1}}),
-      .wr_data_i(wdata)
+      .wr_addr_i(apb_cal_index[CAL_ADDR_W-1:1]),
+      .wr_mask_i({{CAL_ENTRY_W{cal_wr_half}}, {CAL_ENTRY_W{~cal_wr_half}}}),
+      .wr_data_i({wdata, wdata})
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cal_written_q <= {EJ_REG_CAL_WORDS{1'b0}};
-      cal_written_rd_q <= 1'b0;
-    end else begin
-      if (write_cal) begin
-        cal_written_q[apb_cal_index] <= 1'b1;
-      end
-      if (cal_rd_en) begin
-        cal_written_rd_q <= cal_written_q[cal_rd_addr];
-      end
+    end else if (write_cal) begin
+      cal_written_q[apb_cal_index] <= 1'b1;
     end
   end
 
-  wire [2*EJ_CAL_W-1:0] cal_word = cal_written_rd_q ? cal_ram_data : EJ_CAL_UNITY;
+  always @(posedge clk) begin
+    if (cal_rd_en) begin
+      cal_written_rd_q <= cal_written_q[cal_rd_addr];
+      cal_half_rd_q <= cal_rd_addr[0];
+    end
+  end
+
+  wire [CAL_ENTRY_W-1:0] cal_entry = cal_half_rd_q ? cal_ram_data[CAL_WORD_W-1:CAL_ENTRY_W] :
+      cal_ram_data[CAL_ENTRY_W-1:0];
+  wire [CAL_ENTRY_W-1:0] cal_word = cal_written_rd_q ? cal_entry : EJ_CAL_UNITY;
 
   // pending count and coalescing
   wire [EJ_RING_IDX_W-1:0] pending = prod_dist[EJ_RING_IDX_W-1:0];

@@ -620,6 +620,16 @@ module ej_jobq_tb;
     logic [31:0] table_model[128];
     logic [31:0] data;
     for (int w = 0; w < 128; w++) table_model[w] = EJ_CAL_UNITY;
+
+    // a write of one channel leaves its neighbour in the same word at unity
+    wr(EJ_REG_CAL + 12'(4 * 100), 32'h1234_5678);
+    table_model[100] = 32'h1234_5678;
+    rd_check(EJ_REG_CAL + 12'(4 * 101), EJ_CAL_UNITY);
+    wr(EJ_REG_CAL + 12'(4 * 7), 32'h8765_4321);
+    table_model[7] = 32'h8765_4321;
+    rd_check(EJ_REG_CAL + 12'(4 * 6), EJ_CAL_UNITY);
+    rd_check(EJ_REG_CAL + 12'(4 * 100), table_model[100]);
+
     for (int n = 0; n < 40; n++) begin
       int w;
       w = $urandom_range(127);
@@ -639,6 +649,24 @@ module ej_jobq_tb;
       prep_cal_rd_en = 1'b0;
       if (reg_cal_rd_data !== table_model[w]) fail($sformatf("table read %0d returned %h", w,
                                                              reg_cal_rd_data));
+    end
+
+    // two channels share a table word, so each end of a pair is checked
+    for (int n = 0; n < 8; n++) begin
+      int w;
+      w = 2 * $urandom_range(63);
+      if (n == 0) w = 100;
+      @(negedge clk);
+      prep_cal_rd_en = 1'b1;
+      prep_cal_rd_addr = 7'(w);
+      @(negedge clk);
+      prep_cal_rd_addr = 7'(w + 1);
+      if (reg_cal_rd_data !== table_model[w]) fail($sformatf("table read %0d returned %h", w,
+                                                             reg_cal_rd_data));
+      @(negedge clk);
+      prep_cal_rd_en = 1'b0;
+      if (reg_cal_rd_data !== table_model[w+1])
+        fail($sformatf("table read %0d returned %h", w + 1, reg_cal_rd_data));
     end
 
     // an apb read waits while the read port is busy
