@@ -179,6 +179,7 @@ module ej_dma (
 
   reg [TRK_PTR_W-1:0] trk_wr_ptr_q;
   reg [TRK_PTR_W-1:0] trk_rd_ptr_q;
+  reg [TRK_ADDR_W-1:0] trk_head_ptr_q;
   reg [TRK_CNT_W-1:0] trk_cnt_q;
   reg trk_head_valid_q;
   wire [TRK_W-1:0] trk_head;
@@ -314,14 +315,18 @@ module ej_dma (
   assign r_end = r_take & axi_rlast_i;
   assign trk_load = (trk_rd_ptr_q != trk_wr_ptr_q) & (~trk_head_valid_q | r_end);
 
+  // the head entry is read again while its burst arrives, so no held read data is used
+  wire trk_rd_en = trk_load | trk_head_valid_q;
+  wire [TRK_ADDR_W-1:0] trk_rd_addr = trk_load ? trk_rd_ptr_q[TRK_ADDR_W-1:0] : trk_head_ptr_q;
+
   ej_ram_1r1w #(
       .DEPTH (EJ_AXI_OUTSTANDING),
       .WIDTH (TRK_W),
       .ADDR_W(TRK_ADDR_W)
   ) u_trk_ram (
       .clk(clk),
-      .rd_en_i(trk_load),
-      .rd_addr_i(trk_rd_ptr_q[TRK_ADDR_W-1:0]),
+      .rd_en_i(trk_rd_en),
+      .rd_addr_i(trk_rd_addr),
       .rd_data_o(trk_head),
       .wr_en_i(ar_load),
       .wr_addr_i(trk_wr_ptr_q[TRK_ADDR_W-1:0]),
@@ -333,6 +338,7 @@ module ej_dma (
     if (!rst_n) begin
       trk_wr_ptr_q <= {TRK_PTR_W{1'b0}};
       trk_rd_ptr_q <= {TRK_PTR_W{1'b0}};
+      trk_head_ptr_q <= {TRK_ADDR_W{1'b0}};
       trk_cnt_q <= {TRK_CNT_W{1'b0}};
       trk_head_valid_q <= 1'b0;
     end else begin
@@ -340,7 +346,8 @@ module ej_dma (
         trk_wr_ptr_q <= trk_wr_ptr_q + 1'b1;
       end
       if (trk_load) begin
-        trk_rd_ptr_q <= trk_rd_ptr_q + 1'b1;
+        trk_rd_ptr_q   <= trk_rd_ptr_q + 1'b1;
+        trk_head_ptr_q <= trk_rd_ptr_q[TRK_ADDR_W-1:0];
       end
       if (ar_load & ~r_end) begin
         trk_cnt_q <= trk_cnt_q + 1'b1;
