@@ -272,36 +272,38 @@ module ej_dma (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_valid_q <= 1'b0;
-      ar_addr_q  <= {EJ_ADDR_W{1'b0}};
-      ar_len_q   <= {EJ_AXI_LEN_W{1'b0}};
-      ar_cache_q <= 4'd0;
-      ar_prot_q  <= 3'd0;
     end else if (ar_load) begin
       ar_valid_q <= 1'b1;
+    end else if (ar_done) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_load) begin
       ar_addr_q  <= ar_addr_d;
       ar_len_q   <= ar_len_d;
       ar_cache_q <= reg_axi_cache_i;
       ar_prot_q  <= reg_axi_prot_i;
-    end else if (ar_done) begin
-      ar_valid_q <= 1'b0;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       split_valid_q <= 1'b0;
-      split_addr_q  <= {EJ_ADDR_W{1'b0}};
-      split_beats_q <= {BEATS_W{1'b0}};
-      split_buf_q   <= 1'b0;
-      split_word_q  <= {EJ_SNAP_WORD_W{1'b0}};
     end else if (snap_take) begin
       split_valid_q <= snap_cross;
+    end else if (split_take) begin
+      split_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snap_take) begin
       split_addr_q  <= {snap_next_page, {PAGE_LSB{1'b0}}};
       split_beats_q <= snap_end[BEATS_W-1:0];
       split_buf_q   <= jobq_snap_req_buf_i;
       split_word_q  <= snap_first_beats[EJ_SNAP_WORD_W-1:0];
-    end else if (split_take) begin
-      split_valid_q <= 1'b0;
     end
   end
 
@@ -363,12 +365,6 @@ module ej_dma (
     if (!rst_n) begin
       r_beat_q   <= {EJ_SNAP_WORD_W{1'b0}};
       r_valid_s1 <= 1'b0;
-      r_err_s1   <= 1'b0;
-      r_last_s1  <= 1'b0;
-      r_desc_s1  <= 1'b0;
-      r_final_s1 <= 1'b0;
-      r_buf_s1   <= 1'b0;
-      r_word_s1  <= {EJ_SNAP_WORD_W{1'b0}};
     end else begin
       r_valid_s1 <= r_take;
       if (r_end) begin
@@ -376,20 +372,18 @@ module ej_dma (
       end else if (r_take) begin
         r_beat_q <= r_beat_q + 1'b1;
       end
-      if (r_take) begin
-        r_err_s1   <= (axi_rresp_i == EJ_AXI_RESP_SLVERR) | (axi_rresp_i == EJ_AXI_RESP_DECERR);
-        r_last_s1  <= axi_rlast_i;
-        r_desc_s1  <= trk_head[TRK_DESC];
-        r_final_s1 <= trk_head[TRK_FINAL];
-        r_buf_s1   <= trk_head[TRK_BUF];
-        r_word_s1  <= trk_head[TRK_W-1:TRK_WORD_LSB] + r_beat_q;
-      end
     end
   end
 
   always @(posedge clk) begin
     if (r_take) begin
-      r_data_s1 <= axi_rdata_i;
+      r_data_s1  <= axi_rdata_i;
+      r_err_s1   <= (axi_rresp_i == EJ_AXI_RESP_SLVERR) | (axi_rresp_i == EJ_AXI_RESP_DECERR);
+      r_last_s1  <= axi_rlast_i;
+      r_desc_s1  <= trk_head[TRK_DESC];
+      r_final_s1 <= trk_head[TRK_FINAL];
+      r_buf_s1   <= trk_head[TRK_BUF];
+      r_word_s1  <= trk_head[TRK_W-1:TRK_WORD_LSB] + r_beat_q;
     end
   end
 
@@ -477,7 +471,6 @@ module ej_dma (
     if (!rst_n) begin
       rec_busy_q <= 1'b0;
       rec_done_valid_q <= 1'b0;
-      rec_done_err_q <= 1'b0;
     end else begin
       if (rec_take) begin
         rec_busy_q <= 1'b1;
@@ -485,25 +478,30 @@ module ej_dma (
         rec_busy_q <= 1'b0;
       end
       rec_done_valid_q <= b_done;
-      if (b_done) begin
-        rec_done_err_q <= (axi_bresp_i == EJ_AXI_RESP_SLVERR) | (axi_bresp_i == EJ_AXI_RESP_DECERR);
-      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_done) begin
+      rec_done_err_q <= (axi_bresp_i == EJ_AXI_RESP_SLVERR) | (axi_bresp_i == EJ_AXI_RESP_DECERR);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
-      aw_addr_q  <= {EJ_ADDR_W{1'b0}};
-      aw_cache_q <= 4'd0;
-      aw_prot_q  <= 3'd0;
     end else if (rec_take) begin
       aw_valid_q <= 1'b1;
+    end else if (aw_done) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rec_take) begin
       aw_addr_q  <= res_rec_addr_i;
       aw_cache_q <= reg_axi_cache_i;
       aw_prot_q  <= reg_axi_prot_i;
-    end else if (aw_done) begin
-      aw_valid_q <= 1'b0;
     end
   end
 
@@ -512,15 +510,20 @@ module ej_dma (
     if (!rst_n) begin
       w_valid_q <= 1'b0;
       w_last_q  <= 1'b0;
-      w_beat_q  <= {REC_BEAT_W{1'b0}};
     end else if (rec_take) begin
       w_valid_q <= 1'b1;
       w_last_q  <= 1'b0;
-      w_beat_q  <= {REC_BEAT_W{1'b0}};
     end else if (w_done) begin
       w_valid_q <= ~w_last_q;
       w_last_q  <= (w_beat_q + 1'b1) == REC_BEAT_LAST;
-      w_beat_q  <= w_beat_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rec_take) begin
+      w_beat_q <= {REC_BEAT_W{1'b0}};
+    end else if (w_done) begin
+      w_beat_q <= w_beat_q + 1'b1;
     end
   end
 

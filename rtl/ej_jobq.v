@@ -255,63 +255,56 @@ module ej_jobq (
     end
   end
 
-  // job fields
+  // job fields, loaded when the fetch starts
+  always @(posedge clk) begin
+    if (fetch_start) begin
+      ring_q <= pick_normal ? EJ_RING_NORMAL : EJ_RING_URGENT;
+      normal_waiting_q <= nrm_ready;
+      index_q <= pick_index;
+      desc_addr_q <= pick_base + pick_offset;
+    end
+
+    // a failed read leaves no tag, so the record names the slot instead
+    if (desc_done) begin
+      if (dma_desc_rsp_err_i) begin
+        tag_q <= {ring_q, {(EJ_D_TAG_W - EJ_RING_IDX_W - 1) {1'b0}}, index_q};
+        l_q <= {EJ_D_BYTE_W{1'b0}};
+        m_q <= {EJ_D_BYTE_W{1'b0}};
+        k_q <= {EJ_D_BYTE_W{1'b0}};
+        calset_q <= {EJ_D_BYTE_W{1'b0}};
+        start_q <= {EJ_D_HALF_W{1'b0}};
+        step_q <= {EJ_D_HALF_W{1'b0}};
+        count_q <= {EJ_D_HALF_W{1'b0}};
+        snap_addr_q <= {EJ_ADDR_W{1'b0}};
+        format_bad_q <= 1'b0;
+      end else begin
+        tag_q <= desc[EJ_D_TAG_LSB+:EJ_D_TAG_W];
+        l_q <= desc[EJ_D_L_LSB+:EJ_D_BYTE_W];
+        m_q <= desc[EJ_D_M_LSB+:EJ_D_BYTE_W];
+        k_q <= desc[EJ_D_K_LSB+:EJ_D_BYTE_W];
+        calset_q <= desc[EJ_D_CALSET_LSB+:EJ_D_BYTE_W];
+        start_q <= desc[EJ_D_START_LSB+:EJ_D_HALF_W];
+        step_q <= desc[EJ_D_STEP_LSB+:EJ_D_HALF_W];
+        count_q <= desc[EJ_D_COUNT_LSB+:EJ_D_HALF_W];
+        snap_addr_q <= desc_snap_addr[EJ_ADDR_W-1:0];
+        format_bad_q <= desc_addr_bad | desc_rsvd_bad;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_q <= EJ_RING_NORMAL;
-      normal_waiting_q <= 1'b0;
-      index_q <= {EJ_RING_IDX_W{1'b0}};
-      desc_addr_q <= {EJ_ADDR_W{1'b0}};
-      tag_q <= {EJ_D_TAG_W{1'b0}};
-      l_q <= {EJ_D_BYTE_W{1'b0}};
-      m_q <= {EJ_D_BYTE_W{1'b0}};
-      k_q <= {EJ_D_BYTE_W{1'b0}};
-      calset_q <= {EJ_D_BYTE_W{1'b0}};
-      start_q <= {EJ_D_HALF_W{1'b0}};
-      step_q <= {EJ_D_HALF_W{1'b0}};
-      count_q <= {EJ_D_HALF_W{1'b0}};
-      snap_addr_q <= {EJ_ADDR_W{1'b0}};
-      format_bad_q <= 1'b0;
       code_q <= EJ_CODE_OK;
       buf_q <= 1'b0;
       has_buf_q <= 1'b0;
       buf_held_q <= 1'b0;
     end else begin
       if (fetch_start) begin
-        ring_q <= pick_normal ? EJ_RING_NORMAL : EJ_RING_URGENT;
-        normal_waiting_q <= nrm_ready;
-        index_q <= pick_index;
-        desc_addr_q <= pick_base + pick_offset;
         code_q <= EJ_CODE_OK;
         has_buf_q <= 1'b0;
       end
-
-      // a failed read leaves no tag, so the record names the slot instead
-      if (desc_done) begin
-        if (dma_desc_rsp_err_i) begin
-          tag_q <= {ring_q, {(EJ_D_TAG_W - EJ_RING_IDX_W - 1) {1'b0}}, index_q};
-          l_q <= {EJ_D_BYTE_W{1'b0}};
-          m_q <= {EJ_D_BYTE_W{1'b0}};
-          k_q <= {EJ_D_BYTE_W{1'b0}};
-          calset_q <= {EJ_D_BYTE_W{1'b0}};
-          start_q <= {EJ_D_HALF_W{1'b0}};
-          step_q <= {EJ_D_HALF_W{1'b0}};
-          count_q <= {EJ_D_HALF_W{1'b0}};
-          snap_addr_q <= {EJ_ADDR_W{1'b0}};
-          format_bad_q <= 1'b0;
-          code_q <= EJ_CODE_DESC_ERROR;
-        end else begin
-          tag_q <= desc[EJ_D_TAG_LSB+:EJ_D_TAG_W];
-          l_q <= desc[EJ_D_L_LSB+:EJ_D_BYTE_W];
-          m_q <= desc[EJ_D_M_LSB+:EJ_D_BYTE_W];
-          k_q <= desc[EJ_D_K_LSB+:EJ_D_BYTE_W];
-          calset_q <= desc[EJ_D_CALSET_LSB+:EJ_D_BYTE_W];
-          start_q <= desc[EJ_D_START_LSB+:EJ_D_HALF_W];
-          step_q <= desc[EJ_D_STEP_LSB+:EJ_D_HALF_W];
-          count_q <= desc[EJ_D_COUNT_LSB+:EJ_D_HALF_W];
-          snap_addr_q <= desc_snap_addr[EJ_ADDR_W-1:0];
-          format_bad_q <= desc_addr_bad | desc_rsvd_bad;
-        end
+      if (desc_done && dma_desc_rsp_err_i) begin
+        code_q <= EJ_CODE_DESC_ERROR;
       end
 
       // jobs that have not reached prep when the abort starts leave as aborted
@@ -344,19 +337,24 @@ module ej_jobq (
     end
   end
 
+  wire check_run = (state_q == ST_CHECK) && !check_done;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_step_q <= {CHECK_W{1'b0}};
-      span_n_q <= {SPAN_N_W{1'b0}};
-      span_addend_q <= {SPAN_W{1'b0}};
-      span_acc_q <= {SPAN_W{1'b0}};
     end else if (desc_done) begin
       check_step_q <= {CHECK_W{1'b0}};
+    end else if (check_run) begin
+      check_step_q <= check_step_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desc_done) begin
       span_n_q <= desc[EJ_D_COUNT_LSB+:SPAN_N_W] - 1'b1;
       span_addend_q <= {{SPAN_N_W{1'b0}}, desc[EJ_D_STEP_LSB+:EJ_D_HALF_W]};
       span_acc_q <= {SPAN_W{1'b0}};
-    end else if ((state_q == ST_CHECK) && !check_done) begin
-      check_step_q <= check_step_q + 1'b1;
+    end else if (check_run) begin
       span_n_q <= span_n_q >> 1;
       span_addend_q <= span_addend_q << 1;
       if (span_n_q[0]) begin

@@ -376,6 +376,13 @@ module ej_reg (
   wire [EJ_CH_W-1:0] walk_max = ((walk_index_q == 0) || (walk_entry > walk_max_q)) ? walk_entry :
       walk_max_q;
 
+  // the walk starts at entry 0, which takes no earlier maximum
+  always @(posedge clk) begin
+    if (walk_q) begin
+      walk_max_q <= walk_max;
+    end
+  end
+
   integer m;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,7 +392,6 @@ module ej_reg (
       end
       walk_q <= 1'b0;
       walk_index_q <= {EJ_CH_W{1'b0}};
-      walk_max_q <= {EJ_CH_W{1'b0}};
     end else begin
       if (write_map) begin
         map_q[map_write_base+:EJ_CH_W] <= wdata[EJ_CH_W-1:0];
@@ -397,7 +403,6 @@ module ej_reg (
         walk_index_q <= {EJ_CH_W{1'b0}};
       end else if (walk_q) begin
         pmax_q[walk_base+:EJ_CH_W] <= walk_max;
-        walk_max_q <= walk_max;
         walk_index_q <= walk_index_q + 1'b1;
         walk_q <= walk_index_q != LAST_CHANNEL;
       end
