@@ -195,14 +195,8 @@ module ej_mdl (
   wire [LOG_EXP_W-1:0] mdl_in_n_lead;
   assign mdl_in_n_lead = lead_one({{(SUM_W - N_W) {1'b0}}, mdl_in_n});
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mdl_r_q <= {EJ_M_W{1'b0}};
-      mdl_kmax_q <= {EJ_K_W{1'b0}};
-      mdl_n_twice_q <= {(N_W + 1) {1'b0}};
-      mdl_n_log_q <= {LOG_W{1'b0}};
-      mdl_automatic_q <= 1'b0;
-    end else if (mdl_accept) begin
+  always @(posedge clk) begin
+    if (mdl_accept) begin
       mdl_r_q <= mdl_in_r;
       mdl_kmax_q <= mdl_in_kmax;
       mdl_n_twice_q <= {mdl_in_n, 1'b0};
@@ -245,23 +239,20 @@ module ej_mdl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mdl_scan_s1 <= 1'b0;
-      mdl_lam_s1  <= {LAM_W{1'b0}};
-      mdl_pos_s1  <= {EJ_IDX_W{1'b0}};
       mdl_scan_s2 <= 1'b0;
-      mdl_lam_s2  <= {LAM_W{1'b0}};
-      mdl_pos_s2  <= {EJ_IDX_W{1'b0}};
-      mdl_lead_s2 <= {LOG_EXP_W{1'b0}};
-      mdl_mant_s2 <= {MANT_BITS{1'b0}};
     end else begin
       mdl_scan_s1 <= (mdl_state_q == MDL_SCAN);
-      mdl_lam_s1  <= mdl_lam_sel;
-      mdl_pos_s1  <= mdl_index_q;
       mdl_scan_s2 <= mdl_scan_s1;
-      mdl_lam_s2  <= mdl_lam_s1;
-      mdl_pos_s2  <= mdl_pos_s1;
-      mdl_lead_s2 <= mdl_lam_lead;
-      mdl_mant_s2 <= mant_bits({{(SUM_W - LAM_W) {1'b0}}, mdl_lam_s1}, mdl_lam_lead);
     end
+  end
+
+  always @(posedge clk) begin
+    mdl_lam_s1  <= mdl_lam_sel;
+    mdl_pos_s1  <= mdl_index_q;
+    mdl_lam_s2  <= mdl_lam_s1;
+    mdl_pos_s2  <= mdl_pos_s1;
+    mdl_lead_s2 <= mdl_lam_lead;
+    mdl_mant_s2 <= mant_bits({{(SUM_W - LAM_W) {1'b0}}, mdl_lam_s1}, mdl_lam_lead);
   end
 
   // suffix sums
@@ -284,32 +275,32 @@ module ej_mdl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mdl_sum_q <= {SUM_W{1'b0}};
-      mdl_log_sum_q <= {GSUM_W{1'b0}};
-      mdl_noise_sum_q <= {SUM_W{1'b0}};
       mdl_emit_s3 <= 1'b0;
-      mdl_k_s3 <= {EJ_K_W{1'b0}};
       mdl_sums_done_q <= 1'b0;
     end else begin
       mdl_emit_s3 <= mdl_scan_s2 && mdl_in_model && mdl_automatic_q && (mdl_pos_s2 <= {1'b0, mdl_kmax_q});
-      mdl_k_s3 <= mdl_pos_s2[EJ_K_W-1:0];
       if (mdl_accept) begin
-        mdl_sum_q <= {SUM_W{1'b0}};
-        mdl_log_sum_q <= {GSUM_W{1'b0}};
-        mdl_noise_sum_q <= {SUM_W{1'b0}};
         mdl_sums_done_q <= 1'b0;
-      end else if (mdl_scan_s2) begin
-        mdl_noise_sum_q <= mdl_noise_sum_q + {{(SUM_W - LAM_W) {1'b0}}, mdl_lam_s2};
-        if (mdl_in_model) begin
-          mdl_sum_q <= mdl_sum_q + {{(SUM_W - LAM_W) {1'b0}}, mdl_lam_s2};
-          mdl_log_sum_q <= mdl_log_sum_q + {{(GSUM_W - LOG_W) {1'b0}}, mdl_lam_log};
-        end
-        if (mdl_pos_s2 == {EJ_IDX_W{1'b0}}) begin
-          mdl_sums_done_q <= 1'b1;
-        end
-      end else if (mdl_state_q == MDL_NSUB && mdl_sub_q != mdl_k_q) begin
-        mdl_noise_sum_q <= mdl_noise_sum_q - {{(SUM_W - LAM_W) {1'b0}}, mdl_lam_sel};
+      end else if (mdl_scan_s2 && (mdl_pos_s2 == {EJ_IDX_W{1'b0}})) begin
+        mdl_sums_done_q <= 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    mdl_k_s3 <= mdl_pos_s2[EJ_K_W-1:0];
+    if (mdl_accept) begin
+      mdl_sum_q <= {SUM_W{1'b0}};
+      mdl_log_sum_q <= {GSUM_W{1'b0}};
+      mdl_noise_sum_q <= {SUM_W{1'b0}};
+    end else if (mdl_scan_s2) begin
+      mdl_noise_sum_q <= mdl_noise_sum_q + {{(SUM_W - LAM_W) {1'b0}}, mdl_lam_s2};
+      if (mdl_in_model) begin
+        mdl_sum_q <= mdl_sum_q + {{(SUM_W - LAM_W) {1'b0}}, mdl_lam_s2};
+        mdl_log_sum_q <= mdl_log_sum_q + {{(GSUM_W - LOG_W) {1'b0}}, mdl_lam_log};
+      end
+    end else if (mdl_state_q == MDL_NSUB && mdl_sub_q != mdl_k_q) begin
+      mdl_noise_sum_q <= mdl_noise_sum_q - {{(SUM_W - LAM_W) {1'b0}}, mdl_lam_sel};
     end
   end
 
@@ -326,17 +317,16 @@ module ej_mdl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mdl_p1_s4 <= 1'b0;
-      mdl_k_s4 <= {EJ_K_W{1'b0}};
-      mdl_lead_s4 <= {LOG_EXP_W{1'b0}};
-      mdl_mant_s4 <= {MANT_BITS{1'b0}};
-      mdl_log_sum_s4 <= {GSUM_W{1'b0}};
     end else begin
       mdl_p1_s4 <= mdl_emit_s3;
-      mdl_k_s4 <= mdl_k_s3;
-      mdl_lead_s4 <= mdl_sum_lead;
-      mdl_mant_s4 <= mant_bits(mdl_sum_q, mdl_sum_lead);
-      mdl_log_sum_s4 <= mdl_log_sum_q;
     end
+  end
+
+  always @(posedge clk) begin
+    mdl_k_s4 <= mdl_k_s3;
+    mdl_lead_s4 <= mdl_sum_lead;
+    mdl_mant_s4 <= mant_bits(mdl_sum_q, mdl_sum_lead);
+    mdl_log_sum_s4 <= mdl_log_sum_q;
   end
 
   // first product, X_k
@@ -386,14 +376,15 @@ module ej_mdl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mdl_p2_q   <= 1'b0;
-      mdl_p2_k_q <= {EJ_K_W{1'b0}};
-      mdl_p2_x_q <= {EJ_LANE_A_W{1'b0}};
+      mdl_p2_q <= 1'b0;
     end else begin
-      mdl_p2_q   <= mdl_p1_result;
-      mdl_p2_k_q <= rot_tag_i[TAG_P1_K+:EJ_K_W];
-      mdl_p2_x_q <= mdl_lane0_acc0;
+      mdl_p2_q <= mdl_p1_result;
     end
+  end
+
+  always @(posedge clk) begin
+    mdl_p2_k_q <= rot_tag_i[TAG_P1_K+:EJ_K_W];
+    mdl_p2_x_q <= mdl_lane0_acc0;
   end
 
   // smallest criterion, ties to the smaller k
@@ -406,14 +397,19 @@ module ej_mdl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mdl_best_q <= {EJ_ACC_W{1'b0}};
-      mdl_best_k_q <= {EJ_K_W{1'b0}};
       mdl_p2_count_q <= {CNT_W{1'b0}};
     end else if (mdl_accept) begin
       mdl_p2_count_q <= {CNT_W{1'b0}};
-      mdl_best_k_q   <= {EJ_K_W{1'b0}};
     end else if (mdl_p2_result) begin
       mdl_p2_count_q <= mdl_p2_count_q + {{(CNT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // the first criterion of a job is taken whatever the old best holds
+  always @(posedge clk) begin
+    if (mdl_accept) begin
+      mdl_best_k_q <= {EJ_K_W{1'b0}};
+    end else if (mdl_p2_result) begin
       if ((mdl_p2_count_q == {CNT_W{1'b0}}) || mdl_not_worse) begin
         mdl_best_q   <= mdl_lane1_acc0;
         mdl_best_k_q <= rot_tag_i[TAG_P2_K+:EJ_K_W];
@@ -452,45 +448,39 @@ module ej_mdl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mdl_req_valid_q <= 1'b0;
-      mdl_req_op_q <= EJ_ROT_OP_DOT;
-      mdl_req_tag_q <= {EJ_ROT_TAG_W{1'b0}};
-      mdl_req_shift_q <= {EJ_ROT_SHIFT_W{1'b0}};
-      mdl_req_a0_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
-      mdl_req_a1_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
-      mdl_req_b0_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      mdl_req_b1_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
     end else begin
       mdl_req_valid_q <= mdl_p1_s4 || mdl_p2_q || mdl_issue_noise;
-      mdl_req_op_q <= mdl_issue_noise ? EJ_ROT_OP_CMUL : EJ_ROT_OP_DOT;
-      mdl_req_tag_q <= {mdl_p2_q, mdl_p2_k_q, mdl_p1_s4, mdl_k_s4};
-      mdl_req_shift_q <= mdl_issue_noise ?
-          {{(EJ_ROT_SHIFT_W - RSHIFT_W) {1'b0}}, ej_mdl_recip_shift(
-          mdl_noise_count
-      )} : {EJ_ROT_SHIFT_W{1'b0}};
-      mdl_req_a0_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
-      mdl_req_a1_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
-      mdl_req_b0_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      mdl_req_b1_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      if (mdl_issue_noise) begin
-        mdl_req_a0_q[0+:EJ_LANE_A_W] <= {1'b0, mdl_noise_sat};
-        mdl_req_b0_q[0+:EJ_LANE_B_W] <= {
-          {(EJ_LANE_B_W - RECIP_W) {1'b0}}, ej_mdl_recip(mdl_noise_count)
-        };
-      end else begin
-        if (mdl_p1_s4) begin
-          mdl_req_a0_q[0+:EJ_LANE_A_W] <= mdl_p1_a0;
-          mdl_req_a1_q[0+:EJ_LANE_A_W] <= mdl_p1_a1;
-          mdl_req_b0_q[0+:EJ_LANE_B_W] <= mdl_p1_b0;
-          mdl_req_b1_q[0+:EJ_LANE_B_W] <= {{(EJ_LANE_B_W - 1) {1'b0}}, 1'b1};
-        end
-        if (mdl_p2_q) begin
-          mdl_req_a0_q[EJ_LANE_A_W+:EJ_LANE_A_W] <= mdl_p2_x_q;
-          mdl_req_a1_q[EJ_LANE_A_W+:EJ_LANE_A_W] <= {{(EJ_LANE_A_W - LOG_W) {1'b0}}, mdl_n_log_q};
-          mdl_req_b0_q[EJ_LANE_B_W+:EJ_LANE_B_W] <= {
-            {(EJ_LANE_B_W - N_W - 1) {1'b0}}, mdl_n_twice_q
-          };
-          mdl_req_b1_q[EJ_LANE_B_W+:EJ_LANE_B_W] <= {{(EJ_LANE_B_W - PEN_W) {1'b0}}, mdl_p2_pen};
-        end
+    end
+  end
+
+  // request operands are rewritten every cycle and reach the lanes only while mdl owns them
+  always @(posedge clk) begin
+    mdl_req_op_q <= mdl_issue_noise ? EJ_ROT_OP_CMUL : EJ_ROT_OP_DOT;
+    mdl_req_tag_q <= {mdl_p2_q, mdl_p2_k_q, mdl_p1_s4, mdl_k_s4};
+    mdl_req_shift_q <= mdl_issue_noise ? {{(EJ_ROT_SHIFT_W - RSHIFT_W) {1'b0}}, ej_mdl_recip_shift(
+        mdl_noise_count
+    )} : {EJ_ROT_SHIFT_W{1'b0}};
+    mdl_req_a0_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
+    mdl_req_a1_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
+    mdl_req_b0_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
+    mdl_req_b1_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
+    if (mdl_issue_noise) begin
+      mdl_req_a0_q[0+:EJ_LANE_A_W] <= {1'b0, mdl_noise_sat};
+      mdl_req_b0_q[0+:EJ_LANE_B_W] <= {
+        {(EJ_LANE_B_W - RECIP_W) {1'b0}}, ej_mdl_recip(mdl_noise_count)
+      };
+    end else begin
+      if (mdl_p1_s4) begin
+        mdl_req_a0_q[0+:EJ_LANE_A_W] <= mdl_p1_a0;
+        mdl_req_a1_q[0+:EJ_LANE_A_W] <= mdl_p1_a1;
+        mdl_req_b0_q[0+:EJ_LANE_B_W] <= mdl_p1_b0;
+        mdl_req_b1_q[0+:EJ_LANE_B_W] <= {{(EJ_LANE_B_W - 1) {1'b0}}, 1'b1};
+      end
+      if (mdl_p2_q) begin
+        mdl_req_a0_q[EJ_LANE_A_W+:EJ_LANE_A_W] <= mdl_p2_x_q;
+        mdl_req_a1_q[EJ_LANE_A_W+:EJ_LANE_A_W] <= {{(EJ_LANE_A_W - LOG_W) {1'b0}}, mdl_n_log_q};
+        mdl_req_b0_q[EJ_LANE_B_W+:EJ_LANE_B_W] <= {{(EJ_LANE_B_W - N_W - 1) {1'b0}}, mdl_n_twice_q};
+        mdl_req_b1_q[EJ_LANE_B_W+:EJ_LANE_B_W] <= {{(EJ_LANE_B_W - PEN_W) {1'b0}}, mdl_p2_pen};
       end
     end
   end
@@ -503,26 +493,15 @@ module ej_mdl (
     if (!rst_n) begin
       mdl_state_q <= MDL_IDLE;
       mdl_own_q <= 1'b0;
-      mdl_ctx_q <= {EJ_CTX_W{1'b0}};
       mdl_index_q <= {EJ_IDX_W{1'b0}};
       mdl_k_q <= {EJ_K_W{1'b0}};
       mdl_sub_q <= {EJ_K_W{1'b0}};
-      mdl_noise_q <= {EJ_NOISE_W{1'b0}};
-      mdl_code_q <= EJ_CODE_OK;
-      mdl_out_k_q <= {EJ_K_W{1'b0}};
     end else begin
       case (mdl_state_q)
         MDL_IDLE: begin
           if (mdl_accept) begin
             mdl_own_q   <= 1'b1;
-            mdl_ctx_q   <= jac_ctx_i;
             mdl_index_q <= mdl_in_m[EJ_IDX_W-1:0] - {{(EJ_IDX_W - 1) {1'b0}}, 1'b1};
-            mdl_noise_q <= {EJ_NOISE_W{1'b0}};
-            mdl_out_k_q <= {EJ_K_W{1'b0}};
-            mdl_code_q  <= mdl_in_code;
-            if ((mdl_in_code == EJ_CODE_OK) && jobq_abort_i) begin
-              mdl_code_q <= EJ_CODE_ABORTED;
-            end
             mdl_state_q <= mdl_in_work ? MDL_SCAN : MDL_OUT;
           end
         end
@@ -538,7 +517,6 @@ module ej_mdl (
             mdl_sub_q <= {EJ_K_W{1'b0}};
             mdl_index_q <= {EJ_IDX_W{1'b0}};
             if (jobq_abort_i) begin
-              mdl_code_q  <= EJ_CODE_ABORTED;
               mdl_state_q <= MDL_OUT;
             end else begin
               mdl_state_q <= MDL_NSUB;
@@ -558,8 +536,6 @@ module ej_mdl (
         end
         MDL_NWAIT: begin
           if (mdl_noise_result) begin
-            mdl_noise_q <= rot_r0_i[0+:EJ_NOISE_W];
-            mdl_out_k_q <= mdl_k_q;
             mdl_state_q <= MDL_OUT;
           end
         end
@@ -573,6 +549,26 @@ module ej_mdl (
           mdl_state_q <= MDL_IDLE;
         end
       endcase
+    end
+  end
+
+  // job context and results
+  always @(posedge clk) begin
+    if (mdl_accept) begin
+      mdl_ctx_q   <= jac_ctx_i;
+      mdl_noise_q <= {EJ_NOISE_W{1'b0}};
+      mdl_out_k_q <= {EJ_K_W{1'b0}};
+      mdl_code_q  <= mdl_in_code;
+      if ((mdl_in_code == EJ_CODE_OK) && jobq_abort_i) begin
+        mdl_code_q <= EJ_CODE_ABORTED;
+      end
+    end
+    if ((mdl_state_q == MDL_ORDER) && mdl_order_done && jobq_abort_i) begin
+      mdl_code_q <= EJ_CODE_ABORTED;
+    end
+    if ((mdl_state_q == MDL_NWAIT) && mdl_noise_result) begin
+      mdl_noise_q <= rot_r0_i[0+:EJ_NOISE_W];
+      mdl_out_k_q <= mdl_k_q;
     end
   end
 

@@ -241,23 +241,30 @@ module ej_spec (
     if (!rst_n) begin
       spec_bins_q <= {EJ_BIN_W{1'b0}};
       spec_elem_q <= {SPEC_ELEM_W{1'b0}};
-      spec_u_q <= {EJ_Q15_W{1'b0}};
-      spec_u_next_q <= {EJ_Q15_W{1'b0}};
-      spec_phase_q <= {EJ_ANG_W{1'b0}};
     end else if (spec_accept) begin
       spec_bins_q <= {EJ_BIN_W{1'b0}};
       spec_elem_q <= spec_in_m[SPEC_ELEM_W:1] - {{(SPEC_ELEM_W - 1) {1'b0}}, 1'b1};
+    end else if (spec_state_q == SPEC_SCAN) begin
+      if (spec_bin_end) begin
+        spec_bins_q <= spec_bins_q + {{(EJ_BIN_W - 1) {1'b0}}, 1'b1};
+        spec_elem_q <= spec_elem_top;
+      end else begin
+        spec_elem_q <= spec_elem_q - {{(SPEC_ELEM_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // phase accumulator
+  always @(posedge clk) begin
+    if (spec_accept) begin
       spec_u_q <= spec_in_start;
       spec_phase_q <= first_phase(spec_in_start, spec_in_m[0]);
     end else if (spec_state_q == SPEC_SCAN) begin
       spec_u_next_q <= spec_u_q + spec_step;
       if (spec_bin_end) begin
-        spec_bins_q <= spec_bins_q + {{(EJ_BIN_W - 1) {1'b0}}, 1'b1};
-        spec_elem_q <= spec_elem_top;
         spec_u_q <= spec_u_next_q;
         spec_phase_q <= first_phase(spec_u_next_q, spec_odd_q);
       end else begin
-        spec_elem_q  <= spec_elem_q - {{(SPEC_ELEM_W - 1) {1'b0}}, 1'b1};
         spec_phase_q <= spec_phase_q - {spec_u_q, 8'd0};
       end
     end
@@ -329,38 +336,36 @@ module ej_spec (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spec_cor_valid_q <= 1'b0;
-      spec_cor_op_q <= EJ_COR_OP_ROTATE;
-      spec_cor_tag_q <= {EJ_COR_TAG_W{1'b0}};
-      spec_cor_gain_q <= 1'b0;
-      spec_cor_x_q <= {EJ_COR_W{1'b0}};
-      spec_cor_y_q <= {EJ_COR_W{1'b0}};
-      spec_cor_z_q <= {EJ_ANG_W{1'b0}};
     end else begin
       spec_cor_valid_q <= spec_steer_issue ||
           (spec_item_issue && ((spec_state_q == SPEC_RCP) || (spec_state_q == SPEC_PEAK)));
-      spec_cor_op_q <= spec_steer_issue ? EJ_COR_OP_ROTATE : EJ_COR_OP_RECIP;
-      spec_cor_gain_q <= spec_steer_issue;
-      spec_cor_x_q <= {EJ_COR_W{1'b0}};
-      spec_cor_y_q <= {EJ_COR_W{1'b0}};
-      spec_cor_z_q <= {EJ_ANG_W{1'b0}};
-      spec_cor_tag_q <= {EJ_COR_TAG_W{1'b0}};
-      if (spec_steer_issue) begin
-        spec_cor_z_q <= spec_phase_q;
-        spec_cor_tag_q[COR_TAG_KIND+:2] <= COR_KIND_STEER;
-        spec_cor_tag_q[COR_TAG_LAST] <= (spec_elem_q == {SPEC_ELEM_W{1'b0}});
-        spec_cor_tag_q[COR_TAG_FIRST] <= (spec_elem_q == spec_elem_top);
-        spec_cor_tag_q[SPEC_ELEM_W-1:0] <= spec_elem_q;
-      end else if (spec_item_issue && (spec_state_q == SPEC_RCP)) begin
-        spec_cor_x_q <= spec_item_den;
-        spec_cor_y_q <= spec_item_num;
-        spec_cor_tag_q[COR_TAG_KIND+:2] <= COR_KIND_RCP;
-        spec_cor_tag_q[SPEC_ITEM_W-1:0] <= spec_item_q;
-      end else if (spec_item_issue && (spec_state_q == SPEC_PEAK)) begin
-        spec_cor_x_q <= spec_item_vertex;
-        spec_cor_y_q <= {{(EJ_COR_W - 1) {1'b0}}, 1'b1};
-        spec_cor_tag_q[COR_TAG_KIND+:2] <= COR_KIND_PEAK;
-        spec_cor_tag_q[SPEC_ITEM_W-1:0] <= spec_item_q;
-      end
+    end
+  end
+
+  // operands are rewritten every cycle and reach the cordic only while spec owns it
+  always @(posedge clk) begin
+    spec_cor_op_q <= spec_steer_issue ? EJ_COR_OP_ROTATE : EJ_COR_OP_RECIP;
+    spec_cor_gain_q <= spec_steer_issue;
+    spec_cor_x_q <= {EJ_COR_W{1'b0}};
+    spec_cor_y_q <= {EJ_COR_W{1'b0}};
+    spec_cor_z_q <= {EJ_ANG_W{1'b0}};
+    spec_cor_tag_q <= {EJ_COR_TAG_W{1'b0}};
+    if (spec_steer_issue) begin
+      spec_cor_z_q <= spec_phase_q;
+      spec_cor_tag_q[COR_TAG_KIND+:2] <= COR_KIND_STEER;
+      spec_cor_tag_q[COR_TAG_LAST] <= (spec_elem_q == {SPEC_ELEM_W{1'b0}});
+      spec_cor_tag_q[COR_TAG_FIRST] <= (spec_elem_q == spec_elem_top);
+      spec_cor_tag_q[SPEC_ELEM_W-1:0] <= spec_elem_q;
+    end else if (spec_item_issue && (spec_state_q == SPEC_RCP)) begin
+      spec_cor_x_q <= spec_item_den;
+      spec_cor_y_q <= spec_item_num;
+      spec_cor_tag_q[COR_TAG_KIND+:2] <= COR_KIND_RCP;
+      spec_cor_tag_q[SPEC_ITEM_W-1:0] <= spec_item_q;
+    end else if (spec_item_issue && (spec_state_q == SPEC_PEAK)) begin
+      spec_cor_x_q <= spec_item_vertex;
+      spec_cor_y_q <= {{(EJ_COR_W - 1) {1'b0}}, 1'b1};
+      spec_cor_tag_q[COR_TAG_KIND+:2] <= COR_KIND_PEAK;
+      spec_cor_tag_q[SPEC_ITEM_W-1:0] <= spec_item_q;
     end
   end
 
@@ -380,19 +385,17 @@ module ej_spec (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spec_steer_q <= 1'b0;
-      spec_steer_first_q <= 1'b0;
-      spec_steer_last_q <= 1'b0;
-      spec_steer_elem_q <= {SPEC_ELEM_W{1'b0}};
-      spec_cos_q <= {EJ_LANE_A_W{1'b0}};
-      spec_sin_q <= {EJ_LANE_A_W{1'b0}};
     end else begin
       spec_steer_q <= spec_cor_back && (spec_cor_kind == COR_KIND_STEER);
-      spec_steer_first_q <= cor_tag_i[COR_TAG_FIRST];
-      spec_steer_last_q <= cor_tag_i[COR_TAG_LAST];
-      spec_steer_elem_q <= cor_tag_i[SPEC_ELEM_W-1:0];
-      spec_cos_q <= {cor_x_i[EJ_COR_W-1], cor_x_i[EJ_COR_W-1:1]};
-      spec_sin_q <= {cor_y_i[EJ_COR_W-1], cor_y_i[EJ_COR_W-1:1]};
     end
+  end
+
+  always @(posedge clk) begin
+    spec_steer_first_q <= cor_tag_i[COR_TAG_FIRST];
+    spec_steer_last_q <= cor_tag_i[COR_TAG_LAST];
+    spec_steer_elem_q <= cor_tag_i[SPEC_ELEM_W-1:0];
+    spec_cos_q <= {cor_x_i[EJ_COR_W-1], cor_x_i[EJ_COR_W-1:1]};
+    spec_sin_q <= {cor_y_i[EJ_COR_W-1], cor_y_i[EJ_COR_W-1:1]};
   end
 
   // signal eigenvector columns
@@ -449,34 +452,33 @@ module ej_spec (
   // the center element of odd M adds its own value exactly
   reg [EJ_K_MAX*SPEC_P_W-1:0] spec_proj_init_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spec_proj_init_q <= {(EJ_K_MAX * SPEC_P_W) {1'b0}};
-    end else begin
-      for (column = 0; column < EJ_K_MAX; column = column + 1) begin
-        spec_proj_init_q[column*SPEC_P_W+:SPEC_P_W] <= {
-          {(SPEC_P_W - EJ_LANE_B_W - 21) {spec_w_mid[column*EJ_LANE_B_W+EJ_LANE_B_W-1]}},
-          spec_w_mid[column*EJ_LANE_B_W+:EJ_LANE_B_W],
-          21'd0
-        };
-      end
+  always @(posedge clk) begin
+    for (column = 0; column < EJ_K_MAX; column = column + 1) begin
+      spec_proj_init_q[column*SPEC_P_W+:SPEC_P_W] <= {
+        {(SPEC_P_W - EJ_LANE_B_W - 21) {spec_w_mid[column*EJ_LANE_B_W+EJ_LANE_B_W-1]}},
+        spec_w_mid[column*EJ_LANE_B_W+:EJ_LANE_B_W],
+        21'd0
+      };
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spec_proj_q <= {(EJ_K_MAX * SPEC_P_W) {1'b0}};
       spec_complete_q <= 1'b0;
     end else begin
       spec_complete_q <= spec_dot_back && rot_tag_i[ROT_TAG_LAST];
-      if (spec_dot_back) begin
-        for (column_2 = 0; column_2 < EJ_K_MAX; column_2 = column_2 + 1) begin
-          spec_proj_q[column_2*SPEC_P_W+:SPEC_P_W] <=
+    end
+  end
+
+  // the first request of a bin starts from the center element
+  always @(posedge clk) begin
+    if (spec_dot_back) begin
+      for (column_2 = 0; column_2 < EJ_K_MAX; column_2 = column_2 + 1) begin
+        spec_proj_q[column_2*SPEC_P_W+:SPEC_P_W] <=
               (rot_tag_i[ROT_TAG_FIRST] ? spec_proj_init_q[column_2*SPEC_P_W+:SPEC_P_W] :
                                           spec_proj_q[column_2*SPEC_P_W+:SPEC_P_W]) +
               {{(SPEC_P_W - EJ_ACC_W) {spec_terms[column_2*EJ_ACC_W+EJ_ACC_W-1]}},
                spec_terms[column_2*EJ_ACC_W+:EJ_ACC_W]};
-        end
       end
     end
   end
@@ -513,77 +515,71 @@ module ej_spec (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spec_req_valid_q <= 1'b0;
-      spec_req_op_q <= EJ_ROT_OP_DOT;
-      spec_req_tag_q <= {EJ_ROT_TAG_W{1'b0}};
-      spec_req_shift_q <= {EJ_ROT_SHIFT_W{1'b0}};
-      spec_req_a0_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
-      spec_req_a1_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
-      spec_req_b0_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      spec_req_b1_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      spec_req_b2_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      spec_req_b3_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
     end else begin
       spec_req_valid_q <= spec_steer_q || spec_complete_q || spec_lane_peak;
-      spec_req_op_q <= spec_lane_peak ? EJ_ROT_OP_CMUL : EJ_ROT_OP_DOT;
-      spec_req_shift_q <= {EJ_ROT_SHIFT_W{1'b0}};
-      spec_req_tag_q <= {EJ_ROT_TAG_W{1'b0}};
-      spec_req_a0_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
-      spec_req_a1_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
-      spec_req_b0_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      spec_req_b1_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      spec_req_b2_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      spec_req_b3_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      if (spec_lane_peak) begin
-        spec_req_tag_q[ROT_TAG_ITEM+:2] <= spec_item_q[1:0];
-        if (spec_state_q == SPEC_DLT) begin
-          spec_req_tag_q[ROT_TAG_OP+:2] <= ROT_PEAK_DLT;
-          spec_req_shift_q <= SPEC_DLT_BIAS - spec_item_expo;
-          spec_req_a0_q[0+:EJ_LANE_A_W] <= spec_item_quot;
-          spec_req_b0_q[0+:EJ_LANE_B_W] <= {{(EJ_LANE_B_W - 1) {1'b0}}, 1'b1};
-        end else begin
-          spec_req_tag_q[ROT_TAG_OP+:2] <= ROT_PEAK_VTX;
-          spec_req_shift_q <= SPEC_VTX_SHIFT;
-          spec_req_a0_q[0+:EJ_LANE_A_W] <= spec_step_four;
-          spec_req_b0_q[0+:EJ_LANE_B_W] <= spec_item_delta;
-          spec_req_a0_q[EJ_LANE_A_W+:EJ_LANE_A_W] <= spec_item_num;
-          spec_req_b0_q[EJ_LANE_B_W+:EJ_LANE_B_W] <= spec_item_delta;
-        end
+    end
+  end
+
+  always @(posedge clk) begin
+    spec_req_op_q <= spec_lane_peak ? EJ_ROT_OP_CMUL : EJ_ROT_OP_DOT;
+    spec_req_shift_q <= {EJ_ROT_SHIFT_W{1'b0}};
+    spec_req_tag_q <= {EJ_ROT_TAG_W{1'b0}};
+    spec_req_a0_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
+    spec_req_a1_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
+    spec_req_b0_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
+    spec_req_b1_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
+    spec_req_b2_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
+    spec_req_b3_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
+    if (spec_lane_peak) begin
+      spec_req_tag_q[ROT_TAG_ITEM+:2] <= spec_item_q[1:0];
+      if (spec_state_q == SPEC_DLT) begin
+        spec_req_tag_q[ROT_TAG_OP+:2] <= ROT_PEAK_DLT;
+        spec_req_shift_q <= SPEC_DLT_BIAS - spec_item_expo;
+        spec_req_a0_q[0+:EJ_LANE_A_W] <= spec_item_quot;
+        spec_req_b0_q[0+:EJ_LANE_B_W] <= {{(EJ_LANE_B_W - 1) {1'b0}}, 1'b1};
       end else begin
-        spec_req_tag_q[ROT_TAG_DOT] <= spec_steer_q;
-        spec_req_tag_q[ROT_TAG_FIRST] <= spec_steer_first_q;
-        spec_req_tag_q[ROT_TAG_LAST] <= spec_steer_last_q;
-        spec_req_tag_q[ROT_TAG_SQ] <= spec_complete_q;
-        if (spec_steer_q) begin
-          for (pair = 0; pair < 2; pair = pair + 1) begin
-            spec_req_a0_q[pair*EJ_LANE_A_W+:EJ_LANE_A_W] <= spec_cos_q;
-            spec_req_a1_q[pair*EJ_LANE_A_W+:EJ_LANE_A_W] <= spec_sin_q;
-            spec_req_b0_q[pair*EJ_LANE_B_W+:EJ_LANE_B_W] <=
+        spec_req_tag_q[ROT_TAG_OP+:2] <= ROT_PEAK_VTX;
+        spec_req_shift_q <= SPEC_VTX_SHIFT;
+        spec_req_a0_q[0+:EJ_LANE_A_W] <= spec_step_four;
+        spec_req_b0_q[0+:EJ_LANE_B_W] <= spec_item_delta;
+        spec_req_a0_q[EJ_LANE_A_W+:EJ_LANE_A_W] <= spec_item_num;
+        spec_req_b0_q[EJ_LANE_B_W+:EJ_LANE_B_W] <= spec_item_delta;
+      end
+    end else begin
+      spec_req_tag_q[ROT_TAG_DOT] <= spec_steer_q;
+      spec_req_tag_q[ROT_TAG_FIRST] <= spec_steer_first_q;
+      spec_req_tag_q[ROT_TAG_LAST] <= spec_steer_last_q;
+      spec_req_tag_q[ROT_TAG_SQ] <= spec_complete_q;
+      if (spec_steer_q) begin
+        for (pair = 0; pair < 2; pair = pair + 1) begin
+          spec_req_a0_q[pair*EJ_LANE_A_W+:EJ_LANE_A_W] <= spec_cos_q;
+          spec_req_a1_q[pair*EJ_LANE_A_W+:EJ_LANE_A_W] <= spec_sin_q;
+          spec_req_b0_q[pair*EJ_LANE_B_W+:EJ_LANE_B_W] <=
                 spec_w_cos[(2*pair)*EJ_LANE_B_W+:EJ_LANE_B_W];
-            spec_req_b1_q[pair*EJ_LANE_B_W+:EJ_LANE_B_W] <=
+          spec_req_b1_q[pair*EJ_LANE_B_W+:EJ_LANE_B_W] <=
                 spec_w_sin[(2*pair)*EJ_LANE_B_W+:EJ_LANE_B_W];
-            spec_req_b2_q[pair*EJ_LANE_B_W+:EJ_LANE_B_W] <=
+          spec_req_b2_q[pair*EJ_LANE_B_W+:EJ_LANE_B_W] <=
                 spec_w_cos[(2*pair+1)*EJ_LANE_B_W+:EJ_LANE_B_W];
-            spec_req_b3_q[pair*EJ_LANE_B_W+:EJ_LANE_B_W] <=
+          spec_req_b3_q[pair*EJ_LANE_B_W+:EJ_LANE_B_W] <=
                 spec_w_sin[(2*pair+1)*EJ_LANE_B_W+:EJ_LANE_B_W];
-          end
         end
-        if (spec_complete_q) begin
-          for (pair = 0; pair < 2; pair = pair + 1) begin
-            spec_req_a0_q[(pair+2)*EJ_LANE_A_W+:EJ_LANE_A_W] <=
+      end
+      if (spec_complete_q) begin
+        for (pair = 0; pair < 2; pair = pair + 1) begin
+          spec_req_a0_q[(pair+2)*EJ_LANE_A_W+:EJ_LANE_A_W] <=
                 spec_proj_round[(2*pair)*EJ_LANE_A_W+:EJ_LANE_A_W];
-            spec_req_a1_q[(pair+2)*EJ_LANE_A_W+:EJ_LANE_A_W] <=
+          spec_req_a1_q[(pair+2)*EJ_LANE_A_W+:EJ_LANE_A_W] <=
                 spec_proj_round[(2*pair+1)*EJ_LANE_A_W+:EJ_LANE_A_W];
-            spec_req_b0_q[(pair+2)*EJ_LANE_B_W+:EJ_LANE_B_W] <=
+          spec_req_b0_q[(pair+2)*EJ_LANE_B_W+:EJ_LANE_B_W] <=
                 spec_proj_round[(2*pair)*EJ_LANE_A_W+6+:EJ_LANE_B_W];
-            spec_req_b1_q[(pair+2)*EJ_LANE_B_W+:EJ_LANE_B_W] <=
+          spec_req_b1_q[(pair+2)*EJ_LANE_B_W+:EJ_LANE_B_W] <=
                 spec_proj_round[(2*pair+1)*EJ_LANE_A_W+6+:EJ_LANE_B_W];
-            spec_req_b2_q[(pair+2)*EJ_LANE_B_W+:EJ_LANE_B_W] <= {
-              12'd0, spec_proj_round[(2*pair)*EJ_LANE_A_W+:6]
-            };
-            spec_req_b3_q[(pair+2)*EJ_LANE_B_W+:EJ_LANE_B_W] <= {
-              12'd0, spec_proj_round[(2*pair+1)*EJ_LANE_A_W+:6]
-            };
-          end
+          spec_req_b2_q[(pair+2)*EJ_LANE_B_W+:EJ_LANE_B_W] <= {
+            12'd0, spec_proj_round[(2*pair)*EJ_LANE_A_W+:6]
+          };
+          spec_req_b3_q[(pair+2)*EJ_LANE_B_W+:EJ_LANE_B_W] <= {
+            12'd0, spec_proj_round[(2*pair+1)*EJ_LANE_A_W+:6]
+          };
         end
       end
     end
@@ -683,31 +679,23 @@ module ej_spec (
         {{2{spec_r0_lane1[EJ_A_W-1]}}, spec_r0_lane1};
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spec_quot_q   <= {(EJ_K_MAX * EJ_COR_W) {1'b0}};
-      spec_expo_q   <= {(EJ_K_MAX * EJ_COR_SHIFT_W) {1'b0}};
-      spec_delta_q  <= {(EJ_K_MAX * SPEC_DLT_W) {1'b0}};
-      spec_angle_q  <= {(EJ_K_MAX * EJ_Q15_W) {1'b0}};
-      spec_vertex_q <= {(EJ_K_MAX * EJ_COR_W) {1'b0}};
-    end else begin
-      for (item_3 = 0; item_3 < EJ_K_MAX; item_3 = item_3 + 1) begin
-        if (spec_rcp_back && (cor_tag_i[SPEC_ITEM_W-1:0] == item_3[SPEC_ITEM_W-1:0])) begin
-          spec_quot_q[item_3*EJ_COR_W+:EJ_COR_W] <= cor_y_i;
-          spec_expo_q[item_3*EJ_COR_SHIFT_W+:EJ_COR_SHIFT_W] <= cor_shift_i;
-        end
-        if (spec_dlt_back && (spec_rot_item == item_3[SPEC_ITEM_W-1:0])) begin
-          spec_delta_q[item_3*SPEC_DLT_W+:SPEC_DLT_W] <= spec_delta_clamp;
-        end
-        if (spec_vtx_back && (spec_rot_item == item_3[SPEC_ITEM_W-1:0])) begin
-          spec_angle_q[item_3*EJ_Q15_W+:EJ_Q15_W] <= spec_back_u + spec_r0_lane0[EJ_Q15_W-1:0];
-          if (spec_vertex_diff[EJ_A_W+1]) begin
-            spec_vertex_q[item_3*EJ_COR_W+:EJ_COR_W] <= {EJ_COR_W{1'b0}};
-          end else if (spec_vertex_diff[EJ_A_W:EJ_A_W-1] != 2'b00) begin
-            spec_vertex_q[item_3*EJ_COR_W+:EJ_COR_W] <= {1'b0, {(EJ_COR_W - 1) {1'b1}}};
-          end else begin
-            spec_vertex_q[item_3*EJ_COR_W+:EJ_COR_W] <= spec_vertex_diff[EJ_COR_W-1:0];
-          end
+  always @(posedge clk) begin
+    for (item_3 = 0; item_3 < EJ_K_MAX; item_3 = item_3 + 1) begin
+      if (spec_rcp_back && (cor_tag_i[SPEC_ITEM_W-1:0] == item_3[SPEC_ITEM_W-1:0])) begin
+        spec_quot_q[item_3*EJ_COR_W+:EJ_COR_W] <= cor_y_i;
+        spec_expo_q[item_3*EJ_COR_SHIFT_W+:EJ_COR_SHIFT_W] <= cor_shift_i;
+      end
+      if (spec_dlt_back && (spec_rot_item == item_3[SPEC_ITEM_W-1:0])) begin
+        spec_delta_q[item_3*SPEC_DLT_W+:SPEC_DLT_W] <= spec_delta_clamp;
+      end
+      if (spec_vtx_back && (spec_rot_item == item_3[SPEC_ITEM_W-1:0])) begin
+        spec_angle_q[item_3*EJ_Q15_W+:EJ_Q15_W] <= spec_back_u + spec_r0_lane0[EJ_Q15_W-1:0];
+        if (spec_vertex_diff[EJ_A_W+1]) begin
+          spec_vertex_q[item_3*EJ_COR_W+:EJ_COR_W] <= {EJ_COR_W{1'b0}};
+        end else if (spec_vertex_diff[EJ_A_W:EJ_A_W-1] != 2'b00) begin
+          spec_vertex_q[item_3*EJ_COR_W+:EJ_COR_W] <= {1'b0, {(EJ_COR_W - 1) {1'b1}}};
+        end else begin
+          spec_vertex_q[item_3*EJ_COR_W+:EJ_COR_W] <= spec_vertex_diff[EJ_COR_W-1:0];
         end
       end
     end
@@ -755,14 +743,8 @@ module ej_spec (
     if (!rst_n) begin
       spec_state_q <= SPEC_IDLE;
       spec_own_q <= 1'b0;
-      spec_ctx_q <= {EJ_CTX_W{1'b0}};
-      spec_code_q <= EJ_CODE_OK;
       spec_abort_q <= 1'b0;
       spec_worked_q <= 1'b0;
-      spec_sat_q <= {EJ_SAT_W{1'b0}};
-      spec_half_q <= {SPEC_ELEM_W{1'b0}};
-      spec_odd_q <= 1'b0;
-      spec_wrap_q <= 1'b0;
       spec_item_q <= {SPEC_ITEM_W{1'b0}};
       spec_back_q <= {SPEC_ITEM_W{1'b0}};
     end else begin
@@ -776,16 +758,10 @@ module ej_spec (
         SPEC_IDLE: begin
           if (spec_accept) begin
             spec_own_q <= 1'b1;
-            spec_ctx_q <= mdl_ctx_i;
-            spec_code_q <= spec_in_code;
             spec_abort_q <= 1'b0;
             spec_worked_q <= 1'b0;
-            spec_half_q <= spec_in_m[SPEC_ELEM_W:1];
-            spec_odd_q <= spec_in_m[0];
-            spec_wrap_q <= spec_in_wrap;
             if (spec_in_code == EJ_CODE_OK) begin
               if (jobq_abort_i) begin
-                spec_code_q  <= EJ_CODE_ABORTED;
                 spec_state_q <= SPEC_OUT;
               end else if (spec_in_k == {EJ_K_W{1'b0}}) begin
                 spec_state_q <= SPEC_OUT;
@@ -812,7 +788,6 @@ module ej_spec (
         SPEC_DRAIN: begin
           if (spec_abort_q) begin
             if (!spec_scan_busy) begin
-              spec_code_q  <= EJ_CODE_ABORTED;
               spec_state_q <= SPEC_OUT;
             end
           end else if (spec_min_done) begin
@@ -843,11 +818,26 @@ module ej_spec (
           spec_state_q <= SPEC_IDLE;
         end
       endcase
-      if ((spec_state_q != SPEC_OUT) && (spec_state_q != SPEC_IDLE)) begin
-        spec_sat_q <= rot_sat_count_i;
-      end else if (spec_accept) begin
-        spec_sat_q <= rot_sat_count_i;
+    end
+  end
+
+  // job context and code
+  always @(posedge clk) begin
+    if (spec_accept) begin
+      spec_ctx_q  <= mdl_ctx_i;
+      spec_code_q <= spec_in_code;
+      spec_half_q <= spec_in_m[SPEC_ELEM_W:1];
+      spec_odd_q  <= spec_in_m[0];
+      spec_wrap_q <= spec_in_wrap;
+      if ((spec_in_code == EJ_CODE_OK) && jobq_abort_i) begin
+        spec_code_q <= EJ_CODE_ABORTED;
       end
+    end
+    if ((spec_state_q == SPEC_DRAIN) && spec_abort_q && !spec_scan_busy) begin
+      spec_code_q <= EJ_CODE_ABORTED;
+    end
+    if (((spec_state_q != SPEC_OUT) && (spec_state_q != SPEC_IDLE)) || spec_accept) begin
+      spec_sat_q <= rot_sat_count_i;
     end
   end
 

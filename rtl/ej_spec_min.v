@@ -60,6 +60,7 @@ module ej_spec_min (
   integer slot;
   integer slot_2;
   integer slot_3;
+  integer slot_4;
 
   // pair sums of the square lanes
   reg min_valid_s1;
@@ -69,15 +70,16 @@ module ej_spec_min (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       min_valid_s1 <= 1'b0;
-      min_high_s1  <= {(EJ_ACC_W + 1) {1'b0}};
-      min_low_s1   <= {(EJ_ACC_W + 1) {1'b0}};
     end else begin
       min_valid_s1 <= min_sq_valid_i && !min_clear_i;
-      min_high_s1 <= {min_sq_acc0_i[EJ_ACC_W-1], min_sq_acc0_i[0+:EJ_ACC_W]} +
-          {min_sq_acc0_i[2*EJ_ACC_W-1], min_sq_acc0_i[EJ_ACC_W+:EJ_ACC_W]};
-      min_low_s1 <= {min_sq_acc1_i[EJ_ACC_W-1], min_sq_acc1_i[0+:EJ_ACC_W]} +
-          {min_sq_acc1_i[2*EJ_ACC_W-1], min_sq_acc1_i[EJ_ACC_W+:EJ_ACC_W]};
     end
+  end
+
+  always @(posedge clk) begin
+    min_high_s1 <= {min_sq_acc0_i[EJ_ACC_W-1], min_sq_acc0_i[0+:EJ_ACC_W]} +
+          {min_sq_acc0_i[2*EJ_ACC_W-1], min_sq_acc0_i[EJ_ACC_W+:EJ_ACC_W]};
+    min_low_s1 <= {min_sq_acc1_i[EJ_ACC_W-1], min_sq_acc1_i[0+:EJ_ACC_W]} +
+          {min_sq_acc1_i[2*EJ_ACC_W-1], min_sq_acc1_i[EJ_ACC_W+:EJ_ACC_W]};
   end
 
   // sum of squares
@@ -86,12 +88,14 @@ module ej_spec_min (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      min_valid_s2  <= 1'b0;
-      min_square_s2 <= {SQ_W{1'b0}};
+      min_valid_s2 <= 1'b0;
     end else begin
       min_valid_s2 <= min_valid_s1 && !min_clear_i;
-      min_square_s2 <= {min_high_s1, 6'b000000} + {{(SQ_W - EJ_ACC_W - 1) {min_low_s1[EJ_ACC_W]}}, min_low_s1};
     end
+  end
+
+  always @(posedge clk) begin
+    min_square_s2 <= {min_high_s1, 6'b000000} + {{(SQ_W - EJ_ACC_W - 1) {min_low_s1[EJ_ACC_W]}}, min_low_s1};
   end
 
   // distance from the array size
@@ -104,11 +108,13 @@ module ej_spec_min (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       min_valid_s3 <= 1'b0;
-      min_diff_s3  <= {DIFF_W{1'b0}};
     end else begin
       min_valid_s3 <= min_valid_s2 && !min_clear_i;
-      min_diff_s3 <= min_size - {min_square_s2[SQ_W-1], min_square_s2} + {{(DIFF_W - 22) {1'b0}}, 22'h200000};
     end
+  end
+
+  always @(posedge clk) begin
+    min_diff_s3 <= min_size - {min_square_s2[SQ_W-1], min_square_s2} + {{(DIFF_W - 22) {1'b0}}, 22'h200000};
   end
 
   // clamp to the d range
@@ -118,16 +124,18 @@ module ej_spec_min (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       min_valid_s4 <= 1'b0;
-      min_d_s4 <= {SPEC_D_W{1'b0}};
     end else begin
       min_valid_s4 <= min_valid_s3 && !min_clear_i;
-      if (min_diff_s3[DIFF_W-1]) begin
-        min_d_s4 <= {SPEC_D_W{1'b0}};
-      end else if (min_diff_s3[DIFF_W-2:22+SPEC_D_W] != {(DIFF_W - 23 - SPEC_D_W) {1'b0}}) begin
-        min_d_s4 <= D_MAX;
-      end else begin
-        min_d_s4 <= min_diff_s3[22+:SPEC_D_W];
-      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (min_diff_s3[DIFF_W-1]) begin
+      min_d_s4 <= {SPEC_D_W{1'b0}};
+    end else if (min_diff_s3[DIFF_W-2:22+SPEC_D_W] != {(DIFF_W - 23 - SPEC_D_W) {1'b0}}) begin
+      min_d_s4 <= D_MAX;
+    end else begin
+      min_d_s4 <= min_diff_s3[22+:SPEC_D_W];
     end
   end
 
@@ -144,16 +152,16 @@ module ej_spec_min (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       min_received_q <= {EJ_BIN_W{1'b0}};
-      min_u_next_q   <= {EJ_Q15_W{1'b0}};
-      min_u_prev_q   <= {EJ_Q15_W{1'b0}};
-      min_d_prev_q   <= {SPEC_D_W{1'b0}};
-      min_d_prev2_q  <= {SPEC_D_W{1'b0}};
-      min_d_first_q  <= {SPEC_D_W{1'b0}};
-      min_d_second_q <= {SPEC_D_W{1'b0}};
     end else if (min_clear_i) begin
       min_received_q <= {EJ_BIN_W{1'b0}};
     end else if (min_valid_s4) begin
       min_received_q <= min_received_q + {{(EJ_BIN_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // the first bins of a job load the window before any test reads it
+  always @(posedge clk) begin
+    if (min_valid_s4 && !min_clear_i) begin
       if (min_received_q == {EJ_BIN_W{1'b0}}) begin
         min_u_prev_q <= min_start_i;
         min_u_next_q <= min_start_i + min_step_i;
@@ -260,21 +268,18 @@ module ej_spec_min (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       min_cand_q <= 1'b0;
-      min_fine_q <= 1'b0;
-      min_dc_q   <= {SPEC_D_W{1'b0}};
-      min_dm_q   <= {SPEC_D_W{1'b0}};
-      min_dp_q   <= {SPEC_D_W{1'b0}};
-      min_cu_q   <= {EJ_Q15_W{1'b0}};
-      min_cbin_q <= {EJ_BIN_W{1'b0}};
     end else begin
       min_cand_q <= min_cand_d && !min_clear_i;
-      min_fine_q <= min_fine_d;
-      min_dc_q   <= min_dc_d;
-      min_dm_q   <= min_dm_d;
-      min_dp_q   <= min_dp_d;
-      min_cu_q   <= min_cu_d;
-      min_cbin_q <= min_cbin_d;
     end
+  end
+
+  always @(posedge clk) begin
+    min_fine_q <= min_fine_d;
+    min_dc_q   <= min_dc_d;
+    min_dm_q   <= min_dm_d;
+    min_dp_q   <= min_dp_d;
+    min_cu_q   <= min_cu_d;
+    min_cbin_q <= min_cbin_d;
   end
 
   // parabola terms
@@ -323,25 +328,29 @@ module ej_spec_min (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       min_used_q <= {SLOT_W{1'b0}};
-      min_d0_q <= {(EJ_K_MAX * SPEC_D_W) {1'b0}};
-      min_num_q <= {(EJ_K_MAX * EJ_LANE_A_W) {1'b0}};
-      min_den_q <= {(EJ_K_MAX * EJ_LANE_A_W) {1'b0}};
-      min_u_q <= {(EJ_K_MAX * EJ_Q15_W) {1'b0}};
-      min_bin_q <= {(EJ_K_MAX * EJ_BIN_W) {1'b0}};
     end else if (min_clear_i) begin
       min_used_q <= {SLOT_W{1'b0}};
     end else if (min_cand_q) begin
+      for (slot_4 = 0; slot_4 < EJ_K_MAX; slot_4 = slot_4 + 1) begin
+        if ((slot_4 < min_k_i) && min_below[slot_4]) begin
+          min_used_q[slot_4] <= !min_below_up[slot_4] || min_used_up[slot_4];
+        end
+      end
+    end
+  end
+
+  // the used slots form a prefix, and only those are read
+  always @(posedge clk) begin
+    if (min_cand_q && !min_clear_i) begin
       for (slot_2 = 0; slot_2 < EJ_K_MAX; slot_2 = slot_2 + 1) begin
         if ((slot_2 < min_k_i) && min_below[slot_2]) begin
           if (!min_below_up[slot_2]) begin
-            min_used_q[slot_2] <= 1'b1;
             min_d0_q[slot_2*SPEC_D_W+:SPEC_D_W] <= min_dc_q;
             min_num_q[slot_2*EJ_LANE_A_W+:EJ_LANE_A_W] <= min_num;
             min_den_q[slot_2*EJ_LANE_A_W+:EJ_LANE_A_W] <= min_den;
             min_u_q[slot_2*EJ_Q15_W+:EJ_Q15_W] <= min_cu_q;
             min_bin_q[slot_2*EJ_BIN_W+:EJ_BIN_W] <= min_cbin_q;
           end else begin
-            min_used_q[slot_2] <= min_used_up[slot_2];
             min_d0_q[slot_2*SPEC_D_W+:SPEC_D_W] <= min_d0_up[slot_2*SPEC_D_W+:SPEC_D_W];
             min_num_q[slot_2*EJ_LANE_A_W+:EJ_LANE_A_W] <= min_num_up[slot_2*EJ_LANE_A_W+:EJ_LANE_A_W];
             min_den_q[slot_2*EJ_LANE_A_W+:EJ_LANE_A_W] <= min_den_up[slot_2*EJ_LANE_A_W+:EJ_LANE_A_W];

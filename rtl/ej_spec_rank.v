@@ -38,6 +38,7 @@ module ej_spec_rank (
   integer slot;
   integer slot_2;
   integer slot_3;
+  integer slot_4;
 
   // peak code of the vertex
   wire [EJ_PEAK_W-1:0] rank_mant;
@@ -86,22 +87,29 @@ module ej_spec_rank (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rank_used_q  <= {SLOT_W{1'b0}};
-      rank_key_q   <= {(EJ_K_MAX * KEY_W) {1'b0}};
-      rank_angle_q <= {(EJ_K_MAX * EJ_Q15_W) {1'b0}};
+      rank_used_q <= {SLOT_W{1'b0}};
     end else if (rank_clear_i) begin
       rank_used_q <= {SLOT_W{1'b0}};
     end else if (rank_valid_i) begin
       for (slot_2 = 0; slot_2 < EJ_K_MAX; slot_2 = slot_2 + 1) begin
         if (rank_above[slot_2]) begin
-          if (!rank_above_up[slot_2]) begin
-            rank_used_q[slot_2] <= 1'b1;
-            rank_key_q[slot_2*KEY_W+:KEY_W] <= rank_key;
-            rank_angle_q[slot_2*EJ_Q15_W+:EJ_Q15_W] <= rank_angle_i;
+          rank_used_q[slot_2] <= !rank_above_up[slot_2] || rank_used_up[slot_2];
+        end
+      end
+    end
+  end
+
+  // keys and angles of unused slots are never reported
+  always @(posedge clk) begin
+    if (rank_valid_i && !rank_clear_i) begin
+      for (slot_4 = 0; slot_4 < EJ_K_MAX; slot_4 = slot_4 + 1) begin
+        if (rank_above[slot_4]) begin
+          if (!rank_above_up[slot_4]) begin
+            rank_key_q[slot_4*KEY_W+:KEY_W] <= rank_key;
+            rank_angle_q[slot_4*EJ_Q15_W+:EJ_Q15_W] <= rank_angle_i;
           end else begin
-            rank_used_q[slot_2] <= rank_used_up[slot_2];
-            rank_key_q[slot_2*KEY_W+:KEY_W] <= rank_key_up[slot_2*KEY_W+:KEY_W];
-            rank_angle_q[slot_2*EJ_Q15_W+:EJ_Q15_W] <= rank_angle_up[slot_2*EJ_Q15_W+:EJ_Q15_W];
+            rank_key_q[slot_4*KEY_W+:KEY_W] <= rank_key_up[slot_4*KEY_W+:KEY_W];
+            rank_angle_q[slot_4*EJ_Q15_W+:EJ_Q15_W] <= rank_angle_up[slot_4*EJ_Q15_W+:EJ_Q15_W];
           end
         end
       end

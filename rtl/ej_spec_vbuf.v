@@ -97,10 +97,7 @@ module ej_spec_vbuf (
       vbuf_load_q <= {LOAD_W{1'b0}};
       vbuf_loaded_q <= {LOAD_W{1'b0}};
       vbuf_rd_en_q <= 1'b0;
-      vbuf_rd_line_q <= {EJ_IDX_W{1'b0}};
-      vbuf_rd_half_q <= 1'b0;
       vbuf_rd_pipe_q <= {(EJ_MS_LAT + 1) {1'b0}};
-      vbuf_rd_slot_q <= {((EJ_MS_LAT + 1) * LOAD_W) {1'b0}};
     end else begin
       if (vbuf_clear_i) begin
         vbuf_load_q   <= {LOAD_W{1'b0}};
@@ -114,20 +111,21 @@ module ej_spec_vbuf (
         end
       end
       vbuf_rd_en_q   <= vbuf_rd_issue;
-      vbuf_rd_line_q <= vbuf_load_line;
-      vbuf_rd_half_q <= vbuf_load_q[0];
       vbuf_rd_pipe_q <= {vbuf_rd_pipe_q[EJ_MS_LAT-1:0], vbuf_rd_issue};
-      vbuf_rd_slot_q <= {vbuf_rd_slot_q[EJ_MS_LAT*LOAD_W-1:0], vbuf_load_q};
     end
   end
 
-  // signal eigenvectors, 18 bits per element
+  always @(posedge clk) begin
+    vbuf_rd_line_q <= vbuf_load_line;
+    vbuf_rd_half_q <= vbuf_load_q[0];
+    vbuf_rd_slot_q <= {vbuf_rd_slot_q[EJ_MS_LAT*LOAD_W-1:0], vbuf_load_q};
+  end
+
+  // signal eigenvectors, 18 bits per element, only the loaded columns are read
   reg [VBUF_W-1:0] vbuf_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vbuf_q <= {VBUF_W{1'b0}};
-    end else if (vbuf_rd_back) begin
+  always @(posedge clk) begin
+    if (vbuf_rd_back) begin
       for (column_2 = 0; column_2 < EJ_K_MAX; column_2 = column_2 + 1) begin
         for (half = 0; half < 2; half = half + 1) begin
           for (word = 0; word < EJ_BANKS; word = word + 1) begin
