@@ -266,28 +266,18 @@ module ej_jobq (
 
     // a failed read leaves no tag, so the record names the slot instead
     if (desc_done) begin
+      tag_q <= desc[EJ_D_TAG_LSB+:EJ_D_TAG_W];
+      l_q <= desc[EJ_D_L_LSB+:EJ_D_BYTE_W];
+      m_q <= desc[EJ_D_M_LSB+:EJ_D_BYTE_W];
+      k_q <= desc[EJ_D_K_LSB+:EJ_D_BYTE_W];
+      calset_q <= desc[EJ_D_CALSET_LSB+:EJ_D_BYTE_W];
+      start_q <= desc[EJ_D_START_LSB+:EJ_D_HALF_W];
+      step_q <= desc[EJ_D_STEP_LSB+:EJ_D_HALF_W];
+      count_q <= desc[EJ_D_COUNT_LSB+:EJ_D_HALF_W];
+      snap_addr_q <= desc_snap_addr[EJ_ADDR_W-1:0];
+      format_bad_q <= desc_addr_bad | desc_rsvd_bad;
       if (dma_desc_rsp_err_i) begin
         tag_q <= {ring_q, {(EJ_D_TAG_W - EJ_RING_IDX_W - 1) {1'b0}}, index_q};
-        l_q <= {EJ_D_BYTE_W{1'b0}};
-        m_q <= {EJ_D_BYTE_W{1'b0}};
-        k_q <= {EJ_D_BYTE_W{1'b0}};
-        calset_q <= {EJ_D_BYTE_W{1'b0}};
-        start_q <= {EJ_D_HALF_W{1'b0}};
-        step_q <= {EJ_D_HALF_W{1'b0}};
-        count_q <= {EJ_D_HALF_W{1'b0}};
-        snap_addr_q <= {EJ_ADDR_W{1'b0}};
-        format_bad_q <= 1'b0;
-      end else begin
-        tag_q <= desc[EJ_D_TAG_LSB+:EJ_D_TAG_W];
-        l_q <= desc[EJ_D_L_LSB+:EJ_D_BYTE_W];
-        m_q <= desc[EJ_D_M_LSB+:EJ_D_BYTE_W];
-        k_q <= desc[EJ_D_K_LSB+:EJ_D_BYTE_W];
-        calset_q <= desc[EJ_D_CALSET_LSB+:EJ_D_BYTE_W];
-        start_q <= desc[EJ_D_START_LSB+:EJ_D_HALF_W];
-        step_q <= desc[EJ_D_STEP_LSB+:EJ_D_HALF_W];
-        count_q <= desc[EJ_D_COUNT_LSB+:EJ_D_HALF_W];
-        snap_addr_q <= desc_snap_addr[EJ_ADDR_W-1:0];
-        format_bad_q <= desc_addr_bad | desc_rsvd_bad;
       end
     end
   end
