@@ -1011,7 +1011,9 @@ OKAY write response.
 Bus errors
 ~~~~~~~~~~
 
-A response of SLVERR or DECERR is an error. OKAY and EXOKAY are not.
+A response of SLVERR or DECERR is an error and OKAY is not. An EXOKAY
+response, which a compliant memory never returns because the engine issues no
+exclusive access, is taken as OKAY on read data and on write responses.
 
 .. list-table::
    :header-rows: 1

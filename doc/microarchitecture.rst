@@ -179,6 +179,11 @@ real part in the low half, so the word is the AXI beat as it arrived.
 The calibration table in ``ej_reg`` is read by ``ej_prep`` at address
 ``{set, channel}`` with a latency of one cycle, real part in the low half.
 
+Read data on both ports is valid only in the cycle after the read enable, and
+``ej_prep`` takes it in that cycle. The arrays behind them are register-file
+macros (see Bus-side storage and reset), so a consumer must never rely on the
+data holding afterwards or on a read of a word written in the same cycle.
+
 The prepared snapshot ``prep_snap_o`` holds virtual channel m in bits
 32 m + 31 down to 32 m, real part in the low half.
 
@@ -193,3 +198,53 @@ until ``dma_rec_done_valid_i``, because ``ej_dma`` takes the write beats from
 it. ``dma_desc_rsp_valid_o``, ``dma_snap_done_valid_o`` and
 ``dma_rec_done_valid_o`` are one-cycle pulses without a ready. Snapshot beats
 that reach the buffer while ``jobq_abort_i`` is high are dropped.
+
+Bus-side storage and reset
+--------------------------
+
+Every array of the bus side sits behind ``ej_ram_1r1w``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Shape
+     - Macro build
+   * - Snapshot buffers (``ej_dma``)
+     - 16 x 128, word ``{buffer, beat}``
+     - Two 64 x 64 macros side by side
+   * - Calibration table (``ej_reg``)
+     - 64 x 64, word ``{set, channel[4:1]}``
+     - One 64 x 64 macro
+   * - Read tracker (``ej_dma``)
+     - 8 x 6
+     - Flip-flops
+
+A snapshot beat is written whole in the cycle after it arrives. A buffer is
+written only between its release by ``ej_prep`` and the snapshot-done report
+of the next job that uses it, and ``ej_prep`` reads it only after that report,
+so a read never meets a write of the same word.
+
+The calibration table holds the even channel of a pair in bits 31:0 and the
+odd channel in bits 63:32. An APB write updates its half under the write mask,
+and ``ej_reg`` picks the half of a read with the channel's low bit, registered
+with the read. A written flag per channel, cleared by reset, gives unity gain
+until that channel is written, so a write of one channel leaves its neighbour
+at unity. An APB read of the table is issued in a cycle in which ``ej_prep``
+does not read and completes in the next cycle. Configuration writes are
+refused while a job is accepted, so an APB write never meets a read by
+``ej_prep``.
+
+The head entry of the read tracker is read again in every cycle in which its
+burst is being received, so the tracker does not rely on held read data
+either.
+
+Registers of the bus side, ``ej_mdl`` and ``ej_spec`` that are always loaded
+before they are read have no reset. These are the AXI address and write
+payloads, the descriptor fields and span-check terms, the running maximum of
+the map walk, the written flag and half select of a table read, the job
+context a unit holds, pipeline data behind a valid bit, request operands that
+reach a shared resource only through the owner multiplexers, and the kept
+minima and peaks behind their used bits. Valid bits, counters, state, ring
+indices, the register file and every port value given for reset in the
+interface document keep their asynchronous reset.
