@@ -55,9 +55,9 @@ Testbenches
      - One top-level test per name in ``TOP_NAMES``, selected with
        ``+test=<name>``
 
-The SymbiYosys proofs in ``dv/formal`` and the accuracy and resolution runs
-in ``dv/scen`` have no make target yet, so they are not part of the suite or
-of the coverage measurement.
+The SymbiYosys proofs in ``dv/formal`` have no make target in the suite.
+The accuracy and resolution runs in ``dv/scen`` are targets of the suite but
+are not part of the coverage measurement.
 
 Coverage
 --------
@@ -139,7 +139,7 @@ is a top-level one is not covered until that test passes.
      - ``test-top-res_full``, ``test-dma``
      - ``cp_res_ring_full``
    * - Interrupt coalescing by count and by timeout
-     - ``test-top-coalesce``, ``test-jobq``
+     - ``test-top-coalesce``, ``test-top-abort``, ``test-jobq``
      - ``cp_reg_done_count``, ``cp_reg_done_timeout``,
        ``cp_reg_done_consumed``, ``cp_reg_error_clear_race``, ``cp_top_irq``
    * - Register access rules
@@ -215,6 +215,104 @@ Corner cases
    * - Two minima in adjacent bins
      - ``test-back``
      - ``cp_min_flat_pair``, ``cp_top_fewer_peaks``
+
+Abort
+-----
+
+``test-top-abort`` lands ABORT in every phase of a job and checks every record
+against the outcome rule of the interface specification, with the model giving
+each expected record. A monitor in the testbench records where the jobs are in
+the cycle in which ``jobq_abort`` rises. It takes the bus phases from the AXI
+ports and the compute phases from the ``<unit>_own`` bits and the context
+handshakes. The expected record of each accepted job follows from its position
+in that cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Position of the job
+     - Expected record
+   * - Taken by ``ej_res`` (record formed or being written)
+     - The model's record
+   * - Offered by ``ej_spec`` while ``ej_res`` is not ready
+     - The model's record, or ABORTED with the descriptor's tag
+   * - In fetch, or held by a chain unit
+     - ABORTED with the descriptor's tag, unless the model gives MALFORMED,
+       DESC_ERROR or SNAP_ERROR
+   * - Not accepted
+     - The model's record, after ``ENABLE`` is set again
+
+The abort is placed as follows. Every landing is a job of its own, started
+from an idle engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Phase
+     - Placement
+   * - Descriptor read, descriptor check, snapshot burst, start of prep
+     - ABORT written 0 to 27 cycles after the doorbell, one cycle apart, with
+       an M = 16 job, and 0 to 7 cycles after it with a malformed descriptor
+       (M = 3)
+   * - Job fetched ahead
+     - Two jobs, written when the second waits for the chain and 300 cycles
+       later
+   * - prep, cov, jac, mdl, spec
+     - At the start of the unit's ownership and later in it
+   * - End of the scan, record formed, record write
+     - From 8 cycles before to 12 cycles after the end of the spectrum phase
+       of a reference run of the same job, and at the record's AW
+   * - jac at the sweep cap
+     - Convergence forced false as in ``test-top-sweep_cap_forced``, 40, 200
+       and 900 cycles before the end of the ten sweeps of a reference run
+
+The latency runs from the cycle in which the ABORT write completes to the
+later of the cycle in which ``ENABLE`` clears and the cycle in which
+ABORT_DONE is set (one cycle before ``irq`` rises, with only ABORT_DONE
+enabled). At zero wait every landing must complete within the 512 cycles of
+the specification, and the test prints the worst latency per phase. The set
+is repeated under two more wait patterns (25 % stalls with write responses
+delayed by up to 8 cycles, and 50 % with up to 16). A landing that falls in
+the same phases as at zero wait must give the same records byte for byte. The
+test fails if a phase of the table is not hit at zero wait.
+
+The same test clears ``IRQ_STATUS.ERROR`` in the cycle in which a new record
+write error is latched. A lost record first sets ERROR and ``FAULT.INDEX``.
+The next record is written, and the one after it is lost while ERROR is
+written clear, with the clear swept over the cycles after that record's AW
+until the two meet in one cycle (``res_wr_err_i`` of ``ej_reg``). ERROR must
+stay set and ``FAULT.INDEX`` must take the new index. The other cycles of the
+sweep are checked by their order.
+
+Resolution
+----------
+
+``test-top-resolution`` runs the 500 seeded trials of the resolution target
+through the top level: two uncorrelated sources of equal power 0.1 apart in
+sine, 20 dB per-channel SNR, L = 32, M = 16, K given as 2, and the 256-bin
+grid of the speed runs. ``dv/scen/resolution.py`` writes the trials as one
+scenario file and runs the testbench with ``+test=scenario``, which compares
+every record with the model and writes the records back. A source is found
+when a reported angle lies within 0.05 of it, each angle serving one source.
+The test passes when both are found in at least 90 % of the trials and the
+RMS error of those trials is at most 1.25 times that of a float64 MUSIC with
+the same grid, minimum rule and refinement. The script prints the model's
+figures beside the RTL's. ``make resolution-auto`` runs the same trials with
+K left to the automatic model order, outside the suite.
+
+Automatic model order
+---------------------
+
+``make mdl-rate`` prints how often the automatic model order picks the true
+source count for one to four uncorrelated sources of equal power, at least
+0.1 apart in sine, at 20 dB per-channel SNR with L = 32 and M = 16. It runs
+200 seeded trials per count on the model, and the first 10 of each count
+through the top level with every record compared with the model. The rate is
+a figure and has no target, so the run fails only on a record mismatch or a
+failed simulation. Four sources are the largest count the engine can choose,
+so an over-estimate cannot show at four.
 
 Design review
 -------------

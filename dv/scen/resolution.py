@@ -1,16 +1,24 @@
 #!/usr/bin/env python3
-"""Two-source resolution of the bit-exact model against a float64 MUSIC.
+"""Two-source resolution of the RTL and the bit-exact model against a float64 MUSIC.
 
 Each trial has two uncorrelated, equal-power sources 0.1 apart in sine at
-20 dB per-channel SNR, with L = 32, M = 16, K = 2 and the 256-bin grid of the
-speed runs. A source is found when a reported angle lies within half the
-separation of it and each angle serves one source. The RMS angle error is
-taken over the trials in which both were found.
+20 dB per-channel SNR, with L = 32, M = 16 and the 256-bin grid of the speed
+runs. K is given as 2, or is left to the automatic model order with --k 0. A
+source is found when a reported angle lies within half the separation of it
+and each angle serves one source. The RMS angle error is taken over the
+trials in which both were found.
 
-    python3 dv/scen/resolution.py --lib build/model/libejmodel.so --trials 500
+With --sim the trials also run through the top-level testbench, which checks
+every record against the model and writes the records back, and the verdict
+is taken from the RTL records. Without it the figures are the model's.
+
+    python3 dv/scen/resolution.py --lib build/model/libejmodel.so --trials 500 \\
+        --sim build/top/Vtb_top --out build/top/resolution
 """
 
 import argparse
+import os
+import subprocess
 import sys
 
 import numpy as np
@@ -37,47 +45,110 @@ def match(angles, truth):
     return best
 
 
+def run_rtl(sim, out, jobs, cfg, plusargs=()):
+    """Runs the jobs through the top-level testbench and returns its records.
+
+    Raises RuntimeError when the run fails, a record differs from the model or
+    a record is missing, so that a run that could not score counts as failed.
+    """
+    os.makedirs(out, exist_ok=True)
+    scen.write_jobs(os.path.join(out, "scenario.hex"), jobs)
+    scen.write_cfg(os.path.join(out, "cfg_default.hex"), cfg)
+    records = os.path.join(out, "records.hex")
+    if os.path.exists(records):
+        os.remove(records)
+    log = os.path.join(out, "sim.log")
+    cmd = [sim, "+verilator+rand+reset+2", "+test=scenario", "+seed=1", f"+cases={out}",
+           f"+records={records}", *plusargs]
+    with open(log, "w") as f:
+        status = subprocess.run(cmd, stdout=f, stderr=subprocess.STDOUT).returncode
+    with open(log) as f:
+        text = f.read()
+    if status != 0 or "\nPASS scenario" not in "\n" + text:
+        tail = "\n".join(text.splitlines()[-15:])
+        raise RuntimeError(f"top-level run failed (status {status}, log {log}):\n{tail}")
+    with open(records) as f:
+        recs = [bytes.fromhex(line.strip()) for line in f if line.strip()]
+    if len(recs) != len(jobs):
+        raise RuntimeError(f"{len(recs)} records from the RTL for {len(jobs)} jobs")
+    return recs
+
+
+def trials(count, seed, k):
+    """The seeded jobs and their true angles."""
+    rng = np.random.default_rng(seed)
+    jobs, truths = [], []
+    for n in range(count):
+        low = rng.uniform(-0.8, 0.8 - SEPARATION)
+        truth = [low, low + SEPARATION]
+        job = scen.make_job(rng, n, 16, 32, k, 2, COUNT, start=START, step=STEP, angles=truth,
+                            snr_db=20.0, amplitude=16000.0)
+        # equal powers, independent phases
+        x = scen.snapshot(rng, truth, [0.0, 0.0], 20.0, 16000.0)
+        job["re"], job["im"] = scen.quantize(x)
+        jobs.append(job)
+        truths.append(truth)
+    return jobs, truths
+
+
+def score(records, truths):
+    found, squares = 0, []
+    for rec, truth in zip(records, truths):
+        errors = match(rec["angles"] if rec["code"] == 0 else [], truth)
+        if errors is not None:
+            found += 1
+            squares += [e * e for e in errors]
+    rms = np.sqrt(np.mean(squares)) if squares else float("inf")
+    return found / len(truths), rms
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--lib", default="build/model/libejmodel.so")
     parser.add_argument("--trials", type=int, default=500)
     parser.add_argument("--seed", type=int, default=3)
+    parser.add_argument("--k", type=int, default=2, choices=(0, 2))
+    parser.add_argument("--sim", help="top-level testbench binary")
+    parser.add_argument("--out", default="build/top/resolution")
     args = parser.parse_args()
 
     model = float_ref.Model(args.lib)
-    rng = np.random.default_rng(args.seed)
     cfg = scen.cfg_image(16, 0)
-    found = {"model": 0, "float": 0}
-    squares = {"model": [], "float": []}
-    for n in range(args.trials):
-        low = rng.uniform(-0.8, 0.8 - SEPARATION)
-        truth = [low, low + SEPARATION]
-        job = scen.make_job(rng, n, 16, 32, 2, 2, COUNT, start=START, step=STEP, angles=truth,
-                            snr_db=20.0, amplitude=16000.0)
-        # equal powers, independent phases
-        x = scen.snapshot(rng, truth, [0.0, 0.0], 20.0, 16000.0)
-        job["re"], job["im"] = scen.quantize(x)
-        rec = float_ref.record(model.job(cfg, scen.desc_bytes(job),
-                                         scen.snap_bytes(job["re"], job["im"])))
-        ref = float_ref.music(job["re"] + 1j * job["im"], 32, 16, 2, START, STEP, COUNT)
-        for name, angles in (("model", rec["angles"] if rec["code"] == 0 else []),
-                             ("float", ref)):
-            errors = match(angles, truth)
-            if errors is not None:
-                found[name] += 1
-                squares[name] += [e * e for e in errors]
+    jobs, truths = trials(args.trials, args.seed, args.k)
+    model_recs = [model.job(cfg, scen.desc_bytes(job), scen.snap_bytes(job["re"], job["im"]))
+                  for job in jobs]
+    refs = [float_ref.music(job["re"] + 1j * job["im"], 32, 16, 2, START, STEP, COUNT)
+            for job in jobs]
 
-    fraction = found["model"] / args.trials
-    rms = {name: np.sqrt(np.mean(v)) if v else float("inf") for name, v in squares.items()}
-    ratio = rms["model"] / rms["float"]
-    ok = fraction >= FOUND_TARGET and ratio <= RMS_RATIO_TARGET
+    rows = {"model": score([float_ref.record(r) for r in model_recs], truths),
+            "float64": score([{"code": 0, "angles": a} for a in refs], truths)}
+    verdict = "model"
+    if args.sim:
+        try:
+            rtl_recs = run_rtl(args.sim, args.out, jobs, cfg)
+        except RuntimeError as err:
+            print(err)
+            print("FAIL")
+            return 1
+        same = sum(a == b for a, b in zip(rtl_recs, model_recs))
+        print(f"RTL records equal to the model: {same} of {len(jobs)}")
+        if same != len(jobs):
+            print("FAIL")
+            return 1
+        rows["RTL"] = score([float_ref.record(r) for r in rtl_recs], truths)
+        verdict = "RTL"
+
+    rms_float = rows["float64"][1]
     print(f"resolution over {args.trials} trials, sources {SEPARATION} apart, 20 dB, "
-          f"L = 32, M = 16")
-    print(f"  both found, model    {fraction:.3f} (target at least {FOUND_TARGET})")
-    print(f"  both found, float64  {found['float'] / args.trials:.3f}")
-    print(f"  RMS error, model     {rms['model']:.3e}")
-    print(f"  RMS error, float64   {rms['float']:.3e}")
-    print(f"  ratio                {ratio:.3f} (target at most {RMS_RATIO_TARGET})")
+          f"L = 32, M = 16, K {'given as 2' if args.k else 'automatic'}")
+    for name, (fraction, rms) in rows.items():
+        ratio = rms / rms_float
+        print(f"  {name:8s} both found {fraction:.3f}, RMS error {rms:.3e}, "
+              f"{ratio:.3f} times float64")
+    fraction, rms = rows[verdict]
+    ok = fraction >= FOUND_TARGET and rms / rms_float <= RMS_RATIO_TARGET
+    print(f"  verdict on the {verdict}: both found at least {FOUND_TARGET}, "
+          f"RMS at most {RMS_RATIO_TARGET} times float64")
     print("PASS" if ok else "FAIL")
     return 0 if ok else 1
 

@@ -51,17 +51,28 @@ $(TOP_RANDOM_TARGETS): test-top-random-%: $(TOP_OUT)/Vtb_top
 	  status=$$?; tail -n 40 $(TOP_OUT)/random-$*.log; \
 	  if [ $$status -ne 0 ] || ! grep -q "^PASS random" $(TOP_OUT)/random-$*.log; then echo "FAIL random-$*"; exit 1; fi
 
-# float references and the accuracy and resolution targets, on the model
+# float references and the accuracy and resolution targets
 TOP_PY_TARGETS := test-top-accuracy test-top-resolution
 TESTS += $(TOP_PY_TARGETS)
 
-.PHONY: $(TOP_PY_TARGETS) top-cases
+.PHONY: $(TOP_PY_TARGETS) top-cases resolution-auto mdl-rate
 
 test-top-accuracy: $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/accuracy.py --lib $< --jobs 200
 
-test-top-resolution: $(BUILD)/model/libejmodel.so
-	$(PYTHON) dv/scen/resolution.py --lib $< --trials 500
+# the scripts write the trials as one scenario file, run it through the top
+# level with +test=scenario and score the records it writes back
+test-top-resolution: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution.py --lib $(BUILD)/model/libejmodel.so --trials 500 \
+	  --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution
+
+resolution-auto: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution.py --lib $(BUILD)/model/libejmodel.so --trials 500 --k 0 \
+	  --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_auto
+
+mdl-rate: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/mdl_rate.py --lib $(BUILD)/model/libejmodel.so --trials 200 \
+	  --sim $(TOP_OUT)/Vtb_top --rtl-trials 10 --out $(TOP_OUT)/mdl_rate
 
 # rewrites the scenario files read by the top-level tests
 top-cases:

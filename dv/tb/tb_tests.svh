@@ -777,6 +777,500 @@ task automatic abort_full(input int pattern);
   setup_ring(RingNrm, NrmBase, 64);
 endtask
 
+// abort landings, timed from the ports and the chain handshakes
+
+localparam int EvNow = 0;
+localparam int EvOwn = 1;
+localparam int EvSpecDone = 2;
+localparam int EvRecWrite = 3;
+localparam int EvFetched = 4;
+localparam int AbortBound = 512;
+
+string unit_names[5] = '{"prep", "cov", "jac", "mdl", "spec"};
+
+bit rd_is_desc[$];
+bit ar_open = 1'b0;
+bit aw_open = 1'b0;
+int unsigned desc_out = 0;
+int unsigned snap_out = 0;
+longint unsigned mon_accepted = 0;
+longint unsigned mon_started = 0;
+longint unsigned mon_formed = 0;
+longint unsigned mon_rec_issued = 0;
+longint unsigned mon_rec_done = 0;
+longint unsigned own_rise[5];
+longint unsigned own_fall[5];
+logic [4:0] own_before = '0;
+bit abort_before = 1'b0;
+bit irq_before = 1'b0;
+bit enable_before = 1'b0;
+longint unsigned abort_write_at = 0;
+longint unsigned abort_arrive_at = 0;
+longint unsigned irq_rise_at = 0;
+longint unsigned enable_fall_at = 0;
+longint unsigned clear_write_at = 0;
+longint unsigned wr_err_at = 0;
+longint unsigned formed_at = 0;
+longint unsigned rec_issue_at = 0;
+bit at_cap = 1'b0;
+string land_parts[$];
+longint unsigned land_accepted = 0;
+longint unsigned land_formed = 0;
+bit land_spec_waiting = 1'b0;
+
+function automatic bit is_desc_addr(longint unsigned addr);
+  return (addr >= UrgBase && addr < UrgBase + DescSlot * 1024) ||
+      (addr >= NrmBase && addr < NrmBase + DescSlot * 1024);
+endfunction
+
+// what the engine holds in the cycle the abort reaches the units
+function automatic void phase_parts(ref string parts[$]);
+  parts.delete();
+  for (int u = 0; u < 5; u++)
+    if (u_dut.own[u]) parts.push_back((u == EJ_OWN_JAC && at_cap) ? "jac at cap" : unit_names[u]);
+  if (desc_out != 0) parts.push_back("descriptor read");
+  if (snap_out != 0) parts.push_back("snapshot read");
+  if (u_dut.jobq_ctx_valid && !u_dut.prep_ctx_ready) parts.push_back("fetched ahead");
+  else if (desc_out == 0 && snap_out == 0 && mon_accepted > mon_started)
+    parts.push_back("descriptor check");
+  if (mon_formed > mon_rec_issued) parts.push_back("record formed");
+  if (mon_rec_issued > mon_rec_done) parts.push_back("record write");
+  if (parts.size() == 0) parts.push_back("idle");
+endfunction
+
+function automatic string join_parts(string parts[$]);
+  string text = "";
+  foreach (parts[i]) text = (i == 0) ? parts[i] : {text, " + ", parts[i]};
+  return text;
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    rd_is_desc.delete();
+    desc_out = 0;
+    snap_out = 0;
+    ar_open  = 1'b0;
+    aw_open  = 1'b0;
+  end else begin
+    if (rvalid && rready && rlast && rd_is_desc.size() != 0) begin
+      if (rd_is_desc.pop_front()) desc_out--;
+      else snap_out--;
+    end
+    if (arvalid && !ar_open) begin
+      rd_is_desc.push_back(is_desc_addr(araddr));
+      if (is_desc_addr(araddr)) begin
+        desc_out++;
+        mon_accepted++;
+      end else snap_out++;
+    end
+    ar_open = arvalid && !arready;
+    if (awvalid && !aw_open) begin
+      mon_rec_issued++;
+      rec_issue_at = cycle;
+    end
+    aw_open = awvalid && !awready;
+    if (bvalid && bready) mon_rec_done++;
+    if (u_dut.jobq_ctx_valid && u_dut.prep_ctx_ready) mon_started++;
+    if (u_dut.spec_ctx_valid && u_dut.res_ctx_ready) begin
+      mon_formed++;
+      formed_at = cycle;
+    end
+    for (int u = 0; u < 5; u++) begin
+      if (u_dut.own[u] && !own_before[u]) own_rise[u] = cycle;
+      if (!u_dut.own[u] && own_before[u]) own_fall[u] = cycle;
+    end
+    own_before = u_dut.own;
+
+    if (psel && penable && pready && pwrite && paddr == EJ_REG_CTRL && pwdata[EJ_CTRL_ABORT])
+      abort_write_at = cycle;
+    if (psel && penable && pready && pwrite && paddr == EJ_REG_IRQ_STATUS && pwdata[EJ_IRQ_ERROR])
+      clear_write_at = cycle;
+    if (u_dut.u_reg.res_wr_err_i) wr_err_at = cycle;
+    if (u_dut.jobq_abort && !abort_before) begin
+      abort_arrive_at = cycle;
+      phase_parts(land_parts);
+      land_accepted = mon_accepted;
+      land_formed = mon_formed;
+      land_spec_waiting = u_dut.spec_ctx_valid && !u_dut.res_ctx_ready;
+    end
+    abort_before = u_dut.jobq_abort;
+    if (irq && !irq_before) irq_rise_at = cycle;
+    irq_before = irq;
+    if (!u_dut.u_reg.reg_enable_o && enable_before) enable_fall_at = cycle;
+    enable_before = u_dut.u_reg.reg_enable_o;
+  end
+end
+
+// one register write, started when the armed event is seen and then delayed
+bit land_armed = 1'b0;
+bit land_clear = 1'b0;
+int land_event = EvNow;
+longint unsigned land_arg = 0;
+int land_delay = 0;
+
+function automatic bit land_hit();
+  case (land_event)
+    EvOwn: return u_dut.own[land_arg];
+    EvSpecDone: return u_dut.spec_ctx_valid;
+    EvRecWrite: return mon_rec_issued >= land_arg;
+    EvFetched: return u_dut.jobq_ctx_valid && !u_dut.prep_ctx_ready;
+    default: return 1'b1;
+  endcase
+endfunction
+
+initial begin
+  forever begin
+    wait (land_armed);
+    while (!land_hit()) @(negedge clk);
+    repeat (land_delay) @(posedge clk);
+    if (land_clear) reg_write(EJ_REG_IRQ_STATUS, IrqError);
+    else reg_write(EJ_REG_CTRL, CtrlEnable | CtrlAbort);
+    land_armed = 1'b0;
+  end
+end
+
+task automatic arm(input int event_kind, input longint unsigned arg, input int delay,
+                   input bit clear);
+  land_event = event_kind;
+  land_arg   = arg;
+  land_delay = delay;
+  land_clear = clear;
+  land_armed = 1'b1;
+endtask
+
+// worst latency and hits per phase, one table per wait pattern
+longint unsigned phase_worst[string];
+int unsigned phase_hits[string];
+rec_t landed[string][$];
+string landed_label[string];
+
+// Places the jobs, lands one ABORT on the armed event and checks every record
+// against the outcome rule: a job handed to ej_res before the abort keeps the
+// model's record, a job still in the chain or in fetch ends ABORTED with its
+// tag (an error code stays), and only a context already offered by ej_spec
+// may end either way.
+task automatic land_abort(input string name, input job_t jobs[$], input int event_kind,
+                          input longint unsigned arg, input int delay, input int pattern);
+  longint unsigned accepted_base = mon_accepted;
+  longint unsigned formed_base = mon_formed;
+  longint unsigned start;
+  longint unsigned write_at;
+  longint unsigned done_at;
+  longint unsigned latency;
+  int unsigned accepted;
+  int unsigned formed;
+  int unsigned taken;
+  int unsigned first;
+  string label;
+  rec_t aborted;
+  rec_t recs[$];
+
+  enable(1);
+  foreach (jobs[n]) place_job(jobs[n], 1'b0);
+  arm(event_kind, arg, delay, 1'b0);
+  doorbell(1'b0);
+  start = cycle;
+  while (land_armed && cycle - start < 2_000_000) @(posedge clk);
+  if (land_armed) begin
+    fail($sformatf("%s: the abort event never came", name));
+    land_armed = 1'b0;
+    return;
+  end
+  write_at = abort_write_at;
+  while (!(irq_rise_at > write_at && enable_fall_at > write_at) && cycle - write_at < 1_000_000)
+    @(posedge clk);
+  if (abort_arrive_at < write_at) fail($sformatf("%s: the abort never reached the engine", name));
+  if (irq_rise_at <= write_at || enable_fall_at <= write_at) begin
+    fail($sformatf("%s: no ABORT_DONE interrupt and ENABLE clear after the abort", name));
+    return;
+  end
+
+  // the cause is set one cycle before irq rises
+  done_at = (irq_rise_at - 1 > enable_fall_at) ? irq_rise_at - 1 : enable_fall_at;
+  latency = done_at - write_at;
+  label = join_parts(land_parts);
+  foreach (land_parts[i]) begin
+    string part = land_parts[i];
+    if (!phase_hits.exists(part)) begin
+      phase_hits[part]  = 0;
+      phase_worst[part] = 0;
+    end
+    phase_hits[part]++;
+    if (latency > phase_worst[part]) phase_worst[part] = latency;
+  end
+  if (pattern == 0 && latency > AbortBound)
+    fail($sformatf("%s: abort in %s took %0d cycles at zero wait, bound %0d", name, label,
+                   latency, AbortBound));
+  reg_check(EJ_REG_CTRL, CtrlEnable | CtrlAbort, 0, {name, ": CTRL after the abort"});
+  reg_check(EJ_REG_STATUS, StatusBusy | StatusAborting, 0, {name, ": STATUS after the abort"});
+  reg_check(EJ_REG_IRQ_STATUS, IrqAbortDone, IrqAbortDone, {name, ": ABORT_DONE"});
+  reg_write(EJ_REG_IRQ_STATUS, IrqAbortDone);
+
+  // expected records by the position of each job when the abort arrived
+  accepted = int'(mon_accepted - accepted_base);
+  formed = int'(land_formed - formed_base);
+  if (mon_accepted != land_accepted)
+    fail($sformatf("%s: %0d descriptors accepted after the abort", name,
+                   mon_accepted - land_accepted));
+  for (int n = 0; n < accepted; n++) begin
+    string what = $sformatf("%s, job %0d, abort in %s", name, n, label);
+    if (n < formed || rec_code(jobs[n].expect_rec) != CodeOk)
+      sb.expect_record(jobs[n].expect_rec, what);
+    else if (n == formed && land_spec_waiting) sb.expect_record(jobs[n].expect_rec, what, 1'b1);
+    else begin
+      bare_record(aborted, jobs[n].tag, CodeAborted);
+      sb.expect_record(aborted, what);
+    end
+  end
+  first = sb.history.size();
+  collect(accepted, 1_000_000, taken);
+  for (int i = first; i < sb.history.size(); i++) recs.push_back(sb.history[i]);
+
+  // the same landing under another wait pattern gives the same records
+  if (pattern == 0) begin
+    landed[name] = recs;
+    landed_label[name] = label;
+  end else if (landed_label.exists(name) && landed_label[name] == label) begin
+    if (recs.size() != landed[name].size())
+      fail($sformatf("%s: %0d records, %0d at zero wait", name, recs.size(), landed[name].size()));
+    else
+      foreach (recs[i])
+        if (sb.diff($sformatf("%s, pattern %0d against zero wait", name, pattern),
+                    landed[name][i], recs[i]) != 0)
+          fail($sformatf("%s: record %0d differs from the zero-wait run", name, i));
+  end
+  $display("abort %s: in %s, %0d of %0d jobs accepted, done after %0d cycles", name, label,
+           accepted, jobs.size(), latency);
+
+  // jobs left in the ring run normally
+  enable(1);
+  for (int n = accepted; n < jobs.size(); n++)
+    sb.expect_record(jobs[n].expect_rec, $sformatf("%s, job %0d after the abort", name, n));
+  if (accepted < jobs.size()) collect(jobs.size() - accepted, 2_000_000, taken);
+endtask
+
+// cycles a unit held the last job
+function automatic longint unsigned held(int unit);
+  return own_fall[unit] - own_rise[unit];
+endfunction
+
+task automatic run_reference(input job_t job);
+  job_t jobs[$];
+  string text = "";
+  jobs.push_back(job);
+  enable(1);
+  run_jobs(jobs, 1'b0, 2_000_000);
+  for (int u = 0; u < 5; u++)
+    text = {text, $sformatf(" %s %0d at +%0d,", unit_names[u], held(u), own_rise[u] - own_rise[0])};
+  $display("reference %h:%s formed at +%0d, AW at +%0d", job.tag, text, formed_at - own_rise[0],
+           rec_issue_at - own_rise[0]);
+endtask
+
+task automatic abort_landings(input int pattern);
+  job_t long_job;
+  job_t short_job;
+  job_t malformed;
+  job_t jobs[$];
+  longint unsigned spec_held;
+  longint unsigned jac_held;
+  int unsigned taken;
+
+  long_job = find_case(16, 0);
+  short_job = find_case(6, 0);
+  reg_write(EJ_REG_IRQ_ENABLE, IrqAbortDone);
+
+  // fetch: a delay sweep from the doorbell over the descriptor read, its
+  // check, the snapshot burst and the start of prep
+  for (int d = 0; d < 28; d++) begin
+    jobs.delete();
+    long_job.tag = 32'h1700_0000 + d;
+    jobs.push_back(long_job);
+    land_abort($sformatf("fetch +%0d", d), jobs, EvNow, 0, d, pattern);
+  end
+  for (int d = 0; d < 8; d++) begin
+    jobs.delete();
+    malformed = short_job;
+    malformed.m = 3;
+    malformed.tag = 32'h1701_0000 + d;
+    jobs.push_back(malformed);
+    land_abort($sformatf("malformed fetch +%0d", d), jobs, EvNow, 0, d, pattern);
+  end
+
+  // a job fetched ahead while the one before it computes
+  for (int d = 0; d < 2; d++) begin
+    jobs.delete();
+    long_job.tag = 32'h1702_0000 + 2 * d;
+    jobs.push_back(long_job);
+    long_job.tag = 32'h1702_0001 + 2 * d;
+    jobs.push_back(long_job);
+    land_abort($sformatf("fetched ahead +%0d", 300 * d), jobs, EvFetched, 0, 300 * d, pattern);
+  end
+
+  // each chain unit, early and late in its phase
+  for (int unit = 0; unit < 5; unit++) begin
+    int spread[5] = '{12, 150, 4000, 20, 1200};
+    for (int d = 0; d < 2; d++) begin
+      jobs.delete();
+      long_job.tag = 32'h1703_0000 + 16 * unit + d;
+      jobs.push_back(long_job);
+      land_abort($sformatf("%s +%0d", unit_names[unit], d * spread[unit]), jobs, EvOwn, unit,
+                 d * spread[unit], pattern);
+    end
+  end
+
+  // end of the scan, the record in ej_res and its write
+  short_job.tag = 32'h1704_00FF;
+  run_reference(short_job);
+  spec_held = held(EJ_OWN_SPEC);
+  for (int d = -8; d < 14; d += 2) begin
+    jobs.delete();
+    short_job.tag = 32'h1704_0000 + 16 + d;
+    jobs.push_back(short_job);
+    land_abort($sformatf("scan end %0d", d), jobs, EvOwn, EJ_OWN_SPEC, int'(spec_held) + d,
+               pattern);
+  end
+  jobs.delete();
+  short_job.tag = 32'h1704_0100;
+  jobs.push_back(short_job);
+  land_abort("record write", jobs, EvRecWrite, mon_rec_issued + 1, 0, pattern);
+
+  // the last sweep, off-norm pass and sort at the sweep cap
+  force u_dut.u_jac.jac_converged = 1'b0;
+  at_cap = 1'b1;
+  long_job.tag = 32'h1705_00FF;
+  enable(1);
+  place_job(long_job, 1'b0);
+  sb.expect_capped(long_job.tag, "reference at the sweep cap");
+  doorbell(1'b0);
+  collect(1, 2_000_000, taken);
+  jac_held = held(EJ_OWN_JAC);
+  for (int x = 0; x < 3; x++) begin
+    int back[3] = '{40, 200, 900};
+    jobs.delete();
+    long_job.tag = 32'h1705_0000 + x;
+    jobs.push_back(long_job);
+    land_abort($sformatf("sweep cap -%0d", back[x]), jobs, EvOwn, EJ_OWN_JAC,
+               int'(jac_held) - back[x], pattern);
+  end
+  release u_dut.u_jac.jac_converged;
+  at_cap = 1'b0;
+
+  $display("abort latency, pattern %0d (bound %0d at zero wait):", pattern, AbortBound);
+  foreach (phase_hits[part])
+    $display("  %-18s worst %4d cycles over %0d landings", part, phase_worst[part],
+             phase_hits[part]);
+  if (pattern == 0) begin
+    string wanted[12] = '{
+        "descriptor read",
+        "descriptor check",
+        "snapshot read",
+        "fetched ahead",
+        "prep",
+        "cov",
+        "jac",
+        "jac at cap",
+        "mdl",
+        "spec",
+        "record formed",
+        "record write"
+    };
+    foreach (wanted[i])
+      if (!phase_hits.exists(wanted[i]))
+        fail($sformatf("no abort landed in %s at zero wait", wanted[i]));
+  end
+  phase_hits.delete();
+  phase_worst.delete();
+  reg_write(EJ_REG_IRQ_ENABLE, IrqDone);
+endtask
+
+// ERROR written clear in the cycle a record write error is latched, swept
+// over the delay from the lost record's AW until the two meet
+task automatic error_clear_race();
+  job_t jobs[$];
+  job_t job;
+  logic [31:0] prod;
+  logic [31:0] status;
+  logic [31:0] fault;
+  longint unsigned errors;
+  longint unsigned start;
+  int unsigned taken;
+  bit met = 1'b0;
+
+  u_mem.set_waits(0, 0, 0);
+  reg_write(EJ_REG_IRQ_ENABLE, IrqDone);
+  for (int d = 0; d < 14 && !met; d++) begin
+    // a lost record sets ERROR and FAULT.INDEX
+    enable(0);
+    wait_idle(100_000);
+    enable(1);
+    reg_read(EJ_REG_RES_PROD, prod);
+    u_mem.add_error(slot_addr(RingRes, prod[9:0]), slot_addr(RingRes, prod[9:0]) + RecSlot,
+                    EJ_AXI_RESP_DECERR, 0, 1, 1);
+    job = find_case(4, 0);
+    job.tag = 32'h1706_0000 + 16 * d;
+    place_job(job, 1'b0);
+    errors = b_error;
+    doorbell(1'b0);
+    start = cycle;
+    while (b_error == errors && cycle - start < 1_000_000) @(posedge clk);
+    wait_idle(100_000);
+    reg_check(EJ_REG_IRQ_STATUS, IrqError, IrqError, "ERROR after a lost record");
+    reg_check(EJ_REG_FAULT, 32'h3FF, prod[9:0], "FAULT.INDEX after a lost record");
+
+    // the next record is written, the one after it is lost while ERROR is cleared
+    enable(0);
+    wait_idle(100_000);
+    enable(1);
+    u_mem.add_error(slot_addr(RingRes, ring_next(RingRes, prod[9:0])),
+                    slot_addr(RingRes, ring_next(RingRes, prod[9:0])) + RecSlot,
+                    EJ_AXI_RESP_DECERR, 0, 1, 1);
+    jobs.delete();
+    for (int n = 1; n < 3; n++) begin
+      job = find_case(4 + n, 0);
+      job.tag = 32'h1706_0000 + 16 * d + n;
+      place_job(job, 1'b0);
+      jobs.push_back(job);
+    end
+    sb.expect_record(jobs[0].expect_rec, $sformatf("tag %h", jobs[0].tag));
+    errors = b_error;
+    arm(EvRecWrite, mon_rec_issued + 2, d, 1'b1);
+    doorbell(1'b0);
+    start = cycle;
+    while ((land_armed || b_error == errors) && cycle - start < 1_000_000) @(posedge clk);
+    if (b_error == errors) fail("the second record was not lost");
+    idle_cycles(8);
+    reg_read(EJ_REG_IRQ_STATUS, status);
+    reg_read(EJ_REG_FAULT, fault);
+    if (clear_write_at == wr_err_at) begin
+      met = 1'b1;
+      $display("ERROR clear met a record write error in cycle %0d: ERROR %0d FAULT.INDEX %0d",
+               wr_err_at, status[EJ_IRQ_ERROR], fault[9:0]);
+      if (!status[EJ_IRQ_ERROR] || fault[9:0] != ring_next(RingRes, prod[9:0]))
+        fail($sformatf(
+             "ERROR clear in the cycle of a write error: ERROR %0d FAULT.INDEX %0d, expected 1 and %0d",
+             status[EJ_IRQ_ERROR],
+             fault[9:0],
+             ring_next(
+                 RingRes, prod[9:0]
+             )
+             ));
+    end else if (clear_write_at < wr_err_at) begin
+      if (!status[EJ_IRQ_ERROR] || fault[9:0] != ring_next(RingRes, prod[9:0]))
+        fail($sformatf("ERROR cleared before a write error: ERROR %0d FAULT.INDEX %0d",
+                       status[EJ_IRQ_ERROR], fault[9:0]));
+    end else if (status[EJ_IRQ_ERROR] || fault[9:0] != prod[9:0]) begin
+      fail($sformatf("ERROR cleared after a write error: ERROR %0d FAULT.INDEX %0d",
+                     status[EJ_IRQ_ERROR], fault[9:0]));
+    end
+    collect(1, 1_000_000, taken);
+    reg_write(EJ_REG_IRQ_STATUS, IrqError);
+  end
+  if (!met) fail("no ERROR clear landed in the cycle of a record write error");
+  u_mem.clear_errors();
+  enable(0);
+  wait_idle(100_000);
+endtask
+
 task automatic test_abort();
   rec_t first;
   rec_t rec;
@@ -802,7 +1296,9 @@ task automatic test_abort();
 
     abort_running(pattern);
     abort_full(pattern);
+    abort_landings(pattern);
   end
+  error_clear_race();
 endtask
 
 // reset in traffic
@@ -1153,6 +1649,36 @@ task automatic test_sweep_cap_forced(input bit timed);
   end
 endtask
 
+// scenario file through the top level, records written back for the scripts
+
+task automatic test_scenario();
+  job_t jobs[$];
+  string path;
+  int fd;
+
+  if (!$value$plusargs("records=%s", path)) begin
+    fail("no +records= file for the scenario records");
+    return;
+  end
+  start_env("cfg_default.hex", 16, 256, 256);
+  load_cases("scenario.hex");
+  enable(1);
+  jobs = cases;
+  run_jobs(jobs, 1'b0, 64'd40_000 * jobs.size());
+
+  fd = $fopen(path, "w");
+  if (fd == 0) begin
+    fail($sformatf("cannot write %s", path));
+    return;
+  end
+  foreach (sb.history[n]) begin
+    for (int i = 0; i < 64; i++) $fwrite(fd, "%02x", sb.history[n][i]);
+    $fwrite(fd, "\n");
+  end
+  $fclose(fd);
+  $display("scenario: %0d records written to %s", sb.history.size(), path);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke_m4": test_smoke(1'b0);
@@ -1174,6 +1700,7 @@ task automatic run_test(input string name);
     "sweep_cap_forced": test_sweep_cap_forced(1'b0);
     "speed_cap_forced": test_sweep_cap_forced(1'b1);
     "random": test_random();
+    "scenario": test_scenario();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

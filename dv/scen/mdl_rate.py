@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""How often the automatic model order picks the true source count.
+
+Each trial has one to four uncorrelated, equal-power sources at 20 dB
+per-channel SNR, at least 0.1 apart in sine, with L = 32, M = 16 and the
+descriptor's source count at 0. The rate is measured on the bit-exact model,
+and with --sim the first --rtl-trials trials of each count also run through
+the top-level testbench, which checks every record against the model. The
+rate is a figure, not a target, so the script fails only when a run fails.
+
+    python3 dv/scen/mdl_rate.py --lib build/model/libejmodel.so --trials 200 \\
+        --sim build/top/Vtb_top --rtl-trials 10
+"""
+
+import argparse
+import sys
+
+import numpy as np
+
+import float_ref
+import gen_scenarios as scen
+import resolution
+
+SEPARATION = 0.1
+
+
+def trials(rng, sources, count, tag_base):
+    jobs = []
+    for n in range(count):
+        job = scen.make_job(rng, tag_base + n, 16, 32, 0, sources, resolution.COUNT,
+                            start=resolution.START, step=resolution.STEP, snr_db=20.0,
+                            amplitude=16000.0, angles=[0.0] * sources)
+        job["angles"] = scen.grid_angles(rng, resolution.START, resolution.STEP,
+                                         resolution.COUNT, sources, SEPARATION)
+        x = scen.snapshot(rng, job["angles"], [0.0] * sources, 20.0, 16000.0)
+        job["re"], job["im"] = scen.quantize(x)
+        jobs.append(job)
+    return jobs
+
+
+def histogram(records):
+    counts = np.zeros(5, dtype=int)
+    for rec in records:
+        counts[min(rec["k"], 4)] += 1
+    return counts
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--lib", default="build/model/libejmodel.so")
+    parser.add_argument("--trials", type=int, default=200)
+    parser.add_argument("--seed", type=int, default=5)
+    parser.add_argument("--sim", help="top-level testbench binary")
+    parser.add_argument("--rtl-trials", type=int, default=10)
+    parser.add_argument("--out", default="build/top/mdl_rate")
+    args = parser.parse_args()
+
+    model = float_ref.Model(args.lib)
+    cfg = scen.cfg_image(16, 0)
+    rng = np.random.default_rng(args.seed)
+    sets = {k: trials(rng, k, args.trials, 0x4D00_0000 + 0x1000 * k) for k in range(1, 5)}
+    model_recs = {k: [model.job(cfg, scen.desc_bytes(j), scen.snap_bytes(j["re"], j["im"]))
+                      for j in jobs] for k, jobs in sets.items()}
+
+    print(f"automatic model order, M = 16, L = 32, 20 dB, equal powers, sources at least "
+          f"{SEPARATION} apart in sine")
+    print("  sources  trials  right   chosen K = 0 1 2 3 4")
+    for k, recs in model_recs.items():
+        hist = histogram([float_ref.record(r) for r in recs])
+        print(f"  {k:7d}  {len(recs):6d}  {hist[k] / len(recs):5.3f}   model    "
+              + " ".join(f"{c:d}" for c in hist))
+
+    if not args.sim:
+        return 0
+    jobs = [j for k in sets for j in sets[k][:args.rtl_trials]]
+    expected = [r for k in sets for r in model_recs[k][:args.rtl_trials]]
+    try:
+        rtl_recs = resolution.run_rtl(args.sim, args.out, jobs, cfg)
+    except RuntimeError as err:
+        print(err)
+        print("FAIL")
+        return 1
+    same = sum(a == b for a, b in zip(rtl_recs, expected))
+    for n, k in enumerate(sets):
+        recs = [float_ref.record(r) for r in rtl_recs[n * args.rtl_trials:(n + 1) * args.rtl_trials]]
+        hist = histogram(recs)
+        print(f"  {k:7d}  {len(recs):6d}  {hist[k] / len(recs):5.3f}   RTL      "
+              + " ".join(f"{c:d}" for c in hist))
+    print(f"RTL records equal to the model: {same} of {len(jobs)}")
+    ok = same == len(jobs)
+    print("PASS" if ok else "FAIL")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
