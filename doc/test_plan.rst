@@ -124,8 +124,8 @@ is a top-level one is not covered until that test passes.
        ``cp_dma_r_decerr``, ``cp_dma_r_exokay``, ``cp_dma_b_slverr``,
        ``cp_dma_b_decerr``, ``cp_top_rec_error``, ``cp_jobq_stop``
    * - Abort at each fetch state and with each chain unit owning the job
-     - ``test-top-abort``, ``test-jobq``, ``test-dma``, ``test-jac``,
-       ``test-back``
+     - ``test-top-abort``, ``test-top-abort_scan_end``, ``test-jobq``,
+       ``test-dma``, ``test-jac``, ``test-back``
      - ``cp_jobq_abort_fetch_idle``, ``cp_jobq_abort_desc_wait``,
        ``cp_jobq_abort_check``, ``cp_jobq_abort_snap_wait``,
        ``cp_jobq_abort_ready``, ``cp_jobq_abort_malformed``,
@@ -219,9 +219,9 @@ Corner cases
 Abort
 -----
 
-``test-top-abort`` lands ABORT in every phase of a job and checks every record
-against the outcome rule of the interface specification, with the model giving
-each expected record. A monitor in the testbench records where the jobs are in
+``test-top-abort`` and ``test-top-abort_scan_end`` land ABORT in every phase
+of a job and check every record against the outcome rule of the interface
+specification, with the model giving each expected record. A monitor in the testbench records where the jobs are in
 the cycle in which ``jobq_abort`` rises. It takes the bus phases from the AXI
 ports and the compute phases from the ``<unit>_own`` bits and the context
 handshakes. The expected record of each accepted job follows from its position
@@ -261,9 +261,12 @@ from an idle engine.
        later
    * - prep, cov, jac, mdl, spec
      - At the start of the unit's ownership and later in it
+   * - Record write
+     - 0 to 2 cycles after ``ej_spec`` offers the context
    * - End of the scan, record formed, record write
-     - From 8 cycles before to 12 cycles after the end of the spectrum phase
-       of a reference run of the same job, and at the record's AW
+     - ``test-top-abort_scan_end``: from 160 cycles before to 8 cycles after
+       the end of the spectrum phase of a reference run of the same job
+       (M = 6, L = 30, K = 2, 108 bins), one cycle apart over the last 6
    * - jac at the sweep cap
      - Convergence forced false as in ``test-top-sweep_cap_forced``, 40, 200
        and 900 cycles before the end of the ten sweeps of a reference run
@@ -272,19 +275,19 @@ The latency runs from the cycle in which the ABORT write completes to the
 later of the cycle in which ``ENABLE`` clears and the cycle in which
 ABORT_DONE is set (one cycle before ``irq`` rises, with only ABORT_DONE
 enabled). At zero wait every landing must complete within the 512 cycles of
-the specification, and the test prints the worst latency per phase. The set
+the specification, and the tests print the worst latency per phase. Each set
 is repeated under two more wait patterns (25 % stalls with write responses
 delayed by up to 8 cycles, and 50 % with up to 16). A landing that falls in
-the same phases as at zero wait must give the same records byte for byte. The
-test fails if a phase of the table is not hit at zero wait.
+the same phases as at zero wait must give the same records byte for byte. A
+test fails if a phase of its rows is not hit at zero wait.
 
-The same test clears ``IRQ_STATUS.ERROR`` in the cycle in which a new record
-write error is latched. A lost record first sets ERROR and ``FAULT.INDEX``.
-The next record is written, and the one after it is lost while ERROR is
-written clear, with the clear swept over the cycles after that record's AW
-until the two meet in one cycle (``res_wr_err_i`` of ``ej_reg``). ERROR must
-stay set and ``FAULT.INDEX`` must take the new index. The other cycles of the
-sweep are checked by their order.
+``test-top-abort`` also clears ``IRQ_STATUS.ERROR`` in the cycle in which a
+new record write error is latched. A lost record first sets ERROR and
+``FAULT.INDEX``. The next record is written, and the one after it is lost
+while ERROR is written clear, with the clear swept over the cycles after that
+record's AW until the two meet in one cycle (``res_wr_err_i`` of ``ej_reg``).
+ERROR must stay set and ``FAULT.INDEX`` must take the new index. The other
+cycles of the sweep are checked by their order.
 
 Resolution
 ----------

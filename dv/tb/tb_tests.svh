@@ -1074,9 +1074,28 @@ task automatic abort_landings(input int pattern);
   longint unsigned spec_held;
   longint unsigned jac_held;
   int unsigned taken;
+  string wanted[$] = '{
+      "descriptor read",
+      "descriptor check",
+      "snapshot read",
+      "fetched ahead",
+      "prep",
+      "cov",
+      "jac",
+      "jac at cap",
+      "mdl",
+      "spec",
+      "record write"
+  };
 
+  // K given, so that the scan runs
   long_job = find_case(16, 0);
-  short_job = find_case(6, 0);
+  long_job.l = 32;
+  long_job.k = 2;
+  long_job.start = -32640;
+  long_job.step = 255;
+  long_job.count = 256;
+  short_job = find_case(6, 1);
   reg_write(EJ_REG_IRQ_ENABLE, IrqAbortDone);
 
   // fetch: a delay sweep from the doorbell over the descriptor read, its
@@ -1118,21 +1137,13 @@ task automatic abort_landings(input int pattern);
     end
   end
 
-  // end of the scan, the record in ej_res and its write
-  short_job.tag = 32'h1704_00FF;
-  run_reference(short_job);
-  spec_held = held(EJ_OWN_SPEC);
-  for (int d = -8; d < 14; d += 2) begin
+  // the record just handed to ej_res
+  for (int d = 0; d < 3; d++) begin
     jobs.delete();
-    short_job.tag = 32'h1704_0000 + 16 + d;
+    short_job.tag = 32'h1704_0100 + d;
     jobs.push_back(short_job);
-    land_abort($sformatf("scan end %0d", d), jobs, EvOwn, EJ_OWN_SPEC, int'(spec_held) + d,
-               pattern);
+    land_abort($sformatf("record +%0d", d), jobs, EvSpecDone, 0, d, pattern);
   end
-  jobs.delete();
-  short_job.tag = 32'h1704_0100;
-  jobs.push_back(short_job);
-  land_abort("record write", jobs, EvRecWrite, mon_rec_issued + 1, 0, pattern);
 
   // the last sweep, off-norm pass and sort at the sweep cap
   force u_dut.u_jac.jac_converged = 1'b0;
@@ -1155,32 +1166,57 @@ task automatic abort_landings(input int pattern);
   release u_dut.u_jac.jac_converged;
   at_cap = 1'b0;
 
+  report_phases(pattern, wanted);
+  reg_write(EJ_REG_IRQ_ENABLE, IrqDone);
+endtask
+
+// worst latency per phase, and a phase that no landing reached at zero wait fails
+task automatic report_phases(input int pattern, input string wanted[$]);
   $display("abort latency, pattern %0d (bound %0d at zero wait):", pattern, AbortBound);
   foreach (phase_hits[part])
     $display("  %-18s worst %4d cycles over %0d landings", part, phase_worst[part],
              phase_hits[part]);
-  if (pattern == 0) begin
-    string wanted[12] = '{
-        "descriptor read",
-        "descriptor check",
-        "snapshot read",
-        "fetched ahead",
-        "prep",
-        "cov",
-        "jac",
-        "jac at cap",
-        "mdl",
-        "spec",
-        "record formed",
-        "record write"
-    };
+  if (pattern == 0)
     foreach (wanted[i])
       if (!phase_hits.exists(wanted[i]))
         fail($sformatf("no abort landed in %s at zero wait", wanted[i]));
-  end
   phase_hits.delete();
   phase_worst.delete();
+endtask
+
+// the last bins and peaks of the scan, the record in ej_res and its write,
+// placed from the spectrum phase of a reference run of the same job
+task automatic abort_scan_end(input int pattern);
+  job_t short_job;
+  job_t jobs[$];
+  longint unsigned spec_held;
+  int offsets[$] = '{-160, -120, -80, -40, -20, -12};
+  string wanted[$] = '{"spec", "record formed", "record write"};
+
+  short_job = find_case(6, 1);
+  reg_write(EJ_REG_IRQ_ENABLE, IrqAbortDone);
+  short_job.tag = 32'h1704_00FF;
+  run_reference(short_job);
+  spec_held = held(EJ_OWN_SPEC);
+  for (int d = -6; d < 9; d++) offsets.push_back(d);
+  foreach (offsets[i]) begin
+    jobs.delete();
+    short_job.tag = 32'h1704_0000 + 256 + offsets[i];
+    jobs.push_back(short_job);
+    land_abort($sformatf("scan end %0d", offsets[i]), jobs, EvOwn, EJ_OWN_SPEC,
+               int'(spec_held) + offsets[i], pattern);
+  end
+  report_phases(pattern, wanted);
   reg_write(EJ_REG_IRQ_ENABLE, IrqDone);
+endtask
+
+task automatic test_abort_scan_end();
+  start_env("cfg_default.hex", 16, 64, 64);
+  load_cases("every_m.hex");
+  for (int pattern = 0; pattern < 3; pattern++) begin
+    u_mem.set_waits(32'h61 + pattern, 25 * pattern, 8 * pattern);
+    abort_scan_end(pattern);
+  end
 endtask
 
 // ERROR written clear in the cycle a record write error is latched, swept
@@ -1690,6 +1726,7 @@ task automatic run_test(input string name);
     "coalesce": test_coalesce();
     "cfg_busy": test_cfg_busy();
     "abort": test_abort();
+    "abort_scan_end": test_abort_scan_end();
     "reset": test_reset();
     "rerun": test_rerun();
     "every_m": test_every_m();
