@@ -6,7 +6,8 @@ per-channel SNR, at least 0.1 apart in sine, with L = 32, M = 16 and the
 descriptor's source count at 0. The rate is measured on the bit-exact model,
 and with --sim the first --rtl-trials trials of each count also run through
 the top-level testbench, which checks every record against the model. The
-rate is a figure, not a target, so the script fails only when a run fails.
+rate is a figure, not a target, so the script fails only when the RTL run
+fails or a record differs from the model.
 
     python3 dv/scen/mdl_rate.py --lib build/model/libejmodel.so --trials 200 \\
         --sim build/top/Vtb_top --rtl-trials 10
@@ -74,10 +75,9 @@ def main():
         return 0
     jobs = [j for k in sets for j in sets[k][:args.rtl_trials]]
     expected = [r for k in sets for r in model_recs[k][:args.rtl_trials]]
-    try:
-        rtl_recs = resolution.run_rtl(args.sim, args.out, jobs, cfg)
-    except RuntimeError as err:
-        print(err)
+    rtl_recs, problem = resolution.run_rtl(args.sim, args.out, jobs, cfg)
+    if rtl_recs is None:
+        print(problem)
         print("FAIL")
         return 1
     same = sum(a == b for a, b in zip(rtl_recs, expected))
@@ -87,7 +87,9 @@ def main():
         print(f"  {k:7d}  {len(recs):6d}  {hist[k] / len(recs):5.3f}   RTL      "
               + " ".join(f"{c:d}" for c in hist))
     print(f"RTL records equal to the model: {same} of {len(jobs)}")
-    ok = same == len(jobs)
+    ok = same == len(jobs) and problem is None
+    if problem:
+        print(problem)
     print("PASS" if ok else "FAIL")
     return 0 if ok else 1
 
