@@ -826,8 +826,9 @@ endfunction
 // what the engine holds in the cycle the abort reaches the units
 function automatic void phase_parts(ref string parts[$]);
   parts.delete();
-  for (int u = 0; u < 5; u++)
+  for (int u = 0; u < 5; u++) begin
     if (u_dut.own[u]) parts.push_back((u == EJ_OWN_JAC && at_cap) ? "jac at cap" : unit_names[u]);
+  end
   if (desc_out != 0) parts.push_back("descriptor read");
   if (snap_out != 0) parts.push_back("snapshot read");
   if (u_dut.jobq_ctx_valid && !u_dut.prep_ctx_ready) parts.push_back("fetched ahead");
@@ -835,7 +836,7 @@ function automatic void phase_parts(ref string parts[$]);
     parts.push_back("descriptor check");
   if (mon_formed > mon_rec_issued) parts.push_back("record formed");
   if (mon_rec_issued > mon_rec_done) parts.push_back("record write");
-  if (parts.size() == 0) parts.push_back("idle");
+  if (parts.size() == 0) parts.push_back(u_dut.jobq_busy ? "handoff" : "idle");
 endfunction
 
 function automatic string join_parts(string parts[$]);
@@ -988,7 +989,7 @@ task automatic land_abort(input string name, input job_t jobs[$], input int even
   // the cause is set one cycle before irq rises
   done_at = (irq_rise_at - 1 > enable_fall_at) ? irq_rise_at - 1 : enable_fall_at;
   latency = done_at - write_at;
-  label = join_parts(land_parts);
+  label   = join_parts(land_parts);
   foreach (land_parts[i]) begin
     string part = land_parts[i];
     if (!phase_hits.exists(part)) begin
@@ -999,8 +1000,9 @@ task automatic land_abort(input string name, input job_t jobs[$], input int even
     if (latency > phase_worst[part]) phase_worst[part] = latency;
   end
   if (pattern == 0 && latency > AbortBound)
-    fail($sformatf("%s: abort in %s took %0d cycles at zero wait, bound %0d", name, label,
-                   latency, AbortBound));
+    fail($sformatf(
+         "%s: abort in %s took %0d cycles at zero wait, bound %0d", name, label, latency, AbortBound
+         ));
   reg_check(EJ_REG_CTRL, CtrlEnable | CtrlAbort, 0, {name, ": CTRL after the abort"});
   reg_check(EJ_REG_STATUS, StatusBusy | StatusAborting, 0, {name, ": STATUS after the abort"});
   reg_check(EJ_REG_IRQ_STATUS, IrqAbortDone, IrqAbortDone, {name, ": ABORT_DONE"});
@@ -1008,10 +1010,10 @@ task automatic land_abort(input string name, input job_t jobs[$], input int even
 
   // expected records by the position of each job when the abort arrived
   accepted = int'(mon_accepted - accepted_base);
-  formed = int'(land_formed - formed_base);
+  formed   = int'(land_formed - formed_base);
   if (mon_accepted != land_accepted)
-    fail($sformatf("%s: %0d descriptors accepted after the abort", name,
-                   mon_accepted - land_accepted));
+    fail($sformatf(
+         "%s: %0d descriptors accepted after the abort", name, mon_accepted - land_accepted));
   for (int n = 0; n < accepted; n++) begin
     string what = $sformatf("%s, job %0d, abort in %s", name, n, label);
     if (n < formed || rec_code(jobs[n].expect_rec) != CodeOk)
@@ -1034,10 +1036,11 @@ task automatic land_abort(input string name, input job_t jobs[$], input int even
     if (recs.size() != landed[name].size())
       fail($sformatf("%s: %0d records, %0d at zero wait", name, recs.size(), landed[name].size()));
     else
-      foreach (recs[i])
-        if (sb.diff($sformatf("%s, pattern %0d against zero wait", name, pattern),
-                    landed[name][i], recs[i]) != 0)
+      foreach (recs[i]) begin
+        string what = $sformatf("%s, pattern %0d against zero wait", name, pattern);
+        if (sb.diff(what, landed[name][i], recs[i]) != 0)
           fail($sformatf("%s: record %0d differs from the zero-wait run", name, i));
+      end
   end
   $display("abort %s: in %s, %0d of %0d jobs accepted, done after %0d cycles", name, label,
            accepted, jobs.size(), latency);
@@ -1174,8 +1177,9 @@ endtask
 task automatic report_phases(input int pattern, input string wanted[$]);
   $display("abort latency, pattern %0d (bound %0d at zero wait):", pattern, AbortBound);
   foreach (phase_hits[part])
-    $display("  %-18s worst %4d cycles over %0d landings", part, phase_worst[part],
-             phase_hits[part]);
+    $display(
+        "  %-18s worst %4d cycles over %0d landings", part, phase_worst[part], phase_hits[part]
+    );
   if (pattern == 0)
     foreach (wanted[i])
       if (!phase_hits.exists(wanted[i]))
@@ -1229,6 +1233,7 @@ task automatic error_clear_race();
   logic [31:0] fault;
   longint unsigned errors;
   longint unsigned start;
+  longint unsigned lost;
   int unsigned taken;
   bit met = 1'b0;
 
@@ -1257,9 +1262,8 @@ task automatic error_clear_race();
     enable(0);
     wait_idle(100_000);
     enable(1);
-    u_mem.add_error(slot_addr(RingRes, ring_next(RingRes, prod[9:0])),
-                    slot_addr(RingRes, ring_next(RingRes, prod[9:0])) + RecSlot,
-                    EJ_AXI_RESP_DECERR, 0, 1, 1);
+    lost = slot_addr(RingRes, ring_next(RingRes, prod[9:0]));
+    u_mem.add_error(lost, lost + RecSlot, EJ_AXI_RESP_DECERR, 0, 1, 1);
     jobs.delete();
     for (int n = 1; n < 3; n++) begin
       job = find_case(4 + n, 0);
@@ -1292,11 +1296,17 @@ task automatic error_clear_race();
              ));
     end else if (clear_write_at < wr_err_at) begin
       if (!status[EJ_IRQ_ERROR] || fault[9:0] != ring_next(RingRes, prod[9:0]))
-        fail($sformatf("ERROR cleared before a write error: ERROR %0d FAULT.INDEX %0d",
-                       status[EJ_IRQ_ERROR], fault[9:0]));
+        fail($sformatf(
+             "ERROR cleared before a write error: ERROR %0d FAULT.INDEX %0d",
+             status[EJ_IRQ_ERROR],
+             fault[9:0]
+             ));
     end else if (status[EJ_IRQ_ERROR] || fault[9:0] != prod[9:0]) begin
-      fail($sformatf("ERROR cleared after a write error: ERROR %0d FAULT.INDEX %0d",
-                     status[EJ_IRQ_ERROR], fault[9:0]));
+      fail($sformatf(
+           "ERROR cleared after a write error: ERROR %0d FAULT.INDEX %0d",
+           status[EJ_IRQ_ERROR],
+           fault[9:0]
+           ));
     end
     collect(1, 1_000_000, taken);
     reg_write(EJ_REG_IRQ_STATUS, IrqError);
