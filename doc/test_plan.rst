@@ -221,11 +221,11 @@ Abort
 
 ``test-top-abort`` and ``test-top-abort_scan_end`` land ABORT in every phase
 of a job and check every record against the outcome rule of the interface
-specification, with the model giving each expected record. A monitor in the testbench records where the jobs are in
-the cycle in which ``jobq_abort`` rises. It takes the bus phases from the AXI
-ports and the compute phases from the ``<unit>_own`` bits and the context
-handshakes. The expected record of each accepted job follows from its position
-in that cycle:
+specification, with the model giving each expected record. A monitor in the
+testbench records where the jobs are in the cycle in which ``jobq_abort``
+rises. It takes the bus phases from the AXI ports and the compute phases from
+the ``<unit>_own`` bits and the context handshakes. The expected record of
+each accepted job follows from its position in that cycle:
 
 .. list-table::
    :header-rows: 1
@@ -264,9 +264,10 @@ from an idle engine.
    * - Record write
      - 0 to 2 cycles after ``ej_spec`` offers the context
    * - End of the scan, record formed, record write
-     - ``test-top-abort_scan_end``: from 160 cycles before to 8 cycles after
-       the end of the spectrum phase of a reference run of the same job
-       (M = 6, L = 30, K = 2, 108 bins), one cycle apart over the last 6
+     - ``test-top-abort_scan_end``: 160, 120, 80, 40, 20 and 12 cycles
+       before the end of the spectrum phase of a reference run of the same
+       job (M = 6, L = 30, K = 2, 108 bins), then one cycle apart from 6
+       before to 8 after it
    * - jac at the sweep cap
      - Convergence forced false as in ``test-top-sweep_cap_forced``, 40, 200
        and 900 cycles before the end of the ten sweeps of a reference run
@@ -278,8 +279,8 @@ enabled). At zero wait every landing must complete within the 512 cycles of
 the specification, and the tests print the worst latency per phase. Each set
 is repeated under two more wait patterns (25 % stalls with write responses
 delayed by up to 8 cycles, and 50 % with up to 16). A landing that falls in
-the same phases as at zero wait must give the same records byte for byte. A
-test fails if a phase of its rows is not hit at zero wait.
+the same phases as at zero wait must give the same records byte for byte. Each
+test fails if one of its phases in the table is not reached at zero wait.
 
 ``test-top-abort`` also clears ``IRQ_STATUS.ERROR`` in the cycle in which a
 new record write error is latched. A lost record first sets ERROR and
