@@ -11,8 +11,8 @@ TOP_CHK := dv/chain/ej_chain_chk.sv dv/dma/ej_dma_chk.sv dv/dma/ej_res_chk.sv \
 TOP_SV := dv/vip/ej_axi_mem.sv dv/vip/ej_apb_drv.sv dv/vip/ej_bus_chk.sv $(TOP_CHK) \
   dv/tb/ej_tb_pkg.sv dv/tb/tb_top.sv
 TOP_NAMES := smoke_m4 smoke_m4_waits desc_checks bus_errors priority res_full coalesce \
-  cfg_busy abort reset rerun every_m corners sweep_cap speed speed_cap sweep_cap_forced \
-  speed_cap_forced
+  cfg_busy abort abort_scan_end reset rerun every_m corners sweep_cap speed speed_cap \
+  sweep_cap_forced speed_cap_forced
 TOP_TARGETS := $(addprefix test-top-,$(TOP_NAMES))
 
 TESTS += $(TOP_TARGETS)
@@ -51,17 +51,28 @@ $(TOP_RANDOM_TARGETS): test-top-random-%: $(TOP_OUT)/Vtb_top
 	  status=$$?; tail -n 40 $(TOP_OUT)/random-$*.log; \
 	  if [ $$status -ne 0 ] || ! grep -q "^PASS random" $(TOP_OUT)/random-$*.log; then echo "FAIL random-$*"; exit 1; fi
 
-# float references and the accuracy and resolution targets, on the model
+# float references and the accuracy and resolution targets
 TOP_PY_TARGETS := test-top-accuracy test-top-resolution
 TESTS += $(TOP_PY_TARGETS)
 
-.PHONY: $(TOP_PY_TARGETS) top-cases
+.PHONY: $(TOP_PY_TARGETS) top-cases resolution-auto mdl-rate
 
 test-top-accuracy: $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/accuracy.py --lib $< --jobs 200
 
-test-top-resolution: $(BUILD)/model/libejmodel.so
-	$(PYTHON) dv/scen/resolution.py --lib $< --trials 500
+# the scripts write the trials as one scenario file, run it through the top
+# level with +test=scenario and score the records it writes back
+test-top-resolution: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution.py --lib $(BUILD)/model/libejmodel.so --trials 500 \
+	  --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution
+
+resolution-auto: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution.py --lib $(BUILD)/model/libejmodel.so --trials 500 --k 0 \
+	  --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_auto
+
+mdl-rate: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/mdl_rate.py --lib $(BUILD)/model/libejmodel.so --trials 200 \
+	  --sim $(TOP_OUT)/Vtb_top --rtl-trials 10 --out $(TOP_OUT)/mdl_rate
 
 # rewrites the scenario files read by the top-level tests
 top-cases:
