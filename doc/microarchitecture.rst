@@ -111,8 +111,8 @@ Abort
 ``jobq_abort_i`` is high from the ABORT write until the abort completes. A
 chain unit holding a job whose code is OK stops at its next step boundary
 (a snapshot pass in prep, a subarray group in cov, a Jacobi step, the model
-order, a spectrum bin), waits for its outstanding results, sets the code to
-ABORTED and hands the context on. A unit that receives a context with code OK
+order, a spectrum bin or the end of the peak search), waits for its
+outstanding results, sets the code to ABORTED and hands the context on. A unit that receives a context with code OK
 while ``jobq_abort_i`` is high sets ABORTED at once. A context that has
 reached ``ej_res`` keeps its code.
 

@@ -836,6 +836,11 @@ module ej_spec (
     if ((spec_state_q == SPEC_DRAIN) && spec_abort_q && !spec_scan_busy) begin
       spec_code_q <= EJ_CODE_ABORTED;
     end
+
+    // an abort that arrives after the last bin ends the job at the peaks
+    if ((spec_state_q == SPEC_PEAK) && spec_phase_done && jobq_abort_i) begin
+      spec_code_q <= EJ_CODE_ABORTED;
+    end
     if (((spec_state_q != SPEC_OUT) && (spec_state_q != SPEC_IDLE)) || spec_accept) begin
       spec_sat_q <= rot_sat_count_i;
     end
