@@ -238,11 +238,26 @@ module ej_prep (
     end
   end
 
+  wire prep_norm_end = prep_res_norm && prep_res_cnt_q == prep_words - 1'b1;
+
+  // context, read only while the job is held
+  always @(posedge clk) begin
+    if (prep_accept) begin
+      prep_ctx_q <= jobq_ctx_i;
+      if (prep_in_ok && jobq_abort_i) begin
+        prep_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
+      end
+    end else if (prep_state_q == ST_SCALE && jobq_abort_i) begin
+      prep_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
+    end else if (prep_state_q == ST_NORM_WAIT && prep_norm_end) begin
+      prep_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] <= prep_exp;
+    end
+  end
+
   // job control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_state_q <= ST_IDLE;
-      prep_ctx_q <= {EJ_CTX_W{1'b0}};
       prep_release_q <= 1'b0;
       prep_sat_clear_q <= 1'b0;
       prep_live_q <= 1'b0;
@@ -253,10 +268,6 @@ module ej_prep (
       case (prep_state_q)
         ST_IDLE: begin
           if (prep_accept) begin
-            prep_ctx_q <= jobq_ctx_i;
-            if (prep_in_ok && jobq_abort_i) begin
-              prep_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
-            end
             if (prep_in_ok && !jobq_abort_i) begin
               prep_state_q <= ST_CAL;
               prep_sat_clear_q <= 1'b1;
@@ -278,7 +289,6 @@ module ej_prep (
         end
         ST_SCALE: begin
           if (jobq_abort_i) begin
-            prep_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
             prep_state_q <= ST_OUT;
           end else begin
             prep_state_q <= ST_NORM;
@@ -290,8 +300,7 @@ module ej_prep (
           end
         end
         ST_NORM_WAIT: begin
-          if (prep_res_norm && prep_res_cnt_q == prep_words - 1'b1) begin
-            prep_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] <= prep_exp;
+          if (prep_norm_end) begin
             prep_state_q <= ST_OUT;
           end
         end
@@ -312,40 +321,33 @@ module ej_prep (
     if (!rst_n) begin
       prep_chan_q <= {CHAN_CNT_W{1'b0}};
       prep_rd_en_q <= 1'b0;
-      prep_snap_addr_q <= {(WORD_W + 1) {1'b0}};
-      prep_cal_addr_q <= {(EJ_CALSET_W + EJ_CH_W) {1'b0}};
-      prep_rd_sel_s1 <= 2'd0;
-      prep_rd_lane_s1 <= 2'd0;
-      prep_rd_live_s1 <= 1'b0;
-      prep_rd_word_s1 <= {WORD_W{1'b0}};
-      prep_rd_last_s1 <= 1'b0;
       prep_rd_valid_s2 <= 1'b0;
-      prep_rd_sel_s2 <= 2'd0;
-      prep_rd_lane_s2 <= 2'd0;
-      prep_rd_live_s2 <= 1'b0;
-      prep_rd_word_s2 <= {WORD_W{1'b0}};
-      prep_rd_last_s2 <= 1'b0;
     end else begin
       prep_rd_en_q <= prep_state_q == ST_CAL;
+      prep_rd_valid_s2 <= prep_rd_en_q;
       if (prep_state_q == ST_CAL) begin
         prep_chan_q <= prep_chan_q + 1'b1;
-        prep_snap_addr_q <= {prep_buf, prep_map_entry[EJ_CH_W-1:2]};
-        prep_cal_addr_q <= {prep_calset, prep_chan_q[EJ_CH_W-1:0]};
-        prep_rd_sel_s1 <= prep_map_entry[1:0];
-        prep_rd_lane_s1 <= prep_chan_q[1:0];
-        prep_rd_live_s1 <= prep_chan_live;
-        prep_rd_word_s1 <= prep_chan_q[WORD_W+1:2];
-        prep_rd_last_s1 <= prep_chan_last;
       end else begin
         prep_chan_q <= {CHAN_CNT_W{1'b0}};
       end
-      prep_rd_valid_s2 <= prep_rd_en_q;
-      prep_rd_sel_s2   <= prep_rd_sel_s1;
-      prep_rd_lane_s2  <= prep_rd_lane_s1;
-      prep_rd_live_s2  <= prep_rd_live_s1;
-      prep_rd_word_s2  <= prep_rd_word_s1;
-      prep_rd_last_s2  <= prep_rd_last_s1;
     end
+  end
+
+  always @(posedge clk) begin
+    if (prep_state_q == ST_CAL) begin
+      prep_snap_addr_q <= {prep_buf, prep_map_entry[EJ_CH_W-1:2]};
+      prep_cal_addr_q  <= {prep_calset, prep_chan_q[EJ_CH_W-1:0]};
+      prep_rd_sel_s1   <= prep_map_entry[1:0];
+      prep_rd_lane_s1  <= prep_chan_q[1:0];
+      prep_rd_live_s1  <= prep_chan_live;
+      prep_rd_word_s1  <= prep_chan_q[WORD_W+1:2];
+      prep_rd_last_s1  <= prep_chan_last;
+    end
+    prep_rd_sel_s2  <= prep_rd_sel_s1;
+    prep_rd_lane_s2 <= prep_rd_lane_s1;
+    prep_rd_live_s2 <= prep_rd_live_s1;
+    prep_rd_word_s2 <= prep_rd_word_s1;
+    prep_rd_last_s2 <= prep_rd_last_s1;
   end
 
   assign prep_snap_rd_en_o   = prep_rd_en_q;
@@ -383,39 +385,34 @@ module ej_prep (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_req_valid_q <= 1'b0;
-      prep_req_tag_q <= {EJ_ROT_TAG_W{1'b0}};
-      prep_req_shift_q <= {EJ_ROT_SHIFT_W{1'b0}};
-      prep_req_a0_q <= {EJ_LANES * EJ_LANE_A_W{1'b0}};
-      prep_req_a1_q <= {EJ_LANES * EJ_LANE_A_W{1'b0}};
-      prep_req_b0_q <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
-      prep_req_b1_q <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
     end else begin
-      prep_req_valid_q <= 1'b0;
-      if (prep_rd_valid_s2) begin
-        for (i = 0; i < EJ_LANES; i = i + 1) begin
-          if (prep_rd_lane_s2 == i[1:0]) begin
-            prep_req_a0_q[i*EJ_LANE_A_W+:EJ_LANE_A_W] <= prep_rd_xr;
-            prep_req_a1_q[i*EJ_LANE_A_W+:EJ_LANE_A_W] <= prep_rd_xi;
-            prep_req_b0_q[i*EJ_LANE_B_W+:EJ_LANE_B_W] <= prep_rd_gr;
-            prep_req_b1_q[i*EJ_LANE_B_W+:EJ_LANE_B_W] <= prep_rd_gi;
-          end
+      prep_req_valid_q <= (prep_rd_valid_s2 && prep_rd_lane_s2 == 2'd3) || prep_norm_rd_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (prep_rd_valid_s2) begin
+      for (i = 0; i < EJ_LANES; i = i + 1) begin
+        if (prep_rd_lane_s2 == i[1:0]) begin
+          prep_req_a0_q[i*EJ_LANE_A_W+:EJ_LANE_A_W] <= prep_rd_xr;
+          prep_req_a1_q[i*EJ_LANE_A_W+:EJ_LANE_A_W] <= prep_rd_xi;
+          prep_req_b0_q[i*EJ_LANE_B_W+:EJ_LANE_B_W] <= prep_rd_gr;
+          prep_req_b1_q[i*EJ_LANE_B_W+:EJ_LANE_B_W] <= prep_rd_gi;
         end
-        if (prep_rd_lane_s2 == 2'd3) begin
-          prep_req_valid_q <= 1'b1;
-          prep_req_shift_q <= CAL_SHIFT;
-          prep_req_tag_q   <= {{(EJ_ROT_TAG_W - WORD_W) {1'b0}}, prep_rd_word_s2};
-        end
-      end else if (prep_norm_rd_q) begin
-        for (i = 0; i < EJ_LANES; i = i + 1) begin
-          prep_req_a0_q[i*EJ_LANE_A_W+:EJ_LANE_A_W] <= prep_zram_rd_data[i*2*Z_W+:Z_W];
-          prep_req_a1_q[i*EJ_LANE_A_W+:EJ_LANE_A_W] <= prep_zram_rd_data[i*2*Z_W+Z_W+:Z_W];
-          prep_req_b0_q[i*EJ_LANE_B_W+:EJ_LANE_B_W] <= prep_norm_gain;
-          prep_req_b1_q[i*EJ_LANE_B_W+:EJ_LANE_B_W] <= {EJ_LANE_B_W{1'b0}};
-        end
-        prep_req_valid_q <= 1'b1;
-        prep_req_shift_q <= prep_norm_shift;
-        prep_req_tag_q   <= {{(EJ_ROT_TAG_W - WORD_W - 1) {1'b0}}, 1'b1, prep_norm_word_q};
       end
+      if (prep_rd_lane_s2 == 2'd3) begin
+        prep_req_shift_q <= CAL_SHIFT;
+        prep_req_tag_q   <= {{(EJ_ROT_TAG_W - WORD_W) {1'b0}}, prep_rd_word_s2};
+      end
+    end else if (prep_norm_rd_q) begin
+      for (i = 0; i < EJ_LANES; i = i + 1) begin
+        prep_req_a0_q[i*EJ_LANE_A_W+:EJ_LANE_A_W] <= prep_zram_rd_data[i*2*Z_W+:Z_W];
+        prep_req_a1_q[i*EJ_LANE_A_W+:EJ_LANE_A_W] <= prep_zram_rd_data[i*2*Z_W+Z_W+:Z_W];
+        prep_req_b0_q[i*EJ_LANE_B_W+:EJ_LANE_B_W] <= prep_norm_gain;
+        prep_req_b1_q[i*EJ_LANE_B_W+:EJ_LANE_B_W] <= {EJ_LANE_B_W{1'b0}};
+      end
+      prep_req_shift_q <= prep_norm_shift;
+      prep_req_tag_q   <= {{(EJ_ROT_TAG_W - WORD_W - 1) {1'b0}}, 1'b1, prep_norm_word_q};
     end
   end
 
@@ -448,29 +445,30 @@ module ej_prep (
   );
 
   // exponent search and normalization pass
+  always @(posedge clk) begin
+    if (prep_accept) begin
+      prep_umax_q <= {Z_MAG_W{1'b0}};
+    end else if (prep_res_cal) begin
+      prep_umax_q <= prep_umax_q | prep_res_umax;
+    end
+    if (prep_state_q == ST_SCALE) begin
+      prep_scale_q <= prep_scale;
+    end
+    prep_norm_word_q <= prep_norm_cnt_q[WORD_W-1:0];
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prep_res_cnt_q <= {WORD_CNT_W{1'b0}};
-      prep_umax_q <= {Z_MAG_W{1'b0}};
-      prep_scale_q <= {SHIFT_W{1'b0}};
+      prep_res_cnt_q  <= {WORD_CNT_W{1'b0}};
       prep_norm_cnt_q <= {WORD_CNT_W{1'b0}};
-      prep_norm_rd_q <= 1'b0;
-      prep_norm_word_q <= {WORD_W{1'b0}};
+      prep_norm_rd_q  <= 1'b0;
     end else begin
-      if (prep_accept) begin
+      if (prep_accept || prep_state_q == ST_SCALE) begin
         prep_res_cnt_q <= {WORD_CNT_W{1'b0}};
-        prep_umax_q <= {Z_MAG_W{1'b0}};
-      end else if (prep_state_q == ST_SCALE) begin
-        prep_res_cnt_q <= {WORD_CNT_W{1'b0}};
-        prep_scale_q   <= prep_scale;
       end else if (prep_res) begin
         prep_res_cnt_q <= prep_res_cnt_q + 1'b1;
-        if (prep_res_cal) begin
-          prep_umax_q <= prep_umax_q | prep_res_umax;
-        end
       end
-      prep_norm_rd_q   <= prep_state_q == ST_NORM;
-      prep_norm_word_q <= prep_norm_cnt_q[WORD_W-1:0];
+      prep_norm_rd_q <= prep_state_q == ST_NORM;
       if (prep_state_q == ST_NORM) begin
         prep_norm_cnt_q <= prep_norm_cnt_q + 1'b1;
       end else begin
@@ -480,10 +478,8 @@ module ej_prep (
   end
 
   // prepared snapshot
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prep_snap_q <= {EJ_CH_MAX * EJ_CPLX_W{1'b0}};
-    end else if (prep_accept) begin
+  always @(posedge clk) begin
+    if (prep_accept) begin
       prep_snap_q <= {EJ_CH_MAX * EJ_CPLX_W{1'b0}};
     end else if (prep_res_norm) begin
       for (i = 0; i < EJ_SNAP_BEATS_MAX; i = i + 1) begin
