@@ -393,20 +393,24 @@ module ej_cov (
   end
 
   // descriptor fill
+  always @(posedge clk) begin
+    if (cov_next_fill) begin
+      for (i = 0; i < EJ_LANES; i = i + 1) begin
+        if (cov_next_lane_q == i[1:0]) begin
+          cov_next_desc_q[i*SLOT_W+:SLOT_W] <= {cov_slot_valid, cov_slot_row, cov_slot_pair};
+        end
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cov_next_desc_q  <= {DESC_W{1'b0}};
       cov_next_lane_q  <= 2'd0;
       cov_next_ready_q <= 1'b0;
     end else if (cov_start_q || cov_group_go) begin
       cov_next_lane_q  <= 2'd0;
       cov_next_ready_q <= 1'b0;
     end else if (cov_next_fill) begin
-      for (i = 0; i < EJ_LANES; i = i + 1) begin
-        if (cov_next_lane_q == i[1:0]) begin
-          cov_next_desc_q[i*SLOT_W+:SLOT_W] <= {cov_slot_valid, cov_slot_row, cov_slot_pair};
-        end
-      end
       cov_next_lane_q <= cov_next_lane_q + 1'b1;
       if (cov_next_lane_q == 2'd3) begin
         cov_next_ready_q <= 1'b1;
@@ -415,11 +419,16 @@ module ej_cov (
   end
 
   // subarray sequence of the current group
+  always @(posedge clk) begin
+    if (cov_group_go) begin
+      cov_seq_desc_q <= cov_next_desc_q;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cov_seq_active_q <= 1'b0;
       cov_seq_sub_q <= {SUB_W{1'b0}};
-      cov_seq_desc_q <= {DESC_W{1'b0}};
       cov_groups_q <= {GROUP_W{1'b0}};
     end else if (cov_start_q) begin
       cov_seq_active_q <= 1'b0;
@@ -428,7 +437,6 @@ module ej_cov (
     end else if (cov_group_go) begin
       cov_seq_active_q <= 1'b1;
       cov_seq_sub_q <= {SUB_W{1'b0}};
-      cov_seq_desc_q <= cov_next_desc_q;
       cov_groups_q <= cov_groups_q + 1'b1;
     end else if (cov_seq_active_q) begin
       if (cov_seq_last) begin
@@ -519,23 +527,21 @@ module ej_cov (
       cov_req_valid_q <= 1'b0;
       cov_req_first_q <= 1'b0;
       cov_req_last_q  <= 1'b0;
-      cov_req_a0_q    <= {EJ_LANES * EJ_LANE_A_W{1'b0}};
-      cov_req_a1_q    <= {EJ_LANES * EJ_LANE_A_W{1'b0}};
-      cov_req_b0_q    <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
-      cov_req_b1_q    <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
-      cov_req_b2_q    <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
-      cov_req_b3_q    <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
     end else begin
       cov_req_valid_q <= cov_valid_q4;
       cov_req_first_q <= cov_valid_q4 & cov_first_q4;
       cov_req_last_q  <= cov_valid_q4 & cov_last_q4;
-      cov_req_a0_q    <= cov_req_a0_d;
-      cov_req_a1_q    <= cov_req_a1_d;
-      cov_req_b0_q    <= cov_req_b0_d;
-      cov_req_b1_q    <= cov_req_b1_d;
-      cov_req_b2_q    <= cov_req_b2_d;
-      cov_req_b3_q    <= cov_req_b3_d;
     end
+  end
+
+  // operands are zero outside a request, so they are clean one cycle into reset
+  always @(posedge clk) begin
+    cov_req_a0_q <= cov_req_a0_d;
+    cov_req_a1_q <= cov_req_a1_d;
+    cov_req_b0_q <= cov_req_b0_d;
+    cov_req_b1_q <= cov_req_b1_d;
+    cov_req_b2_q <= cov_req_b2_d;
+    cov_req_b3_q <= cov_req_b3_d;
   end
 
   assign cov_rot_valid_o = cov_req_valid_q;
@@ -560,6 +566,12 @@ module ej_cov (
   reg [GROUP_W-1:0] cov_captured_q;
   wire cov_pop;
   wire [FIFO_W-1:0] cov_fifo_rd_data;
+  reg cov_v_done_q;
+
+  wire cov_hold;
+  wire cov_release;
+  wire cov_buf_rd_en = cov_pop | cov_hold;
+  wire [FIFO_AW-1:0] cov_buf_rd_addr = cov_fifo_rptr_q - {{(FIFO_AW - 1) {1'b0}}, cov_hold};
 
   ej_ram_1r1w #(
       .DEPTH (FIFO_DEPTH),
@@ -567,8 +579,8 @@ module ej_cov (
       .ADDR_W(FIFO_AW)
   ) u_group_buf (
       .clk(clk),
-      .rd_en_i(cov_pop),
-      .rd_addr_i(cov_fifo_rptr_q),
+      .rd_en_i(cov_buf_rd_en),
+      .rd_addr_i(cov_buf_rd_addr),
       .rd_data_o(cov_fifo_rd_data),
       .wr_en_i(cov_capture),
       .wr_addr_i(cov_fifo_wptr_q),
@@ -597,7 +609,7 @@ module ej_cov (
       cov_fifo_cnt_q <= cov_fifo_cnt_q + {{(FILL_W - 1) {1'b0}}, cov_capture} -
           {{(FILL_W - 1) {1'b0}}, cov_pop};
       cov_reserved_q <= cov_reserved_q + {{(FILL_W - 1) {1'b0}}, cov_group_go} -
-          {{(FILL_W - 1) {1'b0}}, cov_pop};
+          {{(FILL_W - 1) {1'b0}}, cov_release};
       if (cov_capture) begin
         cov_fifo_wptr_q <= cov_fifo_wptr_q + 1'b1;
         cov_captured_q  <= cov_captured_q + 1'b1;
@@ -647,11 +659,19 @@ module ej_cov (
   reg [PAIR_W-1:0] cov_wa_pair_q;
   reg [EJ_ACC_W-1:0] cov_wa_val_q;
 
-  wire cov_wr_free = ~cov_wr_active_q | (cov_wr_idx_q == 3'd7);
+  wire cov_wr_last = cov_wr_active_q & (cov_wr_idx_q == 3'd7);
+  wire cov_wr_free = ~cov_wr_active_q | cov_wr_last;
   wire cov_wr_step = cov_wr_active_q & cov_wr_idx_q[0];
   wire [EJ_IDX_W-1:0] cov_wr_col = {cov_wr_slot_pair, cov_wr_idx_q[0]};
 
-  assign cov_pop = cov_run & cov_exp_valid & ~cov_abort_q & cov_wr_free &
+  // the macro gives unknown data after a cycle without a read enable, so the
+  // word is read again in every cycle that takes one of its values, and its
+  // slot is given back to the issue side only after the last of them
+  assign cov_hold = cov_wr_active_q & ~cov_wr_last;
+  assign cov_release = cov_wr_last;
+
+  // V and A share the write port of a bank, so no A word leaves before the identity is written
+  assign cov_pop = cov_run & cov_exp_valid & cov_v_done_q & ~cov_abort_q & cov_wr_free &
       (cov_fifo_cnt_q != {FILL_W{1'b0}});
   assign cov_wr_slot_valid = ~cov_write_slot_q[SLOT_ST_W-1];
   assign cov_wr_slot_diag = cov_write_slot_q[SLOT_ST_W-2];
@@ -695,7 +715,7 @@ module ej_cov (
       cov_wr_idx_q <= 3'd0;
       cov_written_q <= {GROUP_W{1'b0}};
     end else begin
-      if (cov_wr_active_q && cov_wr_idx_q == 3'd7) begin
+      if (cov_wr_last) begin
         cov_written_q <= cov_written_q + 1'b1;
       end
       if (cov_pop) begin
@@ -709,6 +729,10 @@ module ej_cov (
   end
 
   always @(posedge clk) begin
+    cov_wa_odd_q  <= cov_wr_idx_q[0];
+    cov_wa_diag_q <= cov_wr_slot_diag && cov_wr_col == cov_wr_slot_row;
+    cov_wa_live_q <= cov_wr_slot_valid && {1'b0, cov_wr_col} < cov_m;
+    cov_wa_slot_q <= cov_wr_slot_valid;
     cov_wa_row_q  <= cov_wr_slot_row;
     cov_wa_pair_q <= cov_wr_slot_pair;
     cov_wa_val_q  <= cov_wr_pick;
@@ -717,16 +741,8 @@ module ej_cov (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cov_wa_valid_q <= 1'b0;
-      cov_wa_odd_q   <= 1'b0;
-      cov_wa_diag_q  <= 1'b0;
-      cov_wa_live_q  <= 1'b0;
-      cov_wa_slot_q  <= 1'b0;
     end else begin
       cov_wa_valid_q <= cov_wr_active_q;
-      cov_wa_odd_q   <= cov_wr_idx_q[0];
-      cov_wa_diag_q  <= cov_wr_slot_diag && cov_wr_col == cov_wr_slot_row;
-      cov_wa_live_q  <= cov_wr_slot_valid && {1'b0, cov_wr_col} < cov_m;
-      cov_wa_slot_q  <= cov_wr_slot_valid;
     end
   end
 
@@ -762,7 +778,6 @@ module ej_cov (
 
   // V starts as the identity
   reg cov_v_active_q;
-  reg cov_v_done_q;
   reg [EJ_IDX_W-1:0] cov_v_row_q;
   reg cov_v_half_q;
   reg cov_v_wr_en_q;
@@ -782,6 +797,12 @@ module ej_cov (
     end
   end
 
+  always @(posedge clk) begin
+    cov_v_wr_line_q <= cov_v_row_q;
+    cov_v_wr_half_q <= cov_v_half_q;
+    cov_v_wr_data_q <= cov_v_data;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cov_v_active_q <= 1'b0;
@@ -789,14 +810,8 @@ module ej_cov (
       cov_v_row_q <= {EJ_IDX_W{1'b0}};
       cov_v_half_q <= 1'b0;
       cov_v_wr_en_q <= 1'b0;
-      cov_v_wr_line_q <= {EJ_IDX_W{1'b0}};
-      cov_v_wr_half_q <= 1'b0;
-      cov_v_wr_data_q <= {EJ_BANKS * EJ_V_W{1'b0}};
     end else begin
-      cov_v_wr_en_q   <= cov_v_active_q & cov_run;
-      cov_v_wr_line_q <= cov_v_row_q;
-      cov_v_wr_half_q <= cov_v_half_q;
-      cov_v_wr_data_q <= cov_v_data;
+      cov_v_wr_en_q <= cov_v_active_q & cov_run;
       if (cov_start_q) begin
         cov_v_active_q <= 1'b1;
         cov_v_done_q <= 1'b0;
@@ -849,11 +864,26 @@ module ej_cov (
   wire [EJ_EXP_W-1:0] cov_exp = cov_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] +
       {{(EJ_EXP_W - SH_W) {1'b0}}, cov_sh};
 
+  // context and loading field, read only while the job is held
+  always @(posedge clk) begin
+    if (cov_accept) begin
+      cov_ctx_q  <= prep_ctx_i;
+      cov_load_q <= reg_load_i;
+      if (cov_in_ok && jobq_abort_i) begin
+        cov_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
+      end
+    end else if (cov_stop) begin
+      cov_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
+    end else if (cov_finish) begin
+      cov_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] <= cov_zero ? {EJ_EXP_W{1'b0}} : cov_exp;
+      cov_ctx_q[EJ_X_TRACE_LSB+:EJ_X_TRACE_W] <= cov_a_trace;
+      cov_ctx_q[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL] <= cov_zero;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cov_state_q <= ST_IDLE;
-      cov_ctx_q   <= {EJ_CTX_W{1'b0}};
-      cov_load_q  <= {EJ_LOAD_W{1'b0}};
       cov_start_q <= 1'b0;
       cov_abort_q <= 1'b0;
       cov_live_q  <= 1'b0;
@@ -863,12 +893,7 @@ module ej_cov (
       case (cov_state_q)
         ST_IDLE: begin
           if (cov_accept) begin
-            cov_ctx_q   <= prep_ctx_i;
-            cov_load_q  <= reg_load_i;
             cov_abort_q <= 1'b0;
-            if (cov_in_ok && jobq_abort_i) begin
-              cov_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
-            end
             if (cov_in_ok && !jobq_abort_i) begin
               cov_state_q <= ST_RUN;
               cov_start_q <= 1'b1;
@@ -881,13 +906,7 @@ module ej_cov (
           if (cov_boundary && jobq_abort_i) begin
             cov_abort_q <= 1'b1;
           end
-          if (cov_stop) begin
-            cov_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
-            cov_state_q <= ST_OUT;
-          end else if (cov_finish) begin
-            cov_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] <= cov_zero ? {EJ_EXP_W{1'b0}} : cov_exp;
-            cov_ctx_q[EJ_X_TRACE_LSB+:EJ_X_TRACE_W] <= cov_a_trace;
-            cov_ctx_q[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL] <= cov_zero;
+          if (cov_stop || cov_finish) begin
             cov_state_q <= ST_OUT;
           end
         end

@@ -87,6 +87,11 @@ module ej_cov_scale (
     scale_high_s1 <= {1'b0, cov_diag_i[2*EJ_ACC_W+:EJ_ACC_W]} +
         {1'b0, cov_diag_i[3*EJ_ACC_W+:EJ_ACC_W]};
     scale_sum_s2 <= {1'b0, scale_low_s1} + {1'b0, scale_high_s1};
+    if (cov_start_i) begin
+      scale_trace_q <= NONE;
+    end else if (scale_valid_s2) begin
+      scale_trace_q <= scale_trace_q + {{(EJ_TRACE_W - EJ_ACC_W - 2) {1'b0}}, scale_sum_s2};
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -95,7 +100,6 @@ module ej_cov_scale (
       scale_last_s1 <= 1'b0;
       scale_valid_s2 <= 1'b0;
       scale_last_s2 <= 1'b0;
-      scale_trace_q <= NONE;
       scale_trace_done_q <= 1'b0;
     end else begin
       scale_valid_s1 <= cov_diag_valid_i;
@@ -103,11 +107,6 @@ module ej_cov_scale (
       scale_valid_s2 <= scale_valid_s1;
       scale_last_s2 <= scale_last_s1;
       scale_trace_done_q <= scale_last_s2;
-      if (cov_start_i) begin
-        scale_trace_q <= NONE;
-      end else if (scale_valid_s2) begin
-        scale_trace_q <= scale_trace_q + {{(EJ_TRACE_W - EJ_ACC_W - 2) {1'b0}}, scale_sum_s2};
-      end
     end
   end
 
@@ -141,56 +140,51 @@ module ej_cov_scale (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scale_stage_q <= {EXP_STAGES{1'b0}};
-      scale_round_q <= NONE;
-      scale_delta_q <= NONE;
-      scale_md_a_q <= NONE;
-      scale_md_b_q <= NONE;
-      scale_md_c_q <= NONE;
-      scale_loaded_q <= NONE;
-      scale_sh_q <= {SH_W{1'b0}};
-      scale_zero_q <= 1'b0;
-      scale_bias_q <= NONE;
       scale_exp_valid_q <= 1'b0;
     end else begin
       scale_stage_q <= {scale_stage_q[EXP_STAGES-2:0], scale_trace_done_q};
-
-      // loading, the trace shifted right with rounding
-      if (scale_trace_done_q) begin
-        scale_round_q <= scale_load_on ? scale_trace_q + (ONE << scale_load_half) : NONE;
-      end
-      if (scale_stage_q[0]) begin
-        scale_delta_q <= scale_round_q >> cov_load_i;
-      end
-
-      // M times the loading, from the bits of M
-      if (scale_stage_q[1]) begin
-        scale_md_a_q <= (cov_m_i[0] ? scale_delta_q : NONE) +
-            (cov_m_i[1] ? scale_delta_q << 1 : NONE);
-        scale_md_b_q <= (cov_m_i[2] ? scale_delta_q << 2 : NONE) +
-            (cov_m_i[3] ? scale_delta_q << 3 : NONE);
-        scale_md_c_q <= cov_m_i[4] ? scale_delta_q << 4 : NONE;
-      end
-      if (scale_stage_q[2]) begin
-        scale_md_a_q <= scale_md_a_q + scale_md_b_q;
-      end
-      if (scale_stage_q[3]) begin
-        scale_md_a_q <= scale_md_a_q + scale_md_c_q;
-      end
-      if (scale_stage_q[4]) begin
-        scale_loaded_q <= scale_trace_q + scale_md_a_q;
-      end
-
-      // shift that places the loaded trace in [2^21, 2^22)
-      if (scale_stage_q[5]) begin
-        scale_zero_q <= scale_loaded_q == NONE;
-        scale_sh_q   <= scale_lead < A_TOP ? {SH_W{1'b0}} : scale_sh_wide[SH_W-1:0];
-      end
       if (cov_start_i) begin
         scale_exp_valid_q <= 1'b0;
       end else if (scale_stage_q[6]) begin
-        scale_bias_q <= scale_sh_q == {SH_W{1'b0}} ? NONE : ONE << (scale_sh_q - 1'b1);
         scale_exp_valid_q <= 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    // loading, the trace shifted right with rounding
+    if (scale_trace_done_q) begin
+      scale_round_q <= scale_load_on ? scale_trace_q + (ONE << scale_load_half) : NONE;
+    end
+    if (scale_stage_q[0]) begin
+      scale_delta_q <= scale_round_q >> cov_load_i;
+    end
+
+    // M times the loading, from the bits of M
+    if (scale_stage_q[1]) begin
+      scale_md_a_q <= (cov_m_i[0] ? scale_delta_q : NONE) +
+            (cov_m_i[1] ? scale_delta_q << 1 : NONE);
+      scale_md_b_q <= (cov_m_i[2] ? scale_delta_q << 2 : NONE) +
+            (cov_m_i[3] ? scale_delta_q << 3 : NONE);
+      scale_md_c_q <= cov_m_i[4] ? scale_delta_q << 4 : NONE;
+    end
+    if (scale_stage_q[2]) begin
+      scale_md_a_q <= scale_md_a_q + scale_md_b_q;
+    end
+    if (scale_stage_q[3]) begin
+      scale_md_a_q <= scale_md_a_q + scale_md_c_q;
+    end
+    if (scale_stage_q[4]) begin
+      scale_loaded_q <= scale_trace_q + scale_md_a_q;
+    end
+
+    // shift that places the loaded trace in [2^21, 2^22)
+    if (scale_stage_q[5]) begin
+      scale_zero_q <= scale_loaded_q == NONE;
+      scale_sh_q   <= scale_lead < A_TOP ? {SH_W{1'b0}} : scale_sh_wide[SH_W-1:0];
+    end
+    if (scale_stage_q[6]) begin
+      scale_bias_q <= scale_sh_q == {SH_W{1'b0}} ? NONE : ONE << (scale_sh_q - 1'b1);
     end
   end
 
@@ -236,41 +230,29 @@ module ej_cov_scale (
     scale_wc_pair_q <= scale_wb_pair_q;
     scale_wd_row_q  <= scale_wc_row_q;
     scale_wd_pair_q <= scale_wc_pair_q;
+    scale_wb_odd_q  <= cov_val_odd_i;
+    scale_wb_diag_q <= cov_val_diag_i;
+    scale_wb_live_q <= cov_val_live_i;
+    scale_wb_slot_q <= cov_val_slot_i;
+    scale_wc_odd_q  <= scale_wb_odd_q;
+    scale_wc_diag_q <= scale_wb_diag_q;
+    scale_wc_live_q <= scale_wb_live_q;
+    scale_wc_slot_q <= scale_wb_slot_q;
+    scale_wd_odd_q  <= scale_wc_odd_q;
+    scale_wd_diag_q <= scale_wc_diag_q;
+    scale_wd_live_q <= scale_wc_live_q;
+    scale_wd_slot_q <= scale_wc_slot_q;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scale_wb_valid_q <= 1'b0;
-      scale_wb_odd_q   <= 1'b0;
-      scale_wb_diag_q  <= 1'b0;
-      scale_wb_live_q  <= 1'b0;
-      scale_wb_slot_q  <= 1'b0;
       scale_wc_valid_q <= 1'b0;
-      scale_wc_odd_q   <= 1'b0;
-      scale_wc_diag_q  <= 1'b0;
-      scale_wc_live_q  <= 1'b0;
-      scale_wc_slot_q  <= 1'b0;
       scale_wd_valid_q <= 1'b0;
-      scale_wd_odd_q   <= 1'b0;
-      scale_wd_diag_q  <= 1'b0;
-      scale_wd_live_q  <= 1'b0;
-      scale_wd_slot_q  <= 1'b0;
     end else begin
       scale_wb_valid_q <= cov_val_valid_i;
-      scale_wb_odd_q   <= cov_val_odd_i;
-      scale_wb_diag_q  <= cov_val_diag_i;
-      scale_wb_live_q  <= cov_val_live_i;
-      scale_wb_slot_q  <= cov_val_slot_i;
       scale_wc_valid_q <= scale_wb_valid_q;
-      scale_wc_odd_q   <= scale_wb_odd_q;
-      scale_wc_diag_q  <= scale_wb_diag_q;
-      scale_wc_live_q  <= scale_wb_live_q;
-      scale_wc_slot_q  <= scale_wb_slot_q;
       scale_wd_valid_q <= scale_wc_valid_q;
-      scale_wd_odd_q   <= scale_wc_odd_q;
-      scale_wd_diag_q  <= scale_wc_diag_q;
-      scale_wd_live_q  <= scale_wc_live_q;
-      scale_wd_slot_q  <= scale_wc_slot_q;
     end
   end
 
@@ -294,35 +276,27 @@ module ej_cov_scale (
   always @(posedge clk) begin
     if (scale_wd_valid_q && !scale_wd_odd_q) begin
       scale_even_code_q <= scale_wd_code_q;
+      scale_even_live_q <= scale_wd_live_q;
+    end
+    if (scale_row_write) begin
+      scale_wr_line_q <= scale_wd_row_q;
+      scale_wr_half_q <= scale_wd_pair_q[PAIR_W-1];
+      scale_wr_mask_q <= scale_mask;
+      scale_wr_data_q <= {(EJ_BANKS / 2) {scale_wd_code_q, scale_even_code_q}};
+    end
+    if (cov_start_i) begin
+      scale_a_trace_q <= {EJ_X_TRACE_W{1'b0}};
+    end else if (scale_wd_valid_q && scale_wd_diag_q) begin
+      scale_a_trace_q <= scale_a_trace_q + {{(EJ_X_TRACE_W - EJ_A_W) {1'b0}}, scale_wd_code_q};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scale_even_live_q <= 1'b0;
       scale_col_pending_q <= 1'b0;
-      scale_a_trace_q <= {EJ_X_TRACE_W{1'b0}};
       scale_wr_en_q <= 1'b0;
       scale_wr_col_q <= 1'b0;
-      scale_wr_line_q <= {EJ_IDX_W{1'b0}};
-      scale_wr_half_q <= 1'b0;
-      scale_wr_mask_q <= {EJ_BANKS{1'b0}};
-      scale_wr_data_q <= {EJ_BANKS * EJ_A_W{1'b0}};
     end else begin
-      if (scale_row_write) begin
-        scale_wr_line_q <= scale_wd_row_q;
-        scale_wr_half_q <= scale_wd_pair_q[PAIR_W-1];
-        scale_wr_mask_q <= scale_mask;
-        scale_wr_data_q <= {(EJ_BANKS / 2) {scale_wd_code_q, scale_even_code_q}};
-      end
-      if (scale_wd_valid_q && !scale_wd_odd_q) begin
-        scale_even_live_q <= scale_wd_live_q;
-      end
-      if (cov_start_i) begin
-        scale_a_trace_q <= {EJ_X_TRACE_W{1'b0}};
-      end else if (scale_wd_valid_q && scale_wd_diag_q) begin
-        scale_a_trace_q <= scale_a_trace_q + {{(EJ_X_TRACE_W - EJ_A_W) {1'b0}}, scale_wd_code_q};
-      end
       scale_col_pending_q <= scale_row_write & scale_wd_slot_q;
       scale_wr_en_q <= scale_row_write ? scale_wd_slot_q : scale_col_pending_q;
       scale_wr_col_q <= ~scale_row_write & scale_col_pending_q;

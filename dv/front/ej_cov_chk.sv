@@ -31,6 +31,12 @@ module ej_cov_chk (
     input logic [3:0] cov_flight_q,
     input logic cov_capture,
     input logic cov_pop,
+    input logic cov_hold,
+    input logic cov_buf_rd_en,
+    input logic [2:0] cov_buf_rd_addr,
+    input logic [2:0] cov_fifo_wptr_q,
+    input logic cov_wr_active_q,
+    input logic [2:0] cov_wr_idx_q,
     input logic cov_res,
     input logic cov_req_valid_q,
     input logic cov_exp_valid,
@@ -74,6 +80,21 @@ module ej_cov_chk (
   a_buf_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) cov_pop |-> cov_fifo_cnt_q != 0);
 
+  // the macro word is read again in every cycle that takes one of its values
+  a_buf_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_wr_active_q |-> $past(cov_buf_rd_en));
+
+  a_buf_same_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_wr_active_q && cov_wr_idx_q != 3'd0 |-> $past(cov_buf_rd_addr) == $past(cov_buf_rd_addr, 2));
+
+  a_buf_hold_not_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cov_hold && cov_pop));
+
+  a_buf_no_write_to_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_capture && cov_buf_rd_en |-> cov_fifo_wptr_q != cov_buf_rd_addr);
+
   a_result_requested :
   assert property (@(posedge clk) disable iff (!rst_n) cov_res |-> cov_flight_q != 0);
 
@@ -106,6 +127,10 @@ module ej_cov_chk (
     cov_ms_a_wr_en_o && cov_ms_a_wr_col_o |-> $past(
       cov_ms_a_wr_en_o && !cov_ms_a_wr_col_o
   ));
+
+  // A and V of an element share one write port in the matrix store
+  a_v_apart_from_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cov_ms_a_wr_en_o && cov_ms_v_wr_en_o));
 
   a_shift_range :
   assert property (@(posedge clk) disable iff (!rst_n)
