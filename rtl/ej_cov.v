@@ -174,28 +174,18 @@ module ej_cov (
   reg cov_last_q1;
   reg [SUB_W-1:0] cov_sub_q1;
   reg [DESC_W-1:0] cov_desc_q1;
-  reg [EJ_CPLX_W-1:0] cov_cen_x_q1;
   reg cov_valid_q2;
   reg cov_first_q2;
   reg cov_last_q2;
   reg [SUB_W-1:0] cov_sub_q2;
   reg [DESC_W-1:0] cov_desc_q2;
-  reg [2*CEN_W-1:0] cov_cen_a_q2;
-  reg [2*CEN_W-1:0] cov_cen_b_q2;
-  reg [2*CEN_W-1:0] cov_cen_c_q2;
-  reg [2*CEN_W-1:0] cov_cen_d_q2;
+  reg [EJ_CPLX_W-1:0] cov_cen_x_q2;
   reg cov_valid_q3;
   reg cov_first_q3;
   reg cov_last_q3;
   reg [DESC_W-1:0] cov_desc_q3;
-  reg [2*CEN_W-1:0] cov_cen_a_q3;
-  reg [2*CEN_W-1:0] cov_cen_b_q3;
+  reg [YC_W-1:0] cov_cen_q3;
   reg [N*EJ_CPLX_W-1:0] cov_win_q3;
-  reg cov_valid_q4;
-  reg cov_first_q4;
-  reg cov_last_q4;
-  reg [DESC_W-1:0] cov_desc_q4;
-  reg [N*YC_W-1:0] cov_y_q4;
 
   // lane request
   reg cov_req_valid_q;
@@ -223,10 +213,10 @@ module ej_cov (
   reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b2_d;
   reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b3_d;
 
-  wire [SUB_W-1:0] cov_cen_idx = cov_seq_sub_q + {1'b0, cov_half};
+  wire [SUB_W-1:0] cov_cen_idx = cov_sub_q1 + {1'b0, cov_half};
   wire [SUB_W:0] cov_feed_idx = {1'b0, cov_sub_q2} + N[SUB_W:0] - 1'b1;
-  wire [CEN_W-1:0] cov_cen_re = cov_cen_a_q3[CEN_W-1:0] + cov_cen_b_q3[CEN_W-1:0];
-  wire [CEN_W-1:0] cov_cen_im = cov_cen_a_q3[2*CEN_W-1:CEN_W] + cov_cen_b_q3[2*CEN_W-1:CEN_W];
+  wire [CEN_W-1:0] cov_cen_re;
+  wire [CEN_W-1:0] cov_cen_im;
 
   // slot order: the diagonal slot of every row, then the rest of each row
   function [SLOT_ST_W-1:0] slot_next;
@@ -265,28 +255,63 @@ module ej_cov (
     end
   endfunction
 
-  // sqrt 2 as 92682 / 2^16 in shifted copies, with the rounding constant of rnd(x, 16)
-  function [2*CEN_W-1:0] cen_terms;
-    input [EJ_SNAP_W-1:0] part;
-    input [1:0] pick;
-    reg [CEN_W-1:0] wide;
+  function [CEN_W-1:0] csa_sum;
+    input [CEN_W-1:0] a;
+    input [CEN_W-1:0] b;
+    input [CEN_W-1:0] c;
     begin
-      wide = sext_part(part);
-      case (pick)
-        2'd0: cen_terms = {wide << 14, wide << 16};
-        2'd1: cen_terms = {wide << 11, wide << 13};
-        2'd2: cen_terms = {wide << 3, wide << 9};
-        default: begin
-          cen_terms = {{(CEN_W - 16) {1'b0}}, 16'h8000 - {15'd0, part[EJ_SNAP_W-1]}, wide << 1};
-        end
-      endcase
+      csa_sum = a ^ b ^ c;
     end
   endfunction
 
-  function [CEN_W-1:0] pair_sum;
-    input [2*CEN_W-1:0] terms;
+  function [CEN_W-1:0] csa_carry;
+    input [CEN_W-1:0] a;
+    input [CEN_W-1:0] b;
+    input [CEN_W-1:0] c;
     begin
-      pair_sum = terms[CEN_W-1:0] + terms[2*CEN_W-1:CEN_W];
+      csa_carry = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+  endfunction
+
+  // sqrt 2 as 92682 / 2^16 in shifted copies with the rounding constant of
+  // rnd(x, 16), reduced in a carry-save tree so that one carry chain remains
+  function [CEN_W-1:0] center_scale;
+    input [EJ_SNAP_W-1:0] part;
+    reg [CEN_W-1:0] wide;
+    reg [CEN_W-1:0] round;
+    reg [CEN_W-1:0] sum1;
+    reg [CEN_W-1:0] carry1;
+    reg [CEN_W-1:0] sum2;
+    reg [CEN_W-1:0] carry2;
+    reg [CEN_W-1:0] sum3;
+    reg [CEN_W-1:0] carry3;
+    reg [CEN_W-1:0] sum4;
+    reg [CEN_W-1:0] carry4;
+    reg [CEN_W-1:0] sum5;
+    reg [CEN_W-1:0] carry5;
+    reg [CEN_W-1:0] sum6;
+    reg [CEN_W-1:0] carry6;
+    begin
+      wide = sext_part(part);
+      round = {{(CEN_W - 16) {1'b0}}, 16'h8000 - {15'd0, part[EJ_SNAP_W-1]}};
+
+      sum1 = csa_sum(wide << 16, wide << 14, wide << 13);
+      carry1 = csa_carry(wide << 16, wide << 14, wide << 13);
+      sum2 = csa_sum(wide << 11, wide << 9, wide << 3);
+      carry2 = csa_carry(wide << 11, wide << 9, wide << 3);
+
+      sum3 = csa_sum(sum1, carry1, sum2);
+      carry3 = csa_carry(sum1, carry1, sum2);
+      sum4 = csa_sum(carry2, wide << 1, round);
+      carry4 = csa_carry(carry2, wide << 1, round);
+
+      sum5 = csa_sum(sum3, carry3, sum4);
+      carry5 = csa_carry(sum3, carry3, sum4);
+
+      sum6 = csa_sum(sum5, carry5, carry4);
+      carry6 = csa_carry(sum5, carry5, carry4);
+
+      center_scale = sum6 + carry6;
     end
   endfunction
 
@@ -319,6 +344,9 @@ module ej_cov (
       sext_b = {{(EJ_LANE_B_W - EJ_Y_W) {part[EJ_Y_W-1]}}, part};
     end
   endfunction
+
+  assign cov_cen_re = center_scale(cov_cen_x_q2[EJ_SNAP_W-1:0]);
+  assign cov_cen_im = center_scale(cov_cen_x_q2[EJ_CPLX_W-1:EJ_SNAP_W]);
 
   // center channel and window feed
   always @* begin
@@ -354,7 +382,7 @@ module ej_cov (
         diff_part(cov_lo[EJ_CPLX_W-1:EJ_SNAP_W], cov_hi[EJ_CPLX_W-1:EJ_SNAP_W])
       };
       if (cov_odd && cov_half == i[EJ_M_W-2:0]) begin
-        cov_y_next[2*i*YC_W+:YC_W] = {cov_cen_im[16+:EJ_Y_W], cov_cen_re[16+:EJ_Y_W]};
+        cov_y_next[2*i*YC_W+:YC_W] = cov_cen_q3;
       end
     end
   end
@@ -368,20 +396,20 @@ module ej_cov (
     cov_req_b2_d = {EJ_LANES * EJ_LANE_B_W{1'b0}};
     cov_req_b3_d = {EJ_LANES * EJ_LANE_B_W{1'b0}};
     for (i = 0; i < EJ_LANES; i = i + 1) begin
-      cov_lane_slot = cov_desc_q4[i*SLOT_W+:SLOT_W];
+      cov_lane_slot = cov_desc_q3[i*SLOT_W+:SLOT_W];
       cov_pick_a = {YC_W{1'b0}};
       cov_pick_b = {2 * YC_W{1'b0}};
       for (j = 0; j < N; j = j + 1) begin
         if (cov_lane_slot[PAIR_W+:EJ_IDX_W] == j[EJ_IDX_W-1:0]) begin
-          cov_pick_a = cov_y_q4[j*YC_W+:YC_W];
+          cov_pick_a = cov_y_next[j*YC_W+:YC_W];
         end
       end
       for (j = 0; j < PAIRS; j = j + 1) begin
         if (cov_lane_slot[PAIR_W-1:0] == j[PAIR_W-1:0]) begin
-          cov_pick_b = cov_y_q4[2*j*YC_W+:2*YC_W];
+          cov_pick_b = cov_y_next[2*j*YC_W+:2*YC_W];
         end
       end
-      if (cov_valid_q4 && cov_lane_slot[SLOT_W-1]) begin
+      if (cov_valid_q3 && cov_lane_slot[SLOT_W-1]) begin
         cov_req_a0_d[i*EJ_LANE_A_W+:EJ_LANE_A_W] = sext_a(cov_pick_a[EJ_Y_W-1:0]);
         cov_req_a1_d[i*EJ_LANE_A_W+:EJ_LANE_A_W] = sext_a(cov_pick_a[YC_W-1:EJ_Y_W]);
         cov_req_b0_d[i*EJ_LANE_B_W+:EJ_LANE_B_W] = sext_b(cov_pick_b[EJ_Y_W-1:0]);
@@ -459,9 +487,6 @@ module ej_cov (
       cov_valid_q3 <= 1'b0;
       cov_first_q3 <= 1'b0;
       cov_last_q3  <= 1'b0;
-      cov_valid_q4 <= 1'b0;
-      cov_first_q4 <= 1'b0;
-      cov_last_q4  <= 1'b0;
     end else begin
       cov_valid_q1 <= cov_seq_active_q;
       cov_first_q1 <= cov_seq_sub_q == {SUB_W{1'b0}};
@@ -472,54 +497,25 @@ module ej_cov (
       cov_valid_q3 <= cov_valid_q2;
       cov_first_q3 <= cov_first_q2;
       cov_last_q3  <= cov_last_q2;
-      cov_valid_q4 <= cov_valid_q3;
-      cov_first_q4 <= cov_first_q3;
-      cov_last_q4  <= cov_last_q3;
     end
   end
 
   always @(posedge clk) begin
-    cov_sub_q1 <= cov_seq_sub_q;
-    cov_desc_q1 <= cov_seq_desc_q;
-    cov_cen_x_q1 <= cov_cen_pick;
+    cov_sub_q1   <= cov_seq_sub_q;
+    cov_desc_q1  <= cov_seq_desc_q;
 
-    cov_sub_q2 <= cov_sub_q1;
-    cov_desc_q2 <= cov_desc_q1;
-    cov_cen_a_q2 <= {
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W], 2'd0)),
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_SNAP_W-1:0], 2'd0))
-    };
-    cov_cen_b_q2 <= {
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W], 2'd1)),
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_SNAP_W-1:0], 2'd1))
-    };
-    cov_cen_c_q2 <= {
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W], 2'd2)),
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_SNAP_W-1:0], 2'd2))
-    };
-    cov_cen_d_q2 <= {
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W], 2'd3)),
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_SNAP_W-1:0], 2'd3))
-    };
+    cov_sub_q2   <= cov_sub_q1;
+    cov_desc_q2  <= cov_desc_q1;
+    cov_cen_x_q2 <= cov_cen_pick;
 
-    cov_desc_q3 <= cov_desc_q2;
-    cov_cen_a_q3 <= {
-      cov_cen_a_q2[2*CEN_W-1:CEN_W] + cov_cen_b_q2[2*CEN_W-1:CEN_W],
-      cov_cen_a_q2[CEN_W-1:0] + cov_cen_b_q2[CEN_W-1:0]
-    };
-    cov_cen_b_q3 <= {
-      cov_cen_c_q2[2*CEN_W-1:CEN_W] + cov_cen_d_q2[2*CEN_W-1:CEN_W],
-      cov_cen_c_q2[CEN_W-1:0] + cov_cen_d_q2[CEN_W-1:0]
-    };
+    cov_desc_q3  <= cov_desc_q2;
+    cov_cen_q3   <= {cov_cen_im[16+:EJ_Y_W], cov_cen_re[16+:EJ_Y_W]};
     // the window slides one channel a subarray and reloads at each group
     if (cov_valid_q2 && cov_first_q2) begin
       cov_win_q3 <= prep_snap_i[N*EJ_CPLX_W-1:0];
     end else if (cov_valid_q2) begin
       cov_win_q3 <= {cov_win_feed, cov_win_q3[N*EJ_CPLX_W-1:EJ_CPLX_W]};
     end
-
-    cov_desc_q4 <= cov_desc_q3;
-    cov_y_q4 <= cov_y_next;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -528,9 +524,9 @@ module ej_cov (
       cov_req_first_q <= 1'b0;
       cov_req_last_q  <= 1'b0;
     end else begin
-      cov_req_valid_q <= cov_valid_q4;
-      cov_req_first_q <= cov_valid_q4 & cov_first_q4;
-      cov_req_last_q  <= cov_valid_q4 & cov_last_q4;
+      cov_req_valid_q <= cov_valid_q3;
+      cov_req_first_q <= cov_valid_q3 & cov_first_q3;
+      cov_req_last_q  <= cov_valid_q3 & cov_last_q3;
     end
   end
 
@@ -783,7 +779,6 @@ module ej_cov (
   reg cov_v_wr_en_q;
   reg [EJ_IDX_W-1:0] cov_v_wr_line_q;
   reg cov_v_wr_half_q;
-  reg [EJ_BANKS*EJ_V_W-1:0] cov_v_wr_data_q;
   reg [EJ_BANKS*EJ_V_W-1:0] cov_v_data;
   wire cov_v_two_halves = cov_m > EJ_BANKS[EJ_M_W-1:0];
   wire cov_v_row_end = ~cov_v_two_halves | cov_v_half_q;
@@ -791,7 +786,7 @@ module ej_cov (
   always @* begin
     cov_v_data = {EJ_BANKS * EJ_V_W{1'b0}};
     for (i = 0; i < EJ_BANKS; i = i + 1) begin
-      if (cov_v_row_q == {cov_v_half_q, i[EJ_IDX_W-2:0]}) begin
+      if (cov_v_wr_line_q == {cov_v_wr_half_q, i[EJ_IDX_W-2:0]}) begin
         cov_v_data[i*EJ_V_W+:EJ_V_W] = V_ONE;
       end
     end
@@ -800,7 +795,6 @@ module ej_cov (
   always @(posedge clk) begin
     cov_v_wr_line_q <= cov_v_row_q;
     cov_v_wr_half_q <= cov_v_half_q;
-    cov_v_wr_data_q <= cov_v_data;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -838,7 +832,7 @@ module ej_cov (
   assign cov_ms_v_wr_line_o = cov_v_wr_line_q;
   assign cov_ms_v_wr_half_o = cov_v_wr_half_q;
   assign cov_ms_v_wr_mask_o = {EJ_BANKS{cov_v_wr_en_q}};
-  assign cov_ms_v_wr_data_o = cov_v_wr_data_q;
+  assign cov_ms_v_wr_data_o = cov_v_data;
 
   // sign bits and results of other operations that cov never reads
   wire cov_unused = ^{
@@ -854,7 +848,7 @@ module ej_cov (
   };
 
   // completion
-  wire cov_pipe_busy = cov_valid_q1 | cov_valid_q2 | cov_valid_q3 | cov_valid_q4 | cov_req_valid_q |
+  wire cov_pipe_busy = cov_valid_q1 | cov_valid_q2 | cov_valid_q3 | cov_req_valid_q |
       (cov_flight_q != {FLIGHT_W{1'b0}});
   wire cov_wr_busy = cov_wr_active_q | cov_wa_valid_q | cov_scale_busy;
   wire cov_quiet = ~cov_start_q & ~cov_seq_active_q & ~cov_pipe_busy & ~cov_wr_busy;

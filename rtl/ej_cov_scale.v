@@ -34,7 +34,7 @@ module ej_cov_scale (
   localparam PAIR_W = EJ_IDX_W - 1;
   localparam SH_W = 5;
   localparam LOG_W = 6;
-  localparam EXP_STAGES = 7;
+  localparam EXP_STAGES = 3;
 
   input wire clk;
   input wire rst_n;
@@ -112,11 +112,7 @@ module ej_cov_scale (
 
   // loading and exponent
   reg [EXP_STAGES-1:0] scale_stage_q;
-  reg [EJ_TRACE_W-1:0] scale_round_q;
   reg [EJ_TRACE_W-1:0] scale_delta_q;
-  reg [EJ_TRACE_W-1:0] scale_md_a_q;
-  reg [EJ_TRACE_W-1:0] scale_md_b_q;
-  reg [EJ_TRACE_W-1:0] scale_md_c_q;
   reg [EJ_TRACE_W-1:0] scale_loaded_q;
   reg [SH_W-1:0] scale_sh_q;
   reg scale_zero_q;
@@ -127,6 +123,65 @@ module ej_cov_scale (
   wire scale_load_on = cov_load_i != {EJ_LOAD_W{1'b0}} && cov_load_i <= LOAD_MAX;
   wire [EJ_LOAD_W-1:0] scale_load_half = cov_load_i - 1'b1;
   wire [LOG_W-1:0] scale_sh_wide = scale_lead - A_TOP;
+  wire [EJ_TRACE_W-1:0] scale_round = scale_trace_q + (ONE << scale_load_half);
+
+  function [EJ_TRACE_W-1:0] csa_sum;
+    input [EJ_TRACE_W-1:0] a;
+    input [EJ_TRACE_W-1:0] b;
+    input [EJ_TRACE_W-1:0] c;
+    begin
+      csa_sum = a ^ b ^ c;
+    end
+  endfunction
+
+  function [EJ_TRACE_W-1:0] csa_carry;
+    input [EJ_TRACE_W-1:0] a;
+    input [EJ_TRACE_W-1:0] b;
+    input [EJ_TRACE_W-1:0] c;
+    begin
+      csa_carry = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+  endfunction
+
+  // trace plus M times the loading, from the bits of M in a carry-save tree
+  function [EJ_TRACE_W-1:0] loaded_trace;
+    input [EJ_TRACE_W-1:0] trace;
+    input [EJ_TRACE_W-1:0] delta;
+    input [EJ_M_W-1:0] m;
+    reg [EJ_TRACE_W-1:0] term0;
+    reg [EJ_TRACE_W-1:0] term1;
+    reg [EJ_TRACE_W-1:0] term2;
+    reg [EJ_TRACE_W-1:0] term3;
+    reg [EJ_TRACE_W-1:0] term4;
+    reg [EJ_TRACE_W-1:0] sum1;
+    reg [EJ_TRACE_W-1:0] carry1;
+    reg [EJ_TRACE_W-1:0] sum2;
+    reg [EJ_TRACE_W-1:0] carry2;
+    reg [EJ_TRACE_W-1:0] sum3;
+    reg [EJ_TRACE_W-1:0] carry3;
+    reg [EJ_TRACE_W-1:0] sum4;
+    reg [EJ_TRACE_W-1:0] carry4;
+    begin
+      term0 = m[0] ? delta : NONE;
+      term1 = m[1] ? delta << 1 : NONE;
+      term2 = m[2] ? delta << 2 : NONE;
+      term3 = m[3] ? delta << 3 : NONE;
+      term4 = m[4] ? delta << 4 : NONE;
+
+      sum1 = csa_sum(trace, term0, term1);
+      carry1 = csa_carry(trace, term0, term1);
+      sum2 = csa_sum(term2, term3, term4);
+      carry2 = csa_carry(term2, term3, term4);
+
+      sum3 = csa_sum(sum1, carry1, sum2);
+      carry3 = csa_carry(sum1, carry1, sum2);
+
+      sum4 = csa_sum(sum3, carry3, carry2);
+      carry4 = csa_carry(sum3, carry3, carry2);
+
+      loaded_trace = sum4 + carry4;
+    end
+  endfunction
 
   always @* begin
     scale_lead = {LOG_W{1'b0}};
@@ -145,7 +200,7 @@ module ej_cov_scale (
       scale_stage_q <= {scale_stage_q[EXP_STAGES-2:0], scale_trace_done_q};
       if (cov_start_i) begin
         scale_exp_valid_q <= 1'b0;
-      end else if (scale_stage_q[6]) begin
+      end else if (scale_stage_q[EXP_STAGES-1]) begin
         scale_exp_valid_q <= 1'b1;
       end
     end
@@ -154,36 +209,18 @@ module ej_cov_scale (
   always @(posedge clk) begin
     // loading, the trace shifted right with rounding
     if (scale_trace_done_q) begin
-      scale_round_q <= scale_load_on ? scale_trace_q + (ONE << scale_load_half) : NONE;
+      scale_delta_q <= scale_load_on ? scale_round >> cov_load_i : NONE;
     end
     if (scale_stage_q[0]) begin
-      scale_delta_q <= scale_round_q >> cov_load_i;
-    end
-
-    // M times the loading, from the bits of M
-    if (scale_stage_q[1]) begin
-      scale_md_a_q <= (cov_m_i[0] ? scale_delta_q : NONE) +
-            (cov_m_i[1] ? scale_delta_q << 1 : NONE);
-      scale_md_b_q <= (cov_m_i[2] ? scale_delta_q << 2 : NONE) +
-            (cov_m_i[3] ? scale_delta_q << 3 : NONE);
-      scale_md_c_q <= cov_m_i[4] ? scale_delta_q << 4 : NONE;
-    end
-    if (scale_stage_q[2]) begin
-      scale_md_a_q <= scale_md_a_q + scale_md_b_q;
-    end
-    if (scale_stage_q[3]) begin
-      scale_md_a_q <= scale_md_a_q + scale_md_c_q;
-    end
-    if (scale_stage_q[4]) begin
-      scale_loaded_q <= scale_trace_q + scale_md_a_q;
+      scale_loaded_q <= loaded_trace(scale_trace_q, scale_delta_q, cov_m_i);
     end
 
     // shift that places the loaded trace in [2^21, 2^22)
-    if (scale_stage_q[5]) begin
+    if (scale_stage_q[1]) begin
       scale_zero_q <= scale_loaded_q == NONE;
       scale_sh_q   <= scale_lead < A_TOP ? {SH_W{1'b0}} : scale_sh_wide[SH_W-1:0];
     end
-    if (scale_stage_q[6]) begin
+    if (scale_stage_q[2]) begin
       scale_bias_q <= scale_sh_q == {SH_W{1'b0}} ? NONE : ONE << (scale_sh_q - 1'b1);
     end
   end
@@ -266,7 +303,7 @@ module ej_cov_scale (
   reg [EJ_IDX_W-1:0] scale_wr_line_q;
   reg scale_wr_half_q;
   reg [EJ_BANKS-1:0] scale_wr_mask_q;
-  reg [EJ_BANKS*EJ_A_W-1:0] scale_wr_data_q;
+  reg [2*EJ_A_W-1:0] scale_wr_codes_q;
 
   wire [2:0] scale_pos = {scale_wd_pair_q[1:0], 1'b0};
   wire [EJ_BANKS-1:0] scale_mask = ({{(EJ_BANKS - 1) {1'b0}}, scale_even_live_q} << scale_pos) |
@@ -279,10 +316,10 @@ module ej_cov_scale (
       scale_even_live_q <= scale_wd_live_q;
     end
     if (scale_row_write) begin
-      scale_wr_line_q <= scale_wd_row_q;
-      scale_wr_half_q <= scale_wd_pair_q[PAIR_W-1];
-      scale_wr_mask_q <= scale_mask;
-      scale_wr_data_q <= {(EJ_BANKS / 2) {scale_wd_code_q, scale_even_code_q}};
+      scale_wr_line_q  <= scale_wd_row_q;
+      scale_wr_half_q  <= scale_wd_pair_q[PAIR_W-1];
+      scale_wr_mask_q  <= scale_mask;
+      scale_wr_codes_q <= {scale_wd_code_q, scale_even_code_q};
     end
     if (cov_start_i) begin
       scale_a_trace_q <= {EJ_X_TRACE_W{1'b0}};
@@ -317,6 +354,6 @@ module ej_cov_scale (
   assign scale_ms_a_wr_line_o = scale_wr_line_q;
   assign scale_ms_a_wr_half_o = scale_wr_half_q;
   assign scale_ms_a_wr_mask_o = scale_wr_mask_q;
-  assign scale_ms_a_wr_data_o = scale_wr_data_q;
+  assign scale_ms_a_wr_data_o = {(EJ_BANKS / 2) {scale_wr_codes_q}};
 
 endmodule
