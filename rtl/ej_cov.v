@@ -511,9 +511,9 @@ module ej_cov (
     cov_desc_q3  <= cov_desc_q2;
     cov_cen_q3   <= {cov_cen_im[16+:EJ_Y_W], cov_cen_re[16+:EJ_Y_W]};
     // the window slides one channel a subarray and reloads at each group
-    if (cov_valid_q2 && cov_first_q2) begin
+    if (cov_first_q2) begin
       cov_win_q3 <= prep_snap_i[N*EJ_CPLX_W-1:0];
-    end else if (cov_valid_q2) begin
+    end else begin
       cov_win_q3 <= {cov_win_feed, cov_win_q3[N*EJ_CPLX_W-1:EJ_CPLX_W]};
     end
   end
@@ -646,14 +646,6 @@ module ej_cov (
   reg [GROUP_W-1:0] cov_written_q;
   reg [SLOT_ST_W-1:0] cov_write_slot_q;
   reg [EJ_ACC_W-1:0] cov_wr_pick;
-  reg cov_wa_valid_q;
-  reg cov_wa_odd_q;
-  reg cov_wa_diag_q;
-  reg cov_wa_live_q;
-  reg cov_wa_slot_q;
-  reg [EJ_IDX_W-1:0] cov_wa_row_q;
-  reg [PAIR_W-1:0] cov_wa_pair_q;
-  reg [EJ_ACC_W-1:0] cov_wa_val_q;
 
   wire cov_wr_last = cov_wr_active_q & (cov_wr_idx_q == 3'd7);
   wire cov_wr_free = ~cov_wr_active_q | cov_wr_last;
@@ -724,23 +716,8 @@ module ej_cov (
     end
   end
 
-  always @(posedge clk) begin
-    cov_wa_odd_q  <= cov_wr_idx_q[0];
-    cov_wa_diag_q <= cov_wr_slot_diag && cov_wr_col == cov_wr_slot_row;
-    cov_wa_live_q <= cov_wr_slot_valid && {1'b0, cov_wr_col} < cov_m;
-    cov_wa_slot_q <= cov_wr_slot_valid;
-    cov_wa_row_q  <= cov_wr_slot_row;
-    cov_wa_pair_q <= cov_wr_slot_pair;
-    cov_wa_val_q  <= cov_wr_pick;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cov_wa_valid_q <= 1'b0;
-    end else begin
-      cov_wa_valid_q <= cov_wr_active_q;
-    end
-  end
+  wire cov_wr_diag = cov_wr_slot_diag && cov_wr_col == cov_wr_slot_row;
+  wire cov_wr_live = cov_wr_slot_valid && {1'b0, cov_wr_col} < cov_m;
 
   ej_cov_scale u_scale (
       .clk(clk),
@@ -751,14 +728,14 @@ module ej_cov (
       .cov_diag_valid_i(cov_cap_diag),
       .cov_diag_last_i(cov_cap_diag_last),
       .cov_diag_i(cov_diag_vals),
-      .cov_val_valid_i(cov_wa_valid_q),
-      .cov_val_odd_i(cov_wa_odd_q),
-      .cov_val_diag_i(cov_wa_diag_q),
-      .cov_val_live_i(cov_wa_live_q),
-      .cov_val_slot_i(cov_wa_slot_q),
-      .cov_val_row_i(cov_wa_row_q),
-      .cov_val_pair_i(cov_wa_pair_q),
-      .cov_val_i(cov_wa_val_q),
+      .cov_val_valid_i(cov_wr_active_q),
+      .cov_val_odd_i(cov_wr_idx_q[0]),
+      .cov_val_diag_i(cov_wr_diag),
+      .cov_val_live_i(cov_wr_live),
+      .cov_val_slot_i(cov_wr_slot_valid),
+      .cov_val_row_i(cov_wr_slot_row),
+      .cov_val_pair_i(cov_wr_slot_pair),
+      .cov_val_i(cov_wr_pick),
       .scale_exp_valid_o(cov_exp_valid),
       .scale_sh_o(cov_sh),
       .scale_zero_o(cov_zero),
@@ -850,7 +827,7 @@ module ej_cov (
   // completion
   wire cov_pipe_busy = cov_valid_q1 | cov_valid_q2 | cov_valid_q3 | cov_req_valid_q |
       (cov_flight_q != {FLIGHT_W{1'b0}});
-  wire cov_wr_busy = cov_wr_active_q | cov_wa_valid_q | cov_scale_busy;
+  wire cov_wr_busy = cov_wr_active_q | cov_scale_busy;
   wire cov_quiet = ~cov_start_q & ~cov_seq_active_q & ~cov_pipe_busy & ~cov_wr_busy;
   wire cov_finish = cov_run & cov_quiet & cov_issue_done & cov_v_done_q & cov_exp_valid &
       (cov_fifo_cnt_q == {FILL_W{1'b0}}) & (cov_written_q == cov_groups_q);
