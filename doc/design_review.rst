@@ -129,6 +129,19 @@ the second reading.
      - When COUNT x STEP is exactly 2, the first and last bins are neighbours in
        the minimum test and in the parabola, and the refined angle wraps.
      - ``make test-back`` (review_wrap_k1 and review_wrap_k2, compared with the model)
+   * - 17
+     - Covariance group buffer (8 x 320) in a register-file macro. A pop
+       reads one word and the writer takes its eight values over the next
+       eight cycles with the read enable low. The macro's data is unknown
+       from the second cycle, so 7 of every 8 elements of A are wrong.
+     - serious
+     - The writer keeps the read enable high on the popped word in all eight
+       cycles that take its values, and the slot is given back only after
+       the last of them, so no capture writes that word meanwhile. Every
+       macro model gives unknown data after a cycle without a read enable.
+     - ``make test-front`` (a_buf_read_held, a_buf_same_word and
+       a_buf_no_write_to_read in ej_cov_chk, the wrapper's bound checker) and
+       the top-level tests, all with the macro models
 
 Departures from the plan
 ------------------------

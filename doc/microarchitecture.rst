@@ -168,6 +168,102 @@ bit ``t`` enables it. Element (i, j) is held in bank (i + j) mod 8 at address
 ``EJ_MS_LAT`` cycles after the request. A read of an element written in the
 same cycle returns the old value.
 
+Preparation (ej_prep)
+---------------------
+
+Prep runs two passes over the snapshot. The calibration pass reads one
+virtual channel a cycle, its snapshot word through the channel map and its
+gain from the calibration table, and sends every four channels to the lanes as
+one CMUL request. The calibrated parts (24-bit) are written one word of four
+channels at a time into the calibrated-word array, while the largest
+magnitude is collected for the leading-zero count. The normalization pass
+then reads that array one word a cycle and sends each word to the lanes with
+the common shift. Its results fill the prepared snapshot ``prep_snap_q``,
+which is cleared when a job is taken and stays in flip-flops because
+``ej_cov`` reads every channel of it at once.
+
+The calibrated-word array is an ``ej_ram_1r1w`` of 8 words of 192 bits, three
+``fakeregfile_64x64`` side by side in the macro build. Each read has its read
+enable high in the cycle of the address, and its data is taken in the next
+cycle only. The array is written only in the calibration pass and read only
+in the normalization pass, which starts after the last calibration result has
+returned, so no read meets a write.
+
+A job with L = 32 holds prep for 55 cycles, of which 32 are channel reads
+and 8 are word reads.
+
+Covariance (ej_cov)
+-------------------
+
+Cov issues groups of four lane slots, one slot for each lane, where a slot is
+one row of C and a column pair. The slots of the diagonal come first, so that
+the trace and the exponent are known early. A group runs over every subarray,
+one a cycle, through this operand pipeline:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - q1
+     - Center channel of an odd M selected from ``prep_snap_i``
+   * - q2
+     - Center part scaled by √2 in one carry-save stage, subarray window reloaded at
+       the first subarray of a group and shifted by one channel after it
+   * - q3
+     - Unitary transform of the window, with taps fixed by M, and the
+       operands of each lane selected from it
+   * - request
+     - DOT for the first subarray, DOTACC for the others
+
+The last result of a group carries tag bit 0. Its eight accumulators (acc0
+and acc1 of four lanes) are written as one 320-bit word into the group
+buffer, an ``ej_ram_1r1w`` of 8 words built from five ``fakeregfile_64x64``
+side by side. A group is issued only while a buffer slot is free for it.
+
+The buffer is read only once the exponent is known. A pop reads one word, and
+the writer then takes its eight values in eight cycles. The macro gives
+unknown data after a cycle without a read enable, so the read enable stays
+high on the same address in each of the eight cycles. The slot is given back
+to the issue side only after the eighth value, so the capture of a later
+group can never write the word that is being read.
+
+Each value is loaded (diagonal only), rounded and shifted by
+``ej_cov_scale`` into a 24-bit code. The two codes of a column pair are
+written to their row and, in the next cycle, to their column, so A is exactly
+symmetric.
+
+V is set to the identity by a pass that starts with the job and writes one
+row a cycle for M up to 8 and one half-row a cycle above, so it takes M or 2M
+cycles. A and V of an element share a write port in the matrix store, so no
+buffer word is popped before the last V row is written. The first A write
+then always comes later than the last V write, at every M and L.
+
+A job with M = 16 and L = 32 holds cov for 337 cycles, in 18 groups of 17
+subarrays.
+
+.. list-table:: Checks bound into ej_cov
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_buf_read_held``, ``a_buf_same_word``
+     - Every value taken from the group buffer comes from a read enabled in
+       the previous cycle on the word of the pop
+   * - ``a_buf_no_write_to_read``
+     - No capture writes the word that is being read
+   * - ``a_buf_bound``, ``a_buf_no_overflow``, ``a_buf_no_underflow``
+     - Buffer fill and reservations stay within 8 words
+   * - ``a_v_apart_from_a``
+     - No V write falls in the cycle of an A write
+   * - ``a_column_follows_row``, ``a_column_after_row``
+     - Every row write is followed by its column write with the same data
+
+Data-path registers of prep and cov that are always written before they are
+read, such as the contexts, the lane operands and the scaling pipeline, have
+no reset. State machines, counters, pointers and valid bits keep their
+reset.
+
 Bus-side ports
 --------------
 
