@@ -261,8 +261,10 @@ module ej_prep (
       prep_release_q <= 1'b0;
       prep_sat_clear_q <= 1'b0;
       prep_live_q <= 1'b0;
+      prep_norm_rd_q <= 1'b0;
     end else begin
       prep_live_q <= 1'b1;
+      prep_norm_rd_q <= prep_state_q == ST_NORM;
       prep_release_q <= prep_rd_valid_s2 & prep_rd_last_s2;
       prep_sat_clear_q <= 1'b0;
       case (prep_state_q)
@@ -461,14 +463,12 @@ module ej_prep (
     if (!rst_n) begin
       prep_res_cnt_q  <= {WORD_CNT_W{1'b0}};
       prep_norm_cnt_q <= {WORD_CNT_W{1'b0}};
-      prep_norm_rd_q  <= 1'b0;
     end else begin
       if (prep_accept || prep_state_q == ST_SCALE) begin
         prep_res_cnt_q <= {WORD_CNT_W{1'b0}};
       end else if (prep_res) begin
         prep_res_cnt_q <= prep_res_cnt_q + 1'b1;
       end
-      prep_norm_rd_q <= prep_state_q == ST_NORM;
       if (prep_state_q == ST_NORM) begin
         prep_norm_cnt_q <= prep_norm_cnt_q + 1'b1;
       end else begin
