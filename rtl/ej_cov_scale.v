@@ -34,7 +34,7 @@ module ej_cov_scale (
   localparam PAIR_W = EJ_IDX_W - 1;
   localparam SH_W = 5;
   localparam LOG_W = 6;
-  localparam EXP_STAGES = 3;
+  localparam EXP_STAGES = 2;
 
   input wire clk;
   input wire rst_n;
@@ -116,7 +116,6 @@ module ej_cov_scale (
   reg [EJ_TRACE_W-1:0] scale_loaded_q;
   reg [SH_W-1:0] scale_sh_q;
   reg scale_zero_q;
-  reg [EJ_TRACE_W-1:0] scale_bias_q;
   reg scale_exp_valid_q;
   reg [LOG_W-1:0] scale_lead;
 
@@ -124,6 +123,7 @@ module ej_cov_scale (
   wire [EJ_LOAD_W-1:0] scale_load_half = cov_load_i - 1'b1;
   wire [LOG_W-1:0] scale_sh_wide = scale_lead - A_TOP;
   wire [EJ_TRACE_W-1:0] scale_round = scale_trace_q + (ONE << scale_load_half);
+  wire [EJ_TRACE_W-1:0] scale_bias = scale_sh_q == {SH_W{1'b0}} ? NONE : ONE << (scale_sh_q - 1'b1);
 
   function [EJ_TRACE_W-1:0] csa_sum;
     input [EJ_TRACE_W-1:0] a;
@@ -220,9 +220,6 @@ module ej_cov_scale (
       scale_zero_q <= scale_loaded_q == NONE;
       scale_sh_q   <= scale_lead < A_TOP ? {SH_W{1'b0}} : scale_sh_wide[SH_W-1:0];
     end
-    if (scale_stage_q[2]) begin
-      scale_bias_q <= scale_sh_q == {SH_W{1'b0}} ? NONE : ONE << (scale_sh_q - 1'b1);
-    end
   end
 
   // rounding of one value per cycle: loading, rounding constant, shift
@@ -259,7 +256,7 @@ module ej_cov_scale (
 
   always @(posedge clk) begin
     scale_wb_val_q  <= scale_val_wide + (cov_val_diag_i ? scale_delta_q : NONE);
-    scale_wc_val_q  <= scale_wb_val_q + scale_bias_q - {{(EJ_TRACE_W - 1) {1'b0}}, scale_wb_neg};
+    scale_wc_val_q  <= scale_wb_val_q + scale_bias - {{(EJ_TRACE_W - 1) {1'b0}}, scale_wb_neg};
     scale_wd_code_q <= scale_wc_shifted[EJ_A_W-1:0];
     scale_wb_row_q  <= cov_val_row_i;
     scale_wb_pair_q <= cov_val_pair_i;
