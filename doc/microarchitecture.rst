@@ -208,13 +208,13 @@ one a cycle, through this operand pipeline:
    * - q1
      - Center channel of an odd M selected from ``prep_snap_i``
    * - q2
-     - Center part scaled by √2 in one carry-save stage, subarray window reloaded at
-       the first subarray of a group and shifted by one channel after it
-   * - q3
-     - Unitary transform of the window, with taps fixed by M, and the
-       operands of each lane selected from it
+     - Center part scaled by √2 in one carry-save stage, subarray window
+       reloaded at the first subarray of a group and shifted by one channel
+       after it
    * - request
-     - DOT for the first subarray, DOTACC for the others
+     - Unitary transform of the window, with taps fixed by M, and the
+       operands of each lane selected from it. DOT for the first subarray,
+       DOTACC for the others
 
 The last result of a group carries tag bit 0. Its eight accumulators (acc0
 and acc1 of four lanes) are written as one 320-bit word into the group
@@ -239,7 +239,7 @@ cycles. A and V of an element share a write port in the matrix store, so no
 buffer word is popped before the last V row is written. The first A write
 then always comes later than the last V write, at every M and L.
 
-A job with M = 16 and L = 32 holds cov for 337 cycles, in 18 groups of 17
+A job with M = 16 and L = 32 holds cov for 336 cycles, in 18 groups of 17
 subarrays.
 
 .. list-table:: Checks bound into ej_cov

@@ -174,18 +174,13 @@ module ej_cov (
   reg cov_last_q1;
   reg [SUB_W-1:0] cov_sub_q1;
   reg [DESC_W-1:0] cov_desc_q1;
+  reg [EJ_CPLX_W-1:0] cov_cen_x_q1;
   reg cov_valid_q2;
   reg cov_first_q2;
   reg cov_last_q2;
-  reg [SUB_W-1:0] cov_sub_q2;
   reg [DESC_W-1:0] cov_desc_q2;
-  reg [EJ_CPLX_W-1:0] cov_cen_x_q2;
-  reg cov_valid_q3;
-  reg cov_first_q3;
-  reg cov_last_q3;
-  reg [DESC_W-1:0] cov_desc_q3;
-  reg [YC_W-1:0] cov_cen_q3;
-  reg [N*EJ_CPLX_W-1:0] cov_win_q3;
+  reg [YC_W-1:0] cov_cen_q2;
+  reg [N*EJ_CPLX_W-1:0] cov_win_q2;
 
   // lane request
   reg cov_req_valid_q;
@@ -213,8 +208,8 @@ module ej_cov (
   reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b2_d;
   reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b3_d;
 
-  wire [SUB_W-1:0] cov_cen_idx = cov_sub_q1 + {1'b0, cov_half};
-  wire [SUB_W:0] cov_feed_idx = {1'b0, cov_sub_q2} + N[SUB_W:0] - 1'b1;
+  wire [SUB_W-1:0] cov_cen_idx = cov_seq_sub_q + {1'b0, cov_half};
+  wire [SUB_W:0] cov_feed_idx = {1'b0, cov_sub_q1} + N[SUB_W:0] - 1'b1;
   wire [CEN_W-1:0] cov_cen_re;
   wire [CEN_W-1:0] cov_cen_im;
 
@@ -345,8 +340,8 @@ module ej_cov (
     end
   endfunction
 
-  assign cov_cen_re = center_scale(cov_cen_x_q2[EJ_SNAP_W-1:0]);
-  assign cov_cen_im = center_scale(cov_cen_x_q2[EJ_CPLX_W-1:EJ_SNAP_W]);
+  assign cov_cen_re = center_scale(cov_cen_x_q1[EJ_SNAP_W-1:0]);
+  assign cov_cen_im = center_scale(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W]);
 
   // center channel and window feed
   always @* begin
@@ -366,11 +361,11 @@ module ej_cov (
   always @* begin
     cov_y_next = {N * YC_W{1'b0}};
     for (i = 0; i < PAIRS; i = i + 1) begin
-      cov_lo = cov_win_q3[i*EJ_CPLX_W+:EJ_CPLX_W];
+      cov_lo = cov_win_q2[i*EJ_CPLX_W+:EJ_CPLX_W];
       cov_hi = {EJ_CPLX_W{1'b0}};
       for (j = 0; j < N; j = j + 1) begin
         if (cov_m == i[EJ_M_W-1:0] + j[EJ_M_W-1:0] + 1'b1) begin
-          cov_hi = cov_win_q3[j*EJ_CPLX_W+:EJ_CPLX_W];
+          cov_hi = cov_win_q2[j*EJ_CPLX_W+:EJ_CPLX_W];
         end
       end
       cov_y_next[2*i*YC_W+:YC_W] = {
@@ -382,7 +377,7 @@ module ej_cov (
         diff_part(cov_lo[EJ_CPLX_W-1:EJ_SNAP_W], cov_hi[EJ_CPLX_W-1:EJ_SNAP_W])
       };
       if (cov_odd && cov_half == i[EJ_M_W-2:0]) begin
-        cov_y_next[2*i*YC_W+:YC_W] = cov_cen_q3;
+        cov_y_next[2*i*YC_W+:YC_W] = cov_cen_q2;
       end
     end
   end
@@ -396,7 +391,7 @@ module ej_cov (
     cov_req_b2_d = {EJ_LANES * EJ_LANE_B_W{1'b0}};
     cov_req_b3_d = {EJ_LANES * EJ_LANE_B_W{1'b0}};
     for (i = 0; i < EJ_LANES; i = i + 1) begin
-      cov_lane_slot = cov_desc_q3[i*SLOT_W+:SLOT_W];
+      cov_lane_slot = cov_desc_q2[i*SLOT_W+:SLOT_W];
       cov_pick_a = {YC_W{1'b0}};
       cov_pick_b = {2 * YC_W{1'b0}};
       for (j = 0; j < N; j = j + 1) begin
@@ -409,7 +404,7 @@ module ej_cov (
           cov_pick_b = cov_y_next[2*j*YC_W+:2*YC_W];
         end
       end
-      if (cov_valid_q3 && cov_lane_slot[SLOT_W-1]) begin
+      if (cov_valid_q2 && cov_lane_slot[SLOT_W-1]) begin
         cov_req_a0_d[i*EJ_LANE_A_W+:EJ_LANE_A_W] = sext_a(cov_pick_a[EJ_Y_W-1:0]);
         cov_req_a1_d[i*EJ_LANE_A_W+:EJ_LANE_A_W] = sext_a(cov_pick_a[YC_W-1:EJ_Y_W]);
         cov_req_b0_d[i*EJ_LANE_B_W+:EJ_LANE_B_W] = sext_b(cov_pick_b[EJ_Y_W-1:0]);
@@ -484,9 +479,6 @@ module ej_cov (
       cov_valid_q2 <= 1'b0;
       cov_first_q2 <= 1'b0;
       cov_last_q2  <= 1'b0;
-      cov_valid_q3 <= 1'b0;
-      cov_first_q3 <= 1'b0;
-      cov_last_q3  <= 1'b0;
     end else begin
       cov_valid_q1 <= cov_seq_active_q;
       cov_first_q1 <= cov_seq_sub_q == {SUB_W{1'b0}};
@@ -494,27 +486,21 @@ module ej_cov (
       cov_valid_q2 <= cov_valid_q1;
       cov_first_q2 <= cov_first_q1;
       cov_last_q2  <= cov_last_q1;
-      cov_valid_q3 <= cov_valid_q2;
-      cov_first_q3 <= cov_first_q2;
-      cov_last_q3  <= cov_last_q2;
     end
   end
 
   always @(posedge clk) begin
     cov_sub_q1   <= cov_seq_sub_q;
     cov_desc_q1  <= cov_seq_desc_q;
+    cov_cen_x_q1 <= cov_cen_pick;
 
-    cov_sub_q2   <= cov_sub_q1;
     cov_desc_q2  <= cov_desc_q1;
-    cov_cen_x_q2 <= cov_cen_pick;
-
-    cov_desc_q3  <= cov_desc_q2;
-    cov_cen_q3   <= {cov_cen_im[16+:EJ_Y_W], cov_cen_re[16+:EJ_Y_W]};
+    cov_cen_q2   <= {cov_cen_im[16+:EJ_Y_W], cov_cen_re[16+:EJ_Y_W]};
     // the window slides one channel a subarray and reloads at each group
-    if (cov_first_q2) begin
-      cov_win_q3 <= prep_snap_i[N*EJ_CPLX_W-1:0];
+    if (cov_first_q1) begin
+      cov_win_q2 <= prep_snap_i[N*EJ_CPLX_W-1:0];
     end else begin
-      cov_win_q3 <= {cov_win_feed, cov_win_q3[N*EJ_CPLX_W-1:EJ_CPLX_W]};
+      cov_win_q2 <= {cov_win_feed, cov_win_q2[N*EJ_CPLX_W-1:EJ_CPLX_W]};
     end
   end
 
@@ -524,9 +510,9 @@ module ej_cov (
       cov_req_first_q <= 1'b0;
       cov_req_last_q  <= 1'b0;
     end else begin
-      cov_req_valid_q <= cov_valid_q3;
-      cov_req_first_q <= cov_valid_q3 & cov_first_q3;
-      cov_req_last_q  <= cov_valid_q3 & cov_last_q3;
+      cov_req_valid_q <= cov_valid_q2;
+      cov_req_first_q <= cov_valid_q2 & cov_first_q2;
+      cov_req_last_q  <= cov_valid_q2 & cov_last_q2;
     end
   end
 
@@ -825,7 +811,7 @@ module ej_cov (
   };
 
   // completion
-  wire cov_pipe_busy = cov_valid_q1 | cov_valid_q2 | cov_valid_q3 | cov_req_valid_q |
+  wire cov_pipe_busy = cov_valid_q1 | cov_valid_q2 | cov_req_valid_q |
       (cov_flight_q != {FLIGHT_W{1'b0}});
   wire cov_wr_busy = cov_wr_active_q | cov_scale_busy;
   wire cov_quiet = ~cov_start_q & ~cov_seq_active_q & ~cov_pipe_busy & ~cov_wr_busy;
