@@ -178,24 +178,9 @@ module ej_cov (
   reg cov_valid_q2;
   reg cov_first_q2;
   reg cov_last_q2;
-  reg [SUB_W-1:0] cov_sub_q2;
   reg [DESC_W-1:0] cov_desc_q2;
-  reg [2*CEN_W-1:0] cov_cen_a_q2;
-  reg [2*CEN_W-1:0] cov_cen_b_q2;
-  reg [2*CEN_W-1:0] cov_cen_c_q2;
-  reg [2*CEN_W-1:0] cov_cen_d_q2;
-  reg cov_valid_q3;
-  reg cov_first_q3;
-  reg cov_last_q3;
-  reg [DESC_W-1:0] cov_desc_q3;
-  reg [2*CEN_W-1:0] cov_cen_a_q3;
-  reg [2*CEN_W-1:0] cov_cen_b_q3;
-  reg [N*EJ_CPLX_W-1:0] cov_win_q3;
-  reg cov_valid_q4;
-  reg cov_first_q4;
-  reg cov_last_q4;
-  reg [DESC_W-1:0] cov_desc_q4;
-  reg [N*YC_W-1:0] cov_y_q4;
+  reg [YC_W-1:0] cov_cen_q2;
+  reg [N*EJ_CPLX_W-1:0] cov_win_q2;
 
   // lane request
   reg cov_req_valid_q;
@@ -224,9 +209,9 @@ module ej_cov (
   reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b3_d;
 
   wire [SUB_W-1:0] cov_cen_idx = cov_seq_sub_q + {1'b0, cov_half};
-  wire [SUB_W:0] cov_feed_idx = {1'b0, cov_sub_q2} + N[SUB_W:0] - 1'b1;
-  wire [CEN_W-1:0] cov_cen_re = cov_cen_a_q3[CEN_W-1:0] + cov_cen_b_q3[CEN_W-1:0];
-  wire [CEN_W-1:0] cov_cen_im = cov_cen_a_q3[2*CEN_W-1:CEN_W] + cov_cen_b_q3[2*CEN_W-1:CEN_W];
+  wire [SUB_W:0] cov_feed_idx = {1'b0, cov_sub_q1} + N[SUB_W:0] - 1'b1;
+  wire [CEN_W-1:0] cov_cen_re;
+  wire [CEN_W-1:0] cov_cen_im;
 
   // slot order: the diagonal slot of every row, then the rest of each row
   function [SLOT_ST_W-1:0] slot_next;
@@ -265,28 +250,63 @@ module ej_cov (
     end
   endfunction
 
-  // sqrt 2 as 92682 / 2^16 in shifted copies, with the rounding constant of rnd(x, 16)
-  function [2*CEN_W-1:0] cen_terms;
-    input [EJ_SNAP_W-1:0] part;
-    input [1:0] pick;
-    reg [CEN_W-1:0] wide;
+  function [CEN_W-1:0] csa_sum;
+    input [CEN_W-1:0] a;
+    input [CEN_W-1:0] b;
+    input [CEN_W-1:0] c;
     begin
-      wide = sext_part(part);
-      case (pick)
-        2'd0: cen_terms = {wide << 14, wide << 16};
-        2'd1: cen_terms = {wide << 11, wide << 13};
-        2'd2: cen_terms = {wide << 3, wide << 9};
-        default: begin
-          cen_terms = {{(CEN_W - 16) {1'b0}}, 16'h8000 - {15'd0, part[EJ_SNAP_W-1]}, wide << 1};
-        end
-      endcase
+      csa_sum = a ^ b ^ c;
     end
   endfunction
 
-  function [CEN_W-1:0] pair_sum;
-    input [2*CEN_W-1:0] terms;
+  function [CEN_W-1:0] csa_carry;
+    input [CEN_W-1:0] a;
+    input [CEN_W-1:0] b;
+    input [CEN_W-1:0] c;
     begin
-      pair_sum = terms[CEN_W-1:0] + terms[2*CEN_W-1:CEN_W];
+      csa_carry = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+  endfunction
+
+  // sqrt 2 as 92682 / 2^16 in shifted copies with the rounding constant of
+  // rnd(x, 16), reduced in a carry-save tree so that one carry chain remains
+  function [CEN_W-1:0] center_scale;
+    input [EJ_SNAP_W-1:0] part;
+    reg [CEN_W-1:0] wide;
+    reg [CEN_W-1:0] round;
+    reg [CEN_W-1:0] sum1;
+    reg [CEN_W-1:0] carry1;
+    reg [CEN_W-1:0] sum2;
+    reg [CEN_W-1:0] carry2;
+    reg [CEN_W-1:0] sum3;
+    reg [CEN_W-1:0] carry3;
+    reg [CEN_W-1:0] sum4;
+    reg [CEN_W-1:0] carry4;
+    reg [CEN_W-1:0] sum5;
+    reg [CEN_W-1:0] carry5;
+    reg [CEN_W-1:0] sum6;
+    reg [CEN_W-1:0] carry6;
+    begin
+      wide = sext_part(part);
+      round = {{(CEN_W - 16) {1'b0}}, 16'h8000 - {15'd0, part[EJ_SNAP_W-1]}};
+
+      sum1 = csa_sum(wide << 16, wide << 14, wide << 13);
+      carry1 = csa_carry(wide << 16, wide << 14, wide << 13);
+      sum2 = csa_sum(wide << 11, wide << 9, wide << 3);
+      carry2 = csa_carry(wide << 11, wide << 9, wide << 3);
+
+      sum3 = csa_sum(sum1, carry1, sum2);
+      carry3 = csa_carry(sum1, carry1, sum2);
+      sum4 = csa_sum(carry2, wide << 1, round);
+      carry4 = csa_carry(carry2, wide << 1, round);
+
+      sum5 = csa_sum(sum3, carry3, sum4);
+      carry5 = csa_carry(sum3, carry3, sum4);
+
+      sum6 = csa_sum(sum5, carry5, carry4);
+      carry6 = csa_carry(sum5, carry5, carry4);
+
+      center_scale = sum6 + carry6;
     end
   endfunction
 
@@ -320,6 +340,9 @@ module ej_cov (
     end
   endfunction
 
+  assign cov_cen_re = center_scale(cov_cen_x_q1[EJ_SNAP_W-1:0]);
+  assign cov_cen_im = center_scale(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W]);
+
   // center channel and window feed
   always @* begin
     cov_cen_pick = {EJ_CPLX_W{1'b0}};
@@ -338,11 +361,11 @@ module ej_cov (
   always @* begin
     cov_y_next = {N * YC_W{1'b0}};
     for (i = 0; i < PAIRS; i = i + 1) begin
-      cov_lo = cov_win_q3[i*EJ_CPLX_W+:EJ_CPLX_W];
+      cov_lo = cov_win_q2[i*EJ_CPLX_W+:EJ_CPLX_W];
       cov_hi = {EJ_CPLX_W{1'b0}};
       for (j = 0; j < N; j = j + 1) begin
         if (cov_m == i[EJ_M_W-1:0] + j[EJ_M_W-1:0] + 1'b1) begin
-          cov_hi = cov_win_q3[j*EJ_CPLX_W+:EJ_CPLX_W];
+          cov_hi = cov_win_q2[j*EJ_CPLX_W+:EJ_CPLX_W];
         end
       end
       cov_y_next[2*i*YC_W+:YC_W] = {
@@ -354,7 +377,7 @@ module ej_cov (
         diff_part(cov_lo[EJ_CPLX_W-1:EJ_SNAP_W], cov_hi[EJ_CPLX_W-1:EJ_SNAP_W])
       };
       if (cov_odd && cov_half == i[EJ_M_W-2:0]) begin
-        cov_y_next[2*i*YC_W+:YC_W] = {cov_cen_im[16+:EJ_Y_W], cov_cen_re[16+:EJ_Y_W]};
+        cov_y_next[2*i*YC_W+:YC_W] = cov_cen_q2;
       end
     end
   end
@@ -368,20 +391,20 @@ module ej_cov (
     cov_req_b2_d = {EJ_LANES * EJ_LANE_B_W{1'b0}};
     cov_req_b3_d = {EJ_LANES * EJ_LANE_B_W{1'b0}};
     for (i = 0; i < EJ_LANES; i = i + 1) begin
-      cov_lane_slot = cov_desc_q4[i*SLOT_W+:SLOT_W];
+      cov_lane_slot = cov_desc_q2[i*SLOT_W+:SLOT_W];
       cov_pick_a = {YC_W{1'b0}};
       cov_pick_b = {2 * YC_W{1'b0}};
       for (j = 0; j < N; j = j + 1) begin
         if (cov_lane_slot[PAIR_W+:EJ_IDX_W] == j[EJ_IDX_W-1:0]) begin
-          cov_pick_a = cov_y_q4[j*YC_W+:YC_W];
+          cov_pick_a = cov_y_next[j*YC_W+:YC_W];
         end
       end
       for (j = 0; j < PAIRS; j = j + 1) begin
         if (cov_lane_slot[PAIR_W-1:0] == j[PAIR_W-1:0]) begin
-          cov_pick_b = cov_y_q4[2*j*YC_W+:2*YC_W];
+          cov_pick_b = cov_y_next[2*j*YC_W+:2*YC_W];
         end
       end
-      if (cov_valid_q4 && cov_lane_slot[SLOT_W-1]) begin
+      if (cov_valid_q2 && cov_lane_slot[SLOT_W-1]) begin
         cov_req_a0_d[i*EJ_LANE_A_W+:EJ_LANE_A_W] = sext_a(cov_pick_a[EJ_Y_W-1:0]);
         cov_req_a1_d[i*EJ_LANE_A_W+:EJ_LANE_A_W] = sext_a(cov_pick_a[YC_W-1:EJ_Y_W]);
         cov_req_b0_d[i*EJ_LANE_B_W+:EJ_LANE_B_W] = sext_b(cov_pick_b[EJ_Y_W-1:0]);
@@ -393,20 +416,24 @@ module ej_cov (
   end
 
   // descriptor fill
+  always @(posedge clk) begin
+    if (cov_next_fill) begin
+      for (i = 0; i < EJ_LANES; i = i + 1) begin
+        if (cov_next_lane_q == i[1:0]) begin
+          cov_next_desc_q[i*SLOT_W+:SLOT_W] <= {cov_slot_valid, cov_slot_row, cov_slot_pair};
+        end
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cov_next_desc_q  <= {DESC_W{1'b0}};
       cov_next_lane_q  <= 2'd0;
       cov_next_ready_q <= 1'b0;
     end else if (cov_start_q || cov_group_go) begin
       cov_next_lane_q  <= 2'd0;
       cov_next_ready_q <= 1'b0;
     end else if (cov_next_fill) begin
-      for (i = 0; i < EJ_LANES; i = i + 1) begin
-        if (cov_next_lane_q == i[1:0]) begin
-          cov_next_desc_q[i*SLOT_W+:SLOT_W] <= {cov_slot_valid, cov_slot_row, cov_slot_pair};
-        end
-      end
       cov_next_lane_q <= cov_next_lane_q + 1'b1;
       if (cov_next_lane_q == 2'd3) begin
         cov_next_ready_q <= 1'b1;
@@ -415,11 +442,16 @@ module ej_cov (
   end
 
   // subarray sequence of the current group
+  always @(posedge clk) begin
+    if (cov_group_go) begin
+      cov_seq_desc_q <= cov_next_desc_q;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cov_seq_active_q <= 1'b0;
       cov_seq_sub_q <= {SUB_W{1'b0}};
-      cov_seq_desc_q <= {DESC_W{1'b0}};
       cov_groups_q <= {GROUP_W{1'b0}};
     end else if (cov_start_q) begin
       cov_seq_active_q <= 1'b0;
@@ -428,7 +460,6 @@ module ej_cov (
     end else if (cov_group_go) begin
       cov_seq_active_q <= 1'b1;
       cov_seq_sub_q <= {SUB_W{1'b0}};
-      cov_seq_desc_q <= cov_next_desc_q;
       cov_groups_q <= cov_groups_q + 1'b1;
     end else if (cov_seq_active_q) begin
       if (cov_seq_last) begin
@@ -448,12 +479,6 @@ module ej_cov (
       cov_valid_q2 <= 1'b0;
       cov_first_q2 <= 1'b0;
       cov_last_q2  <= 1'b0;
-      cov_valid_q3 <= 1'b0;
-      cov_first_q3 <= 1'b0;
-      cov_last_q3  <= 1'b0;
-      cov_valid_q4 <= 1'b0;
-      cov_first_q4 <= 1'b0;
-      cov_last_q4  <= 1'b0;
     end else begin
       cov_valid_q1 <= cov_seq_active_q;
       cov_first_q1 <= cov_seq_sub_q == {SUB_W{1'b0}};
@@ -461,57 +486,22 @@ module ej_cov (
       cov_valid_q2 <= cov_valid_q1;
       cov_first_q2 <= cov_first_q1;
       cov_last_q2  <= cov_last_q1;
-      cov_valid_q3 <= cov_valid_q2;
-      cov_first_q3 <= cov_first_q2;
-      cov_last_q3  <= cov_last_q2;
-      cov_valid_q4 <= cov_valid_q3;
-      cov_first_q4 <= cov_first_q3;
-      cov_last_q4  <= cov_last_q3;
     end
   end
 
   always @(posedge clk) begin
-    cov_sub_q1 <= cov_seq_sub_q;
-    cov_desc_q1 <= cov_seq_desc_q;
+    cov_sub_q1   <= cov_seq_sub_q;
+    cov_desc_q1  <= cov_seq_desc_q;
     cov_cen_x_q1 <= cov_cen_pick;
 
-    cov_sub_q2 <= cov_sub_q1;
-    cov_desc_q2 <= cov_desc_q1;
-    cov_cen_a_q2 <= {
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W], 2'd0)),
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_SNAP_W-1:0], 2'd0))
-    };
-    cov_cen_b_q2 <= {
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W], 2'd1)),
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_SNAP_W-1:0], 2'd1))
-    };
-    cov_cen_c_q2 <= {
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W], 2'd2)),
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_SNAP_W-1:0], 2'd2))
-    };
-    cov_cen_d_q2 <= {
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W], 2'd3)),
-      pair_sum(cen_terms(cov_cen_x_q1[EJ_SNAP_W-1:0], 2'd3))
-    };
-
-    cov_desc_q3 <= cov_desc_q2;
-    cov_cen_a_q3 <= {
-      cov_cen_a_q2[2*CEN_W-1:CEN_W] + cov_cen_b_q2[2*CEN_W-1:CEN_W],
-      cov_cen_a_q2[CEN_W-1:0] + cov_cen_b_q2[CEN_W-1:0]
-    };
-    cov_cen_b_q3 <= {
-      cov_cen_c_q2[2*CEN_W-1:CEN_W] + cov_cen_d_q2[2*CEN_W-1:CEN_W],
-      cov_cen_c_q2[CEN_W-1:0] + cov_cen_d_q2[CEN_W-1:0]
-    };
+    cov_desc_q2  <= cov_desc_q1;
+    cov_cen_q2   <= {cov_cen_im[16+:EJ_Y_W], cov_cen_re[16+:EJ_Y_W]};
     // the window slides one channel a subarray and reloads at each group
-    if (cov_valid_q2 && cov_first_q2) begin
-      cov_win_q3 <= prep_snap_i[N*EJ_CPLX_W-1:0];
-    end else if (cov_valid_q2) begin
-      cov_win_q3 <= {cov_win_feed, cov_win_q3[N*EJ_CPLX_W-1:EJ_CPLX_W]};
+    if (cov_first_q1) begin
+      cov_win_q2 <= prep_snap_i[N*EJ_CPLX_W-1:0];
+    end else begin
+      cov_win_q2 <= {cov_win_feed, cov_win_q2[N*EJ_CPLX_W-1:EJ_CPLX_W]};
     end
-
-    cov_desc_q4 <= cov_desc_q3;
-    cov_y_q4 <= cov_y_next;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -519,23 +509,21 @@ module ej_cov (
       cov_req_valid_q <= 1'b0;
       cov_req_first_q <= 1'b0;
       cov_req_last_q  <= 1'b0;
-      cov_req_a0_q    <= {EJ_LANES * EJ_LANE_A_W{1'b0}};
-      cov_req_a1_q    <= {EJ_LANES * EJ_LANE_A_W{1'b0}};
-      cov_req_b0_q    <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
-      cov_req_b1_q    <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
-      cov_req_b2_q    <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
-      cov_req_b3_q    <= {EJ_LANES * EJ_LANE_B_W{1'b0}};
     end else begin
-      cov_req_valid_q <= cov_valid_q4;
-      cov_req_first_q <= cov_valid_q4 & cov_first_q4;
-      cov_req_last_q  <= cov_valid_q4 & cov_last_q4;
-      cov_req_a0_q    <= cov_req_a0_d;
-      cov_req_a1_q    <= cov_req_a1_d;
-      cov_req_b0_q    <= cov_req_b0_d;
-      cov_req_b1_q    <= cov_req_b1_d;
-      cov_req_b2_q    <= cov_req_b2_d;
-      cov_req_b3_q    <= cov_req_b3_d;
+      cov_req_valid_q <= cov_valid_q2;
+      cov_req_first_q <= cov_valid_q2 & cov_first_q2;
+      cov_req_last_q  <= cov_valid_q2 & cov_last_q2;
     end
+  end
+
+  // operands are zero outside a request, so they are clean one cycle into reset
+  always @(posedge clk) begin
+    cov_req_a0_q <= cov_req_a0_d;
+    cov_req_a1_q <= cov_req_a1_d;
+    cov_req_b0_q <= cov_req_b0_d;
+    cov_req_b1_q <= cov_req_b1_d;
+    cov_req_b2_q <= cov_req_b2_d;
+    cov_req_b3_q <= cov_req_b3_d;
   end
 
   assign cov_rot_valid_o = cov_req_valid_q;
@@ -560,6 +548,12 @@ module ej_cov (
   reg [GROUP_W-1:0] cov_captured_q;
   wire cov_pop;
   wire [FIFO_W-1:0] cov_fifo_rd_data;
+  reg cov_v_done_q;
+
+  wire cov_hold;
+  wire cov_release;
+  wire cov_buf_rd_en = cov_pop | cov_hold;
+  wire [FIFO_AW-1:0] cov_buf_rd_addr = cov_fifo_rptr_q - {{(FIFO_AW - 1) {1'b0}}, cov_hold};
 
   ej_ram_1r1w #(
       .DEPTH (FIFO_DEPTH),
@@ -567,8 +561,8 @@ module ej_cov (
       .ADDR_W(FIFO_AW)
   ) u_group_buf (
       .clk(clk),
-      .rd_en_i(cov_pop),
-      .rd_addr_i(cov_fifo_rptr_q),
+      .rd_en_i(cov_buf_rd_en),
+      .rd_addr_i(cov_buf_rd_addr),
       .rd_data_o(cov_fifo_rd_data),
       .wr_en_i(cov_capture),
       .wr_addr_i(cov_fifo_wptr_q),
@@ -597,7 +591,7 @@ module ej_cov (
       cov_fifo_cnt_q <= cov_fifo_cnt_q + {{(FILL_W - 1) {1'b0}}, cov_capture} -
           {{(FILL_W - 1) {1'b0}}, cov_pop};
       cov_reserved_q <= cov_reserved_q + {{(FILL_W - 1) {1'b0}}, cov_group_go} -
-          {{(FILL_W - 1) {1'b0}}, cov_pop};
+          {{(FILL_W - 1) {1'b0}}, cov_release};
       if (cov_capture) begin
         cov_fifo_wptr_q <= cov_fifo_wptr_q + 1'b1;
         cov_captured_q  <= cov_captured_q + 1'b1;
@@ -638,20 +632,20 @@ module ej_cov (
   reg [GROUP_W-1:0] cov_written_q;
   reg [SLOT_ST_W-1:0] cov_write_slot_q;
   reg [EJ_ACC_W-1:0] cov_wr_pick;
-  reg cov_wa_valid_q;
-  reg cov_wa_odd_q;
-  reg cov_wa_diag_q;
-  reg cov_wa_live_q;
-  reg cov_wa_slot_q;
-  reg [EJ_IDX_W-1:0] cov_wa_row_q;
-  reg [PAIR_W-1:0] cov_wa_pair_q;
-  reg [EJ_ACC_W-1:0] cov_wa_val_q;
 
-  wire cov_wr_free = ~cov_wr_active_q | (cov_wr_idx_q == 3'd7);
+  wire cov_wr_last = cov_wr_active_q & (cov_wr_idx_q == 3'd7);
+  wire cov_wr_free = ~cov_wr_active_q | cov_wr_last;
   wire cov_wr_step = cov_wr_active_q & cov_wr_idx_q[0];
   wire [EJ_IDX_W-1:0] cov_wr_col = {cov_wr_slot_pair, cov_wr_idx_q[0]};
 
-  assign cov_pop = cov_run & cov_exp_valid & ~cov_abort_q & cov_wr_free &
+  // the macro gives unknown data after a cycle without a read enable, so the
+  // word is read again in every cycle that takes one of its values, and its
+  // slot is given back to the issue side only after the last of them
+  assign cov_hold = cov_wr_active_q & ~cov_wr_last;
+  assign cov_release = cov_wr_last;
+
+  // V and A share the write port of a bank, so no A word leaves before the identity is written
+  assign cov_pop = cov_run & cov_exp_valid & cov_v_done_q & ~cov_abort_q & cov_wr_free &
       (cov_fifo_cnt_q != {FILL_W{1'b0}});
   assign cov_wr_slot_valid = ~cov_write_slot_q[SLOT_ST_W-1];
   assign cov_wr_slot_diag = cov_write_slot_q[SLOT_ST_W-2];
@@ -695,7 +689,7 @@ module ej_cov (
       cov_wr_idx_q <= 3'd0;
       cov_written_q <= {GROUP_W{1'b0}};
     end else begin
-      if (cov_wr_active_q && cov_wr_idx_q == 3'd7) begin
+      if (cov_wr_last) begin
         cov_written_q <= cov_written_q + 1'b1;
       end
       if (cov_pop) begin
@@ -708,27 +702,8 @@ module ej_cov (
     end
   end
 
-  always @(posedge clk) begin
-    cov_wa_row_q  <= cov_wr_slot_row;
-    cov_wa_pair_q <= cov_wr_slot_pair;
-    cov_wa_val_q  <= cov_wr_pick;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cov_wa_valid_q <= 1'b0;
-      cov_wa_odd_q   <= 1'b0;
-      cov_wa_diag_q  <= 1'b0;
-      cov_wa_live_q  <= 1'b0;
-      cov_wa_slot_q  <= 1'b0;
-    end else begin
-      cov_wa_valid_q <= cov_wr_active_q;
-      cov_wa_odd_q   <= cov_wr_idx_q[0];
-      cov_wa_diag_q  <= cov_wr_slot_diag && cov_wr_col == cov_wr_slot_row;
-      cov_wa_live_q  <= cov_wr_slot_valid && {1'b0, cov_wr_col} < cov_m;
-      cov_wa_slot_q  <= cov_wr_slot_valid;
-    end
-  end
+  wire cov_wr_diag = cov_wr_slot_diag && cov_wr_col == cov_wr_slot_row;
+  wire cov_wr_live = cov_wr_slot_valid && {1'b0, cov_wr_col} < cov_m;
 
   ej_cov_scale u_scale (
       .clk(clk),
@@ -739,14 +714,14 @@ module ej_cov (
       .cov_diag_valid_i(cov_cap_diag),
       .cov_diag_last_i(cov_cap_diag_last),
       .cov_diag_i(cov_diag_vals),
-      .cov_val_valid_i(cov_wa_valid_q),
-      .cov_val_odd_i(cov_wa_odd_q),
-      .cov_val_diag_i(cov_wa_diag_q),
-      .cov_val_live_i(cov_wa_live_q),
-      .cov_val_slot_i(cov_wa_slot_q),
-      .cov_val_row_i(cov_wa_row_q),
-      .cov_val_pair_i(cov_wa_pair_q),
-      .cov_val_i(cov_wa_val_q),
+      .cov_val_valid_i(cov_wr_active_q),
+      .cov_val_odd_i(cov_wr_idx_q[0]),
+      .cov_val_diag_i(cov_wr_diag),
+      .cov_val_live_i(cov_wr_live),
+      .cov_val_slot_i(cov_wr_slot_valid),
+      .cov_val_row_i(cov_wr_slot_row),
+      .cov_val_pair_i(cov_wr_slot_pair),
+      .cov_val_i(cov_wr_pick),
       .scale_exp_valid_o(cov_exp_valid),
       .scale_sh_o(cov_sh),
       .scale_zero_o(cov_zero),
@@ -762,13 +737,11 @@ module ej_cov (
 
   // V starts as the identity
   reg cov_v_active_q;
-  reg cov_v_done_q;
   reg [EJ_IDX_W-1:0] cov_v_row_q;
   reg cov_v_half_q;
   reg cov_v_wr_en_q;
   reg [EJ_IDX_W-1:0] cov_v_wr_line_q;
   reg cov_v_wr_half_q;
-  reg [EJ_BANKS*EJ_V_W-1:0] cov_v_wr_data_q;
   reg [EJ_BANKS*EJ_V_W-1:0] cov_v_data;
   wire cov_v_two_halves = cov_m > EJ_BANKS[EJ_M_W-1:0];
   wire cov_v_row_end = ~cov_v_two_halves | cov_v_half_q;
@@ -776,10 +749,15 @@ module ej_cov (
   always @* begin
     cov_v_data = {EJ_BANKS * EJ_V_W{1'b0}};
     for (i = 0; i < EJ_BANKS; i = i + 1) begin
-      if (cov_v_row_q == {cov_v_half_q, i[EJ_IDX_W-2:0]}) begin
+      if (cov_v_wr_line_q == {cov_v_wr_half_q, i[EJ_IDX_W-2:0]}) begin
         cov_v_data[i*EJ_V_W+:EJ_V_W] = V_ONE;
       end
     end
+  end
+
+  always @(posedge clk) begin
+    cov_v_wr_line_q <= cov_v_row_q;
+    cov_v_wr_half_q <= cov_v_half_q;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -789,14 +767,8 @@ module ej_cov (
       cov_v_row_q <= {EJ_IDX_W{1'b0}};
       cov_v_half_q <= 1'b0;
       cov_v_wr_en_q <= 1'b0;
-      cov_v_wr_line_q <= {EJ_IDX_W{1'b0}};
-      cov_v_wr_half_q <= 1'b0;
-      cov_v_wr_data_q <= {EJ_BANKS * EJ_V_W{1'b0}};
     end else begin
-      cov_v_wr_en_q   <= cov_v_active_q & cov_run;
-      cov_v_wr_line_q <= cov_v_row_q;
-      cov_v_wr_half_q <= cov_v_half_q;
-      cov_v_wr_data_q <= cov_v_data;
+      cov_v_wr_en_q <= cov_v_active_q & cov_run;
       if (cov_start_q) begin
         cov_v_active_q <= 1'b1;
         cov_v_done_q <= 1'b0;
@@ -823,7 +795,7 @@ module ej_cov (
   assign cov_ms_v_wr_line_o = cov_v_wr_line_q;
   assign cov_ms_v_wr_half_o = cov_v_wr_half_q;
   assign cov_ms_v_wr_mask_o = {EJ_BANKS{cov_v_wr_en_q}};
-  assign cov_ms_v_wr_data_o = cov_v_wr_data_q;
+  assign cov_ms_v_wr_data_o = cov_v_data;
 
   // sign bits and results of other operations that cov never reads
   wire cov_unused = ^{
@@ -839,9 +811,9 @@ module ej_cov (
   };
 
   // completion
-  wire cov_pipe_busy = cov_valid_q1 | cov_valid_q2 | cov_valid_q3 | cov_valid_q4 | cov_req_valid_q |
+  wire cov_pipe_busy = cov_valid_q1 | cov_valid_q2 | cov_req_valid_q |
       (cov_flight_q != {FLIGHT_W{1'b0}});
-  wire cov_wr_busy = cov_wr_active_q | cov_wa_valid_q | cov_scale_busy;
+  wire cov_wr_busy = cov_wr_active_q | cov_scale_busy;
   wire cov_quiet = ~cov_start_q & ~cov_seq_active_q & ~cov_pipe_busy & ~cov_wr_busy;
   wire cov_finish = cov_run & cov_quiet & cov_issue_done & cov_v_done_q & cov_exp_valid &
       (cov_fifo_cnt_q == {FILL_W{1'b0}}) & (cov_written_q == cov_groups_q);
@@ -849,11 +821,26 @@ module ej_cov (
   wire [EJ_EXP_W-1:0] cov_exp = cov_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] +
       {{(EJ_EXP_W - SH_W) {1'b0}}, cov_sh};
 
+  // context and loading field, read only while the job is held
+  always @(posedge clk) begin
+    if (cov_accept) begin
+      cov_ctx_q  <= prep_ctx_i;
+      cov_load_q <= reg_load_i;
+      if (cov_in_ok && jobq_abort_i) begin
+        cov_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
+      end
+    end else if (cov_stop) begin
+      cov_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
+    end else if (cov_finish) begin
+      cov_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] <= cov_zero ? {EJ_EXP_W{1'b0}} : cov_exp;
+      cov_ctx_q[EJ_X_TRACE_LSB+:EJ_X_TRACE_W] <= cov_a_trace;
+      cov_ctx_q[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL] <= cov_zero;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cov_state_q <= ST_IDLE;
-      cov_ctx_q   <= {EJ_CTX_W{1'b0}};
-      cov_load_q  <= {EJ_LOAD_W{1'b0}};
       cov_start_q <= 1'b0;
       cov_abort_q <= 1'b0;
       cov_live_q  <= 1'b0;
@@ -863,12 +850,7 @@ module ej_cov (
       case (cov_state_q)
         ST_IDLE: begin
           if (cov_accept) begin
-            cov_ctx_q   <= prep_ctx_i;
-            cov_load_q  <= reg_load_i;
             cov_abort_q <= 1'b0;
-            if (cov_in_ok && jobq_abort_i) begin
-              cov_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
-            end
             if (cov_in_ok && !jobq_abort_i) begin
               cov_state_q <= ST_RUN;
               cov_start_q <= 1'b1;
@@ -881,13 +863,7 @@ module ej_cov (
           if (cov_boundary && jobq_abort_i) begin
             cov_abort_q <= 1'b1;
           end
-          if (cov_stop) begin
-            cov_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
-            cov_state_q <= ST_OUT;
-          end else if (cov_finish) begin
-            cov_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] <= cov_zero ? {EJ_EXP_W{1'b0}} : cov_exp;
-            cov_ctx_q[EJ_X_TRACE_LSB+:EJ_X_TRACE_W] <= cov_a_trace;
-            cov_ctx_q[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL] <= cov_zero;
+          if (cov_stop || cov_finish) begin
             cov_state_q <= ST_OUT;
           end
         end
