@@ -90,6 +90,109 @@ testbenches alone and reports the points bound into ``ej_top`` as missed. The
 data of a failing test are merged if the run leaves any, and the target
 fails.
 
+Random traffic
+--------------
+
+``test-top-random-1`` to ``test-top-random-4`` run ``+test=random`` on seeds
+1 to 4. A run is twelve epochs. Each epoch starts with the engine disabled and
+idle, draws a new configuration, enables the engine and posts 8 to 24 jobs,
+while software consumes records, clears and sets ``ENABLE``, aborts and
+restarts after record write errors at random times. Two epochs of each run end
+in a reset in mid-traffic, the others drain the rings and disable the engine.
+``+epochs=`` and ``+jobs=`` change the length of a run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Item
+     - Drawn values
+   * - Rings
+     - Urgent ring 2 to 8 slots, normal ring 2 to 12, result ring 2 to 5 in
+       three epochs of five and 6 to 32 otherwise, bases at random slot
+       offsets
+   * - Configuration
+     - ``STARVE_LIMIT`` 0, 1, 2, 3, 4 or 255, ``THRESH`` 12 to 20, ``LOAD``
+       0 to 8, any ``AXI_ATTR``. The channel map is the identity, random,
+       shuffled within blocks of 4 or 8, or the identity with three random
+       entries. Each calibration set is unity, near unity or random.
+   * - Descriptor
+     - M 4 to 16, L from M to 32 (often M or 32), K 0 to min(4, M - 1),
+       every ``CALSET``, ``COUNT`` 1 to 512 (often 1 to 8 or 512), any
+       ``START``, and ``STEP`` up to the span limit, at the limit in one case
+       of four. An L that the channel map does not fit is redrawn in four
+       cases of five.
+   * - Snapshot
+     - A scenario snapshot, random data at a random scale, all zero or all
+       -32768. One in ten is placed across a 4 KB boundary.
+   * - Malformed
+     - One descriptor in four breaks one check, the kinds taken in turn: M
+       below 4, M above 16, L below M, L above 32, K, ``CALSET``, ``COUNT``
+       0, ``COUNT`` above 512, span, reserved byte, ``ADDR`` bits 3:0,
+       ``ADDR`` bits 63:40 and channel map.
+   * - Bus errors
+     - SLVERR or DECERR on one beat of one descriptor read in 16, on one
+       beat of one well-formed snapshot read in 12, and on up to two record
+       writes per epoch.
+   * - Waits
+     - Every AXI channel stalls in 0 to 80 % of cycles and write responses
+       are delayed by up to 24 cycles. The pattern changes within an epoch.
+   * - Software
+     - Doorbells after each descriptor or after a burst of up to six, in
+       either ring order. Records are consumed, all or some, after 20 to
+       2,500 cycles, or after 5,000 to 35,000 cycles in one case of seven,
+       so the result ring stays full for long stretches.
+   * - Control
+     - ``ENABLE`` cleared and set again, one or two aborts per epoch, resets
+       asserted at a random point within a cycle and held 2 to 5 cycles.
+
+A monitor on the ports follows the rings from the doorbell writes and the
+descriptor reads. Each descriptor read must be the next slot of its ring and
+must have been rung. The accepted job is queued with the record that the model
+gave when the descriptor was placed. Write responses take jobs from the queue
+in order, so a write error loses exactly one job, and every record that
+software reads is compared with the model in acceptance order. A job that was
+accepted before an abort, and whose record write address had not been issued
+when the abort was written, may end ABORTED with its tag instead, unless the
+model gives DESC_ERROR. Records written before a reset are compared, and jobs
+still in flight are dropped. The descriptor checks are also computed by the
+test, and the model must agree with them.
+
+The run also checks the following:
+
+* no descriptor read is issued after the cycle in which a write of ``ENABLE``
+  as 0 or of ``ABORT`` completes, or after a read of ``STATUS`` shows
+  ``STOPPED``, until ``ENABLE`` is written as 1,
+* ``ABORT_DONE`` is set only after every accepted job has its write response,
+  and ``CTRL`` and ``STATUS`` are clear then,
+* after a record write error, ``STATUS.STOPPED``, ``IRQ_STATUS.ERROR`` and
+  ``FAULT.INDEX`` are as specified, and the engine restarts when ``ENABLE``
+  is written as 0 and then as 1,
+* after each reset, an access whose setup phase is in the first cycle after
+  reset ends completes without ``pslverr``, returns or writes the right
+  value, and takes as many cycles as the same access later,
+* at the end of an epoch the engine is idle, the descriptor rings are empty
+  and ``RES_PROD`` matches the records written,
+* AxCACHE and AxPROT follow ``AXI_ATTR``.
+
+The ring choice rule of the interface specification is checked at every
+descriptor read, from the ring occupancy and the count of urgent jobs accepted
+in a row while the normal ring was not empty. The choice is made inside the
+engine some cycles before ARVALID rises, so the ports do not show whether a
+doorbell written just before a read was seen. A ring whose last doorbell
+completed within 16 cycles before ARVALID rose counts as possibly empty, the
+count of urgent jobs in a row is carried as a lower and an upper bound, and a
+read fails only when every reading breaks the rule. The summary gives the
+number of choices that were decided exactly.
+
+A run fails when 400,000 cycles pass without a descriptor read, a record write
+or a record taken by software while work is outstanding. It also fails when
+it saw no reset, abort, error of each transfer or malformed descriptor of each
+kind. Its summary lists the jobs, the records checked, lost and dropped, the
+aborts and resets, the errors per transfer and response, the malformed
+kinds, the M and L ranges of the computed records, the ring choices, and the
+cycles with the result ring full.
+
 Features
 --------
 

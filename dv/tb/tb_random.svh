@@ -1,3 +1,981 @@
+// random traffic, included in tb_top
+
+// a doorbell that lands this many cycles or fewer before a descriptor read
+// may or may not have been seen by the ring choice of that read
+localparam int TrafficChoiceWindow = 16;
+localparam longint unsigned TrafficStallLimit = 400_000;
+localparam int TrafficKinds = 13;
+localparam int TrafficPrintLimit = 8;
+
+typedef struct {
+  job_t job;
+  int unsigned seq;
+  bit abort_allowed;
+} traffic_entry_t;
+
+string traffic_kind_name[TrafficKinds] = '{
+    "M below 4",
+    "M above 16",
+    "L below M",
+    "L above 32",
+    "K too large",
+    "CALSET",
+    "COUNT 0",
+    "COUNT above 512",
+    "span",
+    "reserved byte",
+    "ADDR bits 3:0",
+    "ADDR bits 63:40",
+    "channel map"
+};
+
+bit traffic_on = 1'b0;
+bit traffic_trace = 1'b0;
+bit traffic_quiesce = 1'b0;
+bit traffic_producer_done = 1'b0;
+
+// jobs by ring slot, and the accepted jobs in acceptance order
+job_t traffic_slots[int];
+traffic_entry_t traffic_inflight[$];
+traffic_entry_t traffic_written[$];
+
+// ring state seen at the ports, urgent 0 and normal 1
+int unsigned traffic_visible[2];
+int unsigned traffic_accepted[2];
+int unsigned traffic_bell_index[2];
+int unsigned traffic_unrung[2];
+longint unsigned traffic_bell_cycle[2][$];
+int unsigned traffic_bell_total[2][$];
+
+// port monitor state
+int unsigned traffic_seq = 0;
+int unsigned traffic_aw_issued = 0;
+bit traffic_ar_waiting = 1'b0;
+bit traffic_aw_waiting = 1'b0;
+longint unsigned traffic_ar_rise = 0;
+bit traffic_r_desc[$];
+int unsigned traffic_res_prod = 0;
+longint unsigned traffic_progress = 0;
+
+// acceptance state implied by the register writes
+bit traffic_closed = 1'b1;
+longint unsigned traffic_closed_cycle = 0;
+bit traffic_aborting = 1'b0;
+bit traffic_enabled = 1'b0;
+bit traffic_stopped = 1'b0;
+
+// record write errors
+int unsigned traffic_write_errors = 0;
+int unsigned traffic_write_errors_handled = 0;
+bit traffic_error_flag = 1'b0;
+bit traffic_error_running = 1'b0;
+int unsigned traffic_fault_index = 0;
+
+// ring choice
+int unsigned traffic_limit = 0;
+int unsigned traffic_streak_min = 0;
+int unsigned traffic_streak_max = 0;
+int unsigned traffic_urgent_pct = 50;
+
+// statistics
+int unsigned traffic_posted[2];
+int unsigned traffic_accepted_total = 0;
+int unsigned traffic_checked = 0;
+int unsigned traffic_lost = 0;
+int unsigned traffic_dropped = 0;
+int unsigned traffic_aborts = 0;
+int unsigned traffic_aborted_records = 0;
+int unsigned traffic_resets = 0;
+int unsigned traffic_toggles = 0;
+int unsigned traffic_restarts = 0;
+int unsigned traffic_desc_errors[2];
+int unsigned traffic_snap_errors[2];
+int unsigned traffic_rec_errors[2];
+int unsigned traffic_kinds[TrafficKinds];
+int unsigned traffic_next_kind = 0;
+int unsigned traffic_choices = 0;
+int unsigned traffic_choices_exact = 0;
+int unsigned traffic_starved = 0;
+int unsigned traffic_urgent_first = 0;
+int unsigned traffic_printed = 0;
+longint unsigned traffic_full_cycles = 0;
+int unsigned traffic_number = 0;
+int traffic_m_low = 99;
+int traffic_m_high = 0;
+int traffic_l_low = 99;
+int traffic_l_high = 0;
+int unsigned traffic_odd_m = 0;
+int unsigned traffic_even_m = 0;
+
+// port monitor
+
+function automatic int unsigned traffic_seen_before(int ring, longint unsigned limit);
+  for (int i = traffic_bell_cycle[ring].size() - 1; i >= 0; i--)
+  if (traffic_bell_cycle[ring][i] < limit) return traffic_bell_total[ring][i];
+  return 0;
+endfunction
+
+// the ring choice rule, with each ring counted as surely or possibly not
+// empty depending on whether its last doorbell is older than the window
+function automatic void traffic_check_choice(int ring, longint unsigned issued);
+  longint unsigned early = (issued > TrafficChoiceWindow) ? issued - TrafficChoiceWindow : 0;
+  bit urgent_sure = traffic_seen_before(RingUrg, early) > traffic_accepted[RingUrg];
+  bit urgent_maybe = traffic_seen_before(RingUrg, issued) > traffic_accepted[RingUrg];
+  bit normal_sure = traffic_seen_before(RingNrm, early) > traffic_accepted[RingNrm];
+  bit normal_maybe = traffic_seen_before(RingNrm, issued) > traffic_accepted[RingNrm];
+  bit starve_sure = traffic_limit != 0 && normal_sure && traffic_streak_min >= traffic_limit;
+  bit starve_maybe = traffic_limit != 0 && normal_maybe && traffic_streak_max >= traffic_limit;
+
+  traffic_choices++;
+  if (urgent_sure == urgent_maybe && normal_sure == normal_maybe &&
+      traffic_streak_min == traffic_streak_max)
+    traffic_choices_exact++;
+
+  if (ring == RingUrg) begin
+    if (!urgent_maybe) fail("urgent descriptor read before its doorbell");
+    if (starve_sure)
+      fail($sformatf(
+           "urgent descriptor read after %0d urgent jobs in a row with the normal ring waiting, STARVE_LIMIT %0d",
+           traffic_streak_min,
+           traffic_limit
+           ));
+    if (normal_sure) traffic_urgent_first++;
+    if (normal_sure) begin
+      traffic_streak_min++;
+      traffic_streak_max++;
+    end else if (normal_maybe) begin
+      traffic_streak_min = 0;
+      traffic_streak_max++;
+    end else begin
+      traffic_streak_min = 0;
+      traffic_streak_max = 0;
+    end
+  end else begin
+    if (!normal_maybe) fail("normal descriptor read before its doorbell");
+    if (urgent_sure && !starve_maybe)
+      fail($sformatf(
+           "normal descriptor read with the urgent ring waiting, %0d urgent jobs in a row, STARVE_LIMIT %0d",
+           traffic_streak_max,
+           traffic_limit
+           ));
+    if (urgent_sure && starve_sure) traffic_starved++;
+    traffic_streak_min = 0;
+    traffic_streak_max = 0;
+  end
+endfunction
+
+function automatic void traffic_on_read(longint unsigned addr, longint unsigned issued);
+  int ring = -1;
+  int unsigned index;
+  traffic_entry_t entry;
+
+  for (int r = RingUrg; r <= RingNrm; r++)
+  if (ring_size[r] != 0 && addr >= ring_base[r] && addr < ring_base[r] + DescSlot * ring_size[r])
+    ring = r;
+  traffic_r_desc.push_back(ring >= 0);
+  if (ring < 0) return;
+
+  traffic_progress = cycle;
+  index = int'((addr - ring_base[ring]) / DescSlot);
+  if (traffic_closed && issued > traffic_closed_cycle)
+    fail($sformatf(
+         "descriptor read issued in cycle %0d, acceptance stopped in cycle %0d",
+         issued,
+         traffic_closed_cycle
+         ));
+  traffic_check_choice(ring, issued);
+  if (index != traffic_accepted[ring] % ring_size[ring])
+    fail($sformatf(
+         "%s ring slot %0d read, expected slot %0d",
+         (ring == RingUrg) ? "urgent" : "normal",
+         index,
+         traffic_accepted[ring] % ring_size[ring]
+         ));
+  traffic_accepted[ring]++;
+  traffic_accepted_total++;
+  if (!traffic_slots.exists(ring * 1024 + int'(index))) begin
+    fail($sformatf("descriptor read from an empty slot %0d", index));
+    return;
+  end
+  entry.job = traffic_slots[ring*1024+int'(index)];
+  if (traffic_trace) $display("[%0d] accepted %s", cycle, traffic_name(entry.job));
+  entry.seq = traffic_seq++;
+  entry.abort_allowed = traffic_aborting;
+  traffic_inflight.push_back(entry);
+endfunction
+
+function automatic void traffic_on_response(logic [1:0] resp);
+  traffic_entry_t entry;
+  traffic_progress = cycle;
+  if (traffic_inflight.size() == 0) begin
+    fail("record write with no accepted descriptor left");
+    return;
+  end
+  entry = traffic_inflight.pop_front();
+  if (traffic_trace)
+    $display("[%0d] record of tag %h written, response %0d", cycle, entry.job.tag, resp);
+  if (resp[1]) begin
+    traffic_write_errors++;
+    traffic_rec_errors[resp[0]]++;
+    traffic_lost++;
+    if (!traffic_error_flag) traffic_fault_index = traffic_res_prod;
+    traffic_error_flag = 1'b1;
+    traffic_error_running = traffic_enabled && !traffic_aborting;
+  end else begin
+    traffic_written.push_back(entry);
+    traffic_res_prod = ring_next(RingRes, traffic_res_prod);
+  end
+endfunction
+
+function automatic void traffic_close(longint unsigned at);
+  if (traffic_closed) return;
+  traffic_closed = 1'b1;
+  traffic_closed_cycle = at;
+endfunction
+
+function automatic void traffic_on_ctrl(logic [31:0] data);
+  if (traffic_trace) $display("[%0d] CTRL written %0h", cycle, data);
+  if (data[EJ_CTRL_ABORT]) begin
+    if (traffic_aborting) return;
+    traffic_aborting = 1'b1;
+    traffic_aborts++;
+    foreach (traffic_inflight[i])
+    if (traffic_inflight[i].seq >= traffic_aw_issued) traffic_inflight[i].abort_allowed = 1'b1;
+    traffic_close(cycle);
+  end else if (traffic_aborting) begin
+    return;
+  end else if (!data[EJ_CTRL_ENABLE]) begin
+    traffic_enabled = 1'b0;
+    traffic_stopped = 1'b0;
+    traffic_error_running = 1'b0;
+    traffic_close(cycle);
+  end else begin
+    traffic_enabled = 1'b1;
+    if (!traffic_stopped) traffic_closed = 1'b0;
+  end
+endfunction
+
+function automatic void traffic_on_bell(int ring, int unsigned prod);
+  int unsigned size = ring_size[ring];
+  if (size == 0) return;
+  traffic_visible[ring] += (prod + size - traffic_bell_index[ring]) % size;
+  traffic_bell_index[ring] = prod;
+  traffic_bell_cycle[ring].push_back(cycle);
+  traffic_bell_total[ring].push_back(traffic_visible[ring]);
+endfunction
+
+function automatic void traffic_on_apb();
+  if (pwrite && !pslverr) begin
+    case (paddr)
+      EJ_REG_URG_PROD: traffic_on_bell(RingUrg, int'(pwdata[9:0]));
+      EJ_REG_NRM_PROD: traffic_on_bell(RingNrm, int'(pwdata[9:0]));
+      EJ_REG_CTRL: traffic_on_ctrl(pwdata);
+      EJ_REG_IRQ_STATUS: if (pwdata[EJ_IRQ_ERROR]) traffic_error_flag = 1'b0;
+      default: ;
+    endcase
+  end
+  if (!pwrite && !pslverr) begin
+    if (paddr == EJ_REG_STATUS && prdata[EJ_STATUS_STOPPED]) begin
+      traffic_stopped = 1'b1;
+      traffic_close(cycle);
+    end
+    if (paddr == EJ_REG_IRQ_STATUS && prdata[EJ_IRQ_ABORT_DONE] && traffic_aborting) begin
+      traffic_aborting = 1'b0;
+      traffic_enabled = 1'b0;
+      traffic_error_running = 1'b0;
+    end
+  end
+endfunction
+
+// the order within a cycle matters: AW issue before an ABORT write, and an
+// ERROR clear before a write response of the same cycle
+always @(posedge clk) begin
+  if (traffic_on && rst_n) begin
+    if (awvalid && !traffic_aw_waiting) traffic_aw_issued++;
+    traffic_aw_waiting = awvalid && !awready;
+
+    if (arvalid && !traffic_ar_waiting) traffic_ar_rise = cycle;
+    if (arvalid && arready) traffic_on_read(longint'(araddr), traffic_ar_rise);
+    traffic_ar_waiting = arvalid && !arready;
+
+    if (rvalid && rready) begin
+      if (rresp[1]) begin
+        if (traffic_r_desc.size() != 0 && traffic_r_desc[0]) traffic_desc_errors[rresp[0]]++;
+        else traffic_snap_errors[rresp[0]]++;
+      end
+      if (rlast && traffic_r_desc.size() != 0) void'(traffic_r_desc.pop_front());
+    end
+
+    if (psel && penable && pready) traffic_on_apb();
+    if (bvalid && bready) traffic_on_response(bresp);
+    if (ring_size[RingRes] != 0 && traffic_written.size() + 1 >= ring_size[RingRes])
+      traffic_full_cycles++;
+  end
+end
+
+// descriptors
+
+function automatic int traffic_min(int a, int b);
+  return (a < b) ? a : b;
+endfunction
+
+function automatic int traffic_map_top(int l);
+  int top = 0;
+  for (int m = 0; m < l && m < 32; m++) if (cfg[CfgMap+m] > top) top = cfg[CfgMap+m];
+  return top;
+endfunction
+
+// malformed checks as a mask of kinds, from the descriptor bytes
+function automatic int unsigned traffic_checks(job_t job);
+  int unsigned mask = 0;
+  longint unsigned addr = 0;
+  int l = job.desc[12];
+  int m = job.desc[13];
+  int k = job.desc[14];
+  int calset = job.desc[15];
+  int step = {job.desc[19], job.desc[18]};
+  int count = {job.desc[21], job.desc[20]};
+  for (int i = 0; i < 8; i++) addr |= longint'(job.desc[i]) << (8 * i);
+  if (m < 4) mask |= 1 << 0;
+  if (m > 16) mask |= 1 << 1;
+  if (l < m) mask |= 1 << 2;
+  if (l > 32) mask |= 1 << 3;
+  if (k > traffic_min(4, m - 1)) mask |= 1 << 4;
+  if (calset > 3) mask |= 1 << 5;
+  if (count == 0) mask |= 1 << 6;
+  if (count > 512) mask |= 1 << 7;
+  if (count > 0 && longint'(count - 1) * longint'(step) >= 65536) mask |= 1 << 8;
+  for (int b = 22; b < 32; b++) if (job.desc[b] != 0) mask |= 1 << 9;
+  if (addr[3:0] != 0) mask |= 1 << 10;
+  if (addr[63:40] != 0) mask |= 1 << 11;
+  if (traffic_map_top(l) >= l) mask |= 1 << 12;
+  return mask;
+endfunction
+
+function automatic void traffic_fill_snap(ref job_t job);
+  int unsigned pick = tb_rand() % 100;
+  int shift = int'(tb_rand() % 16);
+  if (pick < 3) begin
+    foreach (job.snap[i]) job.snap[i] = 8'h00;
+  end else if (pick < 5) begin
+    for (int ch = 0; ch < 32; ch++) set_channel(job, ch, -32768, -32768);
+  end else if (pick < 45 && cases.size() != 0) begin
+    job.snap = cases[tb_rand()%cases.size()].snap;
+  end else begin
+    for (int ch = 0; ch < 32; ch++)
+    set_channel(job, ch, int'($signed(16'(tb_rand()))) >>> shift, int'($signed(16'(tb_rand())
+                )) >>> shift);
+  end
+endfunction
+
+function automatic void traffic_draw(ref job_t job);
+  int unsigned pick;
+  int k_max;
+  job.tag = (tb_rand() & 32'hFFF0_0000) | (traffic_number++ & 32'h000F_FFFF);
+  job.m = 4 + int'(tb_rand() % 13);
+  pick = tb_rand() % 10;
+  if (pick < 3) job.l = job.m;
+  else if (pick < 5) job.l = 32;
+  else job.l = job.m + int'(tb_rand() % (33 - job.m));
+  if (traffic_map_top(job.l) >= job.l && tb_rand() % 5 != 0) begin
+    int fits[$];
+    for (int l = job.m; l <= 32; l++) if (traffic_map_top(l) < l) fits.push_back(l);
+    job.l = fits[tb_rand()%fits.size()];
+  end
+  k_max = traffic_min(4, job.m - 1);
+  job.k = (tb_rand() % 3 == 0) ? 0 : int'(tb_rand() % (k_max + 1));
+  job.calset = int'(tb_rand() % 4);
+  pick = tb_rand() % 10;
+  if (pick < 2) job.count = 1 + int'(tb_rand() % 8);
+  else if (pick < 3) job.count = 512;
+  else job.count = 1 + int'(tb_rand() % 512);
+  job.start = int'($signed(16'(tb_rand())));
+  if (job.count == 1) job.step = int'(tb_rand() % 65536);
+  else begin
+    int top = 65535 / (job.count - 1);
+    job.step = (tb_rand() % 4 == 0) ? top : int'(tb_rand() % (top + 1));
+  end
+  traffic_fill_snap(job);
+
+  // room for 32 channels, so a descriptor broken later never spills into the
+  // next snapshot
+  if (tb_rand() % 10 == 0) begin
+    job.snap_addr = ((snap_next + 4160) & ~64'hFFF) - 16 * (1 + tb_rand() % 4);
+    snap_next = job.snap_addr + 160;
+  end else begin
+    job.snap_addr = alloc_snap(144);
+  end
+  job.desc_err = 1'b0;
+  job.snap_err = 1'b0;
+  job.raw_desc = 1'b0;
+endfunction
+
+// one descriptor check broken on purpose, the kinds taken in turn
+function automatic void traffic_break(ref job_t job);
+  int kind = int'(traffic_next_kind++ % TrafficKinds);
+  int fits[$];
+  if (kind == 12) begin
+    for (int l = job.m; l <= 32; l++) if (traffic_map_top(l) >= l) fits.push_back(l);
+    if (fits.size() == 0) kind = int'(tb_rand() % 12);
+  end
+  case (kind)
+    0: job.m = int'(tb_rand() % 4);
+    1: job.m = 17 + int'(tb_rand() % 239);
+    2: job.l = int'(tb_rand() % job.m);
+    3: job.l = 33 + int'(tb_rand() % 223);
+    4: job.k = traffic_min(4, job.m - 1) + 1 + int'(tb_rand() % 8);
+    5: job.calset = 4 + int'(tb_rand() % 252);
+    6: job.count = 0;
+    7: job.count = 513 + int'(tb_rand() % 65023);
+    8: begin
+      if (job.count < 3) job.count = 3 + int'(tb_rand() % 510);
+      job.step = 65535 / (job.count - 1) + 1 + int'(tb_rand() % 4);
+    end
+    9: begin
+      int unsigned offset = 22 + tb_rand() % 10;
+      pack_desc(job);
+      job.desc[offset] = byte'(1 + tb_rand() % 255);
+      job.raw_desc = 1'b1;
+    end
+    10: job.snap_addr += 1 + tb_rand() % 15;
+    11: job.snap_addr |= 64'h1 << (40 + tb_rand() % 24);
+    default: job.l = fits[tb_rand()%fits.size()];
+  endcase
+endfunction
+
+// posting and doorbells
+
+task automatic traffic_wait(input int unsigned count, input bit on_error);
+  for (int unsigned i = 0; i < count; i += 16) begin
+    if (traffic_quiesce) return;
+    if (on_error && traffic_write_errors != traffic_write_errors_handled) return;
+    repeat (16) @(posedge clk);
+  end
+endtask
+
+task automatic traffic_ring(input int ring);
+  if (traffic_unrung[ring] == 0) return;
+  doorbell(ring == RingUrg);
+  traffic_unrung[ring] = 0;
+endtask
+
+task automatic traffic_post(input int ring);
+  job_t job;
+  logic [31:0] cons;
+  int unsigned prod;
+  longint unsigned slot;
+  int unsigned beats;
+  int unsigned mask;
+  bit urgent = ring == RingUrg;
+
+  // never let undoorbelled descriptors fill the ring
+  if (traffic_unrung[ring] + 2 >= ring_size[ring]) traffic_ring(ring);
+  prod = urgent ? urg_prod : nrm_prod;
+  forever begin
+    reg_read(urgent ? EJ_REG_URG_CONS : EJ_REG_NRM_CONS, cons);
+    if (ring_next(ring, prod) != cons[9:0] || traffic_quiesce) break;
+    traffic_wait(64 + tb_rand() % 512, 1'b0);
+  end
+  if (traffic_quiesce) return;
+
+  traffic_draw(job);
+  if (tb_rand() % 4 == 0) traffic_break(job);
+  slot = slot_addr(ring, prod);
+  if (tb_rand() % 16 == 0) begin
+    job.desc_err = 1'b1;
+    u_mem.add_error(slot + 16 * (tb_rand() % 2), slot + 32,
+                    (tb_rand() % 2) ? EJ_AXI_RESP_SLVERR : EJ_AXI_RESP_DECERR, 1, 0, 1);
+  end
+  if (!job.desc_err && !job.raw_desc && tb_rand() % 12 == 0) begin
+    pack_desc(job);
+    if (traffic_checks(job) == 0) begin
+      beats = (4 * job.l + 15) / 16;
+      job.snap_err = 1'b1;
+      slot = job.snap_addr + 16 * (tb_rand() % beats);
+      u_mem.add_error(slot, slot + 16, (tb_rand() % 2) ? EJ_AXI_RESP_SLVERR : EJ_AXI_RESP_DECERR, 1,
+                      0, 1);
+    end
+  end
+  place_job(job, urgent);
+  if (!job.raw_desc) pack_desc(job);
+
+  // the model against the checks of the specification
+  mask = traffic_checks(job);
+  for (int kind = 0; kind < TrafficKinds; kind++) if (mask[kind]) traffic_kinds[kind]++;
+  if (!job.desc_err && (mask != 0) != (rec_code(job.expect_rec) == CodeMalformed))
+    fail($sformatf(
+         "tag %h: model code %0d, descriptor checks %h", job.tag, rec_code(job.expect_rec), mask));
+
+  traffic_slots[ring*1024+job.index] = job;
+  traffic_posted[ring]++;
+  traffic_unrung[ring]++;
+endtask
+
+task automatic traffic_producer(input int unsigned count);
+  int unsigned posted = 0;
+  while (posted < count && !traffic_quiesce) begin
+    int unsigned burst = 1 + tb_rand() % 6;
+    int unsigned pick = tb_rand() % 100;
+    traffic_wait((pick < 30) ? 0 : (pick < 80) ? tb_rand() % 3000 : tb_rand() % 20000, 1'b0);
+    for (int n = 0; n < burst && posted < count && !traffic_quiesce; n++) begin
+      int ring = (tb_rand() % 100 < traffic_urgent_pct) ? RingUrg : RingNrm;
+      traffic_post(ring);
+      posted++;
+      if (tb_rand() % 2 == 0) traffic_ring(ring);
+    end
+    if (traffic_quiesce) break;
+    if (tb_rand() % 2 == 0) begin
+      traffic_ring(RingUrg);
+      traffic_ring(RingNrm);
+    end else begin
+      traffic_ring(RingNrm);
+      traffic_ring(RingUrg);
+    end
+  end
+  traffic_producer_done = 1'b1;
+endtask
+
+// records
+
+function automatic bit traffic_drained();
+  return traffic_producer_done && traffic_unrung[RingUrg] == 0 && traffic_unrung[RingNrm] == 0 &&
+      traffic_accepted[RingUrg] == traffic_visible[RingUrg] &&
+      traffic_accepted[RingNrm] == traffic_visible[RingNrm] &&
+      traffic_inflight.size() == 0 && traffic_written.size() == 0;
+endfunction
+
+function automatic bit traffic_same(rec_t expected, rec_t seen);
+  foreach (expected[i]) if (expected[i] != seen[i]) return 1'b0;
+  return 1'b1;
+endfunction
+
+function automatic string traffic_name(job_t job);
+  string name;
+  string ring = "normal";
+  if (job.urgent) ring = "urgent";
+  name = $sformatf(
+      "tag %h %s slot %0d (M %0d L %0d K %0d CALSET %0d START %0d STEP %0d COUNT %0d, code %0d",
+      job.tag,
+      ring,
+      job.index,
+      job.m,
+      job.l,
+      job.k,
+      job.calset,
+      job.start,
+      job.step,
+      job.count,
+      rec_code(
+          job.expect_rec
+      )
+  );
+  if (job.desc_err) name = {name, ", descriptor error"};
+  if (job.snap_err) name = {name, ", snapshot error"};
+  return {name, ")"};
+endfunction
+
+function automatic void traffic_check(traffic_entry_t entry, rec_t seen);
+  job_t job = entry.job;
+  int code = rec_code(job.expect_rec);
+  rec_t expected = job.expect_rec;
+  string name = traffic_name(job);
+
+  traffic_checked++;
+  sb.checked++;
+  sb.codes[rec_code(seen)]++;
+  if (entry.abort_allowed && rec_code(seen) == CodeAborted && code != CodeDescError) begin
+    traffic_aborted_records++;
+    bare_record(expected, job.tag, CodeAborted);
+    name = {name, ", aborted"};
+  end
+  if (traffic_same(expected, seen)) begin
+    if (rec_code(seen) == CodeOk) begin
+      if (job.m < traffic_m_low) traffic_m_low = job.m;
+      if (job.m > traffic_m_high) traffic_m_high = job.m;
+      if (job.l < traffic_l_low) traffic_l_low = job.l;
+      if (job.l > traffic_l_high) traffic_l_high = job.l;
+      if (job.m % 2 != 0) traffic_odd_m++;
+      else traffic_even_m++;
+    end
+    return;
+  end
+  sb.mismatches++;
+  if (traffic_printed++ < TrafficPrintLimit) begin
+    $display("[%0d] record %0d", cycle, traffic_checked);
+    void'(sb.diff(name, expected, seen));
+  end
+endfunction
+
+task automatic traffic_take();
+  rec_t rec;
+  read_record(res_cons, rec);
+  if (traffic_written.size() == 0) fail("record in the result ring without an OKAY response");
+  else traffic_check(traffic_written.pop_front(), rec);
+  u_mem.fill(slot_addr(RingRes, res_cons), RecSlot, RecPoison);
+  res_cons = ring_next(RingRes, res_cons);
+  traffic_progress = cycle;
+endtask
+
+task automatic traffic_consumer();
+  logic [31:0] prod;
+  int unsigned ready;
+  int unsigned take;
+  while (!traffic_quiesce && !traffic_drained()) begin
+    int unsigned pick = tb_rand() % 100;
+    traffic_wait((pick < 15) ? 5000 + tb_rand() % 30000 : 20 + tb_rand() % 2500, 1'b0);
+    if (traffic_quiesce) break;
+    reg_read(EJ_REG_RES_PROD, prod);
+    ready = (prod[9:0] + ring_size[RingRes] - res_cons) % ring_size[RingRes];
+    if (ready == 0) continue;
+    take = (tb_rand() % 3 == 0) ? 1 + tb_rand() % ready : ready;
+    for (int n = 0; n < take; n++) traffic_take();
+    consume(res_cons, take);
+  end
+endtask
+
+// software control: ENABLE, ABORT, write error recovery, wait patterns
+
+task automatic traffic_abort();
+  logic [31:0] value;
+  reg_write(EJ_REG_CTRL, (32'h1 << EJ_CTRL_ENABLE) | (32'h1 << EJ_CTRL_ABORT));
+  do begin
+    traffic_wait(20 + tb_rand() % 60, 1'b0);
+    if (traffic_quiesce) return;
+    reg_read(EJ_REG_IRQ_STATUS, value);
+  end while (!value[EJ_IRQ_ABORT_DONE]);
+  if (traffic_inflight.size() != 0)
+    fail($sformatf(
+         "ABORT_DONE with %0d accepted jobs still without a record", traffic_inflight.size()));
+  reg_check(EJ_REG_CTRL, 32'h3, 0, "CTRL after an abort");
+  reg_check(EJ_REG_STATUS, 32'h3, 0, "STATUS after an abort");
+  reg_write(EJ_REG_IRQ_STATUS, 32'h1 << EJ_IRQ_ABORT_DONE);
+endtask
+
+task automatic traffic_recover();
+  logic [31:0] value;
+  bit running;
+  bit error_set;
+  idle_cycles(8);
+  running = traffic_error_running && traffic_enabled && !traffic_aborting;
+  error_set = traffic_error_flag;
+  traffic_write_errors_handled = traffic_write_errors;
+  traffic_restarts++;
+  if (running) begin
+    reg_read(EJ_REG_STATUS, value);
+    if (!value[EJ_STATUS_STOPPED]) fail("STATUS.STOPPED clear after a record write error");
+  end
+
+  // an error that came before the last ERROR clear was cleared with it
+  if (error_set)
+    reg_check(EJ_REG_IRQ_STATUS, 32'h1 << EJ_IRQ_ERROR, 32'h1 << EJ_IRQ_ERROR,
+              "IRQ_STATUS after a record write error");
+  reg_check(EJ_REG_FAULT, 32'h3FF, traffic_fault_index, "FAULT after a record write error");
+  reg_write(EJ_REG_IRQ_STATUS, 32'h1 << EJ_IRQ_ERROR);
+  reg_write(EJ_REG_CTRL, 0);
+  traffic_wait(tb_rand() % 2000, 1'b0);
+  if (!traffic_quiesce) reg_write(EJ_REG_CTRL, 32'h1 << EJ_CTRL_ENABLE);
+endtask
+
+task automatic traffic_control(input int unsigned abort_budget, input int unsigned error_budget);
+  while (!traffic_quiesce &&
+         (!traffic_drained() || traffic_write_errors != traffic_write_errors_handled)) begin
+    int unsigned pick;
+    traffic_wait(100 + tb_rand() % 5000, 1'b1);
+    if (traffic_quiesce) break;
+    if (traffic_write_errors != traffic_write_errors_handled) begin
+      traffic_recover();
+      continue;
+    end
+    if (traffic_drained()) break;
+    if (!traffic_enabled) begin
+      reg_write(EJ_REG_CTRL, 32'h1 << EJ_CTRL_ENABLE);
+      continue;
+    end
+    pick = tb_rand() % 100;
+    if (pick < 20) begin
+      reg_write(EJ_REG_CTRL, 0);
+      traffic_toggles++;
+    end else if (pick < 35 && abort_budget != 0) begin
+      abort_budget--;
+      traffic_abort();
+    end else if (pick < 50 && error_budget != 0) begin
+      int unsigned slot = (traffic_res_prod + tb_rand() % 2) % ring_size[RingRes];
+      error_budget--;
+      u_mem.add_error(slot_addr(RingRes, slot), slot_addr(RingRes, slot) + RecSlot,
+                      (tb_rand() % 2) ? EJ_AXI_RESP_SLVERR : EJ_AXI_RESP_DECERR, 0, 1, 1);
+    end else if (pick < 60) begin
+      u_mem.set_waits(tb_rand(), tb_rand() % 80, tb_rand() % 24);
+    end
+  end
+endtask
+
+task automatic traffic_watchdog();
+  while (!traffic_quiesce && !traffic_drained()) begin
+    repeat (1000) @(posedge clk);
+    if (cycle - traffic_progress > TrafficStallLimit) begin
+      fail($sformatf(
+           "no descriptor read, record write or record taken for %0d cycles: %0d urgent and %0d normal descriptors posted but not read, %0d jobs without a record, %0d records unread",
+           TrafficStallLimit,
+           traffic_visible[RingUrg] - traffic_accepted[RingUrg],
+           traffic_visible[RingNrm] - traffic_accepted[RingNrm],
+           traffic_inflight.size(),
+           traffic_written.size()
+           ));
+      traffic_summary();
+      finish_test();
+    end
+  end
+endtask
+
+task automatic traffic_reset_timer(input int unsigned delay);
+  traffic_wait(delay, 1'b0);
+  while (!traffic_quiesce && !traffic_drained() && traffic_inflight.size() == 0)
+    repeat (16) @(posedge clk);
+  traffic_quiesce = 1'b1;
+endtask
+
+// epochs
+
+function automatic void traffic_forget();
+  traffic_slots.delete();
+  for (int r = RingUrg; r <= RingNrm; r++) begin
+    traffic_visible[r] = 0;
+    traffic_accepted[r] = 0;
+    traffic_bell_index[r] = 0;
+    traffic_unrung[r] = 0;
+    traffic_bell_cycle[r].delete();
+    traffic_bell_total[r].delete();
+  end
+  traffic_res_prod = 0;
+endfunction
+
+function automatic void traffic_draw_cfg(ref cfg_t image);
+  int style = int'(tb_rand() % 4);
+  image = cfg;
+  image[CfgThresh] = 12 + int'(tb_rand() % 9);
+  image[CfgLoad] = (tb_rand() % 3 == 0) ? 0 : int'(tb_rand() % 9);
+  for (int m = 0; m < 32; m++) image[CfgMap+m] = m;
+  case (style)
+    1: for (int m = 0; m < 32; m++) image[CfgMap+m] = int'(tb_rand() % 32);
+    2: begin
+      int block = 4 << (tb_rand() % 2);
+      for (int m = 0; m < 32; m++) image[CfgMap+m] = (m / block) * block + int'(tb_rand() % block);
+    end
+    3: for (int n = 0; n < 3; n++) image[CfgMap+tb_rand()%32] = int'(tb_rand() % 32);
+    default: ;
+  endcase
+  for (int set = 0; set < 4; set++) begin
+    int kind = int'(tb_rand() % 3);
+    for (int ch = 0; ch < 32; ch++) begin
+      int re = 16384 + int'(tb_rand() % 4096) - 2048;
+      int im = int'(tb_rand() % 4096) - 2048;
+      if (kind == 0) image[CfgCal+32*set+ch] = CalUnity;
+      else if (kind == 1) image[CfgCal+32*set+ch] = int'({16'(im), 16'(re)});
+      else image[CfgCal+32*set+ch] = int'(tb_rand());
+    end
+  end
+endfunction
+
+task automatic traffic_configure();
+  cfg_t image;
+  int unsigned limits[7] = '{0, 0, 1, 2, 3, 4, 255};
+  logic [6:0] attr = 7'(tb_rand());
+
+  setup_ring(RingUrg, UrgBase + DescSlot * (tb_rand() % 64), 2 + tb_rand() % 7);
+  setup_ring(RingNrm, NrmBase + DescSlot * (tb_rand() % 64), 2 + tb_rand() % 11);
+  setup_ring(RingRes, ResBase + RecSlot * (tb_rand() % 32),
+             (tb_rand() % 5 < 3) ? 2 + tb_rand() % 4 : 6 + tb_rand() % 27);
+  traffic_forget();
+  traffic_limit = limits[tb_rand()%7];
+  reg_write(EJ_REG_STARVE_LIMIT, traffic_limit);
+  reg_write(EJ_REG_AXI_ATTR, 32'(attr));
+  attr_cache = attr[3:0];
+  attr_prot  = attr[6:4];
+  attr_check = 1'b1;
+  traffic_draw_cfg(image);
+  apply_cfg(image);
+  reg_write(EJ_REG_COAL_COUNT, tb_rand() % 8);
+  reg_write(EJ_REG_COAL_TIMEOUT, tb_rand() % 4096);
+  reg_write(EJ_REG_IRQ_ENABLE, tb_rand() % 8);
+  u_mem.clear_errors();
+  u_mem.set_waits(tb_rand(), (tb_rand() % 4) * 20, tb_rand() % 16);
+  traffic_urgent_pct = 20 + int'(tb_rand() % 60);
+endtask
+
+// the engine is idle and every ring empty at the end of an epoch
+task automatic traffic_settle();
+  logic [31:0] value;
+  reg_write(EJ_REG_CTRL, 0);
+  wait_idle(200_000);
+  reg_check(EJ_REG_STATUS, 32'h03FF_0007, 0, "STATUS at the end of an epoch");
+  reg_read(EJ_REG_URG_CONS, value);
+  if (value[9:0] != urg_prod) fail($sformatf("URG_CONS %0d, URG_PROD %0d", value[9:0], urg_prod));
+  reg_read(EJ_REG_NRM_CONS, value);
+  if (value[9:0] != nrm_prod) fail($sformatf("NRM_CONS %0d, NRM_PROD %0d", value[9:0], nrm_prod));
+  reg_check(EJ_REG_RES_PROD, 32'h3FF, traffic_res_prod, "RES_PROD at the end of an epoch");
+endtask
+
+// reset in mid-traffic, then an access in the first cycle out of reset
+task automatic traffic_reset();
+  logic [31:0] value;
+  logic [31:0] data;
+  logic err;
+  logic write;
+  logic [EJ_APB_ADDR_W-1:0] addr;
+  longint unsigned start;
+  longint unsigned took;
+  int unsigned pick = tb_rand() % 4;
+  int unsigned offset = 1 + tb_rand() % (2 * HalfPeriod - 2);
+
+  idle_cycles(tb_rand() % 2000);
+  #(offset);
+  rst_n = 1'b0;
+  traffic_resets++;
+  if (traffic_trace) $display("[%0d] reset", cycle);
+
+  // records written before the reset are still in the ring
+  while (traffic_written.size() != 0) traffic_take();
+  traffic_dropped += traffic_inflight.size();
+  traffic_inflight.delete();
+  traffic_r_desc.delete();
+  traffic_ar_waiting = 1'b0;
+  traffic_aw_waiting = 1'b0;
+  traffic_seq = 0;
+  traffic_aw_issued = 0;
+  traffic_aborting = 1'b0;
+  traffic_enabled = 1'b0;
+  traffic_stopped = 1'b0;
+  traffic_error_flag = 1'b0;
+  traffic_write_errors_handled = traffic_write_errors;
+  traffic_streak_min = 0;
+  traffic_streak_max = 0;
+  traffic_forget();
+  u_mem.clear_errors();
+  u_mem.set_waits(tb_rand(), tb_rand() % 60, tb_rand() % 16);
+
+  repeat (2 + tb_rand() % 4) @(posedge clk);
+  rst_n <= 1'b1;
+  reset_shadow();
+  traffic_closed = 1'b1;
+  traffic_closed_cycle = cycle;
+  @(posedge clk);
+  @(posedge clk);
+
+  case (pick)
+    0: begin
+      write = 1'b0;
+      addr  = EJ_REG_ID;
+    end
+    1: begin
+      write = 1'b0;
+      addr  = EJ_REG_STATUS;
+    end
+    2: begin
+      write = 1'b1;
+      addr  = EJ_REG_IRQ_ENABLE;
+    end
+    default: begin
+      write = 1'b1;
+      addr  = EJ_REG_COAL_TIMEOUT;
+    end
+  endcase
+  data  = write ? 32'(1 + tb_rand() % 7) : 32'h0;
+  start = cycle;
+  apb(write, addr, data, 4'hF, 3'b000, value, err);
+  took = cycle - start;
+  if (err) fail($sformatf("access to %h in the first cycle after reset: PSLVERR", addr));
+  if (!write && addr == EJ_REG_ID && value != EJ_ID_VALUE)
+    fail($sformatf("ID read in the first cycle after reset: %h", value));
+  if (!write && addr == EJ_REG_STATUS && value != 0)
+    fail($sformatf("STATUS read in the first cycle after reset: %h", value));
+  if (write)
+    reg_check(addr, 32'hFFFF_FFFF, data, "register written in the first cycle after reset");
+  start = cycle;
+  apb(write, addr, data, 4'hF, 3'b000, value, err);
+  if (cycle - start != took)
+    fail($sformatf("first access after reset took %0d cycles, a later one %0d", took, cycle - start
+         ));
+endtask
+
+task automatic traffic_epoch(input int unsigned count, input bit with_reset);
+  traffic_configure();
+  traffic_quiesce = 1'b0;
+  traffic_producer_done = 1'b0;
+  traffic_progress = cycle;
+  reg_write(EJ_REG_CTRL, 32'h1 << EJ_CTRL_ENABLE);
+  fork
+    traffic_producer(count);
+    traffic_consumer();
+    traffic_control(1 + tb_rand() % 2, tb_rand() % 3);
+    traffic_watchdog();
+    begin
+      if (with_reset) traffic_reset_timer(2000 + tb_rand() % 60000);
+    end
+  join
+  if (with_reset) traffic_reset();
+  else traffic_settle();
+endtask
+
+task automatic traffic_summary();
+  string kinds = "";
+  for (int kind = 0; kind < TrafficKinds; kind++) begin
+    if (kind != 0) kinds = {kinds, ", "};
+    kinds = {kinds, $sformatf("%s %0d", traffic_kind_name[kind], traffic_kinds[kind])};
+  end
+  $display(
+      "random summary: %0d jobs posted (%0d urgent, %0d normal), %0d accepted, %0d records checked, %0d lost to write errors, %0d dropped by resets",
+      traffic_posted[RingUrg] + traffic_posted[RingNrm], traffic_posted[RingUrg],
+      traffic_posted[RingNrm], traffic_accepted_total, traffic_checked, traffic_lost,
+      traffic_dropped);
+  $display(
+      "  aborts %0d (%0d records ABORTED), resets %0d, ENABLE toggles %0d, restarts after a write error %0d",
+      traffic_aborts, traffic_aborted_records, traffic_resets, traffic_toggles, traffic_restarts);
+  $display(
+      "  errors: descriptor read SLVERR %0d DECERR %0d, snapshot read SLVERR %0d DECERR %0d, record write SLVERR %0d DECERR %0d",
+      traffic_desc_errors[0], traffic_desc_errors[1], traffic_snap_errors[0],
+      traffic_snap_errors[1], traffic_rec_errors[0], traffic_rec_errors[1]);
+  $display("  malformed: %s", kinds);
+  $display("  computed records: M %0d to %0d (%0d odd, %0d even), L %0d to %0d", traffic_m_low,
+           traffic_m_high, traffic_odd_m, traffic_even_m, traffic_l_low, traffic_l_high);
+  $display(
+      "  ring choices: %0d checked, %0d exactly, %0d normal jobs by the starvation rule, %0d urgent jobs with the normal ring waiting",
+      traffic_choices, traffic_choices_exact, traffic_starved, traffic_urgent_first);
+  $display("  result ring full for %0d of %0d cycles", traffic_full_cycles, cycle);
+endtask
+
 task automatic test_random();
-  fail("random traffic is not built yet");
+  int unsigned epochs = 12;
+  int unsigned jobs = 16;
+  int unsigned first_reset;
+  int unsigned second_reset;
+  int flag;
+
+  void'($value$plusargs("epochs=%d", epochs));
+  void'($value$plusargs("jobs=%d", jobs));
+  if ($value$plusargs("traffic_trace=%d", flag)) traffic_trace = flag != 0;
+  first_reset  = 1 + tb_rand() % (epochs / 2);
+  second_reset = epochs / 2 + tb_rand() % (epochs - epochs / 2);
+  load_cases("every_m.hex");
+  apply_reset(4);
+  @(posedge clk);
+  @(posedge clk);
+  traffic_on = 1'b1;
+  traffic_closed = 1'b1;
+  traffic_closed_cycle = cycle;
+  for (int epoch = 0; epoch < epochs; epoch++)
+    traffic_epoch(jobs / 2 + tb_rand() % (jobs + 1), epoch == first_reset || epoch == second_reset);
+  traffic_on = 1'b0;
+  traffic_summary();
+
+  // every part of the traffic must have taken place
+  if (attr_errors != 0) fail($sformatf("%0d bursts without the AXI_ATTR attributes", attr_errors));
+  if (traffic_resets == 0) fail("no reset in traffic");
+  if (traffic_aborts == 0) fail("no abort");
+  if (traffic_desc_errors[0] + traffic_desc_errors[1] == 0) fail("no descriptor read error");
+  if (traffic_snap_errors[0] + traffic_snap_errors[1] == 0) fail("no snapshot read error");
+  if (traffic_lost == 0) fail("no record write error");
+  for (int kind = 0; kind < TrafficKinds; kind++)
+    if (traffic_kinds[kind] == 0)
+      fail($sformatf("no malformed descriptor of kind %s", traffic_kind_name[kind]));
+  if (traffic_checked == 0) fail("no record checked");
 endtask
