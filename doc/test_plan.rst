@@ -187,8 +187,9 @@ number of choices that were decided exactly.
 
 A run fails when 400,000 cycles pass without a descriptor read, a record write
 or a record taken by software while work is outstanding. It also fails when
-it saw no reset, abort, error of each transfer or malformed descriptor of each
-kind. Its summary lists the jobs, the records checked, lost and dropped, the
+it saw no reset, abort, error of each transfer, malformed descriptor of each
+kind, normal job taken by the starvation rule or urgent job taken while the
+normal ring was waiting. Its summary lists the jobs, the records checked, lost and dropped, the
 aborts and resets, the errors per transfer and response, the malformed
 kinds, the M and L ranges of the computed records, the ring choices, and the
 cycles with the result ring full.

@@ -978,4 +978,6 @@ task automatic test_random();
     if (traffic_kinds[kind] == 0)
       fail($sformatf("no malformed descriptor of kind %s", traffic_kind_name[kind]));
   if (traffic_checked == 0) fail("no record checked");
+  if (traffic_starved == 0) fail("no normal job taken by the starvation rule");
+  if (traffic_urgent_first == 0) fail("no urgent job taken with the normal ring waiting");
 endtask
