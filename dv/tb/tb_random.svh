@@ -588,17 +588,15 @@ function automatic void traffic_check(traffic_entry_t entry, rec_t seen);
     bare_record(expected, job.tag, CodeAborted);
     name = {name, ", aborted"};
   end
-  if (traffic_same(expected, seen)) begin
-    if (rec_code(seen) == CodeOk) begin
-      if (job.m < traffic_m_low) traffic_m_low = job.m;
-      if (job.m > traffic_m_high) traffic_m_high = job.m;
-      if (job.l < traffic_l_low) traffic_l_low = job.l;
-      if (job.l > traffic_l_high) traffic_l_high = job.l;
-      if (job.m % 2 != 0) traffic_odd_m++;
-      else traffic_even_m++;
-    end
-    return;
+  if (code == CodeOk && rec_code(seen) != CodeAborted) begin
+    if (job.m < traffic_m_low) traffic_m_low = job.m;
+    if (job.m > traffic_m_high) traffic_m_high = job.m;
+    if (job.l < traffic_l_low) traffic_l_low = job.l;
+    if (job.l > traffic_l_high) traffic_l_high = job.l;
+    if (job.m % 2 != 0) traffic_odd_m++;
+    else traffic_even_m++;
   end
+  if (traffic_same(expected, seen)) return;
   sb.mismatches++;
   if (traffic_printed++ < TrafficPrintLimit) begin
     $display("[%0d] record %0d", cycle, traffic_checked);
@@ -633,7 +631,7 @@ task automatic traffic_consumer();
   end
 endtask
 
-// software control: ENABLE, ABORT, write error recovery, wait patterns
+// software control
 
 task automatic traffic_abort();
   logic [31:0] value;
