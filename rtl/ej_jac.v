@@ -43,23 +43,19 @@ module ej_jac (
     cor_z_i,
     cor_shift_i,
     jac_ms_a_rd_en_o,
-    jac_ms_a_rd_col_o,
     jac_ms_a_rd_line_o,
     jac_ms_a_rd_half_o,
     ms_a_rd_data_i,
     jac_ms_a_wr_en_o,
-    jac_ms_a_wr_col_o,
     jac_ms_a_wr_line_o,
     jac_ms_a_wr_half_o,
     jac_ms_a_wr_mask_o,
     jac_ms_a_wr_data_o,
     jac_ms_v_rd_en_o,
-    jac_ms_v_rd_col_o,
     jac_ms_v_rd_line_o,
     jac_ms_v_rd_half_o,
     ms_v_rd_data_i,
     jac_ms_v_wr_en_o,
-    jac_ms_v_wr_col_o,
     jac_ms_v_wr_line_o,
     jac_ms_v_wr_half_o,
     jac_ms_v_wr_mask_o,
@@ -113,23 +109,19 @@ module ej_jac (
   input wire [EJ_ANG_W-1:0] cor_z_i;
   input wire [EJ_COR_SHIFT_W-1:0] cor_shift_i;
   output wire jac_ms_a_rd_en_o;
-  output wire jac_ms_a_rd_col_o;
   output wire [EJ_IDX_W-1:0] jac_ms_a_rd_line_o;
   output wire jac_ms_a_rd_half_o;
   input wire [EJ_BANKS*EJ_A_W-1:0] ms_a_rd_data_i;
   output wire jac_ms_a_wr_en_o;
-  output wire jac_ms_a_wr_col_o;
   output wire [EJ_IDX_W-1:0] jac_ms_a_wr_line_o;
   output wire jac_ms_a_wr_half_o;
   output wire [EJ_BANKS-1:0] jac_ms_a_wr_mask_o;
   output wire [EJ_BANKS*EJ_A_W-1:0] jac_ms_a_wr_data_o;
   output wire jac_ms_v_rd_en_o;
-  output wire jac_ms_v_rd_col_o;
   output wire [EJ_IDX_W-1:0] jac_ms_v_rd_line_o;
   output wire jac_ms_v_rd_half_o;
   input wire [EJ_BANKS*EJ_V_W-1:0] ms_v_rd_data_i;
   output wire jac_ms_v_wr_en_o;
-  output wire jac_ms_v_wr_col_o;
   output wire [EJ_IDX_W-1:0] jac_ms_v_wr_line_o;
   output wire jac_ms_v_wr_half_o;
   output wire [EJ_BANKS-1:0] jac_ms_v_wr_mask_o;
@@ -285,6 +277,7 @@ module ej_jac (
   wire [CNT_W-1:0] vp_end;
   wire [CNT_W-1:0] vp_done;
   wire [CNT_W-1:0] vp_lead;
+  wire [CNT_W-1:0] ap_vp_start;
 
   // a pass issues its first lane request after the reads and captures of
   // one row pair (or row), and is done once its last writes have left
@@ -295,6 +288,10 @@ module ej_jac (
   assign vp_lead = jac_wide_q ? 8'd3 : 8'd2;
   assign vp_end = row_cycles + vp_lead + 8'd2;
   assign vp_done = vp_end + EJ_ROT_LAT + (jac_wide_q ? 8'd5 : 8'd4);
+
+  // A and V rows share a macro word, so up to M = 8 the V reads wait for the
+  // last A write, which would otherwise meet a V read of the same row
+  assign ap_vp_start = jac_wide_q ? ap_end : ap_done;
 
   // slot decode of the row-pair schedule, {valid, pair, cycle}
   function automatic [5:0] ap_slot;
@@ -491,11 +488,9 @@ module ej_jac (
   end
 
   assign jac_ms_a_rd_en_o   = a_rd_en_q;
-  assign jac_ms_a_rd_col_o  = 1'b0;
   assign jac_ms_a_rd_line_o = a_rd_line_q;
   assign jac_ms_a_rd_half_o = a_rd_half_q;
   assign jac_ms_v_rd_en_o   = v_rd_en_q;
-  assign jac_ms_v_rd_col_o  = 1'b0;
   assign jac_ms_v_rd_line_o = v_rd_line_q;
   assign jac_ms_v_rd_half_o = v_rd_half_q;
 
@@ -616,8 +611,6 @@ module ej_jac (
   assign jac_rot_shift_o = {EJ_ROT_SHIFT_W{1'b0}};
   assign jac_rot_b2_o = {LANE_B_W{1'b0}};
   assign jac_rot_b3_o = {LANE_B_W{1'b0}};
-  assign jac_ms_a_wr_col_o = 1'b0;
-  assign jac_ms_v_wr_col_o = 1'b0;
 
   // off-diagonal norm and threshold
   reg [2*(EJ_ACC_W+1)-1:0] off_half_q;
@@ -692,8 +685,8 @@ module ej_jac (
   assign ang_clear = (jac_state_q == S_PRIME) || (jac_state_q == S_STEP && step_ready &&
       !jobq_abort_i);
   assign ap_start = ang_clear;
-  assign vp_start = jac_state_q == S_APASS && !ap_prime_q && ap_cnt_q == ap_end;
-  assign op_start = jac_state_q == S_OFF && !ap_active_q;
+  assign vp_start = jac_state_q == S_APASS && !ap_prime_q && ap_cnt_q == ap_vp_start;
+  assign op_start = jac_state_q == S_OFF && !ap_active_q && !vp_active_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -758,7 +751,7 @@ module ej_jac (
           jac_state_q <= S_APASS;
         end
         S_APASS: begin
-          if (ap_cnt_q == ap_end) begin
+          if (ap_prime_q ? ap_cnt_q == ap_end : vp_start) begin
             jac_state_q <= ap_prime_q ? S_STEP : S_VPASS;
           end
         end

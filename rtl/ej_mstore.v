@@ -54,6 +54,7 @@ module ej_mstore (
   input wire [EJ_BANKS*EJ_V_W-1:0] ms_v_wr_data_i;
 
   localparam ROT_W = 3;
+  localparam WORD_W = EJ_A_W + EJ_V_W;
 
   // read side: bank b holds element (b - line) mod 8 of the half
   reg [ROT_W-1:0] ms_a_rd_rot_q;
@@ -73,8 +74,10 @@ module ej_mstore (
     end
   end
 
-  wire [EJ_BANKS*EJ_A_W-1:0] ms_a_bank_word;
-  wire [EJ_BANKS*EJ_V_W-1:0] ms_v_bank_word;
+  // V is never written through a column
+  wire ms_unused_v_wr_col = ms_v_wr_col_i;
+
+  wire [EJ_BANKS*WORD_W-1:0] ms_bank_word;
 
   genvar b;
   generate
@@ -89,6 +92,13 @@ module ej_mstore (
       wire [EJ_BANK_ADDR_W-1:0] v_wr_addr;
       wire [ROT_W-1:0] a_out_bank;
       wire [ROT_W-1:0] v_out_bank;
+      wire a_wr_hit;
+      wire v_wr_hit;
+      wire rd_en;
+      wire [EJ_BANK_ADDR_W-1:0] rd_addr;
+      wire wr_en;
+      wire [EJ_BANK_ADDR_W-1:0] wr_addr;
+      wire [WORD_W-1:0] wr_mask;
       reg [EJ_A_W-1:0] a_rd_word;
       reg [EJ_V_W-1:0] v_rd_word;
       reg [EJ_A_W-1:0] a_wr_word;
@@ -113,43 +123,37 @@ module ej_mstore (
       assign v_rd_addr = ms_v_rd_col_i ?
           {ms_v_rd_half_i, v_rd_elem, ms_v_rd_line_i[EJ_IDX_W-1]} :
           {ms_v_rd_line_i, ms_v_rd_half_i};
-      assign v_wr_addr = ms_v_wr_col_i ?
-          {ms_v_wr_half_i, v_wr_elem, ms_v_wr_line_i[EJ_IDX_W-1]} :
-          {ms_v_wr_line_i, ms_v_wr_half_i};
+      assign v_wr_addr = {ms_v_wr_line_i, ms_v_wr_half_i};
+
+      // A and V share the word, so a read serves both and a write merges the
+      // two masks; the requesters never need two words of one bank at once
+      assign a_wr_hit = ms_a_wr_en_i & a_wr_keep;
+      assign v_wr_hit = ms_v_wr_en_i & v_wr_keep;
+      assign rd_en = ms_a_rd_en_i | ms_v_rd_en_i;
+      assign rd_addr = ms_a_rd_en_i ? a_rd_addr : v_rd_addr;
+      assign wr_en = a_wr_hit | v_wr_hit;
+      assign wr_addr = a_wr_hit ? a_wr_addr : v_wr_addr;
+      assign wr_mask = {{EJ_V_W{v_wr_hit}}, {EJ_A_W{a_wr_hit}}};
 
       ej_ram_1r1w #(
           .DEPTH (EJ_BANK_DEPTH),
-          .WIDTH (EJ_A_W),
+          .WIDTH (WORD_W),
           .ADDR_W(EJ_BANK_ADDR_W)
-      ) u_a_ram (
+      ) u_ram (
           .clk      (clk),
-          .rd_en_i  (ms_a_rd_en_i),
-          .rd_addr_i(a_rd_addr),
-          .rd_data_o(ms_a_bank_word[b*EJ_A_W+:EJ_A_W]),
-          .wr_en_i  (ms_a_wr_en_i & a_wr_keep),
-          .wr_addr_i(a_wr_addr),
-          .wr_mask_i({(EJ_A_W) {1'b1}}),
-          .wr_data_i(a_wr_word)
-      );
-
-      ej_ram_1r1w #(
-          .DEPTH (EJ_BANK_DEPTH),
-          .WIDTH (EJ_V_W),
-          .ADDR_W(EJ_BANK_ADDR_W)
-      ) u_v_ram (
-          .clk      (clk),
-          .rd_en_i  (ms_v_rd_en_i),
-          .rd_addr_i(v_rd_addr),
-          .rd_data_o(ms_v_bank_word[b*EJ_V_W+:EJ_V_W]),
-          .wr_en_i  (ms_v_wr_en_i & v_wr_keep),
-          .wr_addr_i(v_wr_addr),
-          .wr_mask_i({(EJ_V_W) {1'b1}}),
-          .wr_data_i(v_wr_word)
+          .rd_en_i  (rd_en),
+          .rd_addr_i(rd_addr),
+          .rd_data_o(ms_bank_word[b*WORD_W+:WORD_W]),
+          .wr_en_i  (wr_en),
+          .wr_addr_i(wr_addr),
+          .wr_mask_i(wr_mask),
+          .wr_data_i({v_wr_word, a_wr_word})
       );
 
       // output element b comes from bank (b + line) mod 8
       assign a_out_bank = b[ROT_W-1:0] + ms_a_rd_rot_q;
       assign v_out_bank = b[ROT_W-1:0] + ms_v_rd_rot_q;
+
       always @(*) begin
         a_rd_word = {EJ_A_W{1'b0}};
         v_rd_word = {EJ_V_W{1'b0}};
@@ -158,8 +162,8 @@ module ej_mstore (
         a_wr_keep = 1'b0;
         v_wr_keep = 1'b0;
         for (e = 0; e < EJ_BANKS; e = e + 1) begin
-          if (a_out_bank == e[ROT_W-1:0]) a_rd_word = ms_a_bank_word[e*EJ_A_W+:EJ_A_W];
-          if (v_out_bank == e[ROT_W-1:0]) v_rd_word = ms_v_bank_word[e*EJ_V_W+:EJ_V_W];
+          if (a_out_bank == e[ROT_W-1:0]) a_rd_word = ms_bank_word[e*WORD_W+:EJ_A_W];
+          if (v_out_bank == e[ROT_W-1:0]) v_rd_word = ms_bank_word[e*WORD_W+EJ_A_W+:EJ_V_W];
           if (a_wr_elem == e[ROT_W-1:0]) begin
             a_wr_word = ms_a_wr_data_i[e*EJ_A_W+:EJ_A_W];
             a_wr_keep = ms_a_wr_mask_i[e];

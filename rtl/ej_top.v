@@ -171,21 +171,17 @@ module ej_top (
   wire jac_ctx_valid;
   wire [EJ_M_MAX*EJ_A_W-1:0] jac_eig;
   wire [EJ_M_MAX*EJ_IDX_W-1:0] jac_eig_idx;
-  wire jac_ms_a_rd_col;
   wire jac_ms_a_rd_en;
   wire jac_ms_a_rd_half;
   wire [EJ_IDX_W-1:0] jac_ms_a_rd_line;
-  wire jac_ms_a_wr_col;
   wire [EJ_BANKS*EJ_A_W-1:0] jac_ms_a_wr_data;
   wire jac_ms_a_wr_en;
   wire jac_ms_a_wr_half;
   wire [EJ_IDX_W-1:0] jac_ms_a_wr_line;
   wire [EJ_BANKS-1:0] jac_ms_a_wr_mask;
-  wire jac_ms_v_rd_col;
   wire jac_ms_v_rd_en;
   wire jac_ms_v_rd_half;
   wire [EJ_IDX_W-1:0] jac_ms_v_rd_line;
-  wire jac_ms_v_wr_col;
   wire [EJ_BANKS*EJ_V_W-1:0] jac_ms_v_wr_data;
   wire jac_ms_v_wr_en;
   wire jac_ms_v_wr_half;
@@ -448,11 +444,11 @@ module ej_top (
 
   // matrix store
   assign ms_a_rd_en = (own[EJ_OWN_JAC] & jac_ms_a_rd_en);
-  assign ms_a_rd_col = (own[EJ_OWN_JAC] & jac_ms_a_rd_col);
+  assign ms_a_rd_col = 1'b0;
   assign ms_a_rd_line = ({EJ_IDX_W{own[EJ_OWN_JAC]}} & jac_ms_a_rd_line);
   assign ms_a_rd_half = (own[EJ_OWN_JAC] & jac_ms_a_rd_half);
   assign ms_a_wr_en = (own[EJ_OWN_COV] & cov_ms_a_wr_en) | (own[EJ_OWN_JAC] & jac_ms_a_wr_en);
-  assign ms_a_wr_col = (own[EJ_OWN_COV] & cov_ms_a_wr_col) | (own[EJ_OWN_JAC] & jac_ms_a_wr_col);
+  assign ms_a_wr_col = own[EJ_OWN_COV] & cov_ms_a_wr_col;
   assign ms_a_wr_line =
       ({EJ_IDX_W{own[EJ_OWN_COV]}} & cov_ms_a_wr_line) |
       ({EJ_IDX_W{own[EJ_OWN_JAC]}} & jac_ms_a_wr_line);
@@ -464,7 +460,7 @@ module ej_top (
       ({EJ_BANKS*EJ_A_W{own[EJ_OWN_COV]}} & cov_ms_a_wr_data) |
       ({EJ_BANKS*EJ_A_W{own[EJ_OWN_JAC]}} & jac_ms_a_wr_data);
   assign ms_v_rd_en = (own[EJ_OWN_JAC] & jac_ms_v_rd_en) | (own[EJ_OWN_SPEC] & spec_ms_v_rd_en);
-  assign ms_v_rd_col = (own[EJ_OWN_JAC] & jac_ms_v_rd_col) | (own[EJ_OWN_SPEC] & spec_ms_v_rd_col);
+  assign ms_v_rd_col = own[EJ_OWN_SPEC] & spec_ms_v_rd_col;
   assign ms_v_rd_line =
       ({EJ_IDX_W{own[EJ_OWN_JAC]}} & jac_ms_v_rd_line) |
       ({EJ_IDX_W{own[EJ_OWN_SPEC]}} & spec_ms_v_rd_line);
@@ -472,7 +468,7 @@ module ej_top (
       (own[EJ_OWN_JAC] & jac_ms_v_rd_half) |
       (own[EJ_OWN_SPEC] & spec_ms_v_rd_half);
   assign ms_v_wr_en = (own[EJ_OWN_COV] & cov_ms_v_wr_en) | (own[EJ_OWN_JAC] & jac_ms_v_wr_en);
-  assign ms_v_wr_col = (own[EJ_OWN_COV] & cov_ms_v_wr_col) | (own[EJ_OWN_JAC] & jac_ms_v_wr_col);
+  assign ms_v_wr_col = own[EJ_OWN_COV] & cov_ms_v_wr_col;
   assign ms_v_wr_line =
       ({EJ_IDX_W{own[EJ_OWN_COV]}} & cov_ms_v_wr_line) |
       ({EJ_IDX_W{own[EJ_OWN_JAC]}} & jac_ms_v_wr_line);
@@ -773,23 +769,19 @@ module ej_top (
       .cor_z_i(cor_z),
       .cor_shift_i(cor_shift),
       .jac_ms_a_rd_en_o(jac_ms_a_rd_en),
-      .jac_ms_a_rd_col_o(jac_ms_a_rd_col),
       .jac_ms_a_rd_line_o(jac_ms_a_rd_line),
       .jac_ms_a_rd_half_o(jac_ms_a_rd_half),
       .ms_a_rd_data_i(ms_a_rd_data),
       .jac_ms_a_wr_en_o(jac_ms_a_wr_en),
-      .jac_ms_a_wr_col_o(jac_ms_a_wr_col),
       .jac_ms_a_wr_line_o(jac_ms_a_wr_line),
       .jac_ms_a_wr_half_o(jac_ms_a_wr_half),
       .jac_ms_a_wr_mask_o(jac_ms_a_wr_mask),
       .jac_ms_a_wr_data_o(jac_ms_a_wr_data),
       .jac_ms_v_rd_en_o(jac_ms_v_rd_en),
-      .jac_ms_v_rd_col_o(jac_ms_v_rd_col),
       .jac_ms_v_rd_line_o(jac_ms_v_rd_line),
       .jac_ms_v_rd_half_o(jac_ms_v_rd_half),
       .ms_v_rd_data_i(ms_v_rd_data),
       .jac_ms_v_wr_en_o(jac_ms_v_wr_en),
-      .jac_ms_v_wr_col_o(jac_ms_v_wr_col),
       .jac_ms_v_wr_line_o(jac_ms_v_wr_line),
       .jac_ms_v_wr_half_o(jac_ms_v_wr_half),
       .jac_ms_v_wr_mask_o(jac_ms_v_wr_mask),

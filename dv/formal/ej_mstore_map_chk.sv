@@ -30,7 +30,11 @@ module ej_mstore_map_chk (
     input logic [8*5-1:0] a_rd_addr,
     input logic [8*5-1:0] a_wr_addr,
     input logic [8*5-1:0] v_rd_addr,
-    input logic [8*5-1:0] v_wr_addr
+    input logic [8*5-1:0] v_wr_addr,
+    input logic [7:0] bank_rd_en,
+    input logic [8*5-1:0] bank_rd_addr,
+    input logic [7:0] bank_wr_en,
+    input logic [8*5-1:0] bank_wr_addr
 );
 
   localparam BANKS = 8;
@@ -83,6 +87,22 @@ module ej_mstore_map_chk (
       v_wr_elem
   ) == '1 && placed(
       ms_v_wr_col_i, ms_v_wr_line_i, ms_v_wr_half_i, v_wr_elem, v_wr_addr
+  ));
+
+  // the macro returns unknown data for a read of the word written in the same cycle
+  function automatic logic word_clash(logic [BANKS-1:0] rd_en, logic [BANKS*ADDR_W-1:0] rd_addr,
+                                      logic [BANKS-1:0] wr_en, logic [BANKS*ADDR_W-1:0] wr_addr);
+    word_clash = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (rd_en[b] && wr_en[b] && rd_addr[ADDR_W*b+:ADDR_W] == wr_addr[ADDR_W*b+:ADDR_W]) begin
+        word_clash = 1'b1;
+      end
+    end
+  endfunction
+
+  read_during_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !word_clash(
+      bank_rd_en, bank_rd_addr, bank_wr_en, bank_wr_addr
   ));
 
   // shadow matrices
@@ -269,5 +289,45 @@ bind ej_mstore ej_mstore_map_chk u_mstore_map_chk (
       g_bank[2].v_wr_addr,
       g_bank[1].v_wr_addr,
       g_bank[0].v_wr_addr
+    }),
+    .bank_rd_en({
+      g_bank[7].rd_en,
+      g_bank[6].rd_en,
+      g_bank[5].rd_en,
+      g_bank[4].rd_en,
+      g_bank[3].rd_en,
+      g_bank[2].rd_en,
+      g_bank[1].rd_en,
+      g_bank[0].rd_en
+    }),
+    .bank_rd_addr({
+      g_bank[7].rd_addr,
+      g_bank[6].rd_addr,
+      g_bank[5].rd_addr,
+      g_bank[4].rd_addr,
+      g_bank[3].rd_addr,
+      g_bank[2].rd_addr,
+      g_bank[1].rd_addr,
+      g_bank[0].rd_addr
+    }),
+    .bank_wr_en({
+      g_bank[7].wr_en,
+      g_bank[6].wr_en,
+      g_bank[5].wr_en,
+      g_bank[4].wr_en,
+      g_bank[3].wr_en,
+      g_bank[2].wr_en,
+      g_bank[1].wr_en,
+      g_bank[0].wr_en
+    }),
+    .bank_wr_addr({
+      g_bank[7].wr_addr,
+      g_bank[6].wr_addr,
+      g_bank[5].wr_addr,
+      g_bank[4].wr_addr,
+      g_bank[3].wr_addr,
+      g_bank[2].wr_addr,
+      g_bank[1].wr_addr,
+      g_bank[0].wr_addr
     })
 );

@@ -26,8 +26,37 @@ module ej_mstore_chk (
     input logic [8*3-1:0] a_rd_elem,
     input logic [8*3-1:0] a_wr_elem,
     input logic [8*3-1:0] v_rd_elem,
-    input logic [8*3-1:0] v_wr_elem
+    input logic [8*3-1:0] v_wr_elem,
+    input logic [8*5-1:0] a_rd_addr,
+    input logic [8*5-1:0] v_rd_addr,
+    input logic [8*5-1:0] a_wr_addr,
+    input logic [8*5-1:0] v_wr_addr,
+    input logic [7:0] a_wr_hit,
+    input logic [7:0] v_wr_hit
 );
+
+  // A and V share one macro word per element, so a bank port taken by both
+  // in one cycle must serve one word
+  function automatic logic one_word(logic [8*5-1:0] first, logic [8*5-1:0] second,
+                                    logic [7:0] both);
+    one_word = 1'b1;
+    for (int b = 0; b < 8; b++) begin
+      if (both[b] && first[5*b+:5] != second[5*b+:5]) one_word = 1'b0;
+    end
+  endfunction
+
+  read_one_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_a_rd_en_i && ms_v_rd_en_i |-> a_rd_addr == v_rd_addr)
+  else $error("ej_mstore: A and V reads of different words in one cycle");
+  write_one_word :
+  assert property (@(posedge clk) disable iff (!rst_n) one_word(
+      a_wr_addr, v_wr_addr, a_wr_hit & v_wr_hit
+  ))
+  else $error("ej_mstore: A and V writes of different words in one bank in one cycle");
+  v_row_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_v_wr_en_i |-> !ms_v_wr_col_i)
+  else $error("ej_mstore: V written through a column");
 
   function automatic logic [7:0] hits(logic [8*3-1:0] elem);
     logic [7:0] seen;
@@ -187,5 +216,65 @@ bind ej_mstore ej_mstore_chk u_mstore_chk (
       g_bank[2].v_wr_elem,
       g_bank[1].v_wr_elem,
       g_bank[0].v_wr_elem
+    }),
+    .a_rd_addr({
+      g_bank[7].a_rd_addr,
+      g_bank[6].a_rd_addr,
+      g_bank[5].a_rd_addr,
+      g_bank[4].a_rd_addr,
+      g_bank[3].a_rd_addr,
+      g_bank[2].a_rd_addr,
+      g_bank[1].a_rd_addr,
+      g_bank[0].a_rd_addr
+    }),
+    .v_rd_addr({
+      g_bank[7].v_rd_addr,
+      g_bank[6].v_rd_addr,
+      g_bank[5].v_rd_addr,
+      g_bank[4].v_rd_addr,
+      g_bank[3].v_rd_addr,
+      g_bank[2].v_rd_addr,
+      g_bank[1].v_rd_addr,
+      g_bank[0].v_rd_addr
+    }),
+    .a_wr_addr({
+      g_bank[7].a_wr_addr,
+      g_bank[6].a_wr_addr,
+      g_bank[5].a_wr_addr,
+      g_bank[4].a_wr_addr,
+      g_bank[3].a_wr_addr,
+      g_bank[2].a_wr_addr,
+      g_bank[1].a_wr_addr,
+      g_bank[0].a_wr_addr
+    }),
+    .v_wr_addr({
+      g_bank[7].v_wr_addr,
+      g_bank[6].v_wr_addr,
+      g_bank[5].v_wr_addr,
+      g_bank[4].v_wr_addr,
+      g_bank[3].v_wr_addr,
+      g_bank[2].v_wr_addr,
+      g_bank[1].v_wr_addr,
+      g_bank[0].v_wr_addr
+    }),
+    .a_wr_hit({
+      g_bank[7].a_wr_hit,
+      g_bank[6].a_wr_hit,
+      g_bank[5].a_wr_hit,
+      g_bank[4].a_wr_hit,
+      g_bank[3].a_wr_hit,
+      g_bank[2].a_wr_hit,
+      g_bank[1].a_wr_hit,
+      g_bank[0].a_wr_hit
+    }),
+    .v_wr_hit({
+      g_bank[7].v_wr_hit,
+      g_bank[6].v_wr_hit,
+      g_bank[5].v_wr_hit,
+      g_bank[4].v_wr_hit,
+      g_bank[3].v_wr_hit,
+      g_bank[2].v_wr_hit,
+      g_bank[1].v_wr_hit,
+      g_bank[0].v_wr_hit
     })
 );

@@ -79,21 +79,17 @@ module tb_jac;
 
   // matrix store, from the unit and from the loader
   logic jac_ms_a_rd_en;
-  logic jac_ms_a_rd_col;
   logic [EJ_IDX_W-1:0] jac_ms_a_rd_line;
   logic jac_ms_a_rd_half;
   logic jac_ms_a_wr_en;
-  logic jac_ms_a_wr_col;
   logic [EJ_IDX_W-1:0] jac_ms_a_wr_line;
   logic jac_ms_a_wr_half;
   logic [EJ_BANKS-1:0] jac_ms_a_wr_mask;
   logic [EJ_BANKS*EJ_A_W-1:0] jac_ms_a_wr_data;
   logic jac_ms_v_rd_en;
-  logic jac_ms_v_rd_col;
   logic [EJ_IDX_W-1:0] jac_ms_v_rd_line;
   logic jac_ms_v_rd_half;
   logic jac_ms_v_wr_en;
-  logic jac_ms_v_wr_col;
   logic [EJ_IDX_W-1:0] jac_ms_v_wr_line;
   logic jac_ms_v_wr_half;
   logic [EJ_BANKS-1:0] jac_ms_v_wr_mask;
@@ -160,23 +156,19 @@ module tb_jac;
       .cor_z_i           (cor_z),
       .cor_shift_i       (cor_shift),
       .jac_ms_a_rd_en_o  (jac_ms_a_rd_en),
-      .jac_ms_a_rd_col_o (jac_ms_a_rd_col),
       .jac_ms_a_rd_line_o(jac_ms_a_rd_line),
       .jac_ms_a_rd_half_o(jac_ms_a_rd_half),
       .ms_a_rd_data_i    (ms_a_rd_data),
       .jac_ms_a_wr_en_o  (jac_ms_a_wr_en),
-      .jac_ms_a_wr_col_o (jac_ms_a_wr_col),
       .jac_ms_a_wr_line_o(jac_ms_a_wr_line),
       .jac_ms_a_wr_half_o(jac_ms_a_wr_half),
       .jac_ms_a_wr_mask_o(jac_ms_a_wr_mask),
       .jac_ms_a_wr_data_o(jac_ms_a_wr_data),
       .jac_ms_v_rd_en_o  (jac_ms_v_rd_en),
-      .jac_ms_v_rd_col_o (jac_ms_v_rd_col),
       .jac_ms_v_rd_line_o(jac_ms_v_rd_line),
       .jac_ms_v_rd_half_o(jac_ms_v_rd_half),
       .ms_v_rd_data_i    (ms_v_rd_data),
       .jac_ms_v_wr_en_o  (jac_ms_v_wr_en),
-      .jac_ms_v_wr_col_o (jac_ms_v_wr_col),
       .jac_ms_v_wr_line_o(jac_ms_v_wr_line),
       .jac_ms_v_wr_half_o(jac_ms_v_wr_half),
       .jac_ms_v_wr_mask_o(jac_ms_v_wr_mask),
@@ -230,23 +222,23 @@ module tb_jac;
       .clk           (clk),
       .rst_n         (rst_n),
       .ms_a_rd_en_i  (jac_own ? jac_ms_a_rd_en : ld_rd_en),
-      .ms_a_rd_col_i (jac_own ? jac_ms_a_rd_col : ld_col),
+      .ms_a_rd_col_i (jac_own ? 1'b0 : ld_col),
       .ms_a_rd_line_i(jac_own ? jac_ms_a_rd_line : ld_rd_line),
       .ms_a_rd_half_i(jac_own ? jac_ms_a_rd_half : ld_rd_half),
       .ms_a_rd_data_o(ms_a_rd_data),
       .ms_a_wr_en_i  (jac_own ? jac_ms_a_wr_en : ld_a_wr_en),
-      .ms_a_wr_col_i (jac_own ? jac_ms_a_wr_col : ld_col),
+      .ms_a_wr_col_i (jac_own ? 1'b0 : ld_col),
       .ms_a_wr_line_i(jac_own ? jac_ms_a_wr_line : ld_a_wr_line),
       .ms_a_wr_half_i(jac_own ? jac_ms_a_wr_half : ld_a_wr_half),
       .ms_a_wr_mask_i(jac_own ? jac_ms_a_wr_mask : ld_mask),
       .ms_a_wr_data_i(jac_own ? jac_ms_a_wr_data : ld_a_wr_data),
       .ms_v_rd_en_i  (jac_own ? jac_ms_v_rd_en : ld_rd_en),
-      .ms_v_rd_col_i (jac_own ? jac_ms_v_rd_col : ld_col),
+      .ms_v_rd_col_i (jac_own ? 1'b0 : ld_col),
       .ms_v_rd_line_i(jac_own ? jac_ms_v_rd_line : ld_rd_line),
       .ms_v_rd_half_i(jac_own ? jac_ms_v_rd_half : ld_rd_half),
       .ms_v_rd_data_o(ms_v_rd_data),
       .ms_v_wr_en_i  (jac_own ? jac_ms_v_wr_en : ld_v_wr_en),
-      .ms_v_wr_col_i (jac_own ? jac_ms_v_wr_col : ld_col),
+      .ms_v_wr_col_i (1'b0),
       .ms_v_wr_line_i(jac_own ? jac_ms_v_wr_line : ld_v_wr_line),
       .ms_v_wr_half_i(jac_own ? jac_ms_v_wr_half : ld_v_wr_half),
       .ms_v_wr_mask_i(jac_own ? jac_ms_v_wr_mask : ld_mask),
@@ -257,11 +249,17 @@ module tb_jac;
   logic [EJ_A_W-1:0] a_bank[EJ_BANKS][EJ_BANK_DEPTH];
   logic [EJ_V_W-1:0] v_bank[EJ_BANKS][EJ_BANK_DEPTH];
 
+  // A in the low bits of the bank word, V above it
   for (genvar b = 0; b < EJ_BANKS; b++) begin : g_image
     always_comb begin
       for (int w = 0; w < EJ_BANK_DEPTH; w++) begin
-        a_bank[b][w] = u_ms.g_bank[b].u_a_ram.mem[w];
-        v_bank[b][w] = u_ms.g_bank[b].u_v_ram.mem[w];
+`ifdef EJ_RAM_MACRO
+        a_bank[b][w] = u_ms.g_bank[b].u_ram.g_small.u_rf.mem[w][EJ_A_W-1:0];
+        v_bank[b][w] = u_ms.g_bank[b].u_ram.g_small.u_rf.mem[w][EJ_A_W+:EJ_V_W];
+`else
+        a_bank[b][w] = u_ms.g_bank[b].u_ram.g_flop.mem[w][EJ_A_W-1:0];
+        v_bank[b][w] = u_ms.g_bank[b].u_ram.g_flop.mem[w][EJ_A_W+:EJ_V_W];
+`endif
       end
     end
   end
@@ -657,14 +655,14 @@ module tb_jac;
     if (only != "" && only != "store") return;
     jobs++;
     for (int pass = 0; pass < 4; pass++) begin
-      // writes: rows on even passes, columns on odd ones, random masks after the first two
+      // writes: rows on even passes, A columns on odd ones, random masks after the first two
       for (int line = 0; line < 16; line++) begin
         for (int h = 0; h < 2; h++) begin
           @(negedge clk);
           ld_col = pass[0];
           ld_mask = (pass < 2) ? '1 : EJ_BANKS'($urandom());
           ld_a_wr_en = 1'b1;
-          ld_v_wr_en = 1'b1;
+          ld_v_wr_en = !pass[0];
           ld_a_wr_line = line[EJ_IDX_W-1:0];
           ld_v_wr_line = line[EJ_IDX_W-1:0];
           ld_a_wr_half = h[0];
@@ -676,7 +674,7 @@ module tb_jac;
             j = pass[0] ? line : 8 * h + t;
             if (ld_mask[t]) begin
               ref_a[i][j] = ld_a_wr_data[t*EJ_A_W+:EJ_A_W];
-              ref_v[i][j] = ld_v_wr_data[t*EJ_V_W+:EJ_V_W];
+              if (!pass[0]) ref_v[i][j] = ld_v_wr_data[t*EJ_V_W+:EJ_V_W];
             end
           end
         end
