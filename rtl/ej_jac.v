@@ -633,29 +633,29 @@ module ej_jac (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      off_half_q <= {(2 * (EJ_ACC_W + 1)) {1'b0}};
       off_half_valid_q <= 1'b0;
-      off_sum_q <= {OFF_W{1'b0}};
       off_valid_q <= 1'b0;
-      jac_thr_q <= {EJ_ACC_W{1'b0}};
     end else begin
       off_half_valid_q <= off_result;
-      if (off_result) begin
-        off_half_q <= {
-          {rot_acc0_i[4*EJ_ACC_W-1], rot_acc0_i[3*EJ_ACC_W+:EJ_ACC_W]} +
-              {rot_acc0_i[3*EJ_ACC_W-1], rot_acc0_i[2*EJ_ACC_W+:EJ_ACC_W]},
-          {rot_acc0_i[2*EJ_ACC_W-1], rot_acc0_i[EJ_ACC_W+:EJ_ACC_W]} +
-              {rot_acc0_i[EJ_ACC_W-1], rot_acc0_i[0+:EJ_ACC_W]}
-        };
-      end
       off_valid_q <= off_half_valid_q;
-      if (off_half_valid_q) begin
-        off_sum_q <= {off_half_q[2*EJ_ACC_W+1], off_half_q[EJ_ACC_W+1+:EJ_ACC_W+1]} +
+    end
+  end
+
+  always @(posedge clk) begin
+    if (off_result) begin
+      off_half_q <= {
+        {rot_acc0_i[4*EJ_ACC_W-1], rot_acc0_i[3*EJ_ACC_W+:EJ_ACC_W]} +
+              {rot_acc0_i[3*EJ_ACC_W-1], rot_acc0_i[2*EJ_ACC_W+:EJ_ACC_W]},
+        {rot_acc0_i[2*EJ_ACC_W-1], rot_acc0_i[EJ_ACC_W+:EJ_ACC_W]} +
+              {rot_acc0_i[EJ_ACC_W-1], rot_acc0_i[0+:EJ_ACC_W]}
+      };
+    end
+    if (off_half_valid_q) begin
+      off_sum_q <= {off_half_q[2*EJ_ACC_W+1], off_half_q[EJ_ACC_W+1+:EJ_ACC_W+1]} +
             {off_half_q[EJ_ACC_W], off_half_q[0+:EJ_ACC_W+1]};
-      end
-      if (thr_result) begin
-        jac_thr_q <= (thr_shift >= EJ_ACC_W) ? {EJ_ACC_W{1'b0}} : thr_product >> thr_shift;
-      end
+    end
+    if (thr_result) begin
+      jac_thr_q <= (thr_shift >= EJ_ACC_W) ? {EJ_ACC_W{1'b0}} : thr_product >> thr_shift;
     end
   end
 
@@ -679,6 +679,8 @@ module ej_jac (
   // sequencer
   wire step_ready;
   wire sweep_end;
+  wire table_prime;
+  wire table_step;
 
   assign step_ready = !ap_active_q && !vp_active_q && ang_done;
   assign sweep_end = jac_step_q == jac_last_step_q;
@@ -686,7 +688,21 @@ module ej_jac (
       !jobq_abort_i);
   assign ap_start = ang_clear;
   assign vp_start = jac_state_q == S_APASS && !ap_prime_q && ap_cnt_q == ap_vp_start;
+  assign table_prime = jac_state_q == S_THRESH_WAIT && thr_result;
+  assign table_step = jac_state_q == S_STEP && step_ready && !jobq_abort_i;
   assign op_start = jac_state_q == S_OFF && !ap_active_q && !vp_active_q;
+
+  // step tables, loaded before the first pass of the job reads them
+  always @(posedge clk) begin
+    if (table_prime || table_step) begin
+      cur_p_q <= nxt_p;
+      cur_q_q <= nxt_q;
+      cur_col_pair_q <= nxt_col_pair;
+      cur_col_side_q <= nxt_col_side;
+      cur_omc_q <= table_step ? nxt_omc : {(PAIRS * EJ_OMC_W) {1'b0}};
+      cur_sin_q <= table_step ? nxt_sin : {(PAIRS * EJ_SIN_W) {1'b0}};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -700,12 +716,6 @@ module ej_jac (
       jac_step_q <= {EJ_IDX_W{1'b0}};
       jac_next_step_q <= {EJ_IDX_W{1'b0}};
       jac_sweeps_q <= {EJ_SWEEP_W{1'b0}};
-      cur_p_q <= {(PAIRS * EJ_IDX_W) {1'b0}};
-      cur_q_q <= {(PAIRS * EJ_IDX_W) {1'b0}};
-      cur_col_pair_q <= {(EJ_M_MAX * PAIR_W) {1'b0}};
-      cur_col_side_q <= {EJ_M_MAX{1'b0}};
-      cur_omc_q <= {(PAIRS * EJ_OMC_W) {1'b0}};
-      cur_sin_q <= {(PAIRS * EJ_SIN_W) {1'b0}};
       srt_index_q <= {EJ_IDX_W{1'b0}};
     end else begin
       case (jac_state_q)
@@ -738,12 +748,6 @@ module ej_jac (
         end
         S_THRESH_WAIT: begin
           if (thr_result) begin
-            cur_p_q <= nxt_p;
-            cur_q_q <= nxt_q;
-            cur_col_pair_q <= nxt_col_pair;
-            cur_col_side_q <= nxt_col_side;
-            cur_omc_q <= {(PAIRS * EJ_OMC_W) {1'b0}};
-            cur_sin_q <= {(PAIRS * EJ_SIN_W) {1'b0}};
             jac_state_q <= S_PRIME;
           end
         end
@@ -786,12 +790,6 @@ module ej_jac (
               jac_ctx_q[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W] <= {EJ_SWEEP_W{1'b0}};
               jac_state_q <= S_OUT;
             end else begin
-              cur_p_q <= nxt_p;
-              cur_q_q <= nxt_q;
-              cur_col_pair_q <= nxt_col_pair;
-              cur_col_side_q <= nxt_col_side;
-              cur_omc_q <= nxt_omc;
-              cur_sin_q <= nxt_sin;
               jac_step_q <= jac_next_step_q;
               jac_next_step_q <= (jac_next_step_q == jac_last_step_q) ? {EJ_IDX_W{1'b0}} :
                   jac_next_step_q + 1'b1;

@@ -203,27 +203,28 @@ module ej_jac_angle (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ang_sel_valid_q <= 1'b0;
-      ang_sel_pair_q <= {PAIR_W{1'b0}};
       ang_vec_valid_q <= 1'b0;
-      ang_vec_pair_q <= {PAIR_W{1'b0}};
-      ang_vec_x_q <= {EJ_COR_W{1'b0}};
-      ang_vec_y_q <= {EJ_COR_W{1'b0}};
     end else if (ang_clear_i) begin
       ang_sel_valid_q <= 1'b0;
       ang_vec_valid_q <= 1'b0;
     end else begin
       if (ang_sel_free) begin
         ang_sel_valid_q <= ang_pick_valid;
-        ang_sel_pair_q  <= ang_pick;
       end
       if (ang_vec_free) begin
         ang_vec_valid_q <= ang_sel_valid_q;
-        if (ang_sel_valid_q) begin
-          ang_vec_pair_q <= ang_sel_pair_q;
-          ang_vec_x_q <= ang_x_sat;
-          ang_vec_y_q <= ang_y_sat;
-        end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!ang_clear_i && ang_sel_free) begin
+      ang_sel_pair_q <= ang_pick;
+    end
+    if (!ang_clear_i && ang_vec_free && ang_sel_valid_q) begin
+      ang_vec_pair_q <= ang_sel_pair_q;
+      ang_vec_x_q <= ang_x_sat;
+      ang_vec_y_q <= ang_y_sat;
     end
   end
 
@@ -307,25 +308,30 @@ module ej_jac_angle (
     end
   end
 
+  // a skipped pair keeps the identity from the clear
+  always @(posedge clk) begin
+    if (ang_clear_i) begin
+      ang_omc_o <= {(PAIRS * EJ_OMC_W) {1'b0}};
+      ang_sin_o <= {(PAIRS * EJ_SIN_W) {1'b0}};
+    end else begin
+      ang_omc_o <= ang_omc_d;
+      ang_sin_o <= ang_sin_d;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ang_issued_q <= {PAIRS{1'b0}};
-      ang_done_q <= {PAIRS{1'b0}};
-      ang_omc_o <= {(PAIRS * EJ_OMC_W) {1'b0}};
-      ang_sin_o <= {(PAIRS * EJ_SIN_W) {1'b0}};
+      ang_done_q   <= {PAIRS{1'b0}};
     end else if (ang_clear_i) begin
       ang_issued_q <= {PAIRS{1'b0}};
-      ang_done_q <= {PAIRS{1'b0}};
-      ang_omc_o <= {(PAIRS * EJ_OMC_W) {1'b0}};
-      ang_sin_o <= {(PAIRS * EJ_SIN_W) {1'b0}};
+      ang_done_q   <= {PAIRS{1'b0}};
     end else begin
       ang_issued_q <= ang_issued_q | ang_skip |
           ((ang_pick_valid && ang_sel_free) ? ({{(PAIRS - 1) {1'b0}}, 1'b1} << ang_pick) :
            {PAIRS{1'b0}});
       ang_done_q <= ang_done_q | ang_skip |
           (ang_rot_result ? ({{(PAIRS - 1) {1'b0}}, 1'b1} << ang_rot_pair) : {PAIRS{1'b0}});
-      ang_omc_o <= ang_omc_d;
-      ang_sin_o <= ang_sin_d;
     end
   end
 

@@ -232,10 +232,8 @@ module ej_jac_rows (
     for (g = 0; g < 8; g = g + 1) begin : g_inbuf
       reg [HALF*EJ_A_W-1:0] half_q;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          half_q <= {(HALF * EJ_A_W) {1'b0}};
-        end else if (row_rd_valid_i && {row_rd_buf_i, row_rd_slot_i, row_rd_half_i} == g) begin
+      always @(posedge clk) begin
+        if (row_rd_valid_i && {row_rd_buf_i, row_rd_slot_i, row_rd_half_i} == g) begin
           half_q <= rd_data;
         end
       end
@@ -319,15 +317,15 @@ module ej_jac_rows (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           dl_valid[d] <= 1'b0;
-          dl_tag[d*P2_TAG_W+:P2_TAG_W] <= {P2_TAG_W{1'b0}};
-          dl_r0[d*LANE_A_W+:LANE_A_W] <= {LANE_A_W{1'b0}};
-          dl_r1[d*LANE_A_W+:LANE_A_W] <= {LANE_A_W{1'b0}};
         end else begin
           dl_valid[d] <= dl_valid[d-1];
-          dl_tag[d*P2_TAG_W+:P2_TAG_W] <= dl_tag[(d-1)*P2_TAG_W+:P2_TAG_W];
-          dl_r0[d*LANE_A_W+:LANE_A_W] <= dl_r0[(d-1)*LANE_A_W+:LANE_A_W];
-          dl_r1[d*LANE_A_W+:LANE_A_W] <= dl_r1[(d-1)*LANE_A_W+:LANE_A_W];
         end
+      end
+
+      always @(posedge clk) begin
+        dl_tag[d*P2_TAG_W+:P2_TAG_W] <= dl_tag[(d-1)*P2_TAG_W+:P2_TAG_W];
+        dl_r0[d*LANE_A_W+:LANE_A_W]  <= dl_r0[(d-1)*LANE_A_W+:LANE_A_W];
+        dl_r1[d*LANE_A_W+:LANE_A_W]  <= dl_r1[(d-1)*LANE_A_W+:LANE_A_W];
       end
     end
   endgenerate
@@ -388,57 +386,49 @@ module ej_jac_rows (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rot_valid_q <= 1'b0;
-      rot_op_q <= EJ_ROT_OP_ROTATE;
-      rot_tag_q <= {EJ_ROT_TAG_W{1'b0}};
-      rot_vsat_q <= 1'b0;
-      rot_a0_q <= {LANE_A_W{1'b0}};
-      rot_a1_q <= {LANE_A_W{1'b0}};
-      rot_b0_q <= {LANE_B_W{1'b0}};
-      rot_b1_q <= {LANE_B_W{1'b0}};
     end else begin
-      rot_valid_q <= 1'b0;
-      rot_op_q <= EJ_ROT_OP_ROTATE;
-      rot_tag_q <= {EJ_ROT_TAG_W{1'b0}};
-      rot_vsat_q <= 1'b0;
-      rot_a0_q <= {LANE_A_W{1'b0}};
-      rot_a1_q <= {LANE_A_W{1'b0}};
-      rot_b0_q <= {LANE_B_W{1'b0}};
-      rot_b1_q <= {LANE_B_W{1'b0}};
-      if (dl_valid[P2_DELAY]) begin
-        rot_valid_q <= 1'b1;
-        rot_tag_q <= {TAG_P2, p2_tag[5:0]};
-        rot_a0_q <= p2_a0;
-        rot_a1_q <= p2_a1;
-        if (!row_prime_i) begin
-          rot_b0_q <= p2_b0;
-          rot_b1_q <= p2_b1;
-        end
-      end else if (row_iss_valid_i) begin
-        rot_valid_q <= 1'b1;
-        rot_vsat_q <= row_iss_vrow_i;
-        rot_tag_q <= row_iss_vrow_i ? {TAG_V, row_iss_index_i, row_iss_cycle_i[0], 1'b0} :
-            {TAG_P1, row_iss_index_i[PAIR_W-1:0], row_iss_cycle_i, 1'b0};
-        rot_a0_q <= xb_a0;
-        rot_a1_q <= xb_a1;
-        if (row_iss_vrow_i || !row_prime_i) begin
-          rot_b0_q <= xb_b0;
-          rot_b1_q <= xb_b1;
-        end
-      end else if (row_rd_off_i) begin
-        rot_valid_q <= 1'b1;
-        rot_op_q <= row_rd_first_i ? EJ_ROT_OP_DOT : EJ_ROT_OP_DOTACC;
-        rot_tag_q <= {TAG_MISC, 5'd0, row_rd_last_i};
-        rot_a0_q <= op_a0;
-        rot_a1_q <= op_a1;
-        rot_b0_q <= op_b0;
-        rot_b1_q <= op_b1;
-      end else if (row_thr_issue_i) begin
-        rot_valid_q <= 1'b1;
-        rot_op_q <= EJ_ROT_OP_DOT;
-        rot_tag_q <= {TAG_MISC, 6'd0};
-        rot_a0_q[EJ_LANE_A_W-1:0] <= row_thr_value_i;
-        rot_b0_q[EJ_LANE_B_W-1:0] <= row_thr_value_i[TOP_SHIFT+:EJ_LANE_B_W];
+      rot_valid_q <= dl_valid[P2_DELAY] || row_iss_valid_i || row_rd_off_i || row_thr_issue_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    rot_op_q   <= EJ_ROT_OP_ROTATE;
+    rot_tag_q  <= {EJ_ROT_TAG_W{1'b0}};
+    rot_vsat_q <= 1'b0;
+    rot_a0_q   <= {LANE_A_W{1'b0}};
+    rot_a1_q   <= {LANE_A_W{1'b0}};
+    rot_b0_q   <= {LANE_B_W{1'b0}};
+    rot_b1_q   <= {LANE_B_W{1'b0}};
+    if (dl_valid[P2_DELAY]) begin
+      rot_tag_q <= {TAG_P2, p2_tag[5:0]};
+      rot_a0_q  <= p2_a0;
+      rot_a1_q  <= p2_a1;
+      if (!row_prime_i) begin
+        rot_b0_q <= p2_b0;
+        rot_b1_q <= p2_b1;
       end
+    end else if (row_iss_valid_i) begin
+      rot_vsat_q <= row_iss_vrow_i;
+      rot_tag_q <= row_iss_vrow_i ? {TAG_V, row_iss_index_i, row_iss_cycle_i[0], 1'b0} :
+          {TAG_P1, row_iss_index_i[PAIR_W-1:0], row_iss_cycle_i, 1'b0};
+      rot_a0_q <= xb_a0;
+      rot_a1_q <= xb_a1;
+      if (row_iss_vrow_i || !row_prime_i) begin
+        rot_b0_q <= xb_b0;
+        rot_b1_q <= xb_b1;
+      end
+    end else if (row_rd_off_i) begin
+      rot_op_q  <= row_rd_first_i ? EJ_ROT_OP_DOT : EJ_ROT_OP_DOTACC;
+      rot_tag_q <= {TAG_MISC, 5'd0, row_rd_last_i};
+      rot_a0_q  <= op_a0;
+      rot_a1_q  <= op_a1;
+      rot_b0_q  <= op_b0;
+      rot_b1_q  <= op_b1;
+    end else if (row_thr_issue_i) begin
+      rot_op_q <= EJ_ROT_OP_DOT;
+      rot_tag_q <= {TAG_MISC, 6'd0};
+      rot_a0_q[EJ_LANE_A_W-1:0] <= row_thr_value_i;
+      rot_b0_q[EJ_LANE_B_W-1:0] <= row_thr_value_i[TOP_SHIFT+:EJ_LANE_B_W];
     end
   end
 
@@ -493,10 +483,8 @@ module ej_jac_rows (
     for (g = 0; g < 8; g = g + 1) begin : g_obuf
       reg [2*BLOCK_W-1:0] blocks_q;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          blocks_q <= {(2 * BLOCK_W) {1'b0}};
-        end else if (rot_p2 && {ob_pair[0], ob_cycle} == g) begin
+      always @(posedge clk) begin
+        if (rot_p2 && {ob_pair[0], ob_cycle} == g) begin
           blocks_q <= ob_blocks;
         end
       end
@@ -526,10 +514,8 @@ module ej_jac_rows (
     for (g = 0; g < 4; g = g + 1) begin : g_vbuf
       reg [EJ_LANES*VBLOCK_W-1:0] blocks_q;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          blocks_q <= {(EJ_LANES * VBLOCK_W) {1'b0}};
-        end else if (rot_vrow && {vb_row[0], vb_cycle} == g) begin
+      always @(posedge clk) begin
+        if (rot_vrow && {vb_row[0], vb_cycle} == g) begin
           blocks_q <= vb_blocks;
         end
       end
@@ -586,7 +572,6 @@ module ej_jac_rows (
       a_wr_line_q <= {EJ_IDX_W{1'b0}};
       a_wr_half_q <= 1'b0;
       a_wr_mask_q <= {EJ_BANKS{1'b0}};
-      a_wr_data_q <= {(HALF * EJ_A_W) {1'b0}};
     end else begin
       if (rot_p2 && ob_last) begin
         aw_active_q <= 1'b1;
@@ -600,8 +585,11 @@ module ej_jac_rows (
       a_wr_line_q <= aw_active_q ? aw_row : {EJ_IDX_W{1'b0}};
       a_wr_half_q <= aw_active_q & aw_half;
       a_wr_mask_q <= aw_active_q ? aw_mask : {EJ_BANKS{1'b0}};
-      a_wr_data_q <= aw_active_q ? aw_data : {(HALF * EJ_A_W) {1'b0}};
     end
+  end
+
+  always @(posedge clk) begin
+    a_wr_data_q <= aw_data;
   end
 
   assign row_ms_a_wr_en_o   = a_wr_en_q;
@@ -645,7 +633,6 @@ module ej_jac_rows (
       v_wr_line_q <= {EJ_IDX_W{1'b0}};
       v_wr_half_q <= 1'b0;
       v_wr_mask_q <= {EJ_BANKS{1'b0}};
-      v_wr_data_q <= {(HALF * EJ_V_W) {1'b0}};
     end else begin
       if (rot_vrow && vb_cycle == row_wide_i) begin
         vw_active_q <= 1'b1;
@@ -659,8 +646,11 @@ module ej_jac_rows (
       v_wr_line_q <= vw_active_q ? vw_row_q : {EJ_IDX_W{1'b0}};
       v_wr_half_q <= vw_active_q & vw_half_q;
       v_wr_mask_q <= vw_active_q ? vw_mask : {EJ_BANKS{1'b0}};
-      v_wr_data_q <= vw_active_q ? vw_data : {(HALF * EJ_V_W) {1'b0}};
     end
+  end
+
+  always @(posedge clk) begin
+    v_wr_data_q <= vw_data;
   end
 
   assign row_ms_v_wr_en_o   = v_wr_en_q;
@@ -715,14 +705,20 @@ module ej_jac_rows (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_piv_row_done_o <= {EJ_M_MAX{1'b0}};
-      row_piv_diag_o <= {(EJ_M_MAX * EJ_A_W) {1'b0}};
-      row_piv_apq_o <= {(PAIRS * EJ_A_W) {1'b0}};
     end else if (row_piv_clear_i) begin
       row_piv_row_done_o <= {EJ_M_MAX{1'b0}};
     end else if (piv_take) begin
       row_piv_row_done_o <= piv_row_done_d;
+    end
+  end
+
+  // the phantom's pair is never captured and must read as a_pq = 0
+  always @(posedge clk) begin
+    if (row_piv_clear_i) begin
+      row_piv_apq_o <= {(PAIRS * EJ_A_W) {1'b0}};
+    end else if (piv_take) begin
       row_piv_diag_o <= piv_diag_d;
-      row_piv_apq_o <= piv_apq_d;
+      row_piv_apq_o  <= piv_apq_d;
     end
   end
 
