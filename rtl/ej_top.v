@@ -442,6 +442,34 @@ module ej_top (
       ({EJ_ANG_W{own[EJ_OWN_JAC]}} & jac_cor_z) |
       ({EJ_ANG_W{own[EJ_OWN_SPEC]}} & spec_cor_z);
 
+  // The request is registered after the multiplexer to take the path from a
+  // unit's state through its owner bit out of the input fold. Units match
+  // results by tag, so the extra cycle needs no change in them.
+  reg cor_req_valid_q;
+  reg [EJ_COR_OP_W-1:0] cor_req_op_q;
+  reg [EJ_COR_TAG_W-1:0] cor_req_tag_q;
+  reg cor_req_gain_q;
+  reg [EJ_COR_W-1:0] cor_req_x_q;
+  reg [EJ_COR_W-1:0] cor_req_y_q;
+  reg [EJ_ANG_W-1:0] cor_req_z_q;
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      cor_req_valid_q <= 1'b0;
+    end else begin
+      cor_req_valid_q <= cor_req_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    cor_req_op_q   <= cor_req_op;
+    cor_req_tag_q  <= cor_req_tag;
+    cor_req_gain_q <= cor_req_gain;
+    cor_req_x_q    <= cor_req_x;
+    cor_req_y_q    <= cor_req_y;
+    cor_req_z_q    <= cor_req_z;
+  end
+
   // matrix store
   assign ms_a_rd_en = (own[EJ_OWN_JAC] & jac_ms_a_rd_en);
   assign ms_a_rd_col = 1'b0;
@@ -918,13 +946,13 @@ module ej_top (
   ej_cordic u_cordic (
       .clk(clk),
       .rst_n(rst_n_sync),
-      .cor_valid_i(cor_req_valid),
-      .cor_op_i(cor_req_op),
-      .cor_tag_i(cor_req_tag),
-      .cor_gain_i(cor_req_gain),
-      .cor_x_i(cor_req_x),
-      .cor_y_i(cor_req_y),
-      .cor_z_i(cor_req_z),
+      .cor_valid_i(cor_req_valid_q),
+      .cor_op_i(cor_req_op_q),
+      .cor_tag_i(cor_req_tag_q),
+      .cor_gain_i(cor_req_gain_q),
+      .cor_x_i(cor_req_x_q),
+      .cor_y_i(cor_req_y_q),
+      .cor_z_i(cor_req_z_q),
       .cor_valid_o(cor_valid),
       .cor_tag_o(cor_tag),
       .cor_x_o(cor_x),
