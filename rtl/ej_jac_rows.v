@@ -232,9 +232,13 @@ module ej_jac_rows (
     for (g = 0; g < 8; g = g + 1) begin : g_inbuf
       reg [HALF*EJ_A_W-1:0] half_q;
 
+      // Up to M = 8 only the first half is read, and the second is filled
+      // with zeros beside it. The lanes of unused pairs take their operands
+      // from it, and unknown data there would add to the saturation count.
       always @(posedge clk) begin
-        if (row_rd_valid_i && {row_rd_buf_i, row_rd_slot_i, row_rd_half_i} == g) begin
-          half_q <= rd_data;
+        if (row_rd_valid_i && {row_rd_buf_i, row_rd_slot_i} == g[2:1] &&
+            (row_rd_half_i == g[0] || !row_wide_i)) begin
+          half_q <= (row_rd_half_i == g[0]) ? rd_data : {(HALF * EJ_A_W) {1'b0}};
         end
       end
 
