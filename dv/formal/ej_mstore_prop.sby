@@ -1,23 +1,48 @@
 [tasks]
 prove
 cover
+sched
+sched_cover
 
 [options]
 prove: mode prove
 prove: depth 5
 cover: mode cover
 cover: depth 6
+sched: mode prove
+sched: timeout 2700
+sched_cover: mode cover
+sched_cover: depth 80
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+cover: smtbmc yices
+sched: abc pdr
+sched_cover: smtbmc yices
 
 [script]
-read_slang -I. ej_ram_1r1w.v ej_mstore.v ej_mstore_prop.sv --top ej_mstore_prop
-prep -top ej_mstore_prop
+prove: read_slang -I. ej_ram_1r1w.v ej_mstore.v ej_mstore_prop.sv --top ej_mstore_prop
+cover: read_slang -I. ej_ram_1r1w.v ej_mstore.v ej_mstore_prop.sv --top ej_mstore_prop
+sched: read_slang -I. -G M_LOW=4 -G M_HIGH=6 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
+sched_cover: read_slang -I. -G M_LOW=4 -G M_HIGH=6 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
+prove: prep -top ej_mstore_prop
+cover: prep -top ej_mstore_prop
+sched: prep -top ej_mstore_sched_prop
+sched: cutpoint w:u_jac.ang_done w:u_jac.jac_converged
+sched: opt_clean
+sched_cover: prep -top ej_mstore_sched_prop
+sched_cover: cutpoint w:u_jac.ang_done w:u_jac.jac_converged
+sched_cover: opt_clean
 
 [files]
 rtl/include/ej_defs.vh
 rtl/include/ej_layout.vh
 rtl/ej_ram_1r1w.v
 rtl/ej_mstore.v
+rtl/ej_jac_order.v
+rtl/ej_jac_angle.v
+rtl/ej_jac_sort.v
+rtl/ej_jac_rows.v
+rtl/ej_jac.v
 dv/formal/ej_mstore_prop.sv
+dv/formal/ej_mstore_sched_prop.sv

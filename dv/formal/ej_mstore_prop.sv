@@ -101,6 +101,30 @@ module ej_mstore_prop (
   logic [EJ_BANKS*ELEM_W-1:0] v_rd_elem;
   logic [EJ_BANKS*ELEM_W-1:0] v_wr_elem;
 
+  logic [EJ_BANKS-1:0] rd_en;
+  logic [EJ_BANKS-1:0] wr_en;
+  logic [EJ_BANKS-1:0] wr_hit_a;
+  logic [EJ_BANKS-1:0] wr_hit_v;
+  logic [EJ_BANK_ADDR_W-1:0] rd_addr[EJ_BANKS];
+  logic [EJ_BANK_ADDR_W-1:0] wr_addr[EJ_BANKS];
+  logic [EJ_BANK_ADDR_W-1:0] rd_addr_a[EJ_BANKS];
+  logic [EJ_BANK_ADDR_W-1:0] rd_addr_v[EJ_BANKS];
+  logic [EJ_BANK_ADDR_W-1:0] wr_addr_a[EJ_BANKS];
+  logic [EJ_BANK_ADDR_W-1:0] wr_addr_v[EJ_BANKS];
+
+  for (genvar b = 0; b < EJ_BANKS; b++) begin : g_port
+    assign rd_en[b] = u_mstore.g_bank[b].rd_en;
+    assign wr_en[b] = u_mstore.g_bank[b].wr_en;
+    assign wr_hit_a[b] = u_mstore.g_bank[b].a_wr_hit;
+    assign wr_hit_v[b] = u_mstore.g_bank[b].v_wr_hit;
+    assign rd_addr[b] = u_mstore.g_bank[b].rd_addr;
+    assign wr_addr[b] = u_mstore.g_bank[b].wr_addr;
+    assign rd_addr_a[b] = u_mstore.g_bank[b].a_rd_addr;
+    assign rd_addr_v[b] = u_mstore.g_bank[b].v_rd_addr;
+    assign wr_addr_a[b] = u_mstore.g_bank[b].a_wr_addr;
+    assign wr_addr_v[b] = u_mstore.g_bank[b].v_wr_addr;
+  end
+
   assign a_rd_elem = {
     u_mstore.g_bank[7].a_rd_elem,
     u_mstore.g_bank[6].a_rd_elem,
@@ -141,6 +165,18 @@ module ej_mstore_prop (
     u_mstore.g_bank[1].v_wr_elem,
     u_mstore.g_bank[0].v_wr_elem
   };
+
+  // requests as the units make them: V is written through rows only, A and
+  // V never need two words of one bank port, and no word is read in the
+  // cycle it is written (proved for the Jacobi unit in ej_mstore_sched_prop)
+  always_comb begin
+    assume (!(ms_v_wr_en_i && ms_v_wr_col_i));
+    for (int b = 0; b < EJ_BANKS; b++) begin
+      assume (!(ms_a_rd_en_i && ms_v_rd_en_i) || rd_addr_a[b] == rd_addr_v[b]);
+      assume (!(wr_hit_a[b] && wr_hit_v[b]) || wr_addr_a[b] == wr_addr_v[b]);
+      assume (!(rd_en[b] && wr_en[b] && rd_addr[b] == wr_addr[b]));
+    end
+  end
 
   always_comb begin
     assert (banks_hit(a_rd_elem) == '1);
@@ -228,24 +264,24 @@ module ej_mstore_prop (
 
   always_comb begin
     case (watch_bank)
-      3'd0: a_stored = u_mstore.g_bank[0].u_a_ram.mem[watch_addr];
-      3'd1: a_stored = u_mstore.g_bank[1].u_a_ram.mem[watch_addr];
-      3'd2: a_stored = u_mstore.g_bank[2].u_a_ram.mem[watch_addr];
-      3'd3: a_stored = u_mstore.g_bank[3].u_a_ram.mem[watch_addr];
-      3'd4: a_stored = u_mstore.g_bank[4].u_a_ram.mem[watch_addr];
-      3'd5: a_stored = u_mstore.g_bank[5].u_a_ram.mem[watch_addr];
-      3'd6: a_stored = u_mstore.g_bank[6].u_a_ram.mem[watch_addr];
-      default: a_stored = u_mstore.g_bank[7].u_a_ram.mem[watch_addr];
+      3'd0: a_stored = u_mstore.g_bank[0].u_ram.g_flop.mem[watch_addr][EJ_A_W-1:0];
+      3'd1: a_stored = u_mstore.g_bank[1].u_ram.g_flop.mem[watch_addr][EJ_A_W-1:0];
+      3'd2: a_stored = u_mstore.g_bank[2].u_ram.g_flop.mem[watch_addr][EJ_A_W-1:0];
+      3'd3: a_stored = u_mstore.g_bank[3].u_ram.g_flop.mem[watch_addr][EJ_A_W-1:0];
+      3'd4: a_stored = u_mstore.g_bank[4].u_ram.g_flop.mem[watch_addr][EJ_A_W-1:0];
+      3'd5: a_stored = u_mstore.g_bank[5].u_ram.g_flop.mem[watch_addr][EJ_A_W-1:0];
+      3'd6: a_stored = u_mstore.g_bank[6].u_ram.g_flop.mem[watch_addr][EJ_A_W-1:0];
+      default: a_stored = u_mstore.g_bank[7].u_ram.g_flop.mem[watch_addr][EJ_A_W-1:0];
     endcase
     case (watch_bank)
-      3'd0: v_stored = u_mstore.g_bank[0].u_v_ram.mem[watch_addr];
-      3'd1: v_stored = u_mstore.g_bank[1].u_v_ram.mem[watch_addr];
-      3'd2: v_stored = u_mstore.g_bank[2].u_v_ram.mem[watch_addr];
-      3'd3: v_stored = u_mstore.g_bank[3].u_v_ram.mem[watch_addr];
-      3'd4: v_stored = u_mstore.g_bank[4].u_v_ram.mem[watch_addr];
-      3'd5: v_stored = u_mstore.g_bank[5].u_v_ram.mem[watch_addr];
-      3'd6: v_stored = u_mstore.g_bank[6].u_v_ram.mem[watch_addr];
-      default: v_stored = u_mstore.g_bank[7].u_v_ram.mem[watch_addr];
+      3'd0: v_stored = u_mstore.g_bank[0].u_ram.g_flop.mem[watch_addr][EJ_A_W+:EJ_V_W];
+      3'd1: v_stored = u_mstore.g_bank[1].u_ram.g_flop.mem[watch_addr][EJ_A_W+:EJ_V_W];
+      3'd2: v_stored = u_mstore.g_bank[2].u_ram.g_flop.mem[watch_addr][EJ_A_W+:EJ_V_W];
+      3'd3: v_stored = u_mstore.g_bank[3].u_ram.g_flop.mem[watch_addr][EJ_A_W+:EJ_V_W];
+      3'd4: v_stored = u_mstore.g_bank[4].u_ram.g_flop.mem[watch_addr][EJ_A_W+:EJ_V_W];
+      3'd5: v_stored = u_mstore.g_bank[5].u_ram.g_flop.mem[watch_addr][EJ_A_W+:EJ_V_W];
+      3'd6: v_stored = u_mstore.g_bank[6].u_ram.g_flop.mem[watch_addr][EJ_A_W+:EJ_V_W];
+      default: v_stored = u_mstore.g_bank[7].u_ram.g_flop.mem[watch_addr][EJ_A_W+:EJ_V_W];
     endcase
   end
 
@@ -254,24 +290,24 @@ module ej_mstore_prop (
     if (rst_n && v_known_q) assert (v_stored == v_value_q);
   end
 
-  // non-vacuity
+  // non-vacuity: A written by row, V read through a column
   logic a_row_written_q;
-  logic v_col_written_q;
+  logic v_col_read_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_row_written_q <= 1'b0;
-      v_col_written_q <= 1'b0;
+      v_col_read_q <= 1'b0;
     end else begin
       if (a_write_hit) a_row_written_q <= !ms_a_wr_col_i;
-      if (v_write_hit) v_col_written_q <= ms_v_wr_col_i;
+      v_col_read_q <= ms_v_rd_col_i;
     end
   end
 
   always_comb begin
     if (rst_n) begin
       cover (a_check_q && a_row_written_q && watch_row_i == 4'd13 && watch_col_i == 4'd6);
-      cover (v_check_q && v_col_written_q && watch_row_i == 4'd2 && watch_col_i == 4'd15);
+      cover (v_check_q && v_col_read_q && watch_row_i == 4'd2 && watch_col_i == 4'd15);
     end
   end
 
