@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second time by reading alone. Each row is a
 failing case that a reviewer worked through, the fix taken into the plan or the
 specification, and the test or run that covers it. Rows 14 and 15 come from
-the second reading.
+the second reading, and rows 16 to 19 from a review of the move of the arrays
+into register-file macros.
 
 .. list-table::
    :header-rows: 1
@@ -111,7 +112,7 @@ the second reading.
        cycles, not 110.
      - minor
      - The budget is corrected. The targets still hold at the sweep cap.
-     - ``make test-jac`` (122.2 cycles per step on average and 153 at worst at M = 16) and ``make test-top-speed``
+     - ``make test-jac`` (122.9 cycles per step on average and 162 at worst at M = 16) and ``make test-top-speed``
    * - 14
      - M = L = 16 with automatic source count. One subarray gives a rank-2
        matrix, the fourteen clamped eigenvalues act as a very quiet noise
@@ -129,6 +130,34 @@ the second reading.
      - When COUNT x STEP is exactly 2, the first and last bins are neighbours in
        the minimum test and in the parabola, and the refined angle wraps.
      - ``make test-back`` (review_wrap_k1 and review_wrap_k2, compared with the model)
+   * - 16
+     - A and V in one macro word per bank, M = 8, step 0 (pairs {0,7} {1,6}
+       {2,5} {3,4}). The V pass starts before the last A rows are written, so
+       V row 3 is read at word 6 of a bank in the cycle that A row 3 is
+       written there, and the macro returns unknown data. Steps 3 and 6, and
+       step 4 at M = 5 and 6, meet the same way. M = 4 and M of 9 or more are
+       clear.
+     - serious
+     - For M up to 8 the V pass starts after the last A write of the step,
+       hidden by the angle latency. The off-norm pass starts after the last V
+       write. The bank rule is extended to no read and write of one macro word
+       in a cycle, at every M.
+     - ``make formal-mstore`` (schedule proof with ``ej_jac`` at M = 4 to 6), the same rule as SVA in ``ej_mstore_map_chk.sv`` and ``ej_mstore_chk.sv``, ``make test-jac`` and ``make test-top-every_m`` (every M from 4 to 16 with the macro models)
+   * - 19
+     - Units laid out one at a time with the block's port delays on every
+       unit port give a path from one unit to the next 1,945 ps on each side
+       of a 2,778 ps clock, and the owner multiplexers of ej_top are in no
+       run. Every unit passes while the block misses 360 MHz (ej_jac state
+       through the owner multiplexer into the CORDIC input fold is 1,734 ps
+       over 34 levels before wiring).
+     - serious
+     - The unit runs split each inter-unit budget so that both sides and the
+       glue of ej_top add up to the period, and the whole netlist is timed in
+       make synth. The CORDIC request is registered after its owner
+       multiplexer. The lane and store requests are not, because ej_jac and
+       ej_spec time their passes on the lane and store latencies. Wires
+       between units are not timed after placement.
+     - ``make synth`` (whole-netlist setup slack at the slow corner) and ``make pnr`` per unit with the split budgets
 
 Departures from the plan
 ------------------------

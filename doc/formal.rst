@@ -17,7 +17,10 @@ proof passes on an empty set of traces.
 fails, ends undecided, times out or does not build. ``make formal-<name>``
 runs one job (``cordic``, ``mstore``, ``jac-order``, ``jobq``). The
 ``formal`` target is not part of ``make test``, and a whole run with its
-cover tasks takes about eight minutes on two cores.
+cover tasks takes about eight minutes on two cores, apart from the schedule
+tasks of ``mstore``. Its cover task reaches an A row write at step 61 and a
+V row read at step 73 (M = 6) in about six minutes of processor time, and
+its proof task is stopped after 45 minutes.
 
 Properties
 ----------
@@ -48,14 +51,23 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_mstore
      - smtbmc yices
      - k-induction, depth 5
-     - proved, 27 s
+     - proved, 245 s
    * - Element (i, j), i, j < 16, is held in bank (i + j) mod 8 at address
-       2i + floor(j / 8), and a read returns the last value written to it,
-       whether it was written and read through a row or a column.
+       2i + floor(j / 8), A and V in one word, and a read returns the last
+       value written to it, whether it was written and read through a row or
+       a column.
      - ej_mstore
      - smtbmc yices
      - k-induction, depth 5
-     - proved, 27 s
+     - proved, 245 s
+   * - With ``ej_jac`` driving the store at M = 4, 5 and 6, no bank reads and
+       writes one word in the same cycle, an A read and a V read in one cycle
+       name the same word in every bank, and so do an A write and a V write
+       in every bank that both write.
+     - ej_jac, ej_mstore
+     - abc pdr
+     - unbounded, M = 4, 5, 6
+     - undecided, stopped after 45 min at PDR frame 250, so the task fails
    * - Every step has N/2 valid pairs with p < q < N, the pairs are disjoint,
        and for odd M pair 0 holds the phantom. The column tables give the pair
        and side of every index of the step.
@@ -100,7 +112,16 @@ rule concerns only the valid and tag path. The arithmetic is checked by the
 CORDIC testbench against the C model.
 
 The matrix-store harness watches one element (i, j), chosen freely by the
-solver and held for the whole trace, so the proof covers every element.
+solver and held for the whole trace, so the proof covers every element. Its
+requests are free but keep to the rules of the store: V is written through
+rows only, A and V never need two words of one bank port, and no word is read
+in the cycle it is written. The schedule harness
+(``ej_mstore_sched_prop.sv``) proves those rules for the Jacobi unit. It holds
+``ej_jac`` and the store, returns each lane request's tag ``EJ_ROT_LAT`` cycles
+later with free data, and cuts the angle unit's done flag and the
+convergence test free, so the angles of a step may be ready at any time and
+any sweep may be the last. The context, abort, threshold and handoff inputs
+are free apart from M.
 
 N is M rounded up to even and n = N - 1, as in the ordering section of the
 Jacobi eigensolver document. The ordering harness holds M constant for a
@@ -165,6 +186,9 @@ adding the file to its source list.
    * - ``ej_mstore_map_chk.sv``
      - ej_mstore
      - tb_jac, ej_back_tb, tb_top
+   * - ``ej_mstore_chk.sv`` (dv/jac)
+     - ej_mstore
+     - tb_jac, tb_top
    * - ``ej_jac_order_chk.sv``
      - ej_jac_order
      - tb_jac, tb_top
@@ -178,7 +202,9 @@ bus_errors, abort, reset, every_m, desc_checks and res_full tests. Each
 checker was also shown to fire on a one-line fault in its unit. Column
 accesses of the matrix store come only from the spectrum scan, because the
 Jacobi sequencer reads and writes whole rows, so tb_jac checks the row path
-alone.
+alone. The rule that no bank reads and writes one word in a cycle runs in
+tb_jac and tb_top at every M from 4 to 16. With the V pass of a step started
+when its A reads end at every M, it fires in tb_jac.
 
 The simulation form of the sweep rule also checks that ``ej_jac`` steps
 through 0 to n - 1 in order, which the ordering proof takes as given. The job

@@ -156,17 +156,64 @@ the gain select of ROTATE and the operands x, y and z. Every result appears
 ``EJ_COR_LAT`` cycles later with ``cor_valid_o`` and the same tag, in request
 order. The operand and result formats are those of the arithmetic document.
 
+``ej_top`` registers the request after the owner multiplexer, so a result
+reaches the requesting unit ``EJ_COR_LAT`` + 1 cycles after the unit drives
+the request. Units match results by tag only. The register takes the path
+from a unit's state through its owner bit out of the CORDIC input fold. The
+lane and store requests are not registered, because ``ej_jac`` and ``ej_spec``
+time their passes on ``EJ_ROT_LAT`` and ``EJ_MS_LAT``.
+
 Matrix store (ej_mstore)
 ------------------------
 
-A and V each have one read port and one write port. An access names a line
-(``line``, a row index or with ``col`` set a column index) and a half
-(elements 0 to 7 or 8 to 15 along the line). Element ``t`` of the
+A and V each have a read request port and a write request port. An access
+names a line (``line``, a row index or with ``col`` set a column index) and a
+half (elements 0 to 7 or 8 to 15 along the line). Element ``t`` of the
 eight-element data bus is element ``8 * half + t`` of the line, and write mask
-bit ``t`` enables it. Element (i, j) is held in bank (i + j) mod 8 at address
+bit ``t`` enables it. Element (i, j) is held in bank (i + j) mod 8 at word
 2i + floor(j / 8), so every access touches each bank once. Read data appears
-``EJ_MS_LAT`` cycles after the request. A read of an element written in the
-same cycle returns the old value.
+``EJ_MS_LAT`` cycles after the request and is valid in that cycle only.
+
+Each bank is one ``ej_ram_1r1w`` of 32 words of 45 bits (one 32 x 46
+register-file macro), and a word holds both matrices at one element: A in bits
+23 to 0 and V in bits 44 to 24, each written under its own part of the write
+mask. The A and V requests therefore share the bank's one read port and one
+write port, and the units that drive the store keep to the rules below. The
+bound checkers of the store assert every rule in every testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests in one cycle
+     - Rule
+   * - A read and V read
+     - Same line, half and direction, so both name one word in each bank and
+       one macro read serves both.
+   * - A write and V write
+     - In every bank that both write, the same word. The masks are merged into
+       one write.
+   * - Any read and any write
+     - Never the same word, because the macro returns unknown data for it.
+   * - V write
+     - Rows only. ``ms_v_wr_col_i`` must be zero.
+
+``ej_cov`` writes A and V rows in its own phase, ``ej_jac`` reads and writes
+whole rows of A and V, and ``ej_spec`` reads V columns. Column reads of A are
+served for testbenches and column writes of A come from ``ej_cov``.
+
+Jacobi passes and the store
+---------------------------
+
+A Jacobi step reads and writes the A rows of all its pairs, then reads,
+rotates and writes every V row while the CORDIC computes the next step's
+angles. For M of 9 or more the V reads start when the A reads end, because the
+last A rows of the step are written before the V reads reach them. For M up to
+8 the V reads start only after the last A write of the step. Without the wait,
+step 0 at M = 8 (pairs {0,7} {1,6} {2,5} {3,4}) reads V row 3 at word 6 of a
+bank in the cycle that A row 3 is written there. The wait is hidden by the
+angle latency. The off-norm pass after the last step of a sweep starts after
+the last V write, and the next step's A reads start after the V pass ends.
 
 Bus-side ports
 --------------

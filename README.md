@@ -99,7 +99,7 @@ every unit and top-level test matches bit for bit on the RTL's own outputs.
 | --- | --- | --- | --- |
 | mean cycles per job, M = 16, L = 32, K = 2, 256 bins, zero-wait memory, 200 jobs | 11,908 (worst 13,713) | at most 20,000 | `make test-top-speed` |
 | cycles per job at the 10-sweep cap (convergence forced false), 12 jobs | 21,045 | at most 28,000 | `make test-top-speed_cap_forced` |
-| cycles per Jacobi step, M = 16 | mean 122.2, worst 153 | 110 to 127 (plan budget) | `make test-jac` |
+| cycles per Jacobi step, M = 16 | mean 122.9, worst 162 | 110 to 127 (plan budget) | `make test-jac` |
 | eigenvalue error against `numpy.linalg.eigh`, 200 jobs | 2^-15.64 of lambda_max | at most 2^-13 | `make test-top-accuracy` |
 | max abs(V^T V - I), 200 jobs | 2^-15.05 | at most 2^-14 | `make test-top-accuracy` |
 | two sources 0.1 apart, 20 dB, L = 32, M = 16, 500 trials | both found in 100 %, RMS error 1.00 times float64 MUSIC | at least 90 %, at most 1.25 times | `make test-top-resolution` |
