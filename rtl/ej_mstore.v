@@ -125,8 +125,8 @@ module ej_mstore (
           {ms_v_rd_line_i, ms_v_rd_half_i};
       assign v_wr_addr = {ms_v_wr_line_i, ms_v_wr_half_i};
 
-      // A and V share the word, so a read serves both and a write merges the
-      // two masks; the requesters never need two words of one bank at once
+      // One read serves A and V, and a write merges their masks. The units
+      // never need two words of one bank port in a cycle.
       assign a_wr_hit = ms_a_wr_en_i & a_wr_keep;
       assign v_wr_hit = ms_v_wr_en_i & v_wr_keep;
       assign rd_en = ms_a_rd_en_i | ms_v_rd_en_i;
