@@ -67,7 +67,7 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jac, ej_mstore
      - abc pdr
      - unbounded, M = 4, 5, 6
-     - undecided, stopped after 45 min at PDR frame 250, so the task fails
+     - undecided in 50 min (PDR past frame 240), so the task fails
    * - Every step has N/2 valid pairs with p < q < N, the pairs are disjoint,
        and for odd M pair 0 holds the phantom. The column tables give the pair
        and side of every index of the step.
