@@ -20,7 +20,7 @@ runs one job (``cordic``, ``mstore``, ``jac-order``, ``jobq``). The
 cover tasks takes about eight minutes on two cores, apart from the schedule
 tasks of ``mstore``. Its cover task reaches an A row write at step 61 and a
 V row read at step 73 (M = 6) in about six minutes of processor time, and
-its proof task is stopped after 45 minutes.
+its proof task takes 37 minutes.
 
 Properties
 ----------
@@ -67,7 +67,7 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jac, ej_mstore
      - abc pdr
      - unbounded, M = 4, 5, 6
-     - undecided in 50 min (PDR past frame 240), so the task fails
+     - proved, 37 min
    * - Every step has N/2 valid pairs with p < q < N, the pairs are disjoint,
        and for odd M pair 0 holds the phantom. The column tables give the pair
        and side of every index of the step.

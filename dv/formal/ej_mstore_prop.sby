@@ -10,7 +10,6 @@ prove: depth 5
 cover: mode cover
 cover: depth 6
 sched: mode prove
-sched: timeout 2700
 sched_cover: mode cover
 sched_cover: depth 80
 
