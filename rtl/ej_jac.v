@@ -43,23 +43,19 @@ module ej_jac (
     cor_z_i,
     cor_shift_i,
     jac_ms_a_rd_en_o,
-    jac_ms_a_rd_col_o,
     jac_ms_a_rd_line_o,
     jac_ms_a_rd_half_o,
     ms_a_rd_data_i,
     jac_ms_a_wr_en_o,
-    jac_ms_a_wr_col_o,
     jac_ms_a_wr_line_o,
     jac_ms_a_wr_half_o,
     jac_ms_a_wr_mask_o,
     jac_ms_a_wr_data_o,
     jac_ms_v_rd_en_o,
-    jac_ms_v_rd_col_o,
     jac_ms_v_rd_line_o,
     jac_ms_v_rd_half_o,
     ms_v_rd_data_i,
     jac_ms_v_wr_en_o,
-    jac_ms_v_wr_col_o,
     jac_ms_v_wr_line_o,
     jac_ms_v_wr_half_o,
     jac_ms_v_wr_mask_o,
@@ -113,23 +109,19 @@ module ej_jac (
   input wire [EJ_ANG_W-1:0] cor_z_i;
   input wire [EJ_COR_SHIFT_W-1:0] cor_shift_i;
   output wire jac_ms_a_rd_en_o;
-  output wire jac_ms_a_rd_col_o;
   output wire [EJ_IDX_W-1:0] jac_ms_a_rd_line_o;
   output wire jac_ms_a_rd_half_o;
   input wire [EJ_BANKS*EJ_A_W-1:0] ms_a_rd_data_i;
   output wire jac_ms_a_wr_en_o;
-  output wire jac_ms_a_wr_col_o;
   output wire [EJ_IDX_W-1:0] jac_ms_a_wr_line_o;
   output wire jac_ms_a_wr_half_o;
   output wire [EJ_BANKS-1:0] jac_ms_a_wr_mask_o;
   output wire [EJ_BANKS*EJ_A_W-1:0] jac_ms_a_wr_data_o;
   output wire jac_ms_v_rd_en_o;
-  output wire jac_ms_v_rd_col_o;
   output wire [EJ_IDX_W-1:0] jac_ms_v_rd_line_o;
   output wire jac_ms_v_rd_half_o;
   input wire [EJ_BANKS*EJ_V_W-1:0] ms_v_rd_data_i;
   output wire jac_ms_v_wr_en_o;
-  output wire jac_ms_v_wr_col_o;
   output wire [EJ_IDX_W-1:0] jac_ms_v_wr_line_o;
   output wire jac_ms_v_wr_half_o;
   output wire [EJ_BANKS-1:0] jac_ms_v_wr_mask_o;
@@ -285,6 +277,7 @@ module ej_jac (
   wire [CNT_W-1:0] vp_end;
   wire [CNT_W-1:0] vp_done;
   wire [CNT_W-1:0] vp_lead;
+  wire [CNT_W-1:0] ap_vp_start;
 
   // a pass issues its first lane request after the reads and captures of
   // one row pair (or row), and is done once its last writes have left
@@ -295,6 +288,10 @@ module ej_jac (
   assign vp_lead = jac_wide_q ? 8'd3 : 8'd2;
   assign vp_end = row_cycles + vp_lead + 8'd2;
   assign vp_done = vp_end + EJ_ROT_LAT + (jac_wide_q ? 8'd5 : 8'd4);
+
+  // Up to M = 8 the V reads wait for the last A write, which would otherwise
+  // meet a V read of the same macro word.
+  assign ap_vp_start = jac_wide_q ? ap_end : ap_done;
 
   // slot decode of the row-pair schedule, {valid, pair, cycle}
   function automatic [5:0] ap_slot;
@@ -491,11 +488,9 @@ module ej_jac (
   end
 
   assign jac_ms_a_rd_en_o   = a_rd_en_q;
-  assign jac_ms_a_rd_col_o  = 1'b0;
   assign jac_ms_a_rd_line_o = a_rd_line_q;
   assign jac_ms_a_rd_half_o = a_rd_half_q;
   assign jac_ms_v_rd_en_o   = v_rd_en_q;
-  assign jac_ms_v_rd_col_o  = 1'b0;
   assign jac_ms_v_rd_line_o = v_rd_line_q;
   assign jac_ms_v_rd_half_o = v_rd_half_q;
 
@@ -616,8 +611,6 @@ module ej_jac (
   assign jac_rot_shift_o = {EJ_ROT_SHIFT_W{1'b0}};
   assign jac_rot_b2_o = {LANE_B_W{1'b0}};
   assign jac_rot_b3_o = {LANE_B_W{1'b0}};
-  assign jac_ms_a_wr_col_o = 1'b0;
-  assign jac_ms_v_wr_col_o = 1'b0;
 
   // off-diagonal norm and threshold
   reg [2*(EJ_ACC_W+1)-1:0] off_half_q;
@@ -640,29 +633,29 @@ module ej_jac (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      off_half_q <= {(2 * (EJ_ACC_W + 1)) {1'b0}};
       off_half_valid_q <= 1'b0;
-      off_sum_q <= {OFF_W{1'b0}};
       off_valid_q <= 1'b0;
-      jac_thr_q <= {EJ_ACC_W{1'b0}};
     end else begin
       off_half_valid_q <= off_result;
-      if (off_result) begin
-        off_half_q <= {
-          {rot_acc0_i[4*EJ_ACC_W-1], rot_acc0_i[3*EJ_ACC_W+:EJ_ACC_W]} +
-              {rot_acc0_i[3*EJ_ACC_W-1], rot_acc0_i[2*EJ_ACC_W+:EJ_ACC_W]},
-          {rot_acc0_i[2*EJ_ACC_W-1], rot_acc0_i[EJ_ACC_W+:EJ_ACC_W]} +
-              {rot_acc0_i[EJ_ACC_W-1], rot_acc0_i[0+:EJ_ACC_W]}
-        };
-      end
       off_valid_q <= off_half_valid_q;
-      if (off_half_valid_q) begin
-        off_sum_q <= {off_half_q[2*EJ_ACC_W+1], off_half_q[EJ_ACC_W+1+:EJ_ACC_W+1]} +
+    end
+  end
+
+  always @(posedge clk) begin
+    if (off_result) begin
+      off_half_q <= {
+        {rot_acc0_i[4*EJ_ACC_W-1], rot_acc0_i[3*EJ_ACC_W+:EJ_ACC_W]} +
+              {rot_acc0_i[3*EJ_ACC_W-1], rot_acc0_i[2*EJ_ACC_W+:EJ_ACC_W]},
+        {rot_acc0_i[2*EJ_ACC_W-1], rot_acc0_i[EJ_ACC_W+:EJ_ACC_W]} +
+              {rot_acc0_i[EJ_ACC_W-1], rot_acc0_i[0+:EJ_ACC_W]}
+      };
+    end
+    if (off_half_valid_q) begin
+      off_sum_q <= {off_half_q[2*EJ_ACC_W+1], off_half_q[EJ_ACC_W+1+:EJ_ACC_W+1]} +
             {off_half_q[EJ_ACC_W], off_half_q[0+:EJ_ACC_W+1]};
-      end
-      if (thr_result) begin
-        jac_thr_q <= (thr_shift >= EJ_ACC_W) ? {EJ_ACC_W{1'b0}} : thr_product >> thr_shift;
-      end
+    end
+    if (thr_result) begin
+      jac_thr_q <= (thr_shift >= EJ_ACC_W) ? {EJ_ACC_W{1'b0}} : thr_product >> thr_shift;
     end
   end
 
@@ -686,14 +679,30 @@ module ej_jac (
   // sequencer
   wire step_ready;
   wire sweep_end;
+  wire table_prime;
+  wire table_step;
 
   assign step_ready = !ap_active_q && !vp_active_q && ang_done;
   assign sweep_end = jac_step_q == jac_last_step_q;
   assign ang_clear = (jac_state_q == S_PRIME) || (jac_state_q == S_STEP && step_ready &&
       !jobq_abort_i);
   assign ap_start = ang_clear;
-  assign vp_start = jac_state_q == S_APASS && !ap_prime_q && ap_cnt_q == ap_end;
-  assign op_start = jac_state_q == S_OFF && !ap_active_q;
+  assign vp_start = jac_state_q == S_APASS && !ap_prime_q && ap_cnt_q == ap_vp_start;
+  assign table_prime = jac_state_q == S_THRESH_WAIT && thr_result;
+  assign table_step = jac_state_q == S_STEP && step_ready && !jobq_abort_i;
+  assign op_start = jac_state_q == S_OFF && !ap_active_q && !vp_active_q;
+
+  // step tables, loaded before the first pass of the job reads them
+  always @(posedge clk) begin
+    if (table_prime || table_step) begin
+      cur_p_q <= nxt_p;
+      cur_q_q <= nxt_q;
+      cur_col_pair_q <= nxt_col_pair;
+      cur_col_side_q <= nxt_col_side;
+      cur_omc_q <= table_step ? nxt_omc : {(PAIRS * EJ_OMC_W) {1'b0}};
+      cur_sin_q <= table_step ? nxt_sin : {(PAIRS * EJ_SIN_W) {1'b0}};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -707,12 +716,6 @@ module ej_jac (
       jac_step_q <= {EJ_IDX_W{1'b0}};
       jac_next_step_q <= {EJ_IDX_W{1'b0}};
       jac_sweeps_q <= {EJ_SWEEP_W{1'b0}};
-      cur_p_q <= {(PAIRS * EJ_IDX_W) {1'b0}};
-      cur_q_q <= {(PAIRS * EJ_IDX_W) {1'b0}};
-      cur_col_pair_q <= {(EJ_M_MAX * PAIR_W) {1'b0}};
-      cur_col_side_q <= {EJ_M_MAX{1'b0}};
-      cur_omc_q <= {(PAIRS * EJ_OMC_W) {1'b0}};
-      cur_sin_q <= {(PAIRS * EJ_SIN_W) {1'b0}};
       srt_index_q <= {EJ_IDX_W{1'b0}};
     end else begin
       case (jac_state_q)
@@ -745,12 +748,6 @@ module ej_jac (
         end
         S_THRESH_WAIT: begin
           if (thr_result) begin
-            cur_p_q <= nxt_p;
-            cur_q_q <= nxt_q;
-            cur_col_pair_q <= nxt_col_pair;
-            cur_col_side_q <= nxt_col_side;
-            cur_omc_q <= {(PAIRS * EJ_OMC_W) {1'b0}};
-            cur_sin_q <= {(PAIRS * EJ_SIN_W) {1'b0}};
             jac_state_q <= S_PRIME;
           end
         end
@@ -758,7 +755,7 @@ module ej_jac (
           jac_state_q <= S_APASS;
         end
         S_APASS: begin
-          if (ap_cnt_q == ap_end) begin
+          if (ap_prime_q ? ap_cnt_q == ap_end : vp_start) begin
             jac_state_q <= ap_prime_q ? S_STEP : S_VPASS;
           end
         end
@@ -793,12 +790,6 @@ module ej_jac (
               jac_ctx_q[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W] <= {EJ_SWEEP_W{1'b0}};
               jac_state_q <= S_OUT;
             end else begin
-              cur_p_q <= nxt_p;
-              cur_q_q <= nxt_q;
-              cur_col_pair_q <= nxt_col_pair;
-              cur_col_side_q <= nxt_col_side;
-              cur_omc_q <= nxt_omc;
-              cur_sin_q <= nxt_sin;
               jac_step_q <= jac_next_step_q;
               jac_next_step_q <= (jac_next_step_q == jac_last_step_q) ? {EJ_IDX_W{1'b0}} :
                   jac_next_step_q + 1'b1;

@@ -171,21 +171,17 @@ module ej_top (
   wire jac_ctx_valid;
   wire [EJ_M_MAX*EJ_A_W-1:0] jac_eig;
   wire [EJ_M_MAX*EJ_IDX_W-1:0] jac_eig_idx;
-  wire jac_ms_a_rd_col;
   wire jac_ms_a_rd_en;
   wire jac_ms_a_rd_half;
   wire [EJ_IDX_W-1:0] jac_ms_a_rd_line;
-  wire jac_ms_a_wr_col;
   wire [EJ_BANKS*EJ_A_W-1:0] jac_ms_a_wr_data;
   wire jac_ms_a_wr_en;
   wire jac_ms_a_wr_half;
   wire [EJ_IDX_W-1:0] jac_ms_a_wr_line;
   wire [EJ_BANKS-1:0] jac_ms_a_wr_mask;
-  wire jac_ms_v_rd_col;
   wire jac_ms_v_rd_en;
   wire jac_ms_v_rd_half;
   wire [EJ_IDX_W-1:0] jac_ms_v_rd_line;
-  wire jac_ms_v_wr_col;
   wire [EJ_BANKS*EJ_V_W-1:0] jac_ms_v_wr_data;
   wire jac_ms_v_wr_en;
   wire jac_ms_v_wr_half;
@@ -446,13 +442,41 @@ module ej_top (
       ({EJ_ANG_W{own[EJ_OWN_JAC]}} & jac_cor_z) |
       ({EJ_ANG_W{own[EJ_OWN_SPEC]}} & spec_cor_z);
 
+  // The request is registered after the multiplexer to take the path from a
+  // unit's state through its owner bit out of the input fold. Units match
+  // results by tag, so the extra cycle needs no change in them.
+  reg cor_req_valid_q;
+  reg [EJ_COR_OP_W-1:0] cor_req_op_q;
+  reg [EJ_COR_TAG_W-1:0] cor_req_tag_q;
+  reg cor_req_gain_q;
+  reg [EJ_COR_W-1:0] cor_req_x_q;
+  reg [EJ_COR_W-1:0] cor_req_y_q;
+  reg [EJ_ANG_W-1:0] cor_req_z_q;
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      cor_req_valid_q <= 1'b0;
+    end else begin
+      cor_req_valid_q <= cor_req_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    cor_req_op_q   <= cor_req_op;
+    cor_req_tag_q  <= cor_req_tag;
+    cor_req_gain_q <= cor_req_gain;
+    cor_req_x_q    <= cor_req_x;
+    cor_req_y_q    <= cor_req_y;
+    cor_req_z_q    <= cor_req_z;
+  end
+
   // matrix store
   assign ms_a_rd_en = (own[EJ_OWN_JAC] & jac_ms_a_rd_en);
-  assign ms_a_rd_col = (own[EJ_OWN_JAC] & jac_ms_a_rd_col);
+  assign ms_a_rd_col = 1'b0;
   assign ms_a_rd_line = ({EJ_IDX_W{own[EJ_OWN_JAC]}} & jac_ms_a_rd_line);
   assign ms_a_rd_half = (own[EJ_OWN_JAC] & jac_ms_a_rd_half);
   assign ms_a_wr_en = (own[EJ_OWN_COV] & cov_ms_a_wr_en) | (own[EJ_OWN_JAC] & jac_ms_a_wr_en);
-  assign ms_a_wr_col = (own[EJ_OWN_COV] & cov_ms_a_wr_col) | (own[EJ_OWN_JAC] & jac_ms_a_wr_col);
+  assign ms_a_wr_col = own[EJ_OWN_COV] & cov_ms_a_wr_col;
   assign ms_a_wr_line =
       ({EJ_IDX_W{own[EJ_OWN_COV]}} & cov_ms_a_wr_line) |
       ({EJ_IDX_W{own[EJ_OWN_JAC]}} & jac_ms_a_wr_line);
@@ -464,7 +488,7 @@ module ej_top (
       ({EJ_BANKS*EJ_A_W{own[EJ_OWN_COV]}} & cov_ms_a_wr_data) |
       ({EJ_BANKS*EJ_A_W{own[EJ_OWN_JAC]}} & jac_ms_a_wr_data);
   assign ms_v_rd_en = (own[EJ_OWN_JAC] & jac_ms_v_rd_en) | (own[EJ_OWN_SPEC] & spec_ms_v_rd_en);
-  assign ms_v_rd_col = (own[EJ_OWN_JAC] & jac_ms_v_rd_col) | (own[EJ_OWN_SPEC] & spec_ms_v_rd_col);
+  assign ms_v_rd_col = own[EJ_OWN_SPEC] & spec_ms_v_rd_col;
   assign ms_v_rd_line =
       ({EJ_IDX_W{own[EJ_OWN_JAC]}} & jac_ms_v_rd_line) |
       ({EJ_IDX_W{own[EJ_OWN_SPEC]}} & spec_ms_v_rd_line);
@@ -472,7 +496,7 @@ module ej_top (
       (own[EJ_OWN_JAC] & jac_ms_v_rd_half) |
       (own[EJ_OWN_SPEC] & spec_ms_v_rd_half);
   assign ms_v_wr_en = (own[EJ_OWN_COV] & cov_ms_v_wr_en) | (own[EJ_OWN_JAC] & jac_ms_v_wr_en);
-  assign ms_v_wr_col = (own[EJ_OWN_COV] & cov_ms_v_wr_col) | (own[EJ_OWN_JAC] & jac_ms_v_wr_col);
+  assign ms_v_wr_col = own[EJ_OWN_COV] & cov_ms_v_wr_col;
   assign ms_v_wr_line =
       ({EJ_IDX_W{own[EJ_OWN_COV]}} & cov_ms_v_wr_line) |
       ({EJ_IDX_W{own[EJ_OWN_JAC]}} & jac_ms_v_wr_line);
@@ -773,23 +797,19 @@ module ej_top (
       .cor_z_i(cor_z),
       .cor_shift_i(cor_shift),
       .jac_ms_a_rd_en_o(jac_ms_a_rd_en),
-      .jac_ms_a_rd_col_o(jac_ms_a_rd_col),
       .jac_ms_a_rd_line_o(jac_ms_a_rd_line),
       .jac_ms_a_rd_half_o(jac_ms_a_rd_half),
       .ms_a_rd_data_i(ms_a_rd_data),
       .jac_ms_a_wr_en_o(jac_ms_a_wr_en),
-      .jac_ms_a_wr_col_o(jac_ms_a_wr_col),
       .jac_ms_a_wr_line_o(jac_ms_a_wr_line),
       .jac_ms_a_wr_half_o(jac_ms_a_wr_half),
       .jac_ms_a_wr_mask_o(jac_ms_a_wr_mask),
       .jac_ms_a_wr_data_o(jac_ms_a_wr_data),
       .jac_ms_v_rd_en_o(jac_ms_v_rd_en),
-      .jac_ms_v_rd_col_o(jac_ms_v_rd_col),
       .jac_ms_v_rd_line_o(jac_ms_v_rd_line),
       .jac_ms_v_rd_half_o(jac_ms_v_rd_half),
       .ms_v_rd_data_i(ms_v_rd_data),
       .jac_ms_v_wr_en_o(jac_ms_v_wr_en),
-      .jac_ms_v_wr_col_o(jac_ms_v_wr_col),
       .jac_ms_v_wr_line_o(jac_ms_v_wr_line),
       .jac_ms_v_wr_half_o(jac_ms_v_wr_half),
       .jac_ms_v_wr_mask_o(jac_ms_v_wr_mask),
@@ -926,13 +946,13 @@ module ej_top (
   ej_cordic u_cordic (
       .clk(clk),
       .rst_n(rst_n_sync),
-      .cor_valid_i(cor_req_valid),
-      .cor_op_i(cor_req_op),
-      .cor_tag_i(cor_req_tag),
-      .cor_gain_i(cor_req_gain),
-      .cor_x_i(cor_req_x),
-      .cor_y_i(cor_req_y),
-      .cor_z_i(cor_req_z),
+      .cor_valid_i(cor_req_valid_q),
+      .cor_op_i(cor_req_op_q),
+      .cor_tag_i(cor_req_tag_q),
+      .cor_gain_i(cor_req_gain_q),
+      .cor_x_i(cor_req_x_q),
+      .cor_y_i(cor_req_y_q),
+      .cor_z_i(cor_req_z_q),
       .cor_valid_o(cor_valid),
       .cor_tag_o(cor_tag),
       .cor_x_o(cor_x),
