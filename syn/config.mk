@@ -1,9 +1,13 @@
 export PLATFORM = asap7
-export DESIGN_NAME = ej_top
-export DESIGN_NICKNAME = esja_doa
+
+# one unit at a time for layout, the whole engine otherwise
+EJ_UNIT ?= ej_top
+export DESIGN_NAME = $(EJ_UNIT)
+export DESIGN_NICKNAME = $(EJ_UNIT)
 
 export VERILOG_FILES = $(addprefix $(EJ_ROOT)/,$(filter %.v,$(shell cat $(EJ_ROOT)/rtl/ej_top.f)))
 export VERILOG_INCLUDE_DIRS = $(EJ_ROOT)/rtl/include
+export VERILOG_DEFINES = -D EJ_RAM_MACRO
 export SDC_FILE = $(EJ_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -12,6 +16,14 @@ export ADDER_MAP_FILE :=
 
 # units stay separate modules so that the area report is per unit
 export SYNTH_HIERARCHICAL = 1
+
+# register-file macros behind ej_ram_1r1w
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
 
 export CORNER = WC
 export CORNERS = WC BC
@@ -22,3 +34,7 @@ export CORE_UTILIZATION = 55
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
+# Hold is repaired to 20 ps rather than 0, because the repair works on the
+# estimated wires and left 3 ps of removal violation on the reset after routing.
+export HOLD_SLACK_MARGIN = 20

@@ -1,13 +1,40 @@
 set clk_period 2778
 create_clock -name core_clock -period $clk_period [get_ports clk]
 
-# bus ports: 30 percent of the period outside the block, 20 ps hold margin
-set io_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
-set_input_delay -max [expr $clk_period * 0.3] -clock core_clock $io_inputs
-set_input_delay -min 20 -clock core_clock $io_inputs
-set_output_delay -max [expr $clk_period * 0.3] -clock core_clock [all_outputs]
-set_output_delay -min -20 -clock core_clock [all_outputs]
+set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports clk]]
+set data_outputs [all_outputs]
 
-# the reset input is synchronized inside, so only its release is timed
-set_input_delay -max [expr $clk_period * 0.3] -clock core_clock [get_ports rst_n]
-set_input_delay -min 20 -clock core_clock [get_ports rst_n]
+# bus ports: 30 percent of the period outside the block, 20 ps hold margin
+set bus_share 0.3
+if { $::env(DESIGN_NAME) == "ej_top" } {
+  set bus_inputs $data_inputs
+  set bus_outputs $data_outputs
+} else {
+  set bus_inputs [get_ports -quiet {p*_i axi_*_i}]
+  set bus_outputs [get_ports -quiet {p*_o axi_*_o irq_o}]
+}
+if { [llength $bus_inputs] > 0 } {
+  set_input_delay -max [expr $clk_period * $bus_share] -clock core_clock $bus_inputs
+  set_input_delay -min 20 -clock core_clock $bus_inputs
+}
+if { [llength $bus_outputs] > 0 } {
+  set_output_delay -max [expr $clk_period * $bus_share] -clock core_clock $bus_outputs
+  set_output_delay -min -20 -clock core_clock $bus_outputs
+}
+
+# Ports between units split the period: 40 percent to the sending unit, 20 to
+# the owner multiplexers of ej_top and 40 to the receiving unit, so that a path
+# between two unit layouts closes at the block clock. The wires between units
+# are not in either share.
+set send_share 0.4
+set glue_share 0.2
+set unit_inputs [delete_from_list $data_inputs $bus_inputs]
+set unit_outputs [delete_from_list $data_outputs $bus_outputs]
+if { [llength $unit_inputs] > 0 } {
+  set_input_delay -max [expr $clk_period * ($send_share + $glue_share)] -clock core_clock $unit_inputs
+  set_input_delay -min 20 -clock core_clock $unit_inputs
+}
+if { [llength $unit_outputs] > 0 } {
+  set_output_delay -max [expr $clk_period * (1 - $send_share)] -clock core_clock $unit_outputs
+  set_output_delay -min -20 -clock core_clock $unit_outputs
+}

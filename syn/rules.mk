@@ -1,19 +1,55 @@
-# synthesis and layout in the OpenROAD flow, outside continuous integration
+# synthesis, layout and gate-level check in the OpenROAD flow, outside continuous integration
 FLOW_HOME ?= /opt/orfs/flow
-NUM_CORES ?= $(shell nproc)
-FLOW_REPORTS = $(abspath $(BUILD)/flow)/reports/asap7/esja_doa/base
+NUM_CORES ?= 4
 FLOW = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-  EJ_ROOT=$(abspath .) WORK_HOME=$(abspath $(BUILD)/flow) NUM_CORES=$(NUM_CORES)
+  EJ_ROOT=$(abspath .) NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth pnr
+SYN_WORK = $(abspath $(BUILD)/flow)
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/ej_top/base
+SYN_NETLIST = $(SYN_WORK)/results/asap7/ej_top/base/1_2_yosys.v
+
+# largest first; ej_res and ej_rst_sync are too small to lay out alone
+PNR_UNITS := ej_jac ej_rot ej_cov ej_spec ej_cordic ej_mstore ej_reg ej_prep ej_dma ej_mdl \
+  ej_jobq ej_res
+UNIT ?= $(PNR_UNITS)
+
+.PHONY: synth pnr pnr-report gls gls-rtl gls-job
 synth:
-	$(FLOW) synth
-	$(FLOW) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=1_3_sta
-	@grep -A1 "Chip area for top module" $(FLOW_REPORTS)/synth_stat.txt
-	@syn/operators.sh $(RTL_F) $(FLOW_REPORTS)/synth_mults.txt
-	@echo "failing setup endpoints: $$(grep -c VIOLATED $(FLOW_REPORTS)/synth_setup_endpoints.rpt)"
-	@syn/unit_paths.sh $(FLOW_REPORTS)/synth_setup_paths.rpt | head -1
-	@syn/unit_paths.sh $(FLOW_REPORTS)/synth_unit_paths.rpt
+	$(FLOW) WORK_HOME=$(SYN_WORK) synth
+	$(FLOW) WORK_HOME=$(SYN_WORK) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=1_3_sta
+	syn/operators.sh $(RTL_F) $(SYN_REPORTS)/synth_mults.txt
+	syn/synth_report.sh $(SYN_REPORTS)
 
+# one unit after the other, each in its own folder; a unit whose flow stops
+# shows up as a failure in the summary
 pnr:
-	$(FLOW)
+	@for unit in $(UNIT); do \
+	  echo "layout of $$unit in $(BUILD)/pnr/$$unit"; \
+	  mkdir -p $(BUILD)/pnr/$$unit; \
+	  $(FLOW) EJ_UNIT=$$unit WORK_HOME=$(abspath $(BUILD)/pnr)/$$unit > $(BUILD)/pnr/$$unit/flow.log 2>&1 && \
+	  $(FLOW) EJ_UNIT=$$unit WORK_HOME=$(abspath $(BUILD)/pnr)/$$unit run \
+	    RUN_SCRIPT=$(abspath syn/sta_route.tcl) RUN_LOG_NAME_STEM=6_3_sta >> $(BUILD)/pnr/$$unit/flow.log 2>&1; \
+	done
+	syn/pnr_report.py $(BUILD)/pnr $(UNIT)
+
+pnr-report:
+	syn/pnr_report.py $(BUILD)/pnr $(UNIT)
+
+# gate-level check of the synthesized netlist, started from unknown state
+GLS_OUT := $(BUILD)/gls
+GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_FLAGS := -g2012 -s gls_tb -I$(RTL_INC)
+
+gls-job: $(MODEL_OUT)/ej_model_cli
+	$(PYTHON) dv/gls/job.py --cfg dv/tests/cases/cfg_default.hex --cases dv/tests/cases/smoke_m4.hex \
+	  --job 0 --model $(MODEL_OUT)/ej_model_cli --out $(GLS_OUT)
+
+gls-rtl: gls-job
+	iverilog $(GLS_FLAGS) -DEJ_RAM_MACRO -o $(GLS_OUT)/rtl.vvp -f $(RTL_F) $(MACRO_MODELS) dv/gls/gls_tb.v
+	dv/gls/run.sh $(GLS_OUT)/rtl.vvp $(GLS_OUT)
+
+gls: gls-job
+	@test -f $(SYN_NETLIST) || { echo "no netlist at $(SYN_NETLIST), run make synth first"; exit 1; }
+	iverilog $(GLS_FLAGS) -o $(GLS_OUT)/netlist.vvp $(SYN_NETLIST) $(GLS_CELLS) $(MACRO_MODELS) dv/gls/gls_tb.v
+	dv/gls/run.sh $(GLS_OUT)/netlist.vvp $(GLS_OUT)

@@ -13,6 +13,20 @@ report_checks -path_delay max -scenes WC -path_group core_clock -to $endpoints \
 report_checks -path_delay min -scenes BC -path_group core_clock -to $endpoints \
   -group_path_count 20 -format end > $::env(REPORTS_DIR)/synth_hold_endpoints.rpt
 
+# worst slack of each check
+set summary [open $::env(REPORTS_DIR)/synth_slack.txt w]
+foreach {check scene} {max WC min BC} {
+  set worst none
+  foreach path [find_timing_paths -path_delay $check -scenes $scene -to $endpoints] {
+    set slack [get_property $path slack]
+    if { $worst == "none" || $slack < $worst } {
+      set worst $slack
+    }
+  }
+  puts $summary "$check $scene $worst"
+}
+close $summary
+
 # worst path into each unit
 set unit_pins [dict create]
 foreach pin [all_registers -data_pins] {
