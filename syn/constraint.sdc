@@ -30,11 +30,20 @@ set send_share 0.4
 set glue_share 0.2
 set unit_inputs [delete_from_list $data_inputs $bus_inputs]
 set unit_outputs [delete_from_list $data_outputs $bus_outputs]
+
+# The neighbouring unit's flops sit on the same clock tree, so unit ports are
+# timed against a virtual clock that carries the tree's insertion delay (about
+# 120 ps at WC in a unit layout). Against the ideal clock every input would
+# need about 150 ps of hold buffers.
+if { [llength $unit_inputs] + [llength $unit_outputs] > 0 } {
+  create_clock -name unit_clock -period $clk_period
+  set_clock_latency -source 120 [get_clocks unit_clock]
+}
 if { [llength $unit_inputs] > 0 } {
-  set_input_delay -max [expr $clk_period * ($send_share + $glue_share)] -clock core_clock $unit_inputs
-  set_input_delay -min 20 -clock core_clock $unit_inputs
+  set_input_delay -max [expr $clk_period * ($send_share + $glue_share)] -clock unit_clock $unit_inputs
+  set_input_delay -min 20 -clock unit_clock $unit_inputs
 }
 if { [llength $unit_outputs] > 0 } {
-  set_output_delay -max [expr $clk_period * (1 - $send_share)] -clock core_clock $unit_outputs
-  set_output_delay -min -20 -clock core_clock $unit_outputs
+  set_output_delay -max [expr $clk_period * (1 - $send_share)] -clock unit_clock $unit_outputs
+  set_output_delay -min -20 -clock unit_clock $unit_outputs
 }

@@ -17,7 +17,7 @@ UNIT ?= $(PNR_UNITS)
 synth:
 	$(FLOW) WORK_HOME=$(SYN_WORK) synth
 	$(FLOW) WORK_HOME=$(SYN_WORK) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=1_3_sta
-	syn/operators.sh $(RTL_F) $(SYN_REPORTS)/synth_mults.txt
+	syn/operators.sh $(RTL_F) $(SYN_REPORTS)/synth_mults.txt > /dev/null
 	syn/synth_report.sh $(SYN_REPORTS)
 
 # one unit after the other, each in its own folder; a unit whose flow stops

@@ -1,7 +1,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_2_yosys.v 1_2_yosys.sdc
 
-# data pins only, because the reset tree is not buffered before placement
+# data pins only (core_clock group), because the reset tree is not buffered
+# before placement
 set endpoints [concat [all_registers -data_pins] [all_outputs]]
 
 report_checks -path_delay max -scenes WC -path_group core_clock -to $endpoints \
@@ -17,7 +18,8 @@ report_checks -path_delay min -scenes BC -path_group core_clock -to $endpoints \
 set summary [open $::env(REPORTS_DIR)/synth_slack.txt w]
 foreach {check scene} {max WC min BC} {
   set worst none
-  foreach path [find_timing_paths -path_delay $check -scenes $scene -to $endpoints] {
+  foreach path [find_timing_paths -path_delay $check -scenes $scene -path_group core_clock \
+                  -to $endpoints] {
     set slack [get_property $path slack]
     if { $worst == "none" || $slack < $worst } {
       set worst $slack
