@@ -1,28 +1,57 @@
-Synthesis and timing
-====================
+Synthesis, layout and gate-level check
+======================================
 
 The engine is synthesized for the ASAP7 PDK in the OpenROAD flow, with one
-clock of 2,778 ps (360 MHz) and timing at the slow corner (WC). ``make synth``
-reads the files of ``rtl/ej_top.f`` with the slang frontend of Yosys, keeps
-each unit as a module of its own, maps the design to the ASAP7 standard cells
-and times the netlist with OpenSTA. ``make pnr`` continues from the same
-configuration through floorplan, placement, clock tree and routing.
+clock of 2,778 ps (360 MHz) and timing at the slow corner (WC) for setup and
+the fast corner (BC) for hold. ``make synth`` reads the files of
+``rtl/ej_top.f`` with the slang frontend of Yosys under the define
+``EJ_RAM_MACRO``, so that ``ej_ram_1r1w`` builds its arrays from the
+register-file macros ``fakeregfile_32x46`` and ``fakeregfile_64x64`` wherever
+the shape fits. It keeps each unit as a module of its own, maps the design to
+the ASAP7 standard cells and times the netlist with OpenSTA. The whole design
+is too large for one layout on the project's machines, so ``make pnr`` lays
+out the units one at a time from the same configuration and constraints.
+``make gls`` runs one job on the synthesized netlist in Icarus Verilog.
 
 Running
 -------
 
 .. code-block:: sh
 
-   make synth BUILD=build NUM_CORES=3
-   make pnr BUILD=build NUM_CORES=3
+   make synth
+   make pnr UNIT=ej_cordic
+   make pnr
+   make gls-rtl
+   make gls
 
-``BUILD`` selects the output folder and ``NUM_CORES`` the number of threads
-given to the flow. The flow is expected in ``/opt/orfs/flow`` and another
-location is given with ``FLOW_HOME``. Synthesis of the whole design takes
-about 30 minutes, most of it in ABC, which runs on one core. A layout takes
-well over an hour and is not part of continuous integration. ``make synth``
-prints the total area, the multiplier count and the worst slack of each unit.
-Its reports are placed in ``$(BUILD)/flow/reports/asap7/esja_doa/base``:
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what it does
+   * - ``make synth``
+     - synthesis of ``ej_top``, timing of the netlist and a summary of area,
+       macros, cells, multipliers and slack
+   * - ``make pnr UNIT=<unit>``
+     - layout of one unit, or of every unit in turn without ``UNIT``, and one
+       result line per unit
+   * - ``make pnr-report``
+     - the result lines again, from the reports already written
+   * - ``make gls-rtl``
+     - the gate-level testbench on the RTL with the macro models
+   * - ``make gls``
+     - the gate-level testbench on the netlist of ``make synth``
+
+``BUILD`` selects the output folder (``build``), ``NUM_CORES`` the threads
+given to the flow (4) and ``FLOW_HOME`` the flow (``/opt/orfs/flow``).
+Synthesis takes about 45 minutes, most of it in ABC on one core. A unit
+layout of 5,000 cells takes about 40 minutes on 4 cores. Only one layout should run at a time, because a layout of
+30,000 cells takes up to 9 GB. None of these targets is part of continuous
+integration.
+
+The reports of ``make synth`` are placed in
+``$(BUILD)/flow/reports/asap7/ej_top/base`` and those of a unit layout in
+``$(BUILD)/pnr/<unit>/reports/asap7/<unit>/base``:
 
 .. list-table::
    :header-rows: 1
@@ -30,9 +59,11 @@ Its reports are placed in ``$(BUILD)/flow/reports/asap7/esja_doa/base``:
    * - report
      - contents
    * - ``synth_stat.txt``
-     - cells and area of each module and of the whole design
+     - cells and area of each module, macros included
    * - ``synth_mults.txt``
      - multiply, divide and modulo operators on signals, by module
+   * - ``synth_slack.txt``
+     - worst setup slack at WC and worst hold slack at BC
    * - ``synth_setup_paths.rpt``
      - the 20 worst setup paths at WC
    * - ``synth_setup_endpoints.rpt``
@@ -40,7 +71,15 @@ Its reports are placed in ``$(BUILD)/flow/reports/asap7/esja_doa/base``:
    * - ``synth_unit_paths.rpt``
      - the worst setup path that ends in each unit
    * - ``synth_hold_endpoints.rpt``
-     - the 20 worst hold checks at the fast corner (BC)
+     - the 20 worst hold checks at BC
+   * - ``route_slack.txt``
+     - worst setup and hold slack of a routed unit at WC and BC, and the
+       number of signal nets without a wire
+   * - ``route_paths.rpt``
+     - the worst path of each of those four checks
+
+A missing report, section or figure fails ``make synth`` and the unit's line
+of ``make pnr``.
 
 Configuration
 -------------
@@ -53,18 +92,32 @@ The flow settings are in ``syn/config.mk``:
    * - setting
      - value
      - reason
+   * - ``DESIGN_NAME``
+     - ``ej_top``, or the unit given by ``UNIT``
+     - one configuration for the block and every unit
    * - ``SYNTH_HDL_FRONTEND``
      - ``slang``
      - the same frontend as the elaboration check
+   * - ``VERILOG_DEFINES``
+     - ``-D EJ_RAM_MACRO``
+     - arrays built from the register-file macros
    * - ``SYNTH_ARGS``
      - ``-noabc -booth``
      - ABC runs once, in the flow's own mapping step, and the multipliers
-       are Booth encoded, which makes the lanes smaller and faster than
-       the default array multipliers
+       are Booth encoded
    * - ``SYNTH_HIERARCHICAL``
      - ``1``
-     - area is reported per unit; modules under about 1,000 gate
-       equivalents (``ej_res``, ``ej_rst_sync``) are merged into their parent
+     - area is reported per unit
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - ``fakeregfile_32x46``, ``fakeregfile_64x64``
+     - the macros' abstracts and timing, also added to ``WC_LIB_FILES`` and
+       ``BC_LIB_FILES``
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - the macros have no layout in the platform
+   * - ``MACRO_PLACE_HALO``
+     - ``2 2``
+     - room for the pins and power straps around each macro
    * - ``ADDER_MAP_FILE``
      - empty
      - adders are left to ABC
@@ -74,23 +127,65 @@ The flow settings are in ``syn/config.mk``:
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 55 %, 0.60
      - layout only
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps
+     - layout only, see below
+
+Constraints
+-----------
 
 The constraints are in ``syn/constraint.sdc``. The clock ``core_clock`` on
-``clk`` has a period of 2,778 ps. Every other input and every output has a
-maximum external delay of 833 ps (30 % of the period) and a minimum of 20 ps
-on inputs and -20 ps on outputs. The reset input ``rst_n`` only reaches the
-synchronizer and is timed like any input. There is no timing exception.
+``clk`` has a period of 2,778 ps. There is no false path, multicycle path or
+other timing exception.
 
-``syn/sta.tcl`` times the synthesized netlist. Before placement the reset
-tree is not buffered, so only register data pins and outputs are reported.
-Wires carry no load before placement, and the slack after placement will be
-smaller than the figures below.
+The bus ports (APB, AXI and ``irq``) have a maximum external delay of 833 ps
+(30 % of the period) and a minimum of 20 ps on inputs and -20 ps on outputs.
+They keep these delays in the runs of ``ej_top``, ``ej_reg`` and ``ej_dma``.
+The reset input ``rst_n`` of ``ej_top`` only reaches the synchronizer and is
+timed like a bus input.
 
-Results
--------
+In a unit run every other port lies between two units. Its path has a sending
+unit, the owner multiplexers and other glue of ``ej_top``, and a receiving
+unit, and the period is split between them:
 
-The figures are for the full-size design (four lanes, M up to 16) as it is in
-this revision.
+.. list-table::
+   :header-rows: 1
+
+   * - part of an inter-unit path
+     - share of the period
+     - constraint in the unit run
+   * - sending unit, from its clock to its output port
+     - 40 % (1,111 ps)
+     - output delay, maximum 1,667 ps, minimum -20 ps
+   * - glue in ``ej_top``
+     - 20 % (556 ps)
+     - in both delays
+   * - receiving unit, from its input port to its flops
+     - 40 % (1,111 ps)
+     - input delay, maximum 1,667 ps, minimum 20 ps
+
+The unit ports are timed against a virtual clock ``unit_clock`` with a source
+latency of 120 ps, the insertion delay of a unit's clock tree at WC, because
+the flops of the neighbouring unit sit on the same tree. The shares hold only
+for paths that are registered on at least one side of the port. A path that
+runs through a unit from an input port to an output port without a flop gets
+no share at all and fails the unit run, although the whole netlist may meet
+the period.
+
+``syn/sta.tcl`` times the synthesized netlist of ``ej_top``, in which every
+inter-unit path is complete but has no wires. Before placement the reset tree
+is not buffered, so only the ``core_clock`` group (register data pins and
+outputs) is reported. ``syn/sta_route.tcl`` times a routed unit with its
+extracted parasitics and propagated clock, over every path group.
+
+Synthesis results
+-----------------
+
+The figures are for the full-size design (four lanes, M up to 16) from the RTL
+of commit ``f215cf3``, in which the matrix store's A words, the snapshot buffers, the
+covariance group buffer and prep's normalized words are built from macros.
+The calibration table (128 words of 64 bits) and the V words of the matrix
+store are still in flip-flops at this commit.
 
 .. list-table::
    :header-rows: 1
@@ -99,195 +194,209 @@ this revision.
      - measured
      - target
      - measured by
-   * - standard-cell area
-     - 49,584 µm²
+   * - standard-cell area, macros excluded
+     - 39,915 µm² (missed)
      - at most 35,000 µm²
-     - ``make synth``, ``synth_stat.txt``
-   * - flip-flop area
-     - 17,338 µm² (46,873 flip-flops)
+     - ``make synth``
+   * - macros
+     - 18, 2,953 µm² (8 ``fakeregfile_32x46``, 659 µm², and 10
+       ``fakeregfile_64x64``, 2,293 µm²)
      -
-     - ``make synth``, ``synth_stat.txt``
+     - ``make synth``
    * - cells
-     - 377,905
+     - 312,246 standard cells and 18 macros
      -
-     - ``make synth``, ``synth_stat.txt``
+     - ``make synth``
    * - multipliers
      - 19 (16 in ``ej_rot``, 3 in ``ej_cordic``)
      - at most 20
-     - ``make synth``, ``synth_mults.txt``
+     - ``make synth``
    * - divide and modulo operators on signals
      - 0
      - 0
-     - ``make synth``, ``synth_mults.txt``
-   * - worst setup slack, WC, 2,778 ps
-     - +291 ps
+     - ``make synth``
+   * - worst setup slack, WC, 2,778 ps, data pins
+     - +291 ps (``pwdata[2]`` to ``pslverr``)
      - at least 0
-     - ``make synth``, ``synth_setup_paths.rpt``
-   * - failing setup endpoints
-     - 0 of 47,131
+     - ``make synth``
+   * - failing setup endpoints, WC
      - 0
-     - ``make synth``, ``synth_setup_endpoints.rpt``
-   * - worst hold slack, BC, ideal clock
-     - +14 ps
-     - at least 0
-     - ``make synth``, ``synth_hold_endpoints.rpt``
+     - 0
+     - ``make synth``
+   * - worst hold slack, BC, ideal clock, data pins
+     - -1.4 ps (write data of the snapshot buffer macros in ``ej_dma``)
+     -
+     - ``make synth``
 
-The area is 14,584 µm² (42 %) over the target. The storage arrays built from
-flip-flops in ``ej_ram_1r1w`` account for 18,108 µm² of it: the matrix store
-(10,147 µm²), the calibration table (3,067 µm²), the covariance group buffer
-(2,068 µm²), the snapshot buffers (1,557 µm²) and the prepared snapshot
-(1,269 µm²).
+The hold figure has no target before placement. The macros need 50 ps of hold
+on their write data, which the hold repair of the layout provides.
 
-Area by unit
-~~~~~~~~~~~~
+Area and cells by unit
+~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit includes its submodules and its ``ej_ram_1r1w`` instances
-(``make synth``, ``synth_stat.txt``). The arrays of ``ej_mstore`` are merged
-into it, so the whole unit is counted as arrays.
+Each unit includes its submodules and macros (``make synth``,
+``synth_stat.txt``, RTL of commit ``f215cf3``).
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - cells
      - area (µm²)
-     - of which arrays (µm²)
-   * - ``ej_mstore``
-     - 10,147
-     - 10,147
-   * - ``ej_jac`` (with ``ej_jac_rows`` 6,099)
-     - 8,355
-     -
+     - macros
    * - ``ej_rot``
-     - 7,762
+     - 65,725
+     - 7,760
      -
-   * - ``ej_cov`` (with ``ej_cov_scale`` 976)
-     - 6,288
-     - 2,068
+   * - ``ej_jac`` (``ej_jac_rows`` 46,934 cells)
+     - 64,486
+     - 8,357
+     -
+   * - ``ej_mstore``
+     - 39,004
+     - 5,720
+     - 8 x 32x46
    * - ``ej_reg``
-     - 3,967
-     - 3,067
-   * - ``ej_spec`` (with ``ej_spec_vbuf`` 1,021)
-     - 3,370
+     - 33,719
+     - 4,339
+     -
+   * - ``ej_cov``
+     - 33,288
+     - 5,367
+     - 5 x 64x64
+   * - ``ej_spec``
+     - 24,846
+     - 3,390
      -
    * - ``ej_cordic``
-     - 3,240
+     - 24,315
+     - 3,160
      -
    * - ``ej_prep``
-     - 2,670
-     - 1,269
-   * - ``ej_dma``
-     - 2,016
-     - 1,557
+     - 9,894
+     - 2,088
+     - 3 x 64x64
    * - ``ej_mdl``
+     - 6,598
      - 821
      -
-   * - ``ej_top`` (with ``ej_res`` and ``ej_rst_sync``)
-     - 534
-     -
    * - ``ej_jobq``
+     - 3,517
      - 414
      -
+   * - ``ej_dma``
+     - 3,268
+     - 917
+     - 2 x 64x64
+   * - ``ej_top`` glue, ``ej_res`` and ``ej_rst_sync``
+     - 3,604
+     - 467
+     -
    * - total
-     - 49,584
-     - 18,108
+     - 312,264
+     - 42,867
+     - 18
 
-Worst paths
-~~~~~~~~~~~
+The calibration table of ``ej_reg`` takes 26,446 cells and 3,440 µm² in
+flip-flops. Together with the V words of ``ej_mstore`` it accounts for the
+miss of the area target at this commit.
 
-The worst setup path that ends in each unit at WC (``make synth``,
-``synth_unit_paths.rpt``), and the worst path to an output. Levels count the
-cells between the start point and the end point, buffers included. Paths from
-an input port start 833 ps into the cycle.
+Layout
+------
+
+``make pnr`` runs the stock flow from synthesis to the final report once per
+unit, with ``DESIGN_NAME`` set to the unit, and then ``syn/sta_route.tcl``.
+``syn/pnr_report.py`` prints one line per unit from the flow's metrics and
+``route_slack.txt``. A unit passes when every signal net is routed, the
+router reports no DRC violation, and no setup or hold slack is negative at WC
+or BC.
+
+The units are ``ej_jac``, ``ej_rot``, ``ej_cov`` (with ``ej_cov_scale``),
+``ej_spec``, ``ej_cordic``, ``ej_mstore``, ``ej_reg``, ``ej_prep``,
+``ej_dma``, ``ej_mdl``, ``ej_jobq`` and ``ej_res``, each with its
+submodules. The wires between units and the glue of ``ej_top`` are not timed
+after placement. Those paths are timed only in ``make synth``, without wires.
+
+``ej_rot`` (65,725 cells) and ``ej_jac`` (64,486 cells) are above the 40,000
+cells at which one layout fits the machine. Neither has a module parameter
+that sets its size (the lane count and the largest M are localparams of the
+shared include files), so neither can be laid out at a reduced size from the
+same RTL, and neither was laid out.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - slack (ps)
-     - levels
-     - start point
-     - end point
-   * - outputs
-     - 291
-     - 18
-     - ``pwdata[2]``
-     - ``pslverr``
-   * - ``ej_reg``
-     - 685
-     - 28
-     - ``pwdata[2]``
-     - ``u_reg/u_cal_ram/mem[10][31]``
-   * - ``ej_rot``
-     - 922
-     - 35
-     - ``u_rot/g_lane[2].nshift_s3[1]``
-     - ``u_rot/g_lane[0].r0_s4[0]``
-   * - ``ej_cordic``
-     - 1,044
-     - 34
-     - ``u_jac/jac_state_q[0]``
-     - ``u_cordic/cor_ctl_s1[4]``
-   * - ``ej_cov``
-     - 1,075
-     - 37
-     - ``u_cov/cov_ctx_o[39]``
-     - ``u_cov/u_scale/scale_high_s1[38]``
-   * - ``ej_jac``
-     - 1,340
-     - 28
-     - ``u_jac/jac_wide_q``
-     - ``u_jac/u_rows/row_ms_a_wr_data_o[41]``
-   * - ``ej_mdl``
-     - 1,596
-     - 24
-     - ``u_mdl/mdl_k_s4[2]``
-     - ``u_mdl/mdl_rot_a1_o[19]``
-   * - ``ej_dma``
-     - 1,620
-     - 6
-     - ``rvalid``
-     - ``u_dma/trk_rd_ptr_q[3]``
-   * - ``ej_mstore``
-     - 1,797
-     - 19
-     - ``u_jac/jac_state_q[0]``
-     - ``u_mstore/g_bank[7].u_a_ram.mem[2][17]``
-   * - ``ej_spec``
-     - 1,805
-     - 17
-     - ``u_rot/g_lane[1].acc0_q[5]``
-     - ``u_spec/spec_proj_q[125]``
+     - size
+     - commit
+     - cells
+     - area (µm²)
+     - util.
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - DRC
+     - routed
    * - ``ej_jobq``
-     - 1,945
-     - 16
-     - ``u_jobq/l_q[1]``
-     - ``u_jobq/code_q[1]``
-   * - ``ej_res``
-     - 2,049
-     - 13
-     - ``u_reg/reg_res_size_o[7]``
-     - ``u_res.res_rec_data_o[131]``
-   * - ``ej_prep``
-     - 2,053
-     - 14
-     - ``u_jac/jac_state_q[0]``
-     - ``u_prep/prep_snap_o[1000]``
+     - full
+     - ``0dcc370``
+     - 5,262
+     - 522
+     - 70 %
+     - -705 / -624
+     - -2.8 / +3.3
+     - 0
+     - yes
 
-The lanes and the CORDIC meet the period with their present depths
-(``EJ_ROT_LAT`` = 4, ``EJ_COR_LAT`` = 17). The full 24x19 product of a lane
-is formed in one stage with at least 940 ps to spare, and the lane's worst
-path is the rounding stage (variable shift, increment and saturation). The
-CORDIC's worst path runs from the Jacobi sequencer through the owner
-multiplexer of ``ej_top`` into the input fold.
+The figures of ``ej_jobq`` were measured by ``make pnr UNIT=ej_jobq`` before
+the unit ports were moved to ``unit_clock`` and before the hold margin was set.
+Its setup miss is the path from ``reg_enable_i`` to ``jobq_desc_req_valid_o``,
+which passes through the unit without a flop (see Constraints). Its hold miss
+is the removal check of ``rst_n``, which the hold margin of 20 ps is meant to
+cover.
 
-Note that ``ej_rot`` registers its decoded operation and round mask in each
-lane, but Yosys merges identical registers, so the netlist holds one copy that
-ABC buffers to every lane.
+A first layout of ``ej_spec`` stopped in clock tree synthesis when the hold
+repair reached its buffer limit (5,943 buffers, worst hold -160 ps at
+``spec_cos_q``), because its input ports were then timed against the ideal
+clock. The virtual clock ``unit_clock`` was introduced for this reason.
 
-Not yet run
------------
+Gate-level check
+----------------
 
-``make pnr`` has not been run on this revision, so there are no figures after
-placement, clock tree or routing, and no setup check at the fast corner or
-hold check with a real clock tree. The gate-level test of the synthesized
-netlist has not been run.
+``dv/gls/gls_tb.v`` is a plain Verilog testbench for Icarus Verilog. It drives
+the registers over APB, serves the AXI master from a simple memory without
+wait states, and runs the first job of ``dv/tests/cases/smoke_m4.hex``
+(M = 4, L = 4, one source) with the configuration of ``cfg_default.hex``.
+``dv/gls/job.py`` writes the memory image and the register writes of that job
+and takes its expected record from the C model (``ej_model_cli``). Every
+flip-flop and macro word starts unknown. The reset is held for 8 cycles, and
+from 4 cycles after its release on, ``pready``, ``pslverr``, ``irq`` and every
+AXI valid and ready output must be known in every cycle. The test passes when
+the interrupt rises, ``RES_PROD`` reads 1 and the 64-byte record equals the
+model's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - run time
+     - measured by
+   * - RTL, flip-flop arrays
+     - pass, record written 699 cycles after the doorbell
+     - 4 s
+     - Icarus on ``gls_tb`` without ``EJ_RAM_MACRO``
+   * - RTL, macro models
+     - fail, no record after 200,000 cycles. The covariance group buffer
+       returns unknown data after its one-cycle read enable, so A and every
+       later result are unknown.
+     - 218 s
+     - ``make gls-rtl``
+   * - netlist of ``make synth``, RTL of commit ``f215cf3``
+     - fail. Every control output is known after reset, but ``awvalid``,
+       ``wvalid`` and ``bready`` are unknown from cycle 201 on, once the job
+       is under way.
+     - compile 105 s, about 0.2 cycles per second
+     - ``make gls``
+
+The netlist is run with the RVT cell models and ``empty.v`` of the platform
+and the project's macro models.
