@@ -321,7 +321,7 @@ after placement. Those paths are timed only in ``make synth``, without wires.
 cells at which one layout fits the machine. Neither has a module parameter
 that sets its size (the lane count and the largest M are localparams of the
 shared include files), so neither can be laid out at a reduced size from the
-same RTL, and neither was laid out.
+same RTL. ``make pnr`` skips both and counts them as failures.
 
 .. list-table::
    :header-rows: 1
