@@ -31,6 +31,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 55
+
+# These units have more ports than the die at 55 % has pin positions
+# (ej_mdl: 2,401 pins against 1,712), so their core is made larger.
+ifneq ($(filter ej_mdl ej_res,$(EJ_UNIT)),)
+export CORE_UTILIZATION = 20
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
