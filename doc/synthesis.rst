@@ -125,8 +125,9 @@ The flow settings are in ``syn/config.mk``:
      - ``WC``, ``WC BC``
      - setup at the slow corner, hold at the fast corner
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-     - 55 %, 0.60
-     - layout only
+     - 55 % (20 % for ``ej_mdl`` and ``ej_res``), 0.60
+     - layout only. The two units have more ports than a die at 55 % has pin
+       positions
    * - ``HOLD_SLACK_MARGIN``
      - 20 ps
      - layout only, see below
@@ -357,7 +358,9 @@ cover.
 A first layout of ``ej_spec`` stopped in clock tree synthesis when the hold
 repair reached its buffer limit (5,943 buffers, worst hold -160 ps at
 ``spec_cos_q``), because its input ports were then timed against the ideal
-clock. The virtual clock ``unit_clock`` was introduced for this reason.
+clock. The virtual clock ``unit_clock`` was introduced for this reason. A first
+layout of ``ej_mdl`` stopped in pin placement, because its 2,401 ports need a
+die perimeter of 231 µm and the die at 55 % has 170 µm.
 
 Gate-level check
 ----------------
