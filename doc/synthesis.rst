@@ -39,6 +39,8 @@ Running
      - the result lines again, from the reports already written
    * - ``make gls-rtl``
      - the gate-level testbench on the RTL with the macro models
+   * - ``make gls-rtl-flops``
+     - the same on the RTL with flip-flop arrays
    * - ``make gls``
      - the gate-level testbench on the netlist of ``make synth``
 
@@ -374,8 +376,8 @@ and takes its expected record from the C model (``ej_model_cli``). Every
 flip-flop and macro word starts unknown. The reset is held for 8 cycles, and
 from 4 cycles after its release on, ``pready``, ``pslverr``, ``irq`` and every
 AXI valid and ready output must be known in every cycle. The test passes when
-the interrupt rises, ``RES_PROD`` reads 1 and the 64-byte record equals the
-model's.
+the interrupt rises within 5,000 cycles of the doorbell (``+limit`` changes
+this), ``RES_PROD`` reads 1 and the 64-byte record equals the model's.
 
 .. list-table::
    :header-rows: 1
@@ -386,20 +388,22 @@ model's.
      - measured by
    * - RTL, flip-flop arrays
      - pass, record written 699 cycles after the doorbell
-     - 4 s
-     - Icarus on ``gls_tb`` without ``EJ_RAM_MACRO``
+     - 1 s
+     - ``make gls-rtl-flops``
    * - RTL, macro models
-     - fail, no record after 200,000 cycles. The covariance group buffer
+     - fail, no record 200,000 cycles after the doorbell. The covariance group buffer
        returns unknown data after its one-cycle read enable, so A and every
        later result are unknown.
-     - 218 s
-     - ``make gls-rtl``
+     - 218 s (machine loaded)
+     - ``make gls-rtl GLS_ARGS=+limit=200000``
    * - netlist of ``make synth``, RTL of commit ``f215cf3``
      - fail. Every control output is known after reset, but ``awvalid``,
-       ``wvalid`` and ``bready`` are unknown from cycle 201 on, once the job
-       is under way.
-     - compile 105 s, about 0.2 cycles per second
-     - ``make gls``
+       ``wvalid`` and ``bready`` are unknown from cycle 199 on. The job
+       controls of ``ej_jac`` (``jac_ctx_valid``, ``jac_own``) are unknown
+       by cycle 188, after the unknown covariance data of the RTL run has
+       reached them.
+     - compile 105 s, run 194 s for 460 cycles (2.4 cycles per second)
+     - ``make gls GLS_ARGS=+limit=400``
 
 The netlist is run with the RVT cell models and ``empty.v`` of the platform
 and the project's macro models.

@@ -18,7 +18,7 @@ UNIT ?= $(PNR_UNITS)
 # show up as failures in the summary.
 PNR_TOO_LARGE := ej_jac ej_rot
 
-.PHONY: synth pnr pnr-report gls gls-rtl gls-job
+.PHONY: synth pnr pnr-report gls gls-rtl gls-rtl-flops gls-job
 synth:
 	$(FLOW) WORK_HOME=$(SYN_WORK) synth
 	$(FLOW) WORK_HOME=$(SYN_WORK) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=1_3_sta
@@ -45,6 +45,7 @@ GLS_OUT := $(BUILD)/gls
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GLS_FLAGS := -g2012 -s gls_tb -I$(RTL_INC)
+GLS_ARGS ?=
 
 gls-job: $(MODEL_OUT)/ej_model_cli
 	$(PYTHON) dv/gls/job.py --cfg dv/tests/cases/cfg_default.hex --cases dv/tests/cases/smoke_m4.hex \
@@ -52,9 +53,14 @@ gls-job: $(MODEL_OUT)/ej_model_cli
 
 gls-rtl: gls-job
 	iverilog $(GLS_FLAGS) -DEJ_RAM_MACRO -o $(GLS_OUT)/rtl.vvp -f $(RTL_F) $(MACRO_MODELS) dv/gls/gls_tb.v
-	dv/gls/run.sh $(GLS_OUT)/rtl.vvp $(GLS_OUT)
+	dv/gls/run.sh $(GLS_OUT)/rtl.vvp $(GLS_OUT) $(GLS_ARGS)
+
+# the same job with flip-flop arrays, which shows the testbench apart from the macros
+gls-rtl-flops: gls-job
+	iverilog $(GLS_FLAGS) -o $(GLS_OUT)/rtl_flops.vvp -f $(RTL_F) dv/gls/gls_tb.v
+	dv/gls/run.sh $(GLS_OUT)/rtl_flops.vvp $(GLS_OUT) $(GLS_ARGS)
 
 gls: gls-job
 	@test -f $(SYN_NETLIST) || { echo "no netlist at $(SYN_NETLIST), run make synth first"; exit 1; }
 	iverilog $(GLS_FLAGS) -o $(GLS_OUT)/netlist.vvp $(SYN_NETLIST) $(GLS_CELLS) $(MACRO_MODELS) dv/gls/gls_tb.v
-	dv/gls/run.sh $(GLS_OUT)/netlist.vvp $(GLS_OUT)
+	dv/gls/run.sh $(GLS_OUT)/netlist.vvp $(GLS_OUT) $(GLS_ARGS)

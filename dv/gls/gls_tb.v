@@ -319,7 +319,7 @@ module gls_tb;
 
   initial begin
     if (!$value$plusargs("job=%s", job_dir)) job_dir = "build/gls";
-    if (!$value$plusargs("limit=%d", limit)) limit = 200000;
+    if (!$value$plusargs("limit=%d", limit)) limit = 5000;
     for (n = 0; n < MEM_WORDS; n = n + 1) mem[n] = 0;
     $readmemh({job_dir, "/mem.hex"}, mem);
     $readmemh({job_dir, "/apb.hex"}, reg_writes);
