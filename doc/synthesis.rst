@@ -304,6 +304,86 @@ The calibration table of ``ej_reg`` takes 26,446 cells and 3,440 µm² in
 flip-flops. Together with the V words of ``ej_mstore`` it accounts for the
 miss of the area target at this commit.
 
+Worst paths
+~~~~~~~~~~~
+
+The worst setup path at WC that ends in each unit (``make synth``,
+``synth_unit_paths.rpt``). Levels count the cells between start and end
+point. Paths from an input port start 833 ps into the cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - slack (ps)
+     - levels
+     - start point
+     - end point
+   * - ``ej_reg``
+     - 769
+     - 27
+     - ``pwdata[2]``
+     - ``u_reg/u_cal_ram/g_flop.mem[1][2]``
+   * - ``ej_rot``
+     - 916
+     - 36
+     - ``u_rot/g_lane[0].acc0_q[0]``
+     - ``u_rot/g_lane[0].acc0_q[29]``
+   * - ``ej_cordic``
+     - 1,015
+     - 35
+     - ``u_jac/jac_state_q[0]``
+     - ``u_cordic/cor_ctl_s1[4]``
+   * - ``ej_cov``
+     - 1,074
+     - 37
+     - ``u_cov/cov_ctx_o[39]``
+     - ``u_cov/u_scale/scale_high_s1[38]``
+   * - ``ej_jac``
+     - 1,340
+     - 28
+     - ``u_jac/jac_wide_q``
+     - ``u_jac/u_rows/row_ms_a_wr_data_o[41]``
+   * - ``ej_mdl``
+     - 1,596
+     - 24
+     - ``u_mdl/mdl_k_s4[2]``
+     - ``u_mdl/mdl_rot_a1_o[19]``
+   * - ``ej_dma``
+     - 1,620
+     - 6
+     - ``rvalid``
+     - ``u_dma/trk_rd_ptr_q[3]``
+   * - ``ej_mstore``
+     - 1,685
+     - 16
+     - ``u_jac/jac_state_q[0]``
+     - ``u_mstore/g_bank[1].u_a_ram`` (macro)
+   * - ``ej_spec``
+     - 1,772
+     - 16
+     - ``u_rot/rot_tag_o[1]``
+     - ``u_spec/spec_proj_q[3]``
+   * - ``ej_jobq``
+     - 1,945
+     - 16
+     - ``u_jobq/l_q[1]``
+     - ``u_jobq/code_q[1]``
+   * - ``ej_res``
+     - 2,049
+     - 13
+     - ``u_reg/reg_res_size_o[7]``
+     - ``u_res.res_rec_data_o[131]``
+   * - ``ej_prep``
+     - 2,053
+     - 14
+     - ``u_jac/jac_state_q[0]``
+     - ``u_prep/prep_snap_o[1000]``
+
+The path from the Jacobi sequencer through the owner multiplexer of
+``ej_top`` into the CORDIC input fold is the longest inter-unit path. In a
+unit run its CORDIC side gets 1,111 ps.
+
 Layout
 ------
 

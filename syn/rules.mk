@@ -8,7 +8,7 @@ SYN_WORK = $(abspath $(BUILD)/flow)
 SYN_REPORTS = $(SYN_WORK)/reports/asap7/ej_top/base
 SYN_NETLIST = $(SYN_WORK)/results/asap7/ej_top/base/1_2_yosys.v
 
-# largest first; ej_rst_sync is laid out with nothing
+# largest first; ej_rst_sync, two flops, is not laid out alone
 PNR_UNITS := ej_jac ej_rot ej_cov ej_spec ej_cordic ej_mstore ej_reg ej_prep ej_dma ej_mdl \
   ej_jobq ej_res
 UNIT ?= $(PNR_UNITS)
@@ -24,6 +24,7 @@ synth:
 	$(FLOW) WORK_HOME=$(SYN_WORK) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=1_3_sta
 	syn/operators.sh $(RTL_F) $(SYN_REPORTS)/synth_mults.txt > /dev/null
 	syn/synth_report.sh $(SYN_REPORTS)
+	syn/unit_paths.sh $(SYN_REPORTS)/synth_unit_paths.rpt
 
 # one unit after the other, each in its own folder; a unit whose flow stops
 # shows up as a failure in the summary
