@@ -3,7 +3,9 @@
 
 Lines are drawn with shuf from a fixed seed, per unit, alternating control and
 datapath lines, and each line's fault is taken from a fixed operator list.
-Rows already in the table are kept; a new draw only adds rows.
+Rows already in the table are kept, and a new draw only adds rows. A row whose
+status is "removed" (it does not build, or its line is gone) gets one new row
+from the same unit and class, drawn the same way from lines not yet in the table.
 """
 import argparse
 import csv
@@ -54,7 +56,7 @@ UNITS = [
     ("mstore", ["rtl/ej_mstore.v"], 2, "test-jac"),
 ]
 
-FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status", "note"]
 
 
 def candidates(path):
@@ -80,6 +82,25 @@ def shuffled(items, seed):
     return [items[int(index)] for index in order.split()]
 
 
+def draw_row(rows, rng, seed, unit, paths, test, kind, note=""):
+    taken = {(row["file"], row["old"]) for row in rows}
+    pool = [(path,) + item for path in paths for item in candidates(path)
+            if (path, item[2].strip()) not in taken]
+    next_id = len(rows) + 1
+    pool = shuffled(pool, seed + next_id)
+    pick = next((c for c in pool if c[2] == kind), pool[0] if pool else None)
+    if pick is None:
+        return None
+    path, number, kind, text = pick
+    choices = [(p, r) for p, r in OPERATORS if re.search(p, text)]
+    pattern, replacement = rng.choice(choices)
+    new = re.sub(pattern, replacement, text, count=1)
+    row = dict(id=f"m{next_id:02d}", unit=unit, file=path, line=number, **{"class": kind},
+               old=text.strip(), new=new.strip(), test=test, status="drawn", note=note)
+    rows.append(row)
+    return row
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=2026)
@@ -90,6 +111,8 @@ def main():
     if os.path.exists(args.table):
         with open(args.table) as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
+    for row in rows:
+        row["note"] = row.get("note") or ""
     drawn = {row["unit"] for row in rows}
     rng = random.Random(args.seed)
     next_id = len(rows) + 1
@@ -111,15 +134,27 @@ def main():
             new = re.sub(pattern, replacement, text, count=1)
             rows.append(dict(id=f"m{next_id:02d}", unit=unit, file=path, line=number,
                              **{"class": kind}, old=text.strip(), new=new.strip(), test=test,
-                             status="drawn"))
+                             status="drawn", note=""))
             next_id += 1
             want_control = not want_control
+
+    # replacements, one per removed row, in id order
+    units = {unit: (paths, test) for unit, paths, _, test in UNITS}
+    replaced = {row["note"].split()[-1] for row in rows if row["note"].startswith("replaces ")}
+    for row in list(rows):
+        if row["status"] != "removed" or row["id"] in replaced:
+            continue
+        paths, test = units[row["unit"]]
+        rng = random.Random(f"{args.seed}-{row['id']}")
+        draw_row(rows, rng, args.seed, row["unit"], paths, test, row["class"],
+                 note=f"replaces {row['id']}")
 
     with open(args.table, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
-    print(f"{len(rows)} rows in {args.table}")
+    live = sum(row["status"] != "removed" for row in rows)
+    print(f"{len(rows)} rows in {args.table}, {live} live")
 
 
 if __name__ == "__main__":
