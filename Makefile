@@ -47,8 +47,15 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 	$(YOSYS) -q -l $(BUILD)/elab/elab_macro.log -s syn/elab_macro.ys
 
+# testbenches that several checks share are built first, and no check rebuilds them
+CI_BUILDS = build-top build-jac build-front build-back build-dma build-jobq model-lib $(COVER_BUILDS)
+CI_BUILT = $(TOP_OUT)/Vtb_top $(JAC_OUT)/Vtb_jac $(FRONT_DIR)/Vtb_front $(BACK_OUT)/Vej_back_tb \
+  $(DMA_OUT)/Vej_dma_tb $(JOBQ_OUT)/Vej_jobq_tb $(BUILD)/model/libejmodel.so
+
+# longest checks first
 ci:
-	@dv/ci.sh lint elab $(TESTS) formal coverage $(MUTANTS_EQY) $(MUTANTS)
+	@dv/ci.sh --build "$(CI_BUILDS)" --built "$(CI_BUILT)" --last cover-report \
+	  $(FORMAL_TARGETS) $(MUTANTS) $(MUTANTS_EQY) $(COVER_RUN_TARGETS) $(TESTS) lint elab
 
 clean:
 	rm -rf $(BUILD)

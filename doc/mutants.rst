@@ -1,24 +1,63 @@
 Mutation testing
 ================
 
-The mutants are deliberate test faults. Each one changes a single line of the
+The mutants are deliberate test bugs. Each one changes a single line of the
 RTL in a copy of the tree under ``build/mutants``, and is never applied to the
 product. ``dv/mutants/draw.py`` drew the 30 lines with ``shuf`` from a fixed
 seed across the units, half of them in control logic, and took each fault
-from a fixed list of operators. The table in ``dv/mutants/mutants.tsv`` was
-committed before the first run and keeps every row with its old text, new
-text and the test that must catch it.
+from a fixed list of operators. The table in ``dv/mutants/mutants.tsv`` keeps
+every row with its old text, new text, the test that must catch it, its status
+and a note.
 
-``make mutant-<id>`` runs ``dv/mutants/run.sh``, which copies the tree,
-replaces the line, builds the row's test area and runs the row's test. The
-mutant is killed when the test fails, and a build error or a wall-clock
-time-out does not count as a kill. A testbench that stops on its own cycle
-watchdog does count. A mutant that survives gets a new check or test, or is
-proved equivalent to the unit with eqy. ``make mutant-eqy-<id>`` applies the
-row to a copy of ``rtl`` in ``build/mutants/eqy/<id>`` and proves the copy
-(gate) equivalent to the unchanged files (gold) with the configuration
-``dv/mutants/eqy/<id>.eqy``. An undecided partition fails the target. At most
-two mutants may be waived, each with a reason.
+Table rules
+-----------
+
+* The table is committed before any of its new rows is run.
+* A row leaves the table only when its mutated copy does not build or its line
+  is gone from the RTL. It keeps its id, its status becomes ``removed`` and
+  the note gives the reason, so ids are never reused.
+* Later draws only add rows. ``draw.py`` adds one row for every removed row
+  that has none yet, from the same unit and class, drawn with ``shuf`` in the
+  same way from the lines that are not in the table and whose text occurs
+  once in their file. The note of the new row names the row it replaces, so
+  30 rows stay live.
+* A survivor gets a new check or test, or is proved equivalent. At most two
+  live rows are waived, each with a reason.
+
+Running a mutant
+----------------
+
+``make mutant-<id>`` runs ``dv/mutants/run.sh``, which copies the tracked
+files of the tree, replaces the line, builds the testbench of the row's test
+and runs that test alone. Its outcome is one of the following:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Outcome
+     - Exit code
+     - Meaning
+   * - killed
+     - 0
+     - The test failed, by a check, an assertion or the testbench's own cycle
+       watchdog.
+   * - survived
+     - 1
+     - The test passed.
+   * - not run
+     - 2
+     - The copy did not build, or the run reached the wall-clock backstop
+       (``MUTANT_TIMEOUT``, 900 s). Neither is a kill.
+   * - line gone
+     - 3
+     - The old text is no longer in the file. The row must be removed and
+       replaced.
+
+Only a kill passes the make target. ``make mutant-eqy-<id>`` applies the row
+to a copy of ``rtl`` in ``build/mutants/eqy/<id>`` and proves the copy (gate)
+equivalent to the unchanged files (gold) with the configuration
+``dv/mutants/eqy/<id>.eqy``. An undecided partition fails the target.
 
 Results
 -------

@@ -62,16 +62,20 @@ of the coverage measurement.
 Coverage
 --------
 
-``make coverage`` rebuilds every testbench with line and user coverage,
-runs it, merges the data and writes an annotated copy of the sources to
-``build/cover/annotated``. Line and branch figures are taken per file of
-``rtl/ej_top.f`` and ``rtl/include`` and in total. Lines are those of procedural blocks, and
-branches are the arms of ``if``, ``case`` and conditional operators, as
-Verilator instruments them, so a file without procedural code (``ej_top.v``)
-has no points. The whole design is also elaborated once with the same options
-to list all points, so a point that no test reaches is counted as missed. The
-target fails when either total is below 90%, when a test run fails or leaves
-no data, or when a cover point named in this plan was never hit.
+``make coverage`` rebuilds every testbench once with line and user coverage
+under ``build/cover``, runs the tests in parallel (``nproc`` at a time), merges
+the data and writes an annotated copy of the sources to
+``build/cover/annotated``. The top-level tests share one build, and a run never
+rebuilds a testbench, so a failed build fails its runs without starting
+another build. Line and branch figures are taken per file of
+``rtl/ej_top.f`` and ``rtl/include`` and in total. Lines are those of
+procedural blocks, and branches are the arms of ``if``, ``case`` and
+conditional operators, as Verilator instruments them, so a file without
+procedural code (``ej_top.v``) has no points. The whole design is also
+elaborated once with the same options to list all points, so a point that no
+test reaches is counted as missed. The target fails when either total is below
+90%, when a test run fails or leaves no data, or when a cover point named in
+this plan was never hit.
 
 Exclusions are listed in ``dv/cover/exclusions.txt``, one line each with the
 file, a line range or a pattern, and the reason. A range removes the points
@@ -85,10 +89,36 @@ and all of its bins must be hit. Points bound into a unit are reached by the
 unit testbench and by the top-level tests.
 
 ``COVER_TOP`` selects the top-level tests of the measurement and defaults to
-all ``test-top-*`` targets, so ``make coverage COVER_TOP=`` measures the unit
-testbenches alone and reports the points bound into ``ej_top`` as missed. The
-data of a failing test are merged if the run leaves any, and the target
-fails.
+all ``test-top-*`` simulation targets, the random seeds included, less those
+listed in ``dv/known_failures.txt``. ``make coverage COVER_TOP=`` measures the
+unit testbenches alone and reports the points bound into ``ej_top`` as
+missed. The data of a failing test are merged if the run leaves any, and the
+target fails.
+
+A point that no compliant stimulus can reach is not a cover point of this
+plan. An EXOKAY read response is such a case: the block issues no exclusive
+access, so a compliant memory never returns EXOKAY, and ``ej_cover.sv`` has no
+point for it.
+
+Continuous integration
+----------------------
+
+``make ci`` runs ``dv/ci.sh``, which runs every check as a make target of its
+own and prints its wall-clock time. It works in three stages, each ``nproc``
+targets at a time (``CI_JOBS`` overrides the count):
+
+#. the testbenches that several checks share, with their coverage builds and
+   the coverage inventory;
+#. the formal proofs, the mutants, the coverage runs, every target in
+   ``TESTS``, ``lint`` and ``elab``, longest first, with no check allowed to
+   rebuild a shared testbench;
+#. the coverage report (``cover-report``).
+
+A check that fails, cannot run or passes the ``CHECK_TIMEOUT`` backstop (3600
+s) counts as failed. A target listed in ``dv/known_failures.txt`` is run and
+reported but not counted. The last line of the output is
+``N passed, N failed``, and ``.ci/run`` installs what the checks use and then
+calls ``make ci``.
 
 Features
 --------
@@ -121,7 +151,7 @@ is a top-level one is not covered until that test passes.
        after a record write error
      - ``test-top-bus_errors``, ``test-dma``, ``test-jobq``
      - ``cp_jobq_desc_error``, ``cp_jobq_snap_error``, ``cp_dma_r_slverr``,
-       ``cp_dma_r_decerr``, ``cp_dma_r_exokay``, ``cp_dma_b_slverr``,
+       ``cp_dma_r_decerr``, ``cp_dma_b_slverr``,
        ``cp_dma_b_decerr``, ``cp_top_rec_error``, ``cp_jobq_stop``
    * - Abort at each fetch state and with each chain unit owning the job
      - ``test-top-abort``, ``test-jobq``, ``test-dma``, ``test-jac``,

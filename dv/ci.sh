@@ -1,63 +1,98 @@
 #!/usr/bin/env bash
 # runs every check as its own make target and counts the outcomes
-# usage: dv/ci.sh TARGET...
-# mutant targets run four at a time after the other checks
+# usage: dv/ci.sh [--build "TARGET..."] [--built "FILE..."] [--last "TARGET..."] CHECK...
+# builds shared by several checks run first, then the checks, then the --last targets,
+# each stage CI_JOBS at a time (nproc by default) and in the order given
 set -u
 known=dv/known_failures.txt
 log_dir=${BUILD:-build}/ci
+jobs=${CI_JOBS:-$(nproc)}
 rm -rf "$log_dir"
 mkdir -p "$log_dir"
 
+builds=()
+last=()
+built=()
+checks=()
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --build) read -r -a builds <<<"$2"; shift 2 ;;
+    --built) read -r -a built <<<"$2"; shift 2 ;;
+    --last) read -r -a last <<<"$2"; shift 2 ;;
+    *) checks+=("$1"); shift ;;
+  esac
+done
+
+# a check may not rebuild a shared testbench, so a failed build fails its checks at once
+keep=()
+for file in "${built[@]}"; do
+  keep+=("--assume-old=$file")
+done
+
 run_one() {
   target=$1
+  shift
   start=$(date +%s)
-  if timeout "${CHECK_TIMEOUT:-2400}" make --no-print-directory "$target" >"$log_dir/$target.log" 2>&1; then
-    result=pass
-  else
-    result=fail
-  fi
-  echo "$result $(($(date +%s) - start))" >"$log_dir/$target.result"
+  timeout -k 30 "${CHECK_TIMEOUT:-3600}" make --no-print-directory "$@" "$target" \
+    >"$log_dir/$target.log" 2>&1
+  status=$?
+  took=$(($(date +%s) - start))
+  echo "$status $took" >"$log_dir/$target.result"
+  echo "  done $target (exit $status, $took s)"
 }
 export -f run_one
 export log_dir
 
-checks=()
-mutants=()
-for target in "$@"; do
-  case "$target" in
-    mutant-*) mutants+=("$target") ;;
-    *) checks+=("$target") ;;
-  esac
-done
-for target in "${checks[@]}"; do
-  run_one "$target"
-done
-if [ "${#mutants[@]}" -gt 0 ]; then
-  printf '%s\n' "${mutants[@]}" | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_one {}'
-fi
+stage() {
+  local name=$1
+  shift
+  local start
+  start=$(date +%s)
+  [ $# -gt 0 ] || return 0
+  echo "stage $name: $# targets, $jobs at a time"
+  printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} "${make_args[@]}"
+  echo "stage $name: $(($(date +%s) - start)) s"
+}
+
+total_start=$(date +%s)
+make_args=(JOBS=2)
+stage build "${builds[@]}"
+make_args=(JOBS=1 "${keep[@]}")
+stage check "${checks[@]}"
+stage last "${last[@]}"
 
 passed=0
 failed=0
 expected=0
-for target in "$@"; do
-  read -r result took <"$log_dir/$target.result" || { result=fail; took=0; }
+for target in "${builds[@]}" "${checks[@]}" "${last[@]}"; do
+  if ! read -r status took <"$log_dir/$target.result" 2>/dev/null; then
+    status=none
+    took=0
+  fi
+  note=""
+  case "$target" in
+    mutant-*) note=$(grep -E "^mutant " "$log_dir/$target.log" | tail -n 1) ;;
+  esac
+  [ "$status" = 124 ] || [ "$status" = 137 ] && note="wall-clock limit of ${CHECK_TIMEOUT:-3600} s"
+  line=$(printf '%-34s %6s s  %s' "$target" "$took" "$note")
   if grep -qE "^$target[[:space:]]" "$known" 2>/dev/null; then
-    if [ "$result" = fail ]; then
-      expected=$((expected + 1))
-      echo "KNOWN FAIL  $target (${took}s)"
-    else
+    if [ "$status" = 0 ]; then
       passed=$((passed + 1))
-      echo "PASS        $target (${took}s), listed as a known failure"
+      echo "PASS        $line (listed as a known failure)"
+    else
+      expected=$((expected + 1))
+      echo "KNOWN FAIL  $line"
     fi
-  elif [ "$result" = pass ]; then
+  elif [ "$status" = 0 ]; then
     passed=$((passed + 1))
-    echo "PASS        $target (${took}s)"
+    echo "PASS        $line"
   else
     failed=$((failed + 1))
-    echo "FAIL        $target (${took}s)"
-    tail -n 25 "$log_dir/$target.log" | sed 's/^/    /'
+    echo "FAIL        $line"
+    tail -n 15 "$log_dir/$target.log" 2>/dev/null | sed 's/^/    /'
   fi
 done
+echo "wall-clock $(($(date +%s) - total_start)) s with $jobs jobs"
 echo "known failures run and not counted: $expected"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

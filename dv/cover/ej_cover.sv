@@ -258,8 +258,6 @@ module ej_cover_dma (
       r_beat && rresp == EJ_AXI_RESP_SLVERR);
   cp_dma_r_decerr : cover property (@(posedge clk) disable iff (!rst_n)
       r_beat && rresp == EJ_AXI_RESP_DECERR);
-  cp_dma_r_exokay : cover property (@(posedge clk) disable iff (!rst_n)
-      r_beat && rresp == EJ_AXI_RESP_EXOKAY);
   cp_dma_b_slverr : cover property (@(posedge clk) disable iff (!rst_n)
       b_beat && bresp == EJ_AXI_RESP_SLVERR);
   cp_dma_b_decerr : cover property (@(posedge clk) disable iff (!rst_n)

@@ -1,49 +1,67 @@
 VERILATOR_COVERAGE ?= verilator_coverage
+NPROC ?= $(shell nproc)
 
 COVER_OUT := $(BUILD)/cover
 COVER_RUNS := $(abspath $(COVER_OUT))/runs
 COVER_UNITS := test-cordic test-rot test-jac test-front test-back test-dma test-jobq
 # tests listed as known failures are left out, because a failing run writes no data
 COVER_KNOWN := $(shell awk '!/^\#/ {print $$1}' dv/known_failures.txt 2>/dev/null)
-COVER_TOP ?= $(filter-out $(COVER_KNOWN),$(TOP_TARGETS))
+COVER_TOP ?= $(filter-out $(COVER_KNOWN),$(TOP_TARGETS) $(TOP_RANDOM_TARGETS))
 COVER_TESTS = $(COVER_UNITS) $(COVER_TOP)
 COVER_VFLAGS := $(VFLAGS) --coverage-line --coverage-user dv/cover/ej_cover.sv
 
-.PHONY: coverage cover-clean cover-runs cover-inventory
+# testbenches shared by several runs are built once; cordic and rot rebuild in their own run
+COVER_AREAS := top jac front back dma jobq
+COVER_BUILDS := $(addprefix cover-build-,$(COVER_AREAS)) cover-inventory
+COVER_BINARIES := $(COVER_OUT)/top/Vtb_top $(COVER_OUT)/jac/Vtb_jac $(COVER_OUT)/front/Vtb_front \
+  $(COVER_OUT)/back/Vej_back_tb $(COVER_OUT)/dma/Vej_dma_tb $(COVER_OUT)/jobq/Vej_jobq_tb
+COVER_RUN_TARGETS = $(addprefix cover-run-,$(COVER_TESTS))
 
-coverage: cover-runs cover-inventory
-	$(VERILATOR_COVERAGE) --write $(COVER_OUT)/merged.dat $$(find $(COVER_RUNS) -name '*.dat' | sort)
-	$(VERILATOR_COVERAGE) --annotate $(COVER_OUT)/annotated --annotate-min 1 \
-	  $(COVER_OUT)/merged.dat >$(COVER_OUT)/annotate.log
-	@$(PYTHON) dv/cover/summary.py --merged $(COVER_OUT)/merged.dat \
-	  --inventory $(COVER_OUT)/inventory.dat --runs $(COVER_RUNS) --tests $(COVER_TESTS) \
-	  --failed $$(cat $(COVER_OUT)/failed.txt) --rtl $(RTL_SRC) $(wildcard $(RTL_INC)/*.vh) \
-	  --exclusions dv/cover/exclusions.txt --plan doc/test_plan.rst >$(COVER_OUT)/summary.txt; \
-	  status=$$?; cat $(COVER_OUT)/summary.txt; exit $$status
+.PHONY: coverage cover-clean cover-report $(COVER_BUILDS)
+
+coverage:
+	rm -rf $(COVER_RUNS)
+	-$(MAKE) --no-print-directory -j$(NPROC) $(COVER_BUILDS)
+	-$(MAKE) --no-print-directory -j$(NPROC) $(COVER_RUN_TARGETS)
+	$(MAKE) --no-print-directory cover-report
 
 cover-clean:
 	rm -rf $(COVER_OUT)
 
-# each testbench is rebuilt by its own rules under $(COVER_OUT) with the coverage options,
-# and every run writes its data to a file of its own
-cover-runs: cover-clean
-	@mkdir -p $(COVER_RUNS)
-	@failed=""; \
-	for test in $(COVER_TESTS); do \
-	  mkdir -p $(COVER_RUNS)/$$test; \
-	  echo "run $$test"; \
-	  $(MAKE) --no-print-directory BUILD=$(COVER_OUT) VFLAGS='$(COVER_VFLAGS)' \
-	    VRUN='$(VRUN) +verilator+coverage+file+$(COVER_RUNS)/'$$test'/seed$$$$seed.dat' \
-	    $$test >$(COVER_OUT)/$$test.log 2>&1 || { echo "FAIL $$test"; failed="$$failed $$test"; }; \
-	done; \
-	echo "$$failed" >$(COVER_OUT)/failed.txt
+$(addprefix cover-build-,$(COVER_AREAS)): cover-build-%:
+	$(MAKE) --no-print-directory BUILD=$(COVER_OUT) VFLAGS='$(COVER_VFLAGS)' build-$*
+
+# every run writes its data to a folder of its own, and a failed run leaves a marker there;
+# a run never rebuilds a shared testbench, so one failed build cannot start several
+cover-run-%:
+	@rm -rf $(COVER_RUNS)/$*
+	@mkdir -p $(COVER_RUNS)/$*
+	@$(MAKE) --no-print-directory BUILD=$(COVER_OUT) VFLAGS='$(COVER_VFLAGS)' \
+	  $(addprefix --assume-old=,$(COVER_BINARIES)) \
+	  VRUN='$(VRUN) +verilator+coverage+file+$(COVER_RUNS)/$*/seed$$$$seed.dat' \
+	  $* >$(COVER_RUNS)/$*/run.log 2>&1 || { touch $(COVER_RUNS)/$*/failed; \
+	  tail -n 20 $(COVER_RUNS)/$*/run.log; echo "FAIL $*"; exit 1; }
+	@echo "PASS $*"
+
+cover-report:
+	$(VERILATOR_COVERAGE) --write $(COVER_OUT)/merged.dat \
+	  $$(find $(addprefix $(COVER_RUNS)/,$(COVER_TESTS)) -name '*.dat' 2>/dev/null | sort)
+	$(VERILATOR_COVERAGE) --annotate $(COVER_OUT)/annotated --annotate-min 1 \
+	  $(COVER_OUT)/merged.dat >$(COVER_OUT)/annotate.log
+	@$(PYTHON) dv/cover/summary.py --merged $(COVER_OUT)/merged.dat \
+	  --inventory $(COVER_OUT)/inventory.dat --runs $(COVER_RUNS) --tests $(COVER_TESTS) \
+	  --failed $(patsubst $(COVER_RUNS)/%/failed,%,$(wildcard $(COVER_RUNS)/*/failed)) \
+	  --rtl $(RTL_SRC) $(wildcard $(RTL_INC)/*.vh) \
+	  --exclusions dv/cover/exclusions.txt --plan doc/test_plan.rst >$(COVER_OUT)/summary.txt; \
+	  status=$$?; cat $(COVER_OUT)/summary.txt; exit $$status
 
 # the whole design, run for no time, lists the points of every RTL file and cover point,
 # so a file or cover point that no test reaches is counted as missed; the summary fails
 # without it
-cover-inventory: cover-clean
+cover-inventory:
+	@rm -f $(COVER_OUT)/inventory.dat
 	@mkdir -p $(COVER_OUT)/inventory
-	-$(VERILATOR) $(COVER_VFLAGS) --top-module ej_top -Mdir $(COVER_OUT)/inventory -o Vej_top \
-	  -f $(RTL_F) >$(COVER_OUT)/inventory.log 2>&1 && \
-	  $(COVER_OUT)/inventory/Vej_top +verilator+coverage+file+$(COVER_OUT)/inventory.dat \
+	$(VERILATOR) $(COVER_VFLAGS) --top-module ej_top -Mdir $(COVER_OUT)/inventory -o Vej_top \
+	  -f $(RTL_F) >$(COVER_OUT)/inventory.log 2>&1
+	$(COVER_OUT)/inventory/Vej_top +verilator+coverage+file+$(COVER_OUT)/inventory.dat \
 	  >>$(COVER_OUT)/inventory.log 2>&1

@@ -5,7 +5,8 @@ Lines are drawn with shuf from a fixed seed, per unit, alternating control and
 datapath lines, and each line's fault is taken from a fixed operator list.
 Rows already in the table are kept, and a new draw only adds rows. A row whose
 status is "removed" (it does not build, or its line is gone) gets one new row
-from the same unit and class, drawn the same way from lines not yet in the table.
+from the same unit and class, drawn the same way from lines that are not yet in
+the table and whose text occurs once in their file.
 """
 import argparse
 import csv
@@ -83,9 +84,14 @@ def shuffled(items, seed):
 
 
 def draw_row(rows, rng, seed, unit, paths, test, kind, note=""):
+    # a line whose text is repeated in its file is not drawn, so that the old text
+    # names exactly one line and a removed line is seen as gone
     taken = {(row["file"], row["old"]) for row in rows}
-    pool = [(path,) + item for path in paths for item in candidates(path)
-            if (path, item[2].strip()) not in taken]
+    pool = []
+    for path in paths:
+        texts = [line.strip() for line in open(path).read().splitlines()]
+        pool += [(path,) + item for item in candidates(path)
+                 if (path, item[2].strip()) not in taken and texts.count(item[2].strip()) == 1]
     next_id = len(rows) + 1
     pool = shuffled(pool, seed + next_id)
     pick = next((c for c in pool if c[2] == kind), pool[0] if pool else None)
