@@ -63,7 +63,8 @@ Results
 -------
 
 Every row was run once with ``run.sh``. The seven survivors of that run were
-run again after the checks below were added.
+run again after the checks below were added. m31 was drawn after m12 left the
+table and was run on the RTL of its draw.
 
 .. list-table::
    :header-rows: 1
@@ -159,7 +160,7 @@ run again after the checks below were added.
      - ``for (slot = 0; slot < EJ_K_MAX; slot = slot + 1) begin``
      - ``for (slot = 0; slot < EJ_K_MAX; slot = slot - 1) begin``
      - ``test-back``
-     - Survived (wall-clock time-out)
+     - Removed, does not build (replaced by m31)
    * - m13
      - cov
      - control
@@ -286,6 +287,31 @@ run again after the checks below were added.
      - ``if (rst_n) begin``
      - ``test-jac``
      - Killed
+   * - m31
+     - spec
+     - data
+     - ``spec_req_b2_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};``
+     - ``spec_req_b2_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b1}};``
+     - ``test-back``
+     - Survived, see below
+
+Removed rows
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - Id
+     - Reason
+     - Replaced by
+   * - m12
+     - The mutated ``ej_spec`` does not build. The new text makes the loop
+       over the kept minima endless, and Yosys (``read_slang`` as in
+       ``syn/elab.ys``, run on a mutated copy of ``rtl``) stops with
+       ``unroll limit of 4000 exhausted`` at that line. The unchanged copy
+       elaborates.
+     - m31 (spec, data)
 
 Survivors
 ---------
@@ -307,23 +333,10 @@ their last value after a job. The owner multiplexer masks them, but they
 do not meet the rule that every request output is zero, so the new check
 leaves them out.
 
-The other five cannot be seen at the unit's ports, or only as timing:
+The others cannot be seen at the unit's ports, or only as timing:
 
 * m08 widens a sign extension whose result is truncated to the same width,
-  so the logic is unchanged. eqy proves it.
-* m14, m16 and m24 change the reset value of a register that is written
-  before any output reads it. ``cov_req_first_q`` is read only together with
-  ``cov_req_valid_q``, ``span_addend_q`` only in ``ST_CHECK`` after the
-  descriptor load has written it, and ``prep_req_a0_q`` only under
-  ``prep_req_valid_q`` after the read walk has written all four lanes.
-  A proof that starts both copies from the reset state (``sim -w``) and
-  leaves the changed register unmatched does not close for any of them.
-  eqy always matches output ports, so for m14 and m24 the qualifying valid
-  (``cov_rot_valid_o``, ``prep_rot_valid_o``) becomes a free input of the
-  partition, and the proof fails on a reset state with the valid high,
-  which no run reaches. For m16 the partition of ``span_acc_q`` still fails
-  with ``state_q``, ``desc_done`` and ``check_done`` unmatched, because the
-  step counter and the remaining count stay free inputs.
+  so the logic is unchanged. eqy proves it (``make mutant-eqy-m08``).
 * m13 is waived because it only lets a job aborted during its first
   subarray groups leave ``ej_cov`` up to two cycles earlier, while the
   diagonal sums are still in the trace adder whose result an aborted job
@@ -331,11 +344,18 @@ The other five cannot be seen at the unit's ports, or only as timing:
 * m14 is waived because ``cov_rot_op_o`` is forced to zero whenever
   ``cov_req_valid_q`` is low, and the register is rewritten on the first
   clock after reset, before the valid can rise.
-* m16 and m24 have no waiver left and stay survivors until a proof from
-  reset closes them.
-* m12 turns the four-step loop over the kept minima into an endless one. The
-  loop runs inside one evaluation, so simulated time stops and neither the
-  cycle watchdog nor any assertion can fire. ``run.sh`` stops the test after
-  ``MUTANT_TIMEOUT`` seconds (600 by default), and a wall-clock time-out is
-  not a kill, so m12 survives. An earlier run counted it as killed because
-  the hung simulation was stopped by hand.
+* m16, m24 and m31 change the reset value of a data-path register that is
+  written before any output reads it (``span_addend_q`` only in
+  ``ST_CHECK`` after the descriptor load, ``prep_req_a0_q`` and
+  ``spec_req_b2_q`` only under their request valid). These resets are
+  being removed from the RTL. A row whose line is then gone leaves the
+  table and is replaced by a new draw. A row whose line stays must be
+  killed by a test or proved equivalent by a sequential check from reset.
+  An eqy proof does not close for them, because eqy matches every output
+  port and so treats the qualifying valid as a free input.
+
+Note that the old text of m31 also occurs on the default assignment of the
+same register a few lines below. ``run.sh`` changes the occurrence nearest
+the row's line number, so once the reset assignment is removed, m31 is
+marked removed as ``line gone`` in the table rather than applied to the
+other line. New draws take only lines whose text occurs once in their file.

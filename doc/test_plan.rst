@@ -110,13 +110,13 @@ targets at a time (``CI_JOBS`` overrides the count):
 #. the testbenches that several checks share, with their coverage builds and
    the coverage inventory;
 #. the formal proofs, the mutants, the coverage runs, every target in
-   ``TESTS``, ``lint`` and ``elab``, longest first, with no check allowed to
-   rebuild a shared testbench;
+   ``TESTS``, ``lint`` and ``elab``, longest first, where no check rebuilds
+   a shared testbench;
 #. the coverage report (``cover-report``).
 
-A check that fails, cannot run or passes the ``CHECK_TIMEOUT`` backstop (3600
-s) counts as failed. A target listed in ``dv/known_failures.txt`` is run and
-reported but not counted. The last line of the output is
+A check that fails, cannot run or reaches the wall-clock backstop
+(``CHECK_TIMEOUT``, 3600 s) counts as failed. A target listed in
+``dv/known_failures.txt`` is run and reported but not counted. The last line of the output is
 ``N passed, N failed``, and ``.ci/run`` installs what the checks use and then
 calls ``make ci``.
 

@@ -20,6 +20,7 @@ if ! python3 dv/mutants/eqy/apply.py "$id" "$table" "$copy/$file" "$copy/$file" 
   echo "mutant $id: line gone from $file ($old)"
   exit 3
 fi
+cat "$copy/apply.log"
 
 # build first, so that a build error is reported as such and never as a kill
 area=${test#test-}

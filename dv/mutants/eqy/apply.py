@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-# writes the mutated copy of one table row's file, found by its old text as run.sh finds it
+# writes the mutated copy of one table row's file; where the old text occurs more than
+# once, the occurrence nearest the row's line number is the one changed
 import csv
 import sys
 
@@ -8,12 +9,15 @@ with open(table, newline="") as handle:
     rows = [row for row in csv.DictReader(handle, delimiter="\t") if row["id"] == ident]
 if not rows:
     sys.exit(f"no mutant {ident}")
-old, new = rows[0]["old"], rows[0]["new"]
+old, new, number = rows[0]["old"], rows[0]["new"], int(rows[0]["line"])
 
 lines = open(source).read().split("\n")
 hits = [i for i, line in enumerate(lines) if line.strip() == old]
 if not hits:
     sys.exit(f"line gone: {old}")
-line = lines[hits[0]]
-lines[hits[0]] = line[: len(line) - len(line.lstrip())] + new
+index = min(hits, key=lambda i: abs(i + 1 - number))
+if len(hits) > 1:
+    print(f"{ident}: old text on lines {', '.join(str(i + 1) for i in hits)}, line {index + 1} changed")
+line = lines[index]
+lines[index] = line[: len(line) - len(line.lstrip())] + new
 open(target, "w").write("\n".join(lines))
