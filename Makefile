@@ -52,10 +52,10 @@ CI_BUILDS = build-top build-jac build-front build-back build-dma build-jobq mode
 CI_BUILT = $(TOP_OUT)/Vtb_top $(JAC_OUT)/Vtb_jac $(FRONT_DIR)/Vtb_front $(BACK_OUT)/Vej_back_tb \
   $(DMA_OUT)/Vej_dma_tb $(JOBQ_OUT)/Vej_jobq_tb $(BUILD)/model/libejmodel.so
 
-# longest checks first
+# longest checks first; the proofs need no shared build and start at once
 ci:
-	@dv/ci.sh --build "$(CI_BUILDS)" --built "$(CI_BUILT)" --last cover-report \
-	  $(FORMAL_TARGETS) $(MUTANTS) $(MUTANTS_EQY) $(COVER_RUN_TARGETS) $(TESTS) lint elab
+	@dv/ci.sh --early "$(FORMAL_TARGETS) $(MUTANTS_EQY)" --build "$(CI_BUILDS)" --built "$(CI_BUILT)" \
+	  --last cover-report $(MUTANTS) $(COVER_RUN_TARGETS) $(TESTS) lint elab
 
 clean:
 	rm -rf $(BUILD)

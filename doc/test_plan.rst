@@ -109,10 +109,14 @@ targets at a time (``CI_JOBS`` overrides the count):
 
 #. the testbenches that several checks share, with their coverage builds and
    the coverage inventory;
-#. the formal proofs, the mutants, the coverage runs, every target in
-   ``TESTS``, ``lint`` and ``elab``, longest first, where no check rebuilds
-   a shared testbench;
+#. the mutants, the coverage runs, every target in ``TESTS``, ``lint`` and
+   ``elab``, longest first, where no check rebuilds a shared testbench;
 #. the coverage report (``cover-report``).
+
+The formal proofs and the eqy proofs of mutants need no shared build. They
+start with the first stage and run beside all three on a quarter of the
+slots (at least one), because the longest of them would otherwise set the
+length of the whole run.
 
 A check that fails, cannot run or reaches the wall-clock backstop
 (``CHECK_TIMEOUT``, 3600 s) counts as failed. A target listed in

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # runs every check as its own make target and counts the outcomes
-# usage: dv/ci.sh [--build "TARGET..."] [--built "FILE..."] [--last "TARGET..."] CHECK...
+# usage: dv/ci.sh [--early "TARGET..."] [--build "TARGET..."] [--built "FILE..."]
+#   [--last "TARGET..."] CHECK...
 # builds shared by several checks run first, then the checks, then the --last targets,
 # each stage CI_JOBS at a time (nproc by default) and in the order given
 set -u
@@ -10,12 +11,14 @@ jobs=${CI_JOBS:-$(nproc)}
 rm -rf "$log_dir"
 mkdir -p "$log_dir"
 
+early=()
 builds=()
 last=()
 built=()
 checks=()
 while [ $# -gt 0 ]; do
   case "$1" in
+    --early) read -r -a early <<<"$2"; shift 2 ;;
     --build) read -r -a builds <<<"$2"; shift 2 ;;
     --built) read -r -a built <<<"$2"; shift 2 ;;
     --last) read -r -a last <<<"$2"; shift 2 ;;
@@ -45,26 +48,36 @@ export log_dir
 
 stage() {
   local name=$1
-  shift
+  local width=$2
+  shift 2
   local start
   start=$(date +%s)
   [ $# -gt 0 ] || return 0
-  echo "stage $name: $# targets, $jobs at a time"
-  printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} "${make_args[@]}"
+  echo "stage $name: $# targets, $width at a time"
+  printf '%s\n' "$@" | xargs -P "$width" -I{} bash -c 'run_one "$@"' _ {} "${make_args[@]}"
   echo "stage $name: $(($(date +%s) - start)) s"
 }
 
+# the --early targets need no shared build, so they run beside all three stages on a
+# quarter of the slots, to keep the longest proofs off the critical path
 total_start=$(date +%s)
+early_pid=
+if [ "${#early[@]}" -gt 0 ]; then
+  make_args=(JOBS=1)
+  stage early $(((jobs + 3) / 4)) "${early[@]}" &
+  early_pid=$!
+fi
 make_args=(JOBS=2)
-stage build "${builds[@]}"
+stage build "$jobs" "${builds[@]}"
 make_args=(JOBS=1 "${keep[@]}")
-stage check "${checks[@]}"
-stage last "${last[@]}"
+stage check "$jobs" "${checks[@]}"
+stage last "$jobs" "${last[@]}"
+[ -z "$early_pid" ] || wait "$early_pid"
 
 passed=0
 failed=0
 expected=0
-for target in "${builds[@]}" "${checks[@]}" "${last[@]}"; do
+for target in "${early[@]}" "${builds[@]}" "${checks[@]}" "${last[@]}"; do
   if ! read -r status took <"$log_dir/$target.result" 2>/dev/null; then
     status=none
     took=0
