@@ -347,12 +347,12 @@ The others cannot be seen at the unit's ports, or only as timing:
 * m16, m24 and m31 change the reset value of a data-path register that is
   written before any output reads it (``span_addend_q`` only in
   ``ST_CHECK`` after the descriptor load, ``prep_req_a0_q`` and
-  ``spec_req_b2_q`` only under their request valid). These resets are
-  being removed from the RTL. A row whose line is then gone leaves the
-  table and is replaced by a new draw. A row whose line stays must be
-  killed by a test or proved equivalent by a sequential check from reset.
-  An eqy proof does not close for them, because eqy matches every output
-  port and so treats the qualifying valid as a free input.
+  ``spec_req_b2_q`` only under their request valid). They have no waiver
+  left. Each one must be killed by a test or proved equivalent by a
+  sequential check from reset, unless its line is removed from the RTL,
+  in which case the row leaves the table and a new row is drawn. An eqy
+  proof does not close for them, because eqy matches every output port and
+  so treats the qualifying valid as a free input.
 
 Note that the old text of m31 also occurs on the default assignment of the
 same register a few lines below. ``run.sh`` changes the occurrence nearest
