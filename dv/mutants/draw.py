@@ -146,7 +146,8 @@ def main():
 
     # replacements, one per removed row, in id order
     units = {unit: (paths, test) for unit, paths, _, test in UNITS}
-    replaced = {row["note"].split()[-1] for row in rows if row["note"].startswith("replaces ")}
+    replaced = {match.group(1) for row in rows
+                for match in [re.search(r"replaces (m\d+)", row["note"])] if match}
     for row in list(rows):
         if row["status"] != "removed" or row["id"] in replaced:
             continue
