@@ -156,6 +156,17 @@ into register-file macros.
      - ``make test-front`` (a_buf_read_held, a_buf_same_word and
        a_buf_no_write_to_read in ej_cov_chk, the wrapper's bound checker) and
        the top-level tests, all with the macro models
+   * - 18
+     - Area. Moving only the matrix store, the calibration table and the
+       snapshot buffers into macros leaves about 34,800 µm² of standard
+       cells, and removing the reset from data-path registers saves at most
+       about 2,100 µm², so the target would be met by a few hundred µm² at
+       best.
+     - serious
+     - The covariance group buffer and prep's normalized words move into
+       macros as well, for 19 macros in all.
+     - ``make synth``: 30,931 µm² of standard cells without the macros,
+       against 35,000 µm²
    * - 19
      - Units laid out one at a time with the block's port delays on every
        unit port give a path from one unit to the next 1,945 ps on each side

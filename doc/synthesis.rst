@@ -46,7 +46,7 @@ Running
 
 ``BUILD`` selects the output folder (``build``), ``NUM_CORES`` the threads
 given to the flow (4) and ``FLOW_HOME`` the flow (``/opt/orfs/flow``).
-Synthesis takes about 45 minutes, most of it in ABC on one core. A unit
+Synthesis took 17 minutes in the last run, most of it in ABC on one core. A unit
 layout of 5,000 cells takes about 40 minutes on 4 cores. Only one layout should run at a time, because a layout of
 30,000 cells takes up to 9 GB. None of these targets is part of continuous
 integration.
@@ -184,11 +184,12 @@ extracted parasitics and propagated clock, over every path group.
 Synthesis results
 -----------------
 
-The figures are for the full-size design (four lanes, M up to 16) from the RTL
-of commit ``f215cf3``, in which the matrix store's A words, the snapshot buffers, the
-covariance group buffer and prep's normalized words are built from macros.
-The calibration table (128 words of 64 bits) and the V words of the matrix
-store are still in flip-flops at this commit.
+The figures are for the full-size design (four lanes, M up to 16) with every
+array of the storage plan in macros: the matrix store (eight
+``fakeregfile_32x46``), the calibration table, the two snapshot buffers, the
+covariance group buffer and prep's normalized words (eleven
+``fakeregfile_64x64``). The read tracker of ``ej_dma`` and the other small
+arrays stay in flip-flops.
 
 .. list-table::
    :header-rows: 1
@@ -198,16 +199,16 @@ store are still in flip-flops at this commit.
      - target
      - measured by
    * - standard-cell area, macros excluded
-     - 39,915 µm² (missed)
+     - 30,931 µm²
      - at most 35,000 µm²
      - ``make synth``
    * - macros
-     - 18, 2,953 µm² (8 ``fakeregfile_32x46``, 659 µm², and 10
-       ``fakeregfile_64x64``, 2,293 µm²)
+     - 19, 3,179 µm² (8 ``fakeregfile_32x46``, 660 µm², and 11
+       ``fakeregfile_64x64``, 2,523 µm²)
      -
      - ``make synth``
    * - cells
-     - 312,246 standard cells and 18 macros
+     - 243,276 standard cells and 19 macros
      -
      - ``make synth``
    * - multipliers
@@ -219,7 +220,7 @@ store are still in flip-flops at this commit.
      - 0
      - ``make synth``
    * - worst setup slack, WC, 2,778 ps, data pins
-     - +291 ps (``pwdata[2]`` to ``pslverr``)
+     - +301 ps
      - at least 0
      - ``make synth``
    * - failing setup endpoints, WC
@@ -227,7 +228,7 @@ store are still in flip-flops at this commit.
      - 0
      - ``make synth``
    * - worst hold slack, BC, ideal clock, data pins
-     - -1.4 ps (write data of the snapshot buffer macros in ``ej_dma``)
+     - -30 ps
      -
      - ``make synth``
 
@@ -237,8 +238,8 @@ on their write data, which the hold repair of the layout provides.
 Area and cells by unit
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit includes its submodules and macros (``make synth``,
-``synth_stat.txt``, RTL of commit ``f215cf3``).
+Each unit includes its submodules. The area is that of the standard cells,
+without the macros (``make synth``, ``synth_stat.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -247,62 +248,58 @@ Each unit includes its submodules and macros (``make synth``,
      - cells
      - area (µm²)
      - macros
+   * - ``ej_jac`` (``ej_jac_rows`` 44,644 cells)
+     - 61,909
+     - 8,139
+     -
    * - ``ej_rot``
-     - 65,725
-     - 7,760
-     -
-   * - ``ej_jac`` (``ej_jac_rows`` 46,934 cells)
-     - 64,486
-     - 8,357
-     -
-   * - ``ej_mstore``
-     - 39,004
-     - 5,720
-     - 8 x 32x46
-   * - ``ej_reg``
-     - 33,719
-     - 4,339
+     - 64,932
+     - 7,664
      -
    * - ``ej_cov``
-     - 33,288
-     - 5,367
+     - 29,859
+     - 3,652
      - 5 x 64x64
    * - ``ej_spec``
-     - 24,846
-     - 3,390
+     - 22,958
+     - 3,191
      -
    * - ``ej_cordic``
-     - 24,315
-     - 3,160
+     - 23,933
+     - 3,133
      -
    * - ``ej_prep``
-     - 9,894
-     - 2,088
+     - 9,485
+     - 1,380
      - 3 x 64x64
+   * - ``ej_reg``
+     - 7,056
+     - 873
+     - 1 x 64x64
    * - ``ej_mdl``
-     - 6,598
-     - 821
+     - 6,020
+     - 786
      -
-   * - ``ej_jobq``
-     - 3,517
-     - 414
-     -
+   * - ``ej_mstore``
+     - 7,253
+     - 717
+     - 8 x 32x46
    * - ``ej_dma``
-     - 3,268
-     - 917
+     - 3,154
+     - 454
      - 2 x 64x64
+   * - ``ej_jobq``
+     - 3,310
+     - 403
+     -
    * - ``ej_top`` glue, ``ej_res`` and ``ej_rst_sync``
-     - 3,604
-     - 467
+     - 3,396
+     - 538
      -
    * - total
-     - 312,264
-     - 42,867
-     - 18
-
-The calibration table of ``ej_reg`` takes 26,446 cells and 3,440 µm² in
-flip-flops. Together with the V words of ``ej_mstore`` it accounts for the
-miss of the area target at this commit.
+     - 243,276
+     - 30,931
+     - 19
 
 Worst paths
 ~~~~~~~~~~~
@@ -314,75 +311,67 @@ point. Paths from an input port start 833 ps into the cycle.
 .. list-table::
    :header-rows: 1
 
-   * - unit
-     - slack (ps)
+   * - slack (ps)
      - levels
      - start point
      - end point
-   * - ``ej_reg``
-     - 769
-     - 27
-     - ``pwdata[2]``
-     - ``u_reg/u_cal_ram/g_flop.mem[1][2]``
-   * - ``ej_rot``
-     - 916
-     - 36
-     - ``u_rot/g_lane[0].acc0_q[0]``
-     - ``u_rot/g_lane[0].acc0_q[29]``
-   * - ``ej_cordic``
-     - 1,015
-     - 35
+   * - 724
+     - 12
+     - ``paddr[2]``
+     - ``u_reg/reg_chmap_o[152]``
+   * - 814
+     - 38
+     - ``u_rot/g_lane[2].sum1_s3[44]``
+     - ``u_rot/g_lane[2].r1_s4[10]``
+   * - 933
+     - 39
+     - ``u_cov/cov_ctx_o[38]``
+     - ``u_cov/u_scale/scale_high_s1[39]``
+   * - 1,068
+     - 15
      - ``u_jac/jac_state_q[0]``
-     - ``u_cordic/cor_ctl_s1[4]``
-   * - ``ej_cov``
-     - 1,074
-     - 37
-     - ``u_cov/cov_ctx_o[39]``
-     - ``u_cov/u_scale/scale_high_s1[38]``
-   * - ``ej_jac``
-     - 1,340
-     - 28
-     - ``u_jac/jac_wide_q``
-     - ``u_jac/u_rows/row_ms_a_wr_data_o[41]``
-   * - ``ej_mdl``
-     - 1,596
-     - 24
-     - ``u_mdl/mdl_k_s4[2]``
-     - ``u_mdl/mdl_rot_a1_o[19]``
-   * - ``ej_dma``
-     - 1,620
-     - 6
+     - ``u_mstore/g_bank[2].u_ram`` (macro)
+   * - 1,205
+     - 32
+     - ``u_cordic/cor_prod_x_s15[14]``
+     - ``u_cordic/cor_prod_g_s16[39]``
+   * - 1,324
+     - 31
+     - ``u_jac/u_rows/aw_pair_q[1]``
+     - ``u_jac/u_rows/row_piv_apq_o[69]``
+   * - 1,537
+     - 11
      - ``rvalid``
-     - ``u_dma/trk_rd_ptr_q[3]``
-   * - ``ej_mstore``
-     - 1,685
-     - 16
-     - ``u_jac/jac_state_q[0]``
-     - ``u_mstore/g_bank[1].u_a_ram`` (macro)
-   * - ``ej_spec``
-     - 1,772
-     - 16
-     - ``u_rot/rot_tag_o[1]``
-     - ``u_spec/spec_proj_q[3]``
-   * - ``ej_jobq``
-     - 1,945
-     - 16
-     - ``u_jobq/l_q[1]``
-     - ``u_jobq/code_q[1]``
-   * - ``ej_res``
-     - 2,049
+     - ``u_dma/u_trk_ram.rd_data_o[4]``
+   * - 1,548
+     - 25
+     - ``u_mdl/mdl_index_q[1]``
+     - ``u_mdl/mdl_noise_sum_q[25]``
+   * - 1,673
+     - 20
+     - ``u_rot/g_lane[0].acc1_q[6]``
+     - ``u_spec/spec_proj_q[81]``
+   * - 1,915
+     - 15
+     - ``u_jobq/starve_count_q[0]``
+     - ``u_jobq/jobq_desc_req_addr_o[38]``
+   * - 2,097
      - 13
-     - ``u_reg/reg_res_size_o[7]``
-     - ``u_res.res_rec_data_o[131]``
-   * - ``ej_prep``
-     - 2,053
-     - 14
-     - ``u_jac/jac_state_q[0]``
-     - ``u_prep/prep_snap_o[1000]``
+     - ``u_res.res_prod_o[3]``
+     - ``u_res.res_rec_data_o[341]``
+   * - 2,148
+     - 12
+     - ``u_cov/cov_state_q[1]``
+     - ``u_prep/prep_state_q[1]``
+   * - 2,294
+     - 8
+     - ``u_jac/jac_state_q[1]``
+     - ``cor_req_valid_q`` (``ej_top``)
 
-The path from the Jacobi sequencer through the owner multiplexer of
-``ej_top`` into the CORDIC input fold is the longest inter-unit path. In a
-unit run its CORDIC side gets 1,111 ps.
+The CORDIC request is registered in ``ej_top`` after its owner multiplexer, so
+the path from the Jacobi sequencer into the CORDIC input fold, 1,734 ps over
+34 levels before that register was added, now ends at the register with
+2,294 ps of slack.
 
 Layout
 ------
