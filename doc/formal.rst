@@ -15,12 +15,15 @@ proof passes on an empty set of traces.
 
 ``make formal`` runs every job into ``build/formal`` and fails if any task
 fails, ends undecided, times out or does not build. ``make formal-<name>``
-runs one job (``cordic``, ``mstore``, ``jac-order``, ``jobq``). The
-``formal`` target is not part of ``make test``, and a whole run with its
-cover tasks takes about eight minutes on two cores, apart from the schedule
-tasks of ``mstore``. Its cover task reaches an A row write at step 61 and a
-V row read at step 73 (M = 6) in about six minutes of processor time, and
-its proof task takes 37 minutes.
+runs one job (``cordic``, ``mstore``, ``jac-order``, ``jobq``), and
+``make formal-mstore-sched4`` to ``-sched6`` run the schedule proof of the
+store at one M each, because a single run over M = 4 to 6 took over half an
+hour. The ``formal`` target is not part of ``make test``, and a whole run with
+its cover tasks takes about eight minutes on two cores, apart from the
+schedule tasks of ``mstore``. Their cover task reaches an A row write at step
+61 and a V row read at step 73 (M = 6) in about six minutes of processor
+time, and the three proof tasks took 10, 10 and 15 minutes side by side
+(M = 5, 6 and 4).
 
 Properties
 ----------

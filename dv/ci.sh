@@ -58,13 +58,13 @@ stage() {
   echo "stage $name: $(($(date +%s) - start)) s"
 }
 
-# the --early targets need no shared build, so they run beside all three stages on a
-# quarter of the slots, to keep the longest proofs off the critical path
+# the --early targets need no shared build, so they run beside all three stages on
+# half of the slots, to keep the longest proofs off the critical path
 total_start=$(date +%s)
 early_pid=
 if [ "${#early[@]}" -gt 0 ]; then
   make_args=(JOBS=1)
-  stage early $(((jobs + 3) / 4)) "${early[@]}" &
+  stage early $(((jobs + 1) / 2)) "${early[@]}" &
   early_pid=$!
 fi
 make_args=(JOBS=2)

@@ -1,7 +1,9 @@
 [tasks]
 prove
 cover
-sched
+sched4
+sched5
+sched6
 sched_cover
 
 [options]
@@ -9,26 +11,38 @@ prove: mode prove
 prove: depth 5
 cover: mode cover
 cover: depth 6
-sched: mode prove
+sched4: mode prove
+sched5: mode prove
+sched6: mode prove
 sched_cover: mode cover
 sched_cover: depth 80
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
-sched: abc pdr
+sched4: abc pdr
+sched5: abc pdr
+sched6: abc pdr
 sched_cover: smtbmc yices
 
 [script]
 prove: read_slang -I. ej_ram_1r1w.v ej_mstore.v ej_mstore_prop.sv --top ej_mstore_prop
 cover: read_slang -I. ej_ram_1r1w.v ej_mstore.v ej_mstore_prop.sv --top ej_mstore_prop
-sched: read_slang -I. -G M_LOW=4 -G M_HIGH=6 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
+sched4: read_slang -I. -G M_LOW=4 -G M_HIGH=4 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
+sched5: read_slang -I. -G M_LOW=5 -G M_HIGH=5 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
+sched6: read_slang -I. -G M_LOW=6 -G M_HIGH=6 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
 sched_cover: read_slang -I. -G M_LOW=4 -G M_HIGH=6 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
 prove: prep -top ej_mstore_prop
 cover: prep -top ej_mstore_prop
-sched: prep -top ej_mstore_sched_prop
-sched: cutpoint w:u_jac.ang_done w:u_jac.jac_converged
-sched: opt_clean
+sched4: prep -top ej_mstore_sched_prop
+sched5: prep -top ej_mstore_sched_prop
+sched6: prep -top ej_mstore_sched_prop
+sched4: cutpoint w:u_jac.ang_done w:u_jac.jac_converged
+sched5: cutpoint w:u_jac.ang_done w:u_jac.jac_converged
+sched6: cutpoint w:u_jac.ang_done w:u_jac.jac_converged
+sched4: opt_clean
+sched5: opt_clean
+sched6: opt_clean
 sched_cover: prep -top ej_mstore_sched_prop
 sched_cover: cutpoint w:u_jac.ang_done w:u_jac.jac_converged
 sched_cover: opt_clean

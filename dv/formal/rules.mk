@@ -2,7 +2,9 @@ SBY ?= sby
 NPROC ?= $(shell nproc)
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_NAMES := cordic mstore jac-order jobq
-FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_NAMES))
+# the schedule proof of the store takes longest, so each M is a target of its own
+FORMAL_SCHED := formal-mstore-sched4 formal-mstore-sched5 formal-mstore-sched6
+FORMAL_TARGETS := $(FORMAL_SCHED) $(addprefix formal-,$(FORMAL_NAMES))
 
 .PHONY: formal $(FORMAL_TARGETS)
 
@@ -11,6 +13,14 @@ FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_NAMES))
 formal:
 	$(MAKE) --no-print-directory -k -j$(NPROC) JOBS=1 $(FORMAL_TARGETS)
 
-$(FORMAL_TARGETS): formal-%:
+$(filter-out formal-mstore $(FORMAL_SCHED),$(FORMAL_TARGETS)): formal-%:
 	@mkdir -p $(FORMAL_OUT)
 	$(SBY) -f -j $(JOBS) --prefix $(FORMAL_OUT)/$* dv/formal/ej_$(subst -,_,$*)_prop.sby
+
+formal-mstore:
+	@mkdir -p $(FORMAL_OUT)
+	$(SBY) -f -j $(JOBS) --prefix $(FORMAL_OUT)/mstore dv/formal/ej_mstore_prop.sby prove cover sched_cover
+
+$(FORMAL_SCHED): formal-mstore-%:
+	@mkdir -p $(FORMAL_OUT)
+	$(SBY) -f -j 1 --prefix $(FORMAL_OUT)/mstore dv/formal/ej_mstore_prop.sby $*
