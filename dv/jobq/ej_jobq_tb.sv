@@ -523,6 +523,21 @@ module ej_jobq_tb;
     while (!rst_n_sync) @(posedge clk);
   endtask
 
+  // the setup phase is driven from the falling edge after the synchronized reset rises,
+  // so the read returns the registers as they are in the first cycle out of reset
+  task automatic rd_first_cycle(input logic [11:0] addr, input logic [31:0] expect_value);
+    logic [31:0] data;
+    logic err;
+    rst_n = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    @(posedge rst_n_sync);
+    u_apb.read(addr, 3'b000, data, err);
+    if (err) fail($sformatf("read %h in the first cycle after reset: PSLVERR", addr));
+    if (data !== expect_value)
+      fail($sformatf("read %h in the first cycle after reset = %h, expected %h", addr, data, expect_value));
+  endtask
+
   // reset values
   task automatic t_reset_values();
     rd_check(EJ_REG_ID, EJ_ID_VALUE);
@@ -1073,11 +1088,12 @@ module ej_jobq_tb;
     rd_check(EJ_REG_URG_SIZE, 0);
 
     // an access in the first cycle after reset
-    rst_n = 1'b0;
-    idle(2);
-    rst_n = 1'b1;
-    while (!rst_n_sync) @(posedge clk);
-    rd_check(EJ_REG_JOB_CFG, 16);
+    rd_first_cycle(EJ_REG_ID, EJ_ID_VALUE);
+    rd_first_cycle(EJ_REG_CTRL, 0);
+    rd_first_cycle(EJ_REG_STATUS, 0);
+    rd_first_cycle(EJ_REG_IRQ_STATUS, 0);
+    rd_first_cycle(EJ_REG_FAULT, 0);
+    rd_first_cycle(EJ_REG_JOB_CFG, 16);
 
     // interrupt causes read by an access held over the end of reset
     rst_n = 1'b0;
