@@ -58,6 +58,10 @@ Only a kill passes the make target. ``make mutant-eqy-<id>`` applies the row
 to a copy of ``rtl`` in ``build/mutants/eqy/<id>`` and proves the copy (gate)
 equivalent to the unchanged files (gold) with the configuration
 ``dv/mutants/eqy/<id>.eqy``. An undecided partition fails the target.
+Where the configuration is ``dv/mutants/eqy/<id>.sby`` instead, the mutated
+module is renamed with the suffix ``_mutant`` and both copies are proved
+equal at every output by SymbiYosys in a miter from reset. An undecided
+proof fails the target in the same way.
 
 Results
 -------
@@ -294,6 +298,21 @@ table and was run on the RTL of its draw.
      - ``spec_req_b2_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b1}};``
      - ``test-back``
      - Survived, see below
+   * - m32
+     - jobq
+     - data
+     - ``stopped_q  <= 1'b0;``
+     - ``stopped_q  <= 1'b1;``
+     - ``test-jobq``
+     - Killed by the new case in ``ej_jobq_tb`` that reads ``STATUS`` in the
+       first cycle after reset
+   * - m33
+     - prep
+     - data
+     - ``prep_res_cnt_q  <= {WORD_CNT_W{1'b0}};``
+     - ``prep_res_cnt_q  <= {WORD_CNT_W{1'b1}};``
+     - ``test-front``
+     - Proved equivalent by a miter (``mutant-eqy-m33``)
 
 Removed rows
 ------------
@@ -353,6 +372,29 @@ The others cannot be seen at the unit's ports, or only as timing:
   in which case the row leaves the table and a new row is drawn. An eqy
   proof does not close for them, because eqy matches every output port and
   so treats the qualifying valid as a free input.
+
+m32 and m33 replace m16 and m24 and survived their tests in their first run:
+
+* m32 sets ``STATUS.STOPPED`` during reset. The flag clears one cycle later
+  because ``CTRL.ENABLE`` is 0, so only an access whose setup phase is in
+  the first cycle after reset can see it. Such an access must return the
+  reset value, so ``ej_jobq_tb`` now resets the block once for each of
+  ``ID``, ``CTRL``, ``STATUS``, ``IRQ_STATUS``, ``FAULT`` and ``JOB_CFG``
+  and reads it with such an access.
+* m33 changes the reset value of ``prep_res_cnt_q``, which is cleared when
+  a job is accepted and again in ``ST_SCALE``, before any lane result reads
+  it. ``make mutant-eqy-m33`` proves the mutated ``ej_prep`` equivalent to
+  the unchanged one by k-induction (``smtbmc`` with Bitwuzla), unbounded.
+  The miter (``dv/formal/ej_prep_miter.sv``) drives both copies from the
+  same inputs, holds reset in the first cycle and asserts that every output
+  is equal. It also asserts that every register and RAM word is equal in
+  both copies, except that the result count may differ in ``ST_IDLE``,
+  which makes the proof a single induction step. With the outputs alone,
+  ``abc pdr`` had proved 17 of the 23 output assertions after 8 minutes
+  and was stopped. Both copies start from the same state, with the
+  registers that have no reset and the RAM cleared, because otherwise their
+  differing power-up contents would show at the outputs regardless of the
+  fault. ``ej_ram_1r1w`` is read as its flip-flop array.
 
 Note that the old text of m31 also occurs on the default assignment of the
 same register a few lines below. ``run.sh`` changes the occurrence nearest
