@@ -689,9 +689,12 @@ module ej_jac (
 
   assign step_ready = !ap_active_q && !vp_active_q && ang_done;
   assign sweep_end = jac_step_q == jac_last_step_q;
-  assign ang_clear = (jac_state_q == S_PRIME) || (jac_state_q == S_STEP && step_ready &&
-      !jobq_abort_i);
-  assign ap_start = ang_clear;
+
+  // the angle unit and the pivot flags are held clear while idle, because a
+  // new M or step turns pivots left by the last job into ready ones
+  assign ang_clear = (jac_state_q == S_IDLE) || (jac_state_q == S_PRIME) ||
+      (jac_state_q == S_STEP && step_ready && !jobq_abort_i);
+  assign ap_start = ang_clear && jac_own;
   assign vp_start = jac_state_q == S_APASS && !ap_prime_q && ap_cnt_q == ap_end;
   assign op_start = jac_state_q == S_OFF && !ap_active_q;
 
