@@ -234,6 +234,13 @@ aborts and resets, the errors per transfer and response, the malformed
 kinds, the M and L ranges of the computed records, the ring choices, and the
 cycles with the result ring full.
 
+``test-top-sequence`` runs jobs back to back without waits, errors or aborts,
+with the identity map, unity calibration, ``THRESH`` 16 and ``LOAD`` 0. M
+grows by one from 4 to 16, then a job with M 4, 7 or 10 is followed by one with
+M 16, directly and with a malformed descriptor between them, and the drawn mix
+of the random test follows. Every record must match the model, which computes
+each job alone.
+
 Features
 --------
 

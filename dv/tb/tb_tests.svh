@@ -1748,6 +1748,7 @@ task automatic run_test(input string name);
     "speed_cap_forced": test_sweep_cap_forced(1'b1);
     "random": test_random();
     "scenario": test_scenario();
+    "sequence": test_sequence();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -854,6 +854,7 @@ module tb_top;
   endtask
 
   `include "tb_random.svh"
+  `include "tb_seq.svh"
   `include "tb_tests.svh"
 
   initial begin
