@@ -236,9 +236,10 @@ cycles with the result ring full.
 
 ``test-top-sequence`` runs jobs back to back without waits, errors or aborts,
 with the identity map, unity calibration, ``THRESH`` 16 and ``LOAD`` 0. M
-grows by one from 4 to 16, then a job with M 4, 7 or 10 is followed by one with
-M 16, directly and with a malformed descriptor between them, and the drawn mix
-of the random test follows. Every record must match the model, which computes
+grows by one from 4 to 16. Then, for M of 4, 8 and 12, a job with M 16 is
+followed by one with M and then by a malformed descriptor with M + 1, and the
+same again with a well-formed M + 1 job. The drawn mix of the random test
+follows. Every record must match the model, which computes
 each job alone.
 
 Features

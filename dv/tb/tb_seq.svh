@@ -30,14 +30,16 @@ task automatic test_sequence();
   // lie in rows that the job before has already rotated
   for (int m = 4; m <= 16; m++) jobs.push_back(sequence_job(m, 32));
 
-  // a small job and then a large one, the second time with a malformed
-  // context between them that moves the step tables of ej_jac
-  for (int m = 4; m <= 10; m += 3) begin
-    jobs.push_back(sequence_job(m, 30));
+  // M 16 leaves every pivot slot set, then a job with even M, and after it a
+  // context one larger, malformed or not, whose first step has a pair in rows
+  // that the job before has rotated but in a slot that it never used
+  for (int m = 4; m <= 12; m += 4) begin
     jobs.push_back(sequence_job(16, 16));
     jobs.push_back(sequence_job(m, 30));
     jobs.push_back(sequence_job(m + 1, m));
     jobs.push_back(sequence_job(16, 16));
+    jobs.push_back(sequence_job(m, 30));
+    jobs.push_back(sequence_job(m + 1, 32));
   end
 
   // then the mix of the random test
