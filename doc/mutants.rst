@@ -192,7 +192,7 @@ table and was run on the RTL of its draw.
      - ``span_addend_q <= {SPAN_W{1'b0}};``
      - ``span_addend_q <= {SPAN_W{1'b1}};``
      - ``test-jobq``
-     - Survived, see below
+     - Removed, line gone (replaced by m32)
    * - m17
      - jobq
      - control
@@ -248,7 +248,7 @@ table and was run on the RTL of its draw.
      - ``prep_req_a0_q <= {EJ_LANES * EJ_LANE_A_W{1'b0}};``
      - ``prep_req_a0_q <= {EJ_LANES * EJ_LANE_A_W{1'b1}};``
      - ``test-front``
-     - Survived, see below
+     - Removed, line gone (replaced by m33)
    * - m25
      - mdl
      - control
@@ -297,7 +297,7 @@ table and was run on the RTL of its draw.
      - ``spec_req_b2_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};``
      - ``spec_req_b2_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b1}};``
      - ``test-back``
-     - Survived, see below
+     - Removed, line gone (replaced by m34)
    * - m32
      - jobq
      - data
@@ -313,6 +313,13 @@ table and was run on the RTL of its draw.
      - ``prep_res_cnt_q  <= {WORD_CNT_W{1'b1}};``
      - ``test-front``
      - Proved equivalent by a miter (``mutant-eqy-m33``)
+   * - m34
+     - spec
+     - data
+     - ``vbuf_load_q <= vbuf_load_q + {{(LOAD_W - 1) {1'b0}}, 1'b1};``
+     - ``vbuf_load_q <= vbuf_load_q - {{(LOAD_W - 1) {1'b0}}, 1'b1};``
+     - ``test-back``
+     - Killed
 
 Removed rows
 ------------
@@ -330,7 +337,19 @@ Removed rows
        ``syn/elab.ys``, run on a mutated copy of ``rtl``) stops with
        ``unroll limit of 4000 exhausted`` at that line. The unchanged copy
        elaborates.
-     - m31 (spec, data)
+     - m31 (spec, data), then m34
+   * - m16
+     - Line gone. ``span_addend_q`` is loaded before it is read and lost its
+       reset with the other data-path registers.
+     - m32 (jobq)
+   * - m24
+     - Line gone. ``prep_req_a0_q`` is a lane operand read only with its
+       valid bit and lost its reset.
+     - m33 (prep)
+   * - m31
+     - Line gone. ``spec_req_b2_q`` lost its reset. The same text remains as
+       the per-cycle default of the operand, which is a different fault.
+     - m34 (spec)
 
 Survivors
 ---------
@@ -363,15 +382,10 @@ The others cannot be seen at the unit's ports, or only as timing:
 * m14 is waived because ``cov_rot_op_o`` is forced to zero whenever
   ``cov_req_valid_q`` is low, and the register is rewritten on the first
   clock after reset, before the valid can rise.
-* m16, m24 and m31 change the reset value of a data-path register that is
-  written before any output reads it (``span_addend_q`` only in
-  ``ST_CHECK`` after the descriptor load, ``prep_req_a0_q`` and
-  ``spec_req_b2_q`` only under their request valid). They have no waiver
-  left. Each one must be killed by a test or proved equivalent by a
-  sequential check from reset, unless its line is removed from the RTL,
-  in which case the row leaves the table and a new row is drawn. An eqy
-  proof does not close for them, because eqy matches every output port and
-  so treats the qualifying valid as a free input.
+* m16, m24 and m31 changed the reset value of a data-path register that is
+  written before any output reads it. Those registers lost their reset, so
+  the three rows left the table with their lines and m32, m33 and m34 were
+  drawn in their place.
 
 m32 and m33 replace m16 and m24 and survived their tests in their first run:
 

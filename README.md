@@ -54,6 +54,10 @@ AXI4 master.
 - Bus errors turned into record status, abort with drain, result ring full
   stall, write-error stop, interrupt coalescing by count and timeout.
 - 19 multipliers: 16 in the lanes and 3 in the CORDIC tail.
+- Storage arrays (matrix store, calibration table, snapshot buffers,
+  covariance group buffer, prep's normalized words) in 19 ASAP7
+  register-file macros behind `ej_ram_1r1w`, with flip-flops for any other
+  shape or when the define `EJ_RAM_MACRO` is not set.
 
 The specification is in `doc/`: `interface.rst` (ports, registers,
 descriptor and record layouts, job flow), `arithmetic.rst` (bit-exact
@@ -71,8 +75,10 @@ register header for software is `sw/ej_regs.h`.
 | `dv/tb/`, `dv/vip/` | top-level testbench, AXI4 memory model, APB4 driver, bus checkers |
 | `dv/cordic/`, `dv/rot/`, `dv/jac/`, `dv/front/`, `dv/back/`, `dv/jobq/`, `dv/dma/` | unit and cluster testbenches with their bound checkers |
 | `dv/scen/`, `dv/tests/cases/` | scenario generator, float references, accuracy and resolution scripts, generated test inputs |
+| `dv/macros/` | simulation models of the register-file macros, written from their liberty views, and the bound checker of `ej_ram_1r1w` |
 | `dv/formal/`, `dv/cover/`, `dv/mutants/` | proofs, coverage flow, mutant table |
-| `syn/` | elaboration script, OpenROAD flow configuration and constraints |
+| `dv/gls/` | gate-level testbench for Icarus Verilog |
+| `syn/` | elaboration scripts, OpenROAD flow configuration, constraints and report scripts |
 
 ## Building and testing
 
@@ -87,66 +93,90 @@ Python 3 with NumPy and SciPy, and the OpenROAD flow with the ASAP7 platform.
 | `make test` | every unit and top-level test |
 | `make formal` | the SymbiYosys proofs |
 | `make coverage` | line, branch and cover-point coverage over the tests |
-| `make synth` | ASAP7 synthesis in the OpenROAD flow |
+| `make synth` | ASAP7 synthesis and timing of the whole design in the OpenROAD flow (outside CI) |
+| `make pnr`, `make pnr UNIT=<unit>` | layout of the units one at a time, one result line per unit (outside CI) |
+| `make gls`, `make gls-rtl` | the M = 4 job on the synthesized netlist, or on the RTL, in Icarus Verilog (outside CI) |
+| `make mdl-rate`, `make resolution-auto` | model-order figure and resolution with automatic K (outside CI) |
 
 ## Measured results
 
-Every figure below was measured by the make target named beside it. The
-accuracy and resolution figures are measured on the bit-exact C model, which
-every unit and top-level test matches bit for bit on the RTL's own outputs.
+Every figure below was measured by the make target named beside it, on the
+RTL with the macro models unless it says model.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
-| mean cycles per job, M = 16, L = 32, K = 2, 256 bins, zero-wait memory, 200 jobs | 11,908 (worst 13,713) | at most 20,000 | `make test-top-speed` |
-| cycles per job at the 10-sweep cap (convergence forced false), 12 jobs | 21,045 | at most 28,000 | `make test-top-speed_cap_forced` |
+| mean cycles per job, M = 16, L = 32, K = 2, 256 bins, zero-wait memory, 200 jobs | @SPEED@ | at most 20,000 | `make test-top-speed` |
+| cycles per job at the 10-sweep cap (convergence forced false), 12 jobs | worst @CAP@ | at most 28,000 | `make test-top-speed_cap_forced` |
 | cycles per Jacobi step, M = 16 | mean 122.9, worst 162 | 110 to 127 (plan budget) | `make test-jac` |
-| eigenvalue error against `numpy.linalg.eigh`, 200 jobs | 2^-15.64 of lambda_max | at most 2^-13 | `make test-top-accuracy` |
-| max abs(V^T V - I), 200 jobs | 2^-15.05 | at most 2^-14 | `make test-top-accuracy` |
-| two sources 0.1 apart, 20 dB, L = 32, M = 16, 500 trials | both found in 100 %, RMS error 1.00 times float64 MUSIC | at least 90 %, at most 1.25 times | `make test-top-resolution` |
+| eigenvalue error against `numpy.linalg.eigh`, 200 jobs, RTL of the eigensolver cluster | worst 2^-15.64, median 2^-17.62 of lambda_max | at most 2^-13 | `make test-jac-accuracy` |
+| max abs(V^T V - I), 200 jobs, RTL of the eigensolver cluster | worst 2^-15.05, median 2^-16.43 | at most 2^-14 | `make test-jac-accuracy` |
+| the same two figures on the bit-exact model | 2^-15.64 and 2^-15.05 | as above | `make test-top-accuracy` |
+| two sources 0.1 apart, 20 dB, L = 32, M = 16, K given as 2, 500 trials through the top level | both found in 100 %, RMS error 1.00 times float64 MUSIC, every record equal to the model | at least 90 %, at most 1.25 times | `make test-top-resolution` |
+| the same with automatic K | both found in 100 %, 1.002 times float64 MUSIC | | `make resolution-auto` |
+| MDL picks the true K, 20 dB, M = 16, L = 32, 200 trials each on the model | 1 source 82.5 %, 2 76.0 %, 3 72.5 %, 4 100 % | figure only | `make mdl-rate` |
+| abort latency at zero wait with ring space, landings in every phase | worst 149 cycles (jac at the sweep cap) | at most 512 | `make test-top-abort` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
-| line and branch coverage | 99.6 % and 99.2 % | at least 90 % | `make coverage` |
-| formal proofs (CORDIC tags, bank mapping, Jacobi ordering at M = 4, 5, 6 and 16, job path) | all proved, unbounded | proved | `make formal` |
-| mutants | 24 of 30 killed, 1 proved equivalent, 2 waived, 3 survive (`doc/mutants.rst`) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08` |
+| line and branch coverage | @COV@ | at least 90 %, every plan point | `make coverage` |
+| formal proofs (CORDIC tags, bank mapping and the store schedule at M = 4 to 6, Jacobi ordering at M = 4, 5, 6 and 16, job path) | all proved, unbounded or by k-induction at the stated depth | proved | `make formal` |
+| mutants, 30 live (`doc/mutants.rst`) | @MUT@ | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m33` |
+| standard-cell area, ASAP7, after synthesis, macros excluded | 30,931 um^2 | at most 35,000 um^2 | `make synth` |
+| register-file macros | 19 (8 of 32x46, 11 of 64x64), 3,179 um^2 | | `make synth` |
+| cells | 243,276 standard cells and 19 macros | | `make synth` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
-| standard-cell area, ASAP7, after synthesis | 49,584 um^2 (missed) | at most 35,000 um^2 | `make synth` |
-| worst setup slack at 2,778 ps, WC corner, before placement | +291 ps, no failing endpoint | at least 0 | `make synth` |
+| worst setup slack at 2,778 ps, WC corner, before placement | +301 ps, no failing endpoint | at least 0 | `make synth` |
+| worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
+| gate-level M = 4 job from unknown state, RTL with macro models in Icarus | record equal to the model | | `make gls-rtl` |
+| gate-level M = 4 job from unknown state, synthesized netlist | every control output known after reset, no record (see known issues) | record equal to the model | `make gls` |
+| `make ci` wall-clock time | @CI@ | about 30 minutes (aim) | `.ci/run` |
+
+No unit has been laid out successfully yet, so the release is not made. The
+wires between units are not timed after placement in any case, because the
+units are laid out one at a time (`doc/synthesis.rst`).
 
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`, so
 that they run in CI without failing it.
 
-- The area target is missed: 49,584 um^2 of standard cells after synthesis
-  (first attempt) against 35,000 um^2. Flip-flop arrays behind `ej_ram_1r1w`
-  take 18,108 um^2 of it (the matrix store alone 10,147 um^2). Moving those
-  arrays to the PDK's register-file macros, which the target excludes, is
-  estimated at about 31,500 um^2 of standard cells but is not done.
 - `test-top-sweep_cap` and `test-top-speed_cap` fail: no seeded input reaches
   the 10-sweep cap, because off(A) reaches zero within 8 sweeps for every
   matrix tried. The cap, its flag and its timing are tested with the
   convergence test forced false (`test-top-sweep_cap_forced`,
   `test-top-speed_cap_forced`, and the cluster test).
-- `coverage` fails on 7 of the test plan's 138 cover points: aborts that land
-  while prep, cov or mdl holds the job, two abort states of `ej_jobq`, an
-  ERROR clear in the same cycle as a new error, and EXOKAY read responses
-  (the block issues no exclusive access, so this point cannot be reached by a
-  compliant memory).
-- The requirements' corner case "two minima in adjacent bins" cannot occur
-  under the minimum rule (D(b) < D(b - 1) and D(b) <= D(b + 1)). The tests
-  use sources one bin apart instead.
-- Automatic model order over-estimates K for some single smoothed snapshots
-  (the C model's self-test finds K right in 67 of 76 jobs at 25 dB), because
-  MDL counts the overlapping subarrays as independent observations.
-- The abort latency bound of `doc/interface.rst` is not measured at the top
-  level beyond the cases of `test-top-abort`.
-- Mutants m16 (`ej_jobq`) and m24 (`ej_prep`) survive their tests. Both
-  change the reset value of a register that is written before it is read, and
-  no eqy proof was closed for them. m12 (`ej_spec`) makes a loop endless
-  within one evaluation, so simulated time stops and the test ends only by a
-  wall-clock time-out, which is no kill. m13 and m14 use the two waivers and m08 is
-  proved equivalent (`doc/mutants.rst`).
-- `make pnr` and the gate-level simulation of the synthesized netlist from
-  unknown state were not run.
-- `make ci` takes about an hour on 8 cores, against the half hour that CI
-  aims at, mostly in coverage (17 minutes), formal (8 minutes) and the 30
-  mutants.
+- Layout is not done. `make pnr` has laid out only `ej_jobq`, which routes
+  with no DRC violation but misses setup by 705 ps at WC on the path from
+  `reg_enable_i` to `jobq_desc_req_valid_o`, which crosses the unit without a
+  flop and so gets no share of the period in a unit run, and hold by 2.8 ps
+  on the removal check of `rst_n`. `ej_jac` (61,909 cells) and `ej_rot`
+  (64,932 cells) are above the 40,000 cells at which one layout fits the
+  machine and have no parameter that sets their size, so they cannot be laid
+  out at a reduced size from the same RTL. The first layouts of `ej_spec` and
+  `ej_mdl` stopped in clock tree synthesis and pin placement, and were not run
+  again after the constraints were changed for it.
+- The gate-level check fails on the netlist: every control output is known
+  after reset, but `awvalid`, `wvalid` and `bready` become unknown from cycle
+  724 of the M = 4 job and no record is written. The same testbench passes on
+  the RTL with the macro models (`make gls-rtl`), and every Verilator run
+  starts from random register values, so the unknowns are believed to come
+  from registers without reset reaching control logic through gates that
+  propagate X more pessimistically than the RTL. This was not diagnosed.
+- `make ci` takes longer than the half hour it aims at (figure above). With
+  `nproc` limited to 2 an earlier run, on a loaded machine and before the
+  proofs ran beside the builds, took 83 minutes.
+- Automatic model order over-estimates or under-estimates K for some single
+  smoothed snapshots (figure above), because MDL counts the overlapping
+  subarrays as independent observations. With L = M + 1 the criterion picks
+  K = 2 for one source in about 1 of 20 noise draws.
+- A Jacobi step at M = 16 takes up to 162 cycles, and the prep and cov phases
+  take 55 and 336 cycles at M = 16, L = 32, above the plan's budgets of 127,
+  about 40 and about 320. The job targets hold.
+- The random test checks the ring choice of a descriptor fetch exactly only
+  where no doorbell of either ring was written within 16 cycles before the
+  read (139 of 187 choices on seed 1), because the ports do not show when the
+  engine saw a doorbell. The other choices are checked against both readings.
+- Mutants m13 and m14 are waived and m08 and m33 are proved equivalent
+  (`doc/mutants.rst`). The proof of m33 starts both copies with their
+  registers without reset at zero, not at any equal value.
+- `make synth` maps a flip-flop without reset to `DFFHQx4` rather than the
+  smaller `DFFHQNx1` with an inverter, so removing a reset saved about 4 % of
+  a flop instead of the 30 % the storage plan assumed.
