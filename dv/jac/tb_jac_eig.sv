@@ -76,20 +76,24 @@ module tb_jac_eig;
   // matrix store requests of the unit
   logic jac_ms_a_rd_en;
   logic jac_ms_a_rd_col;
+  assign jac_ms_a_rd_col = 1'b0;
   logic [EJ_IDX_W-1:0] jac_ms_a_rd_line;
   logic jac_ms_a_rd_half;
   logic jac_ms_a_wr_en;
   logic jac_ms_a_wr_col;
+  assign jac_ms_a_wr_col = 1'b0;
   logic [EJ_IDX_W-1:0] jac_ms_a_wr_line;
   logic jac_ms_a_wr_half;
   logic [EJ_BANKS-1:0] jac_ms_a_wr_mask;
   logic [EJ_BANKS*EJ_A_W-1:0] jac_ms_a_wr_data;
   logic jac_ms_v_rd_en;
   logic jac_ms_v_rd_col;
+  assign jac_ms_v_rd_col = 1'b0;
   logic [EJ_IDX_W-1:0] jac_ms_v_rd_line;
   logic jac_ms_v_rd_half;
   logic jac_ms_v_wr_en;
   logic jac_ms_v_wr_col;
+  assign jac_ms_v_wr_col = 1'b0;
   logic [EJ_IDX_W-1:0] jac_ms_v_wr_line;
   logic jac_ms_v_wr_half;
   logic [EJ_BANKS-1:0] jac_ms_v_wr_mask;
@@ -152,23 +156,19 @@ module tb_jac_eig;
       .cor_z_i           (cor_z),
       .cor_shift_i       (cor_shift),
       .jac_ms_a_rd_en_o  (jac_ms_a_rd_en),
-      .jac_ms_a_rd_col_o (jac_ms_a_rd_col),
       .jac_ms_a_rd_line_o(jac_ms_a_rd_line),
       .jac_ms_a_rd_half_o(jac_ms_a_rd_half),
       .ms_a_rd_data_i    (ms_a_rd_data),
       .jac_ms_a_wr_en_o  (jac_ms_a_wr_en),
-      .jac_ms_a_wr_col_o (jac_ms_a_wr_col),
       .jac_ms_a_wr_line_o(jac_ms_a_wr_line),
       .jac_ms_a_wr_half_o(jac_ms_a_wr_half),
       .jac_ms_a_wr_mask_o(jac_ms_a_wr_mask),
       .jac_ms_a_wr_data_o(jac_ms_a_wr_data),
       .jac_ms_v_rd_en_o  (jac_ms_v_rd_en),
-      .jac_ms_v_rd_col_o (jac_ms_v_rd_col),
       .jac_ms_v_rd_line_o(jac_ms_v_rd_line),
       .jac_ms_v_rd_half_o(jac_ms_v_rd_half),
       .ms_v_rd_data_i    (ms_v_rd_data),
       .jac_ms_v_wr_en_o  (jac_ms_v_wr_en),
-      .jac_ms_v_wr_col_o (jac_ms_v_wr_col),
       .jac_ms_v_wr_line_o(jac_ms_v_wr_line),
       .jac_ms_v_wr_half_o(jac_ms_v_wr_half),
       .jac_ms_v_wr_mask_o(jac_ms_v_wr_mask),

@@ -52,8 +52,10 @@ def run_rtl(sim, out, jobs, cfg, plusargs=()):
     or None. A run that fails or writes no records fails the caller's verdict.
     """
     os.makedirs(out, exist_ok=True)
-    scen.write_jobs(os.path.join(out, "scenario.hex"), jobs)
-    scen.write_cfg(os.path.join(out, "cfg_default.hex"), cfg)
+    scen.write_jobs(os.path.join(out, "scenario.hex"), jobs, None,
+                    "// written by python3 dv/scen/resolution.py for one run\n")
+    scen.write_cfg(os.path.join(out, "cfg_default.hex"), cfg, None,
+                   "// written by python3 dv/scen/resolution.py for one run\n")
     records = os.path.join(out, "records.hex")
     if os.path.exists(records):
         os.remove(records)
