@@ -105,8 +105,8 @@ RTL with the macro models unless it says model.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
-| mean cycles per job, M = 16, L = 32, K = 2, 256 bins, zero-wait memory, 200 jobs | @SPEED@ | at most 20,000 | `make test-top-speed` |
-| cycles per job at the 10-sweep cap (convergence forced false), 12 jobs | worst @CAP@ | at most 28,000 | `make test-top-speed_cap_forced` |
+| mean cycles per job, M = 16, L = 32, K = 2, 256 bins, zero-wait memory, 200 jobs | 11,955 (worst 13,769) | at most 20,000 | `make test-top-speed` |
+| cycles per job at the 10-sweep cap (convergence forced false), 12 jobs | worst 21,137 | at most 28,000 | `make test-top-speed_cap_forced` |
 | cycles per Jacobi step, M = 16 | mean 122.9, worst 162 | 110 to 127 (plan budget) | `make test-jac` |
 | eigenvalue error against `numpy.linalg.eigh`, 200 jobs, RTL of the eigensolver cluster | worst 2^-15.64, median 2^-17.62 of lambda_max | at most 2^-13 | `make test-jac-accuracy` |
 | max abs(V^T V - I), 200 jobs, RTL of the eigensolver cluster | worst 2^-15.05, median 2^-16.43 | at most 2^-14 | `make test-jac-accuracy` |
@@ -114,11 +114,11 @@ RTL with the macro models unless it says model.
 | two sources 0.1 apart, 20 dB, L = 32, M = 16, K given as 2, 500 trials through the top level | both found in 100 %, RMS error 1.00 times float64 MUSIC, every record equal to the model | at least 90 %, at most 1.25 times | `make test-top-resolution` |
 | the same with automatic K | both found in 100 %, 1.002 times float64 MUSIC | | `make resolution-auto` |
 | MDL picks the true K, 20 dB, M = 16, L = 32, 200 trials each on the model | 1 source 82.5 %, 2 76.0 %, 3 72.5 %, 4 100 % | figure only | `make mdl-rate` |
-| abort latency at zero wait with ring space, landings in every phase | worst 149 cycles (jac at the sweep cap) | at most 512 | `make test-top-abort` |
+| abort latency at zero wait with ring space, landings in every phase | worst 135 cycles (a Jacobi step) | at most 512 | `make test-top-abort` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
-| line and branch coverage | @COV@ | at least 90 %, every plan point | `make coverage` |
+| line and branch coverage | 99.9 % of lines and 99.5 % of branches, 137 of 137 plan cover points | at least 90 %, every plan point | `make coverage` |
 | formal proofs (CORDIC tags, bank mapping and the store schedule at M = 4 to 6, Jacobi ordering at M = 4, 5, 6 and 16, job path) | all proved, unbounded or by k-induction at the stated depth | proved | `make formal` |
-| mutants, 30 live (`doc/mutants.rst`) | @MUT@ | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m33` |
+| mutants, 30 live (`doc/mutants.rst`) | 26 killed, 2 proved equivalent (m08, m33), 2 waived (m13, m14) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m33` |
 | standard-cell area, ASAP7, after synthesis, macros excluded | 30,931 um^2 | at most 35,000 um^2 | `make synth` |
 | register-file macros | 19 (8 of 32x46, 11 of 64x64), 3,179 um^2 | | `make synth` |
 | cells | 243,276 standard cells and 19 macros | | `make synth` |
