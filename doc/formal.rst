@@ -22,10 +22,10 @@ hour. The ``formal`` target is not part of ``make test``, and a whole run with
 its cover tasks takes about eight minutes on two cores, apart from the
 schedule tasks of ``mstore``. Their cover task reaches an A row write at step
 61 and a V row read at step 73 (M = 6) in about six minutes of processor
-time. On the final RTL the proof tasks at M = 4 and 6 took 6 and 9 minutes
-in a CI run, and the task at M = 5 did not finish within the 3600 s limit
-of a check, so it is listed as undecided, although it had passed in 10
-minutes on the RTL before ``ej_jac`` held its angle unit clear while idle.
+time. In a CI run on 8 cores the proof tasks at M = 4 and 6 took 6 and 9
+minutes and the task at M = 5 took 53 minutes, close to the 3600 s limit of
+a check, although it had taken 10 minutes on the RTL before ``ej_jac`` held
+its angle unit clear while idle.
 
 Properties
 ----------

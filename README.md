@@ -117,7 +117,7 @@ RTL with the macro models unless it says model.
 | abort latency at zero wait with ring space, landings in every phase | worst 135 cycles (a Jacobi step) | at most 512 | `make test-top-abort` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
 | line and branch coverage | 99.9 % of lines and 99.5 % of branches, 137 of 137 plan cover points | at least 90 %, every plan point | `make coverage` |
-| formal proofs (CORDIC tags, bank mapping, the store schedule at M = 4 and 6, Jacobi ordering at M = 4, 5, 6 and 16, job path) | all proved, unbounded or by k-induction at the stated depth; the store schedule at M = 5 undecided (known issues) | proved | `make formal` |
+| formal proofs (CORDIC tags, bank mapping, the store schedule at M = 4 and 6, Jacobi ordering at M = 4, 5, 6 and 16, job path) | all proved, unbounded or by k-induction at the stated depth; the store schedule at M = 5 proved in 3,156 s, close to the check limit (known issues) | proved | `make formal` |
 | mutants, 30 live (`doc/mutants.rst`) | 26 killed, 2 proved equivalent (m08, m33), 2 waived (m13, m14) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m33` |
 | standard-cell area, ASAP7, after synthesis, macros excluded | 30,931 um^2 | at most 35,000 um^2 | `make synth` |
 | register-file macros | 19 (8 of 32x46, 11 of 64x64), 3,179 um^2 | | `make synth` |
@@ -127,7 +127,7 @@ RTL with the macro models unless it says model.
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level M = 4 job from unknown state, RTL with macro models in Icarus | record equal to the model | | `make gls-rtl` |
 | gate-level M = 4 job from unknown state, synthesized netlist | every control output known after reset, no record (see known issues) | record equal to the model | `make gls` |
-| `make ci` wall-clock time | @CI@ | about 30 minutes (aim) | `.ci/run` |
+| `make ci` wall-clock time, 8 cores, clean clone | 3,162 s (53 minutes), set by the store schedule proof at M = 5; every other check done after about 20 minutes | about 30 minutes (aim) | `.ci/run` |
 
 No unit has been laid out successfully yet, so the release is not made. The
 wires between units are not timed after placement in any case, because the
@@ -160,14 +160,17 @@ that they run in CI without failing it.
   starts from random register values, so the unknowns are believed to come
   from registers without reset reaching control logic through gates that
   propagate X more pessimistically than the RTL. This was not diagnosed.
-- `formal-mstore-sched5`, the store schedule proof at M = 5, is undecided:
-  abc pdr did not finish within the 3600 s check limit on the final RTL. It
-  had passed in 10 minutes on the RTL before `ej_jac` held its angle unit
-  clear while idle. M = 4 and 6, the sizes the requirements name, are proved,
-  and the same rule is asserted in every simulation at every M.
-- `make ci` takes longer than the half hour it aims at (figure above). With
-  `nproc` limited to 2 an earlier run, on a loaded machine and before the
-  proofs ran beside the builds, took 83 minutes.
+- `formal-mstore-sched5`, the store schedule proof at M = 5, passed in
+  3,156 s in the last CI run, close to the 3600 s limit of a check at which
+  it would count as undecided, so it is listed in `dv/known_failures.txt`.
+  It had passed in 10 minutes on the RTL before `ej_jac` held its angle unit
+  clear while idle. M = 4 and 6, the sizes the requirements name, take under
+  10 minutes, and the same rule is asserted in every simulation at every M.
+- `make ci` takes 53 minutes on 8 cores, against the half hour it aims at,
+  because of the store schedule proof at M = 5 (figure above). With `nproc`
+  limited to 2 it was not measured on the final tree. An earlier run, with
+  failing tests, on a loaded machine and before the proofs ran beside the
+  builds, took 83 minutes.
 - Automatic model order over-estimates or under-estimates K for some single
   smoothed snapshots (figure above), because MDL counts the overlapping
   subarrays as independent observations. With L = M + 1 the criterion picks
