@@ -31,11 +31,11 @@ set glue_share 0.2
 set unit_inputs [delete_from_list $data_inputs $bus_inputs]
 set unit_outputs [delete_from_list $data_outputs $bus_outputs]
 
-# The neighbouring unit's flops sit on the same clock tree, so unit ports are
+# The sending unit's flops sit on the same clock tree, so unit inputs are
 # timed against a virtual clock that carries the tree's insertion delay (about
 # 120 ps at WC in a unit layout). Against the ideal clock every input would
 # need about 150 ps of hold buffers.
-if { [llength $unit_inputs] + [llength $unit_outputs] > 0 } {
+if { [llength $unit_inputs] > 0 } {
   create_clock -name unit_clock -period $clk_period
   set_clock_latency -source 120 [get_clocks unit_clock]
 }
@@ -43,7 +43,11 @@ if { [llength $unit_inputs] > 0 } {
   set_input_delay -max [expr $clk_period * ($send_share + $glue_share)] -clock unit_clock $unit_inputs
   set_input_delay -min 20 -clock unit_clock $unit_inputs
 }
+# Unit outputs are timed against the ideal clock. Against the virtual clock a
+# small unit, whose own tree is shorter than 120 ps, needed a hold buffer on
+# every output and ran out of buffers in clock tree synthesis. The ideal edge
+# takes the launching tree's delay out of the sending unit's share instead.
 if { [llength $unit_outputs] > 0 } {
-  set_output_delay -max [expr $clk_period * (1 - $send_share)] -clock unit_clock $unit_outputs
-  set_output_delay -min -20 -clock unit_clock $unit_outputs
+  set_output_delay -max [expr $clk_period * (1 - $send_share)] -clock core_clock $unit_outputs
+  set_output_delay -min -20 -clock core_clock $unit_outputs
 }
