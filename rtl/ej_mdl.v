@@ -552,10 +552,24 @@ module ej_mdl (
     end
   end
 
+  // The sorted eigenvalues are final once jac offers its context, and they are
+  // taken with it so that the outgoing context comes from registers only.
+  reg [EJ_CTX_W-1:0] mdl_ctx_in;
+  integer in_slot;
+
+  always @(*) begin
+    mdl_ctx_in = jac_ctx_i;
+    for (in_slot = 0; in_slot < EJ_K_MAX; in_slot = in_slot + 1) begin
+      mdl_ctx_in[EJ_X_EIG_LSB+in_slot*EJ_A_W+:EJ_A_W] = jac_eig_i[in_slot*EJ_A_W+:EJ_A_W];
+      mdl_ctx_in[EJ_X_EIGIDX_LSB+in_slot*EJ_IDX_W+:EJ_IDX_W] =
+          jac_eig_idx_i[in_slot*EJ_IDX_W+:EJ_IDX_W];
+    end
+  end
+
   // job context and results
   always @(posedge clk) begin
     if (mdl_accept) begin
-      mdl_ctx_q   <= jac_ctx_i;
+      mdl_ctx_q   <= mdl_ctx_in;
       mdl_noise_q <= {EJ_NOISE_W{1'b0}};
       mdl_out_k_q <= {EJ_K_W{1'b0}};
       mdl_code_q  <= mdl_in_code;
@@ -585,10 +599,7 @@ module ej_mdl (
     mdl_ctx_out[EJ_X_K_LSB+:EJ_K_W] = mdl_out_fields ? mdl_out_k_q : {EJ_K_W{1'b0}};
     mdl_ctx_out[EJ_X_NOISE_LSB+:EJ_NOISE_W] = mdl_out_fields ? mdl_noise_q : {EJ_NOISE_W{1'b0}};
     for (slot = 0; slot < EJ_K_MAX; slot = slot + 1) begin
-      if (mdl_out_fields && (slot < mdl_out_k_q)) begin
-        mdl_ctx_out[EJ_X_EIG_LSB+slot*EJ_A_W+:EJ_A_W] = jac_eig_i[slot*EJ_A_W+:EJ_A_W];
-        mdl_ctx_out[EJ_X_EIGIDX_LSB+slot*EJ_IDX_W+:EJ_IDX_W] = jac_eig_idx_i[slot*EJ_IDX_W+:EJ_IDX_W];
-      end else begin
+      if (!(mdl_out_fields && (slot < mdl_out_k_q))) begin
         mdl_ctx_out[EJ_X_EIG_LSB+slot*EJ_A_W+:EJ_A_W] = {EJ_A_W{1'b0}};
         mdl_ctx_out[EJ_X_EIGIDX_LSB+slot*EJ_IDX_W+:EJ_IDX_W] = {EJ_IDX_W{1'b0}};
       end
