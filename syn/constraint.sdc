@@ -47,3 +47,45 @@ if { [llength $unit_outputs] > 0 } {
   set_output_delay -max [expr $clk_period * (1 - $send_share)] -clock unit_clock $unit_outputs
   set_output_delay -min -20 -clock unit_clock $unit_outputs
 }
+
+# Feed-through paths. Each path below runs from an input port to an output port
+# of a unit without a flop, because its same-cycle behaviour is specified, so
+# the period is split along the whole path. The sending ends are flops behind
+# at most one gate and get 10 percent, every glue hop keeps its 20 percent, and
+# the rest goes to the unit that the path passes through and to the receiving
+# unit. Each value is the arrival of an input or the departure of an output as
+# a fraction of the period.
+#   reg_enable_i, reg_abort_i to jobq_desc_req_valid_o: no descriptor is
+#     accepted after the cycle in which a write of ENABLE as 0 or of ABORT
+#     completes.
+#   jobq_desc_req_valid_i to dma_snap_req_ready_o: a descriptor request takes
+#     the AR register ahead of a snapshot request of the same cycle.
+#   res_prod_i to pslverr_o: the range check of a RES_CONS write uses the
+#     producer index of the cycle in which the write completes.
+#   jobq_busy_i, jobq_abort_i to pslverr_o: a configuration write in the
+#     cycle after the last descriptor accepted before ENABLE cleared must
+#     already be refused.
+#   reg_res_cons_i, reg_res_size_i to res_ctx_ready_o: freed result slots are
+#     seen from the cycle after the RES_CONS write.
+set feed_arrivals {
+  ej_jobq {reg_enable_i 0.3 reg_abort_i 0.3 dma_snap_req_ready_i 0.9}
+  ej_reg {res_prod_i 0.3 jobq_busy_i 0.3 jobq_abort_i 0.3}
+  ej_res {reg_res_cons_i 0.3 reg_res_size_i 0.3}
+  ej_spec {res_ctx_ready_i 0.7}
+}
+set feed_departures {
+  ej_reg {reg_enable_o 0.1 reg_abort_o 0.1 reg_res_cons_o 0.1 reg_res_size_o 0.1}
+  ej_jobq {jobq_busy_o 0.1 jobq_abort_o 0.1}
+  ej_dma {dma_snap_req_ready_o 0.7}
+  ej_res {res_prod_o 0.1 res_ctx_ready_o 0.5}
+}
+if { [dict exists $feed_arrivals $::env(DESIGN_NAME)] } {
+  dict for {port share} [dict get $feed_arrivals $::env(DESIGN_NAME)] {
+    set_input_delay -max [expr $clk_period * $share] -clock unit_clock [get_ports $port]
+  }
+}
+if { [dict exists $feed_departures $::env(DESIGN_NAME)] } {
+  dict for {port share} [dict get $feed_departures $::env(DESIGN_NAME)] {
+    set_output_delay -max [expr $clk_period * (1 - $share)] -clock unit_clock [get_ports $port]
+  }
+}
