@@ -170,10 +170,157 @@ unit, and the period is split between them:
 The unit ports are timed against a virtual clock ``unit_clock`` with a source
 latency of 120 ps, the insertion delay of a unit's clock tree at WC, because
 the flops of the neighbouring unit sit on the same tree. The shares hold only
-for paths that are registered on at least one side of the port. A path that
-runs through a unit from an input port to an output port without a flop gets
-no share at all and fails the unit run, although the whole netlist may meet
-the period.
+for paths that are registered on at least one side of the port.
+
+The reset input ``rst_n`` of a unit is driven by the second flop of
+``ej_rst_sync`` in ``ej_top``, which is on the same clock tree, so it is timed
+as a unit input like any other. Its recovery check leaves the unit 40 % of the
+period for its reset tree, and its removal check sees the reset no earlier
+than 140 ps (the latency of ``unit_clock`` and the minimum delay of 20 ps)
+against the unit's own clock tree. It needs no constraint of its own. The
+removal miss of 2.8 ps in the first layout of ``ej_jobq`` was timed against
+``core_clock``, which has no source latency, before ``unit_clock`` was
+introduced.
+
+Feed-through paths
+~~~~~~~~~~~~~~~~~~
+
+A path that runs through a unit from an input port to an output port without a
+flop would get no share of the period in a unit run. Such paths were listed by
+synthesizing each unit with the configuration of ``make pnr`` (its synthesis
+step only) and timing the netlist with OpenSTA from each input port to every
+output port. ``ej_cov``
+(with ``ej_cov_scale``), ``ej_spec``, ``ej_cordic``, ``ej_mstore``, ``ej_rot``
+and ``ej_jac`` have none. The others are in the table, with the logic levels
+and delay of the worst path at WC before the change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - from
+     - to
+     - levels
+     - delay (ps)
+     - outcome
+   * - ``ej_jobq``
+     - ``reg_enable_i``, ``reg_abort_i``
+     - ``jobq_desc_req_valid_o``
+     - 3
+     - 94
+     - Split. No descriptor is accepted after the cycle in which a write of
+       ``ENABLE`` as 0 or of ``ABORT`` completes, so the request must drop in
+       the next cycle.
+   * - ``ej_dma``
+     - ``jobq_desc_req_valid_i``
+     - ``dma_snap_req_ready_o``
+     - 3
+     - 129
+     - Split. A descriptor request takes the AR register ahead of a snapshot
+       request in the same cycle.
+   * - ``ej_reg``
+     - ``res_prod_i``
+     - ``pslverr_o``
+     - 17
+     - 832
+     - Split. The range check of a ``RES_CONS`` write uses the producer index
+       of the cycle in which the write completes.
+   * - ``ej_reg``
+     - ``jobq_busy_i``, ``jobq_abort_i``
+     - ``pslverr_o``
+     - 7
+     - 291
+     - Split. A configuration write in the cycle after the last descriptor
+       accepted before ``ENABLE`` cleared must already be refused.
+   * - ``ej_reg``
+     - ``psel_i``, ``penable_i``, ``paddr_i``, ``pwrite_i``, ``pstrb_i``,
+       ``pwdata_i``
+     - ``pready_o``, ``pslverr_o``
+     - 2 to 18
+     - 60 to 856
+     - Kept. These are the APB response of the access phase, and they meet
+       the bus delays with at least 255 ps of slack.
+   * - ``ej_res``
+     - ``reg_res_cons_i``, ``reg_res_size_i``
+     - ``res_ctx_ready_o``
+     - 8
+     - 333
+     - Split. Freed result slots are seen from the cycle after the
+       ``RES_CONS`` write.
+   * - ``ej_prep``
+     - ``own_i``
+     - ``prep_ctx_ready_o``
+     - 5
+     - 241
+     - Registered. The ready uses ``own_i`` of the previous cycle. Only prep
+       can set an own bit while all are clear, so the rule that a job is taken
+       only while ``own_i`` is zero still holds, and a freed chain is seen one
+       cycle later.
+   * - ``ej_mdl``
+     - ``jac_eig_i``, ``jac_eig_idx_i``
+     - ``mdl_ctx_o``
+     - 1
+     - 26
+     - Registered. The first four eigenvalues and indices are taken into the
+       context with the handshake from ``ej_jac``, whose sort is complete by
+       then.
+
+A split path keeps its logic and is given the period along its whole length
+in ``syn/constraint.sdc``. Its sending ends are flops behind at most one gate
+and get 10 % of the period, every hop through ``ej_top`` keeps its 20 %, and
+the rest is shared between the unit that the path runs through and the unit
+that receives it. The affected ports have these delays in their unit runs
+(maximum delays, against ``unit_clock``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - ports
+     - constraint
+   * - ``ej_reg``
+     - ``reg_enable_o``, ``reg_abort_o``, ``reg_res_cons_o``,
+       ``reg_res_size_o``
+     - leave by 10 % (output delay 2,500 ps)
+   * - ``ej_jobq``
+     - ``jobq_busy_o``, ``jobq_abort_o``
+     - leave by 10 % (output delay 2,500 ps)
+   * - ``ej_res``
+     - ``res_prod_o``
+     - leaves by 10 % (output delay 2,500 ps)
+   * - ``ej_jobq``
+     - ``reg_enable_i``, ``reg_abort_i``
+     - arrive at 30 % (input delay 833 ps)
+   * - ``ej_reg``
+     - ``res_prod_i``, ``jobq_busy_i``, ``jobq_abort_i``
+     - arrive at 30 % (input delay 833 ps)
+   * - ``ej_res``
+     - ``reg_res_cons_i``, ``reg_res_size_i``
+     - arrive at 30 % (input delay 833 ps)
+   * - ``ej_dma``
+     - ``dma_snap_req_ready_o``
+     - leaves by 70 % (output delay 833 ps)
+   * - ``ej_jobq``
+     - ``dma_snap_req_ready_i``
+     - arrives at 90 % (input delay 2,500 ps)
+   * - ``ej_res``
+     - ``res_ctx_ready_o``
+     - leaves by 50 % (output delay 1,389 ps)
+   * - ``ej_spec``
+     - ``res_ctx_ready_i``
+     - arrives at 70 % (input delay 1,945 ps)
+
+The longest chain runs from the enable flop of ``ej_reg`` through ``ej_jobq``
+and ``ej_dma`` back to the buffer flags of ``ej_jobq``, and its shares add up
+to 10 + 20 + 10 + 20 + 10 + 20 + 10 %. After synthesis every piece meets its
+share on the ideal clock. The smallest slack is 11 ps, from
+``dma_snap_req_ready_i`` into the buffer flags of ``ej_jobq``, which the clock
+insertion of a layout raises by about 120 ps. The flop-to-port pieces have at
+least 185 ps, which the same insertion lowers by about 120 ps. In the whole
+netlist the pieces of a chain add up to at most 1,035 ps (from the producer
+flop of ``ej_res`` to ``pslverr_o``, which may take 1,945 ps), well inside the
+period. These figures come from the unit runs. ``make synth`` and ``make pnr``
+were not run with these constraints.
 
 ``syn/sta.tcl`` times the synthesized netlist of ``ej_top``, in which every
 inter-unit path is complete but has no wires. Before placement the reset tree
