@@ -115,7 +115,6 @@ module ej_prep (
   reg prep_release_q;
   reg prep_sat_clear_q;
   reg prep_live_q;
-  reg prep_chain_free_q;
 
   wire prep_accept = jobq_ctx_valid_i & prep_ctx_ready_o;
   wire prep_handoff = prep_ctx_valid_o & cov_ctx_ready_i;
@@ -262,11 +261,9 @@ module ej_prep (
       prep_release_q <= 1'b0;
       prep_sat_clear_q <= 1'b0;
       prep_live_q <= 1'b0;
-      prep_chain_free_q <= 1'b0;
       prep_norm_rd_q <= 1'b0;
     end else begin
       prep_live_q <= 1'b1;
-      prep_chain_free_q <= own_i == {EJ_OWN_W{1'b0}};
       prep_norm_rd_q <= prep_state_q == ST_NORM;
       prep_release_q <= prep_rd_valid_s2 & prep_rd_last_s2;
       prep_sat_clear_q <= 1'b0;
@@ -496,10 +493,8 @@ module ej_prep (
   // accumulators belong to the dot operations of later owners
   wire prep_unused = ^{rot_acc0_i, rot_acc1_i, rot_tag_i[EJ_ROT_TAG_W-1:TAG_PASS+1]};
 
-  // Ownership is taken from the previous cycle to keep own_i off the ready path. Only
-  // prep can raise an own bit while all are clear, so own_i is still clear in the
-  // cycle after, and a freed chain is seen one cycle late.
-  assign prep_ctx_ready_o = prep_live_q && prep_state_q == ST_IDLE && prep_chain_free_q;
+  // no job is taken while reset is asserted
+  assign prep_ctx_ready_o = prep_live_q && prep_state_q == ST_IDLE && own_i == {EJ_OWN_W{1'b0}};
   assign prep_ctx_valid_o = prep_state_q == ST_OUT;
   assign prep_ctx_o = prep_ctx_q;
   assign prep_own_o = prep_state_q != ST_IDLE;
