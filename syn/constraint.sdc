@@ -51,7 +51,7 @@ if { [llength $unit_outputs] > 0 } {
 # Feed-through paths. Each path below runs from an input port to an output port
 # of a unit without a flop, because its same-cycle behaviour is specified, so
 # the period is split along the whole path. The sending ends are flops behind
-# at most one gate and get 10 percent, every glue hop keeps its 20 percent, and
+# a gate or two and get 10 percent, every glue hop keeps its 20 percent, and
 # the rest goes to the unit that the path passes through and to the receiving
 # unit. Each value is the arrival of an input or the departure of an output as
 # a fraction of the period.
@@ -67,8 +67,11 @@ if { [llength $unit_outputs] > 0 } {
 #     already be refused.
 #   reg_res_cons_i, reg_res_size_i to res_ctx_ready_o: freed result slots are
 #     seen from the cycle after the RES_CONS write.
+#   own_i to prep_ctx_ready_o: prep takes a job in the cycle in which the chain
+#     becomes free, and the fetch timing of later descriptors follows from it.
 set feed_arrivals {
-  ej_jobq {reg_enable_i 0.3 reg_abort_i 0.3 dma_snap_req_ready_i 0.9}
+  ej_jobq {reg_enable_i 0.3 reg_abort_i 0.3 dma_snap_req_ready_i 0.9 prep_ctx_ready_i 0.7}
+  ej_prep {own_i 0.3}
   ej_reg {res_prod_i 0.3 jobq_busy_i 0.3 jobq_abort_i 0.3}
   ej_res {reg_res_cons_i 0.3 reg_res_size_i 0.3}
   ej_spec {res_ctx_ready_i 0.7}
@@ -78,6 +81,11 @@ set feed_departures {
   ej_jobq {jobq_busy_o 0.1 jobq_abort_o 0.1}
   ej_dma {dma_snap_req_ready_o 0.7}
   ej_res {res_prod_o 0.1 res_ctx_ready_o 0.5}
+  ej_prep {prep_own_o 0.1 prep_ctx_ready_o 0.5}
+  ej_cov {cov_own_o 0.1}
+  ej_jac {jac_own_o 0.1}
+  ej_mdl {mdl_own_o 0.1}
+  ej_spec {spec_own_o 0.1}
 }
 if { [dict exists $feed_arrivals $::env(DESIGN_NAME)] } {
   dict for {port share} [dict get $feed_arrivals $::env(DESIGN_NAME)] {
