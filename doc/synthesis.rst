@@ -252,10 +252,10 @@ and delay of the worst path at WC before the change.
      - ``prep_ctx_ready_o``
      - 5
      - 241
-     - Registered. The ready uses ``own_i`` of the previous cycle. Only prep
-       can set an own bit while all are clear, so the rule that a job is taken
-       only while ``own_i`` is zero still holds, and a freed chain is seen one
-       cycle later.
+     - Split. A job is taken in the cycle in which the chain becomes free,
+       and the fetch timing of later descriptors follows from it. A registered
+       ready would start every job one cycle later and shift the ring
+       choices that the random traffic tests cover.
    * - ``ej_mdl``
      - ``jac_eig_i``, ``jac_eig_idx_i``
      - ``mdl_ctx_o``
@@ -266,8 +266,8 @@ and delay of the worst path at WC before the change.
        then.
 
 A split path keeps its logic and is given the period along its whole length
-in ``syn/constraint.sdc``. Its sending ends are flops behind at most one gate
-and get 10 % of the period, every hop through ``ej_top`` keeps its 20 %, and
+in ``syn/constraint.sdc``. Its sending ends are flops behind a gate or two and
+get 10 % of the period, every hop through ``ej_top`` keeps its 20 %, and
 the rest is shared between the unit that the path runs through and the unit
 that receives it. The affected ports have these delays in their unit runs
 (maximum delays, against ``unit_clock``):
@@ -288,6 +288,10 @@ that receives it. The affected ports have these delays in their unit runs
    * - ``ej_res``
      - ``res_prod_o``
      - leaves by 10 % (output delay 2,500 ps)
+   * - ``ej_prep``, ``ej_cov``, ``ej_jac``, ``ej_mdl``, ``ej_spec``
+     - ``prep_own_o``, ``cov_own_o``, ``jac_own_o``, ``mdl_own_o``,
+       ``spec_own_o``
+     - leave by 10 % (output delay 2,500 ps)
    * - ``ej_jobq``
      - ``reg_enable_i``, ``reg_abort_i``
      - arrive at 30 % (input delay 833 ps)
@@ -297,6 +301,9 @@ that receives it. The affected ports have these delays in their unit runs
    * - ``ej_res``
      - ``reg_res_cons_i``, ``reg_res_size_i``
      - arrive at 30 % (input delay 833 ps)
+   * - ``ej_prep``
+     - ``own_i``
+     - arrives at 30 % (input delay 833 ps)
    * - ``ej_dma``
      - ``dma_snap_req_ready_o``
      - leaves by 70 % (output delay 833 ps)
@@ -306,6 +313,12 @@ that receives it. The affected ports have these delays in their unit runs
    * - ``ej_res``
      - ``res_ctx_ready_o``
      - leaves by 50 % (output delay 1,389 ps)
+   * - ``ej_prep``
+     - ``prep_ctx_ready_o``
+     - leaves by 50 % (output delay 1,389 ps)
+   * - ``ej_jobq``
+     - ``prep_ctx_ready_i``
+     - arrives at 70 % (input delay 1,945 ps)
    * - ``ej_spec``
      - ``res_ctx_ready_i``
      - arrives at 70 % (input delay 1,945 ps)
@@ -316,7 +329,7 @@ to 10 + 20 + 10 + 20 + 10 + 20 + 10 %. After synthesis every piece meets its
 share on the ideal clock. The smallest slack is 11 ps, from
 ``dma_snap_req_ready_i`` into the buffer flags of ``ej_jobq``, which the clock
 insertion of a layout raises by about 120 ps. The flop-to-port pieces have at
-least 185 ps, which the same insertion lowers by about 120 ps. In the whole
+least 148 ps, which the same insertion lowers by about 120 ps. In the whole
 netlist the pieces of a chain add up to at most 1,035 ps (from the producer
 flop of ``ej_res`` to ``pslverr_o``, which may take 1,945 ps), well inside the
 period. These figures come from the unit runs. ``make synth`` and ``make pnr``
