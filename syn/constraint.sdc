@@ -78,12 +78,19 @@ if { [llength $unit_outputs] > 0 } {
 #     seen from the cycle after the RES_CONS write.
 #   own_i to prep_ctx_ready_o: prep takes a job in the cycle in which the chain
 #     becomes free, and the fetch timing of later descriptors follows from it.
+# Two inputs come straight from flops of the sending unit with no glue
+# logic but a wire, so they arrive at 30 percent like the sending ends above
+# and leave their long receiving paths the rest: rot_acc0_i and rot_acc1_i
+# (the accumulators of ej_rot, into the scaling tree of ej_cov) and jac_eig_i
+# (the sorted eigenvalues of ej_jac, into the noise sum of ej_mdl).
 set feed_arrivals {
   ej_jobq {reg_enable_i 0.3 reg_abort_i 0.3 dma_snap_req_ready_i 0.9 prep_ctx_ready_i 0.7}
   ej_prep {own_i 0.3}
   ej_reg {res_prod_i 0.3 jobq_busy_i 0.3 jobq_abort_i 0.3}
   ej_res {reg_res_cons_i 0.3 reg_res_size_i 0.3}
   ej_spec {res_ctx_ready_i 0.7}
+  ej_cov {rot_acc0_i 0.3 rot_acc1_i 0.3}
+  ej_mdl {jac_eig_i 0.3}
 }
 set feed_departures {
   ej_reg {reg_enable_o 0.1 reg_abort_o 0.1 reg_res_cons_o 0.1 reg_res_size_o 0.1}
@@ -92,17 +99,18 @@ set feed_departures {
   ej_res {res_prod_o 0.1 res_ctx_ready_o 0.5}
   ej_prep {prep_own_o 0.1 prep_ctx_ready_o 0.5}
   ej_cov {cov_own_o 0.1}
-  ej_jac {jac_own_o 0.1}
+  ej_jac {jac_own_o 0.1 jac_eig_o 0.1}
+  ej_rot {rot_acc0_o 0.1 rot_acc1_o 0.1}
   ej_mdl {mdl_own_o 0.1}
   ej_spec {spec_own_o 0.1}
 }
 if { [dict exists $feed_arrivals $::env(DESIGN_NAME)] } {
   dict for {port share} [dict get $feed_arrivals $::env(DESIGN_NAME)] {
-    set_input_delay -max [expr $clk_period * $share] -clock unit_clock [get_ports $port]
+    set_input_delay -max [expr $clk_period * $share] {*}$port_reference [get_ports $port]
   }
 }
 if { [dict exists $feed_departures $::env(DESIGN_NAME)] } {
   dict for {port share} [dict get $feed_departures $::env(DESIGN_NAME)] {
-    set_output_delay -max [expr $clk_period * (1 - $share)] -clock unit_clock [get_ports $port]
+    set_output_delay -max [expr $clk_period * (1 - $share)] {*}$port_reference [get_ports $port]
   }
 }
