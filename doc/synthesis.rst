@@ -167,20 +167,23 @@ unit, and the period is split between them:
      - 40 % (1,111 ps)
      - input delay, maximum 1,667 ps, minimum 20 ps
 
-The unit ports are timed against a virtual clock ``unit_clock`` with a source
-latency of 120 ps, the insertion delay of a unit's clock tree at WC, because
-the flops of the neighbouring unit sit on the same tree. The shares hold only
-for paths that are registered on at least one side of the port.
+In a unit run every port delay is taken from the clock at one flop of the
+unit (the first register clock pin by name, given to ``set_input_delay`` and
+``set_output_delay`` as ``-reference_pin``), not from the ideal clock edge.
+The neighbouring units and the bus agents sit on the same balanced tree, so
+their flops see the same insertion delay as the unit's own. Against the ideal
+edge the unit's own insertion delay (90 to 390 ps at WC) became a hold
+requirement on every input, and the hold repair of clock tree synthesis ran
+out of buffers on ``ej_res``, ``ej_dma`` and ``ej_cov``. Before clock tree
+synthesis the reference pin sees the ideal edge. The run of ``ej_top`` keeps
+the ideal edge. The shares hold only for paths that are registered on at
+least one side of the port.
 
 The reset input ``rst_n`` of a unit is driven by the second flop of
 ``ej_rst_sync`` in ``ej_top``, which is on the same clock tree, so it is timed
 as a unit input like any other. Its recovery check leaves the unit 40 % of the
-period for its reset tree, and its removal check sees the reset no earlier
-than 140 ps (the latency of ``unit_clock`` and the minimum delay of 20 ps)
-against the unit's own clock tree. It needs no constraint of its own. The
-removal miss of 2.8 ps in the first layout of ``ej_jobq`` was timed against
-``core_clock``, which has no source latency, before ``unit_clock`` was
-introduced.
+period for its reset tree, and its removal check sees the reset 20 ps after
+the clock at the reference flop. It needs no constraint of its own.
 
 Feed-through paths
 ~~~~~~~~~~~~~~~~~~
@@ -270,7 +273,7 @@ in ``syn/constraint.sdc``. Its sending ends are flops behind a gate or two and
 get 10 % of the period, every hop through ``ej_top`` keeps its 20 %, and
 the rest is shared between the unit that the path runs through and the unit
 that receives it. The affected ports have these delays in their unit runs
-(maximum delays, against ``unit_clock``):
+(maximum delays, from the reference pin):
 
 .. list-table::
    :header-rows: 1
@@ -322,6 +325,21 @@ that receives it. The affected ports have these delays in their unit runs
    * - ``ej_spec``
      - ``res_ctx_ready_i``
      - arrives at 70 % (input delay 1,945 ps)
+   * - ``ej_rot``, ``ej_jac``
+     - ``rot_acc0_o``, ``rot_acc1_o``, ``jac_eig_o``
+     - leave by 10 % (output delay 2,500 ps)
+   * - ``ej_cov``
+     - ``rot_acc0_i``, ``rot_acc1_i``
+     - arrive at 30 % (input delay 833 ps)
+   * - ``ej_mdl``
+     - ``jac_eig_i``
+     - arrives at 30 % (input delay 833 ps)
+
+The accumulators of ``ej_rot`` and the sorted eigenvalues of ``ej_jac`` leave
+their flops with no logic after them and reach ``ej_cov`` and ``ej_mdl``
+through wires only. Their receiving paths (the scaling tree of ``ej_cov`` and
+the noise sum of ``ej_mdl``) missed their 40 % share by 120 ps and 61 ps at
+synthesis, so these ports get the split of a sending end instead.
 
 The longest chain runs from the enable flop of ``ej_reg`` through ``ej_jobq``
 and ``ej_dma`` back to the buffer flags of ``ej_jobq``, and its shares add up
