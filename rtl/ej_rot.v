@@ -25,6 +25,9 @@ module ej_rot (
   `include "ej_defs.vh"
   `include "ej_layout.vh"
 
+  // fewer lanes only for a layout of the unit alone
+  parameter LANES = EJ_LANES;
+
   input wire clk;
   input wire rst_n;
   input wire rot_valid_i;
@@ -32,19 +35,19 @@ module ej_rot (
   input wire [EJ_ROT_TAG_W-1:0] rot_tag_i;
   input wire [EJ_ROT_SHIFT_W-1:0] rot_shift_i;
   input wire rot_vsat_i;
-  input wire [EJ_LANES*EJ_LANE_A_W-1:0] rot_a0_i;
-  input wire [EJ_LANES*EJ_LANE_A_W-1:0] rot_a1_i;
-  input wire [EJ_LANES*EJ_LANE_B_W-1:0] rot_b0_i;
-  input wire [EJ_LANES*EJ_LANE_B_W-1:0] rot_b1_i;
-  input wire [EJ_LANES*EJ_LANE_B_W-1:0] rot_b2_i;
-  input wire [EJ_LANES*EJ_LANE_B_W-1:0] rot_b3_i;
+  input wire [LANES*EJ_LANE_A_W-1:0] rot_a0_i;
+  input wire [LANES*EJ_LANE_A_W-1:0] rot_a1_i;
+  input wire [LANES*EJ_LANE_B_W-1:0] rot_b0_i;
+  input wire [LANES*EJ_LANE_B_W-1:0] rot_b1_i;
+  input wire [LANES*EJ_LANE_B_W-1:0] rot_b2_i;
+  input wire [LANES*EJ_LANE_B_W-1:0] rot_b3_i;
   input wire rot_sat_clear_i;
   output wire rot_valid_o;
   output wire [EJ_ROT_TAG_W-1:0] rot_tag_o;
-  output wire [EJ_LANES*EJ_A_W-1:0] rot_r0_o;
-  output wire [EJ_LANES*EJ_A_W-1:0] rot_r1_o;
-  output wire [EJ_LANES*EJ_ACC_W-1:0] rot_acc0_o;
-  output wire [EJ_LANES*EJ_ACC_W-1:0] rot_acc1_o;
+  output wire [LANES*EJ_A_W-1:0] rot_r0_o;
+  output wire [LANES*EJ_A_W-1:0] rot_r1_o;
+  output wire [LANES*EJ_ACC_W-1:0] rot_acc0_o;
+  output wire [LANES*EJ_ACC_W-1:0] rot_acc1_o;
   output wire [EJ_SAT_W-1:0] rot_sat_count_o;
 
   localparam ROT_MB_W = EJ_LANE_B_W + 1;
@@ -54,7 +57,7 @@ module ej_rot (
   localparam ROT_NSHIFT_W = 6;
   localparam ROT_FIXED_SHIFT = 19;
   localparam ROT_SIN_SCALE = 2;
-  localparam ROT_SAT_PER_REQ_W = 4;
+  localparam ROT_SAT_PER_REQ_W = $clog2(2 * LANES + 1);
 
   localparam [EJ_SAT_W-1:0] ROT_SAT_MAX = {EJ_SAT_W{1'b1}};
   localparam [EJ_ACC_W-1:0] ROT_ACC_MAX = {1'b0, {(EJ_ACC_W - 1) {1'b1}}};
@@ -161,11 +164,11 @@ module ej_rot (
   wire rot_is_dotacc_s1 = (rot_op_s1 == EJ_ROT_OP_DOTACC);
   wire [ROT_SUM_W-1:0] rot_low_mask_s2 = ~({ROT_SUM_W{1'b1}} << rot_nshift_s2);
 
-  wire [2*EJ_LANES-1:0] rot_sat_flag_d;
+  wire [2*LANES-1:0] rot_sat_flag_d;
 
   genvar lane;
   generate
-    for (lane = 0; lane < EJ_LANES; lane = lane + 1) begin : g_lane
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire signed [EJ_LANE_A_W-1:0] a0_d = rot_a0_i[lane*EJ_LANE_A_W+:EJ_LANE_A_W];
       wire signed [EJ_LANE_A_W-1:0] a1_d = rot_a1_i[lane*EJ_LANE_A_W+:EJ_LANE_A_W];
       wire [EJ_LANE_B_W-1:0] b0_d = rot_b0_i[lane*EJ_LANE_B_W+:EJ_LANE_B_W];
@@ -343,7 +346,7 @@ module ej_rot (
   endgenerate
 
   // saturation count
-  reg [2*EJ_LANES-1:0] rot_sat_flag_s4;
+  reg [2*LANES-1:0] rot_sat_flag_s4;
   reg [EJ_SAT_W-1:0] rot_sat_count_q;
   reg [ROT_SAT_PER_REQ_W-1:0] rot_sat_incr;
   wire [EJ_SAT_W:0] rot_sat_sum = {1'b0, rot_sat_count_q} +
@@ -352,7 +355,7 @@ module ej_rot (
 
   always @(*) begin
     rot_sat_incr = 0;
-    for (flag = 0; flag < 2 * EJ_LANES; flag = flag + 1) begin
+    for (flag = 0; flag < 2 * LANES; flag = flag + 1) begin
       rot_sat_incr = rot_sat_incr + {{(ROT_SAT_PER_REQ_W - 1) {1'b0}}, rot_sat_flag_s4[flag]};
     end
   end

@@ -2,6 +2,8 @@ module tb_rot;
 
   `include "ej_defs.vh"
 
+  parameter int LANES = EJ_LANES;
+
   import "DPI-C" function void ej_dpi_lane(
     input int op,
     input int shift,
@@ -20,17 +22,18 @@ module tb_rot;
   );
 
   localparam int RANDOM_REQUESTS = 60000;
-  localparam int STICK_REQUESTS = 8400;
+  // enough saturating requests to pin the count at its maximum
+  localparam int STICK_REQUESTS = 33600 / LANES;
   localparam int DRAIN_LIMIT = 100;
   localparam int SAT_MAX = (1 << EJ_SAT_W) - 1;
 
   typedef struct {
     logic [EJ_ROT_TAG_W-1:0] tag;
     int op;
-    int r0[EJ_LANES];
-    int r1[EJ_LANES];
-    longint acc0[EJ_LANES];
-    longint acc1[EJ_LANES];
+    int r0[LANES];
+    int r1[LANES];
+    longint acc0[LANES];
+    longint acc1[LANES];
     int sat;
   } result_t;
 
@@ -41,22 +44,24 @@ module tb_rot;
   logic [EJ_ROT_TAG_W-1:0] rot_tag_i;
   logic [EJ_ROT_SHIFT_W-1:0] rot_shift_i;
   logic rot_vsat_i;
-  logic [EJ_LANES*EJ_LANE_A_W-1:0] rot_a0_i;
-  logic [EJ_LANES*EJ_LANE_A_W-1:0] rot_a1_i;
-  logic [EJ_LANES*EJ_LANE_B_W-1:0] rot_b0_i;
-  logic [EJ_LANES*EJ_LANE_B_W-1:0] rot_b1_i;
-  logic [EJ_LANES*EJ_LANE_B_W-1:0] rot_b2_i;
-  logic [EJ_LANES*EJ_LANE_B_W-1:0] rot_b3_i;
+  logic [LANES*EJ_LANE_A_W-1:0] rot_a0_i;
+  logic [LANES*EJ_LANE_A_W-1:0] rot_a1_i;
+  logic [LANES*EJ_LANE_B_W-1:0] rot_b0_i;
+  logic [LANES*EJ_LANE_B_W-1:0] rot_b1_i;
+  logic [LANES*EJ_LANE_B_W-1:0] rot_b2_i;
+  logic [LANES*EJ_LANE_B_W-1:0] rot_b3_i;
   logic rot_sat_clear_i;
   logic rot_valid_o;
   logic [EJ_ROT_TAG_W-1:0] rot_tag_o;
-  logic [EJ_LANES*EJ_A_W-1:0] rot_r0_o;
-  logic [EJ_LANES*EJ_A_W-1:0] rot_r1_o;
-  logic [EJ_LANES*EJ_ACC_W-1:0] rot_acc0_o;
-  logic [EJ_LANES*EJ_ACC_W-1:0] rot_acc1_o;
+  logic [LANES*EJ_A_W-1:0] rot_r0_o;
+  logic [LANES*EJ_A_W-1:0] rot_r1_o;
+  logic [LANES*EJ_ACC_W-1:0] rot_acc0_o;
+  logic [LANES*EJ_ACC_W-1:0] rot_acc1_o;
   logic [EJ_SAT_W-1:0] rot_sat_count_o;
 
-  ej_rot u_rot (
+  ej_rot #(
+      .LANES(LANES)
+  ) u_rot (
       .clk(clk),
       .rst_n(rst_n),
       .rot_valid_i(rot_valid_i),
@@ -84,8 +89,8 @@ module tb_rot;
   always #1 clk = ~clk;
 
   result_t pending[$];
-  longint model_acc0[EJ_LANES];
-  longint model_acc1[EJ_LANES];
+  longint model_acc0[LANES];
+  longint model_acc1[LANES];
   logic [EJ_ROT_TAG_W-1:0] next_tag;
   int expected_count;
   int passed;
@@ -111,9 +116,8 @@ module tb_rot;
   endtask
 
   // one cycle: check what the design shows, then drive the next request
-  task automatic cycle(logic valid, int op, int shift, int vsat, int a0[EJ_LANES], int a1[EJ_LANES],
-                       int b0[EJ_LANES], int b1[EJ_LANES], int b2[EJ_LANES], int b3[EJ_LANES],
-                       logic clear);
+  task automatic cycle(logic valid, int op, int shift, int vsat, int a0[LANES], int a1[LANES],
+                       int b0[LANES], int b1[LANES], int b2[LANES], int b3[LANES], logic clear);
     result_t expected;
     result_t request;
     int result_sat;
@@ -132,7 +136,7 @@ module tb_rot;
         expected = pending.pop_front();
         result_sat = expected.sat;
         match = rot_tag_o == expected.tag;
-        for (int lane = 0; lane < EJ_LANES; lane++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
           match &= rot_r0_o[lane*EJ_A_W+:EJ_A_W] == EJ_A_W'(expected.r0[lane]);
           match &= rot_r1_o[lane*EJ_A_W+:EJ_A_W] == EJ_A_W'(expected.r1[lane]);
           match &= rot_acc0_o[lane*EJ_ACC_W+:EJ_ACC_W] == EJ_ACC_W'(expected.acc0[lane]);
@@ -143,7 +147,7 @@ module tb_rot;
         end else begin
           fail($sformatf("op %0d tag %02h (expected %02h)", expected.op, rot_tag_o, expected.tag));
           if (failed <= 20) begin
-            for (int lane = 0; lane < EJ_LANES; lane++) begin
+            for (int lane = 0; lane < LANES; lane++) begin
               $display("  lane %0d r0 %06h/%06h r1 %06h/%06h acc0 %010h/%010h acc1 %010h/%010h",
                        lane, rot_r0_o[lane*EJ_A_W+:EJ_A_W], EJ_A_W'(expected.r0[lane]),
                        rot_r1_o[lane*EJ_A_W+:EJ_A_W], EJ_A_W'(expected.r1[lane]),
@@ -166,7 +170,7 @@ module tb_rot;
     rot_shift_i = EJ_ROT_SHIFT_W'(shift);
     rot_vsat_i = vsat[0];
     rot_tag_i = next_tag;
-    for (int lane = 0; lane < EJ_LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       rot_a0_i[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = EJ_LANE_A_W'(a0[lane]);
       rot_a1_i[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = EJ_LANE_A_W'(a1[lane]);
       rot_b0_i[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = EJ_LANE_B_W'(b0[lane]);
@@ -178,7 +182,7 @@ module tb_rot;
       request.tag = next_tag;
       request.op  = op;
       request.sat = 0;
-      for (int lane = 0; lane < EJ_LANES; lane++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
         int lane_sat;
         ej_dpi_lane(
             op, shift, vsat, signed_value(a0[lane], EJ_LANE_A_W), signed_value(a1[lane], EJ_LANE_A_W
@@ -197,24 +201,24 @@ module tb_rot;
   endtask
 
   task automatic idle(int count, logic clear);
-    int zero[EJ_LANES];
+    int zero[LANES];
     foreach (zero[lane]) zero[lane] = int'($urandom);
     repeat (count)
       cycle(1'b0, int'($urandom_range(3, 0)), 0, 0, zero, zero, zero, zero, zero, zero, clear);
   endtask
 
   task automatic random_request(int scale, logic clear);
-    int a0[EJ_LANES];
-    int a1[EJ_LANES];
-    int b0[EJ_LANES];
-    int b1[EJ_LANES];
-    int b2[EJ_LANES];
-    int b3[EJ_LANES];
+    int a0[LANES];
+    int a1[LANES];
+    int b0[LANES];
+    int b1[LANES];
+    int b2[LANES];
+    int b3[LANES];
     int op;
     int shift;
     op = $urandom_range(3, 0);
     shift = $urandom_range(3, 0) == 0 ? $urandom_range(63, 0) : $urandom_range(45, 0);
-    for (int lane = 0; lane < EJ_LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       a0[lane] = scale != 0 ? random_a() : $urandom_range(15, 0) - 8;
       a1[lane] = scale != 0 ? random_a() : $urandom_range(15, 0) - 8;
       b0[lane] = op == int'(EJ_ROT_OP_ROTATE) ? int'($urandom_range((1 << EJ_LANE_B_W) - 1, 0)) >>
@@ -228,21 +232,21 @@ module tb_rot;
   endtask
 
   task automatic saturating_request();
-    int big_a[EJ_LANES];
-    int big_b[EJ_LANES];
+    int big_a[LANES];
+    int big_b[LANES];
     foreach (big_a[lane]) big_a[lane] = -(1 << (EJ_LANE_A_W - 1));
     foreach (big_b[lane]) big_b[lane] = -(1 << (EJ_LANE_B_W - 1));
     cycle(1'b1, int'(EJ_ROT_OP_DOT), 0, 0, big_a, big_a, big_b, big_b, big_b, big_b, 1'b0);
   endtask
 
   int seed;
-  int zero [EJ_LANES];
+  int zero [LANES];
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     foreach (zero[lane]) zero[lane] = 0;
-    for (int lane = 0; lane < EJ_LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       model_acc0[lane] = 0;
       model_acc1[lane] = 0;
     end
@@ -298,7 +302,7 @@ module tb_rot;
     if (max_count_seen == SAT_MAX) passed++;
     else fail("saturation count never reached its maximum");
 
-    $display("rot: %0d requests, seed %0d", sent, seed);
+    $display("rot: %0d lanes, %0d requests, seed %0d", LANES, sent, seed);
     failed += int'(u_rot.u_rot_chk.errors);
     $display("%s rot", failed == 0 ? "PASS" : "FAIL");
     $display("rot: %0d passed, %0d failed", passed, failed);
