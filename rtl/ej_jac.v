@@ -65,6 +65,9 @@ module ej_jac (
   `include "ej_defs.vh"
   `include "ej_layout.vh"
 
+  // largest M, lowered only for a layout of the unit alone
+  parameter M_MAX = EJ_M_MAX;
+
   input wire clk;
   input wire rst_n;
   input wire cov_ctx_valid_i;
@@ -76,8 +79,8 @@ module ej_jac (
   output wire jac_own_o;
   input wire jobq_abort_i;
   input wire [EJ_THRESH_W-1:0] reg_thresh_i;
-  output wire [EJ_M_MAX*EJ_A_W-1:0] jac_eig_o;
-  output wire [EJ_M_MAX*EJ_IDX_W-1:0] jac_eig_idx_o;
+  output wire [M_MAX*EJ_A_W-1:0] jac_eig_o;
+  output wire [M_MAX*EJ_IDX_W-1:0] jac_eig_idx_o;
   output wire jac_rot_valid_o;
   output wire [EJ_ROT_OP_W-1:0] jac_rot_op_o;
   output wire [EJ_ROT_TAG_W-1:0] jac_rot_tag_o;
@@ -127,7 +130,7 @@ module ej_jac (
   output wire [EJ_BANKS-1:0] jac_ms_v_wr_mask_o;
   output wire [EJ_BANKS*EJ_V_W-1:0] jac_ms_v_wr_data_o;
 
-  localparam PAIRS = EJ_M_MAX / 2;
+  localparam PAIRS = M_MAX / 2;
   localparam PAIR_W = 3;
   localparam CNT_W = 8;
   localparam GROUP_W = 4;
@@ -170,6 +173,7 @@ module ej_jac (
   wire jac_own;
   wire [EJ_M_W-1:0] jac_ctx_m;
   wire [EJ_M_W-1:0] jac_ctx_size;
+  wire jac_ctx_wide;
 
   assign jac_own = jac_state_q != S_IDLE;
   assign jac_own_o = jac_own;
@@ -179,19 +183,24 @@ module ej_jac (
   assign jac_ctx_m = cov_ctx_i[EJ_X_M_LSB+:EJ_M_W];
   assign jac_ctx_size = jac_ctx_m + {{(EJ_M_W - 1) {1'b0}}, jac_ctx_m[0]};
 
+  // a row spans both halves of a store line only above M = 8
+  assign jac_ctx_wide = (M_MAX > EJ_BANKS) && (jac_ctx_m > 5'd8);
+
   // pair tables, the next step straight from the generator
   wire [PAIRS*EJ_IDX_W-1:0] nxt_p;
   wire [PAIRS*EJ_IDX_W-1:0] nxt_q;
   wire [PAIRS-1:0] nxt_valid;
   wire nxt_phantom;
-  wire [EJ_M_MAX*PAIR_W-1:0] nxt_col_pair;
-  wire [EJ_M_MAX-1:0] nxt_col_side;
+  wire [M_MAX*PAIR_W-1:0] nxt_col_pair;
+  wire [M_MAX-1:0] nxt_col_side;
   reg [PAIRS*EJ_IDX_W-1:0] cur_p_q;
   reg [PAIRS*EJ_IDX_W-1:0] cur_q_q;
-  reg [EJ_M_MAX*PAIR_W-1:0] cur_col_pair_q;
-  reg [EJ_M_MAX-1:0] cur_col_side_q;
+  reg [M_MAX*PAIR_W-1:0] cur_col_pair_q;
+  reg [M_MAX-1:0] cur_col_side_q;
 
-  ej_jac_order u_order (
+  ej_jac_order #(
+      .M_MAX(M_MAX)
+  ) u_order (
       .clk           (clk),
       .rst_n         (rst_n),
       .ord_m_i       (jac_m_q),
@@ -211,11 +220,13 @@ module ej_jac (
   reg [PAIRS*EJ_SIN_W-1:0] cur_sin_q;
   wire ang_done;
   wire ang_clear;
-  wire [EJ_M_MAX-1:0] piv_row_done_q;
-  wire [EJ_M_MAX*EJ_A_W-1:0] piv_diag_q;
+  wire [M_MAX-1:0] piv_row_done_q;
+  wire [M_MAX*EJ_A_W-1:0] piv_diag_q;
   wire [PAIRS*EJ_A_W-1:0] piv_apq_q;
 
-  ej_jac_angle u_angle (
+  ej_jac_angle #(
+      .M_MAX(M_MAX)
+  ) u_angle (
       .clk            (clk),
       .rst_n          (rst_n),
       .ang_own_i      (jac_own),
@@ -258,12 +269,12 @@ module ej_jac (
   endfunction
 
   function automatic [EJ_A_W-1:0] pick_diag;
-    input [EJ_M_MAX*EJ_A_W-1:0] table_bus;
+    input [M_MAX*EJ_A_W-1:0] table_bus;
     input [EJ_IDX_W-1:0] sel;
     integer e;
     begin
       pick_diag = {EJ_A_W{1'b0}};
-      for (e = 0; e < EJ_M_MAX; e = e + 1) begin
+      for (e = 0; e < M_MAX; e = e + 1) begin
         if (sel == e[EJ_IDX_W-1:0]) pick_diag = table_bus[e*EJ_A_W+:EJ_A_W];
       end
     end
@@ -541,7 +552,9 @@ module ej_jac (
   assign thr_clamped = (thr_trace > TRACE_MAX) ? TRACE_MAX[EJ_LANE_A_W-1:0] :
       thr_trace[EJ_LANE_A_W-1:0];
 
-  ej_jac_rows u_rows (
+  ej_jac_rows #(
+      .M_MAX(M_MAX)
+  ) u_rows (
       .clk               (clk),
       .rst_n             (rst_n),
       .row_own_i         (jac_own),
@@ -665,7 +678,9 @@ module ej_jac (
 
   assign srt_clear = cov_ctx_valid_i && jac_state_q == S_IDLE;
 
-  ej_jac_sort u_sort (
+  ej_jac_sort #(
+      .M_MAX(M_MAX)
+  ) u_sort (
       .clk        (clk),
       .rst_n      (rst_n),
       .srt_clear_i(srt_clear),
@@ -728,9 +743,9 @@ module ej_jac (
             jac_ctx_q[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W] <= {EJ_SWEEP_W{1'b0}};
             jac_ctx_q[EJ_X_FLAG_LSB+EJ_FLAG_SWEEP_CAP] <= 1'b0;
             jac_m_q <= jac_ctx_m;
-            jac_wide_q <= jac_ctx_m > 5'd8;
+            jac_wide_q <= jac_ctx_wide;
             jac_half_q <= jac_ctx_size[EJ_M_W-1:1];
-            jac_groups_q <= (jac_ctx_m > 5'd8) ? {1'b0, jac_ctx_size[EJ_M_W-1:2]} +
+            jac_groups_q <= jac_ctx_wide ? {1'b0, jac_ctx_size[EJ_M_W-1:2]} +
                 {3'd0, jac_ctx_size[1]} : 4'd1;
             jac_last_step_q <= jac_ctx_size[EJ_IDX_W-1:0] - 4'd2;
             jac_next_step_q <= {EJ_IDX_W{1'b0}};

@@ -29,7 +29,9 @@ module ej_jac_angle (
 
   `include "ej_defs.vh"
 
-  localparam PAIRS = EJ_M_MAX / 2;
+  parameter M_MAX = EJ_M_MAX;
+
+  localparam PAIRS = M_MAX / 2;
   localparam PAIR_W = 3;
   localparam TAG_ROTATE = EJ_COR_TAG_W - 1;
   localparam DIFF_W = EJ_A_W + 1;
@@ -50,8 +52,8 @@ module ej_jac_angle (
   input wire [PAIRS*EJ_IDX_W-1:0] ang_q_i;
   input wire [PAIRS-1:0] ang_valid_i;
   input wire ang_phantom_i;
-  input wire [EJ_M_MAX-1:0] ang_row_done_i;
-  input wire [EJ_M_MAX*EJ_A_W-1:0] ang_diag_i;
+  input wire [M_MAX-1:0] ang_row_done_i;
+  input wire [M_MAX*EJ_A_W-1:0] ang_diag_i;
   input wire [PAIRS*EJ_A_W-1:0] ang_apq_i;
   output reg [PAIRS*EJ_OMC_W-1:0] ang_omc_o;
   output reg [PAIRS*EJ_SIN_W-1:0] ang_sin_o;
@@ -85,12 +87,12 @@ module ej_jac_angle (
   endfunction
 
   function automatic [EJ_A_W-1:0] pick_diag;
-    input [EJ_M_MAX*EJ_A_W-1:0] table_bus;
+    input [M_MAX*EJ_A_W-1:0] table_bus;
     input [EJ_IDX_W-1:0] sel;
     integer e;
     begin
       pick_diag = {EJ_A_W{1'b0}};
-      for (e = 0; e < EJ_M_MAX; e = e + 1) begin
+      for (e = 0; e < M_MAX; e = e + 1) begin
         if (sel == e[EJ_IDX_W-1:0]) pick_diag = table_bus[e*EJ_A_W+:EJ_A_W];
       end
     end

@@ -13,7 +13,9 @@ module ej_jac_order (
 
   `include "ej_defs.vh"
 
-  localparam PAIRS = EJ_M_MAX / 2;
+  parameter M_MAX = EJ_M_MAX;
+
+  localparam PAIRS = M_MAX / 2;
   localparam PAIR_W = 3;
 
   input wire clk;
@@ -24,8 +26,8 @@ module ej_jac_order (
   output reg [PAIRS*EJ_IDX_W-1:0] ord_q_o;
   output reg [PAIRS-1:0] ord_valid_o;
   output reg ord_phantom_o;
-  output reg [EJ_M_MAX*PAIR_W-1:0] ord_col_pair_o;
-  output reg [EJ_M_MAX-1:0] ord_col_side_o;
+  output reg [M_MAX*PAIR_W-1:0] ord_col_pair_o;
+  output reg [M_MAX-1:0] ord_col_side_o;
 
   // padded size n + 1 and the fixed index n
   wire [EJ_M_W-1:0] ord_size;
@@ -76,15 +78,15 @@ module ej_jac_order (
   end
 
   // inverse table: pair and side of every column
-  reg [EJ_M_MAX*PAIR_W-1:0] ord_col_pair_d;
-  reg [EJ_M_MAX-1:0] ord_col_side_d;
+  reg [M_MAX*PAIR_W-1:0] ord_col_pair_d;
+  reg [M_MAX-1:0] ord_col_side_d;
   integer c;
   integer j;
 
   always @(*) begin
-    ord_col_pair_d = {(EJ_M_MAX * PAIR_W) {1'b0}};
-    ord_col_side_d = {EJ_M_MAX{1'b0}};
-    for (c = 0; c < EJ_M_MAX; c = c + 1) begin
+    ord_col_pair_d = {(M_MAX * PAIR_W) {1'b0}};
+    ord_col_side_d = {M_MAX{1'b0}};
+    for (c = 0; c < M_MAX; c = c + 1) begin
       for (j = 0; j < PAIRS; j = j + 1) begin
         if (ord_valid_o[j] && ord_p_o[j*EJ_IDX_W+:EJ_IDX_W] == c[EJ_IDX_W-1:0]) begin
           ord_col_pair_d[c*PAIR_W+:PAIR_W] = ord_col_pair_d[c*PAIR_W+:PAIR_W] | j[PAIR_W-1:0];
@@ -103,8 +105,8 @@ module ej_jac_order (
       ord_q_o <= {(PAIRS * EJ_IDX_W) {1'b1}};
       ord_valid_o <= {PAIRS{1'b0}};
       ord_phantom_o <= 1'b0;
-      ord_col_pair_o <= {(EJ_M_MAX * PAIR_W) {1'b0}};
-      ord_col_side_o <= {EJ_M_MAX{1'b0}};
+      ord_col_pair_o <= {(M_MAX * PAIR_W) {1'b0}};
+      ord_col_side_o <= {M_MAX{1'b0}};
     end else begin
       ord_p_o <= ord_p_d;
       ord_q_o <= ord_q_d;

@@ -62,10 +62,13 @@ module ej_jac_rows (
 
   `include "ej_defs.vh"
 
-  localparam PAIRS = EJ_M_MAX / 2;
+  parameter M_MAX = EJ_M_MAX;
+
+  localparam PAIRS = M_MAX / 2;
   localparam PAIR_W = 3;
   localparam HALF = 8;
-  localparam COLS_W = EJ_M_MAX * EJ_A_W;
+  localparam HALVES = M_MAX / HALF;
+  localparam COLS_W = M_MAX * EJ_A_W;
   localparam ROW_W = 2 * COLS_W;
   localparam LANE_A_W = EJ_LANES * EJ_LANE_A_W;
   localparam LANE_B_W = EJ_LANES * EJ_LANE_B_W;
@@ -87,14 +90,14 @@ module ej_jac_rows (
   input wire row_wide_i;
   input wire [PAIRS*EJ_IDX_W-1:0] row_cur_p_i;
   input wire [PAIRS*EJ_IDX_W-1:0] row_cur_q_i;
-  input wire [EJ_M_MAX*PAIR_W-1:0] row_cur_col_pair_i;
-  input wire [EJ_M_MAX-1:0] row_cur_col_side_i;
+  input wire [M_MAX*PAIR_W-1:0] row_cur_col_pair_i;
+  input wire [M_MAX-1:0] row_cur_col_side_i;
   input wire [PAIRS*EJ_OMC_W-1:0] row_cur_omc_i;
   input wire [PAIRS*EJ_SIN_W-1:0] row_cur_sin_i;
   input wire [PAIRS*EJ_IDX_W-1:0] row_nxt_p_i;
   input wire [PAIRS*EJ_IDX_W-1:0] row_nxt_q_i;
-  input wire [EJ_M_MAX*PAIR_W-1:0] row_nxt_col_pair_i;
-  input wire [EJ_M_MAX-1:0] row_nxt_col_side_i;
+  input wire [M_MAX*PAIR_W-1:0] row_nxt_col_pair_i;
+  input wire [M_MAX-1:0] row_nxt_col_side_i;
   input wire row_rd_valid_i;
   input wire row_rd_off_i;
   input wire row_rd_vrow_i;
@@ -135,8 +138,8 @@ module ej_jac_rows (
   output wire row_ms_v_wr_half_o;
   output wire [EJ_BANKS-1:0] row_ms_v_wr_mask_o;
   output wire [EJ_BANKS*EJ_V_W-1:0] row_ms_v_wr_data_o;
-  output reg [EJ_M_MAX-1:0] row_piv_row_done_o;
-  output reg [EJ_M_MAX*EJ_A_W-1:0] row_piv_diag_o;
+  output reg [M_MAX-1:0] row_piv_row_done_o;
+  output reg [M_MAX*EJ_A_W-1:0] row_piv_diag_o;
   output reg [PAIRS*EJ_A_W-1:0] row_piv_apq_o;
 
   // table reads, written as plain multiplexers
@@ -153,12 +156,12 @@ module ej_jac_rows (
   endfunction
 
   function automatic [PAIR_W-1:0] pick_pair;
-    input [EJ_M_MAX*PAIR_W-1:0] table_bus;
+    input [M_MAX*PAIR_W-1:0] table_bus;
     input [EJ_IDX_W-1:0] sel;
     integer e;
     begin
       pick_pair = {PAIR_W{1'b0}};
-      for (e = 0; e < EJ_M_MAX; e = e + 1) begin
+      for (e = 0; e < M_MAX; e = e + 1) begin
         if (sel == e[EJ_IDX_W-1:0]) pick_pair = table_bus[e*PAIR_W+:PAIR_W];
       end
     end
@@ -182,23 +185,44 @@ module ej_jac_rows (
     integer e;
     begin
       pick_element = {EJ_A_W{1'b0}};
-      for (e = 0; e < 2 * EJ_M_MAX; e = e + 1) begin
+      for (e = 0; e < 2 * M_MAX; e = e + 1) begin
         if (sel == e[EJ_IDX_W:0]) pick_element = row_bus[e*EJ_A_W+:EJ_A_W];
       end
     end
   endfunction
 
+  // element {row, column} of a buffered row pair, each row M_MAX long
+  function automatic [EJ_A_W-1:0] pick_input;
+    input [ROW_W-1:0] row_bus;
+    input [EJ_IDX_W:0] sel;
+    integer r;
+    integer c;
+    begin
+      pick_input = {EJ_A_W{1'b0}};
+      for (r = 0; r < 2; r = r + 1) begin
+        for (c = 0; c < M_MAX; c = c + 1) begin
+          if (sel == {r[0], c[EJ_IDX_W-1:0]}) pick_input = row_bus[(r*M_MAX+c)*EJ_A_W+:EJ_A_W];
+        end
+      end
+    end
+  endfunction
+
   function automatic [EJ_V_W-1:0] pick_vector;
-    input [EJ_M_MAX*EJ_V_W-1:0] row_bus;
+    input [M_MAX*EJ_V_W-1:0] row_bus;
     input [EJ_IDX_W-1:0] sel;
     integer e;
     begin
       pick_vector = {EJ_V_W{1'b0}};
-      for (e = 0; e < EJ_M_MAX; e = e + 1) begin
+      for (e = 0; e < M_MAX; e = e + 1) begin
         if (sel == e[EJ_IDX_W-1:0]) pick_vector = row_bus[e*EJ_V_W+:EJ_V_W];
       end
     end
   endfunction
+
+  // a row spans both halves of a store line only above M = 8
+  wire row_wide;
+
+  assign row_wide = (M_MAX > HALF) && row_wide_i;
 
   // read data, with every element outside the matrix as zero
   reg [HALF*EJ_A_W-1:0] rd_data;
@@ -229,16 +253,18 @@ module ej_jac_rows (
 
   genvar g;
   generate
-    for (g = 0; g < 8; g = g + 1) begin : g_inbuf
+    for (g = 0; g < 4 * HALVES; g = g + 1) begin : g_inbuf
+      localparam LINE = g / HALVES;
+      localparam SIDE = g % HALVES;
       reg [HALF*EJ_A_W-1:0] half_q;
 
       // Up to M = 8 only the first half is read, and the second is filled
       // with zeros beside it. The lanes of unused pairs take their operands
       // from it, and unknown data there would add to the saturation count.
       always @(posedge clk) begin
-        if (row_rd_valid_i && {row_rd_buf_i, row_rd_slot_i} == g[2:1] &&
-            (row_rd_half_i == g[0] || !row_wide_i)) begin
-          half_q <= (row_rd_half_i == g[0]) ? rd_data : {(HALF * EJ_A_W) {1'b0}};
+        if (row_rd_valid_i && {row_rd_buf_i, row_rd_slot_i} == LINE[1:0] &&
+            (row_rd_half_i == SIDE[0] || !row_wide)) begin
+          half_q <= (row_rd_half_i == SIDE[0]) ? rd_data : {(HALF * EJ_A_W) {1'b0}};
         end
       end
 
@@ -268,9 +294,9 @@ module ej_jac_rows (
   always @(*) begin
     for (j = 0; j < EJ_LANES; j = j + 1) begin
       if (row_iss_vrow_i) begin
-        xb_block = row_wide_i ? {row_iss_cycle_i[0], j[1:0]} : {1'b0, j[1:0]};
+        xb_block = row_wide ? {row_iss_cycle_i[0], j[1:0]} : {1'b0, j[1:0]};
       end else begin
-        xb_block = row_wide_i ? {row_iss_cycle_i[1:0], j[1]} : {1'b0, row_iss_cycle_i[0], j[1]};
+        xb_block = row_wide ? {row_iss_cycle_i[1:0], j[1]} : {1'b0, row_iss_cycle_i[0], j[1]};
       end
       xb_p = pick_index(row_cur_p_i, xb_block);
       xb_q = pick_index(row_cur_q_i, xb_block);
@@ -288,8 +314,8 @@ module ej_jac_rows (
         xb_sel1 = {1'b1, xb_q};
         xb_coef = xb_row_first ? xb_pair : xb_block;
       end
-      xb_a0[j*EJ_LANE_A_W+:EJ_LANE_A_W] = pick_element(xb_rows, xb_sel0);
-      xb_a1[j*EJ_LANE_A_W+:EJ_LANE_A_W] = pick_element(xb_rows, xb_sel1);
+      xb_a0[j*EJ_LANE_A_W+:EJ_LANE_A_W] = pick_input(xb_rows, xb_sel0);
+      xb_a1[j*EJ_LANE_A_W+:EJ_LANE_A_W] = pick_input(xb_rows, xb_sel1);
       xb_b0[j*EJ_LANE_B_W+:EJ_LANE_B_W] = pick_coef(row_cur_omc_i, xb_coef);
       xb_b1[j*EJ_LANE_B_W+:EJ_LANE_B_W] = pick_coef(row_cur_sin_i, xb_coef);
     end
@@ -351,7 +377,7 @@ module ej_jac_rows (
 
   always @(*) begin
     for (j = 0; j < 2; j = j + 1) begin
-      p2_block = row_wide_i ? {p2_tag[2:1], j[0]} : {1'b0, p2_tag[1], j[0]};
+      p2_block = row_wide ? {p2_tag[2:1], j[0]} : {1'b0, p2_tag[1], j[0]};
       p2_coef = (p2_tag[5:3] <= p2_block) ? p2_block : p2_tag[5:3];
       p2_a0[2*j*EJ_LANE_A_W+:EJ_LANE_A_W] = p2_r0[2*j*EJ_A_W+:EJ_A_W];
       p2_a1[2*j*EJ_LANE_A_W+:EJ_LANE_A_W] = p2_r0[(2*j+1)*EJ_A_W+:EJ_A_W];
@@ -448,6 +474,7 @@ module ej_jac_rows (
   // second-pass results in (pp, pq, qp, qq) order per block
   localparam BLOCK_W = 4 * EJ_A_W;
   localparam OBUF_W = PAIRS * BLOCK_W;
+  localparam OB_CYCLES = PAIRS / 2;
   wire [2*OBUF_W-1:0] obuf_q;
   reg [2*BLOCK_W-1:0] ob_blocks;
   reg [PAIR_W-1:0] ob_block;
@@ -456,8 +483,8 @@ module ej_jac_rows (
   wire ob_last;
 
   assign ob_pair  = rot_tag_i[5:3];
-  assign ob_cycle = row_wide_i ? rot_tag_i[2:1] : {1'b0, rot_tag_i[1]};
-  assign ob_last  = row_wide_i ? &rot_tag_i[2:1] : rot_tag_i[1];
+  assign ob_cycle = row_wide ? rot_tag_i[2:1] : {1'b0, rot_tag_i[1]};
+  assign ob_last  = row_wide ? &rot_tag_i[2:1] : rot_tag_i[1];
 
   always @(*) begin
     for (j = 0; j < 2; j = j + 1) begin
@@ -484,11 +511,12 @@ module ej_jac_rows (
   end
 
   generate
-    for (g = 0; g < 8; g = g + 1) begin : g_obuf
+    for (g = 0; g < PAIRS; g = g + 1) begin : g_obuf
+      localparam SLOT = ((g / OB_CYCLES) << 2) + g % OB_CYCLES;
       reg [2*BLOCK_W-1:0] blocks_q;
 
       always @(posedge clk) begin
-        if (rot_p2 && {ob_pair[0], ob_cycle} == g) begin
+        if (rot_p2 && {ob_pair[0], ob_cycle} == SLOT[2:0]) begin
           blocks_q <= ob_blocks;
         end
       end
@@ -500,13 +528,14 @@ module ej_jac_rows (
   // V results in (p, q) order per block
   localparam VBLOCK_W = 2 * EJ_V_W;
   localparam VBUF_W = PAIRS * VBLOCK_W;
+  localparam VB_CYCLES = PAIRS / EJ_LANES;
   wire [2*VBUF_W-1:0] vbuf_q;
   reg [EJ_LANES*VBLOCK_W-1:0] vb_blocks;
   wire [EJ_IDX_W-1:0] vb_row;
   wire vb_cycle;
 
   assign vb_row   = rot_tag_i[5:2];
-  assign vb_cycle = row_wide_i & rot_tag_i[1];
+  assign vb_cycle = row_wide & rot_tag_i[1];
 
   always @(*) begin
     for (j = 0; j < EJ_LANES; j = j + 1) begin
@@ -515,11 +544,12 @@ module ej_jac_rows (
   end
 
   generate
-    for (g = 0; g < 4; g = g + 1) begin : g_vbuf
+    for (g = 0; g < 2 * VB_CYCLES; g = g + 1) begin : g_vbuf
+      localparam SLOT = ((g / VB_CYCLES) << 1) + g % VB_CYCLES;
       reg [EJ_LANES*VBLOCK_W-1:0] blocks_q;
 
       always @(posedge clk) begin
-        if (rot_vrow && {vb_row[0], vb_cycle} == g) begin
+        if (rot_vrow && {vb_row[0], vb_cycle} == SLOT[1:0]) begin
           blocks_q <= vb_blocks;
         end
       end
@@ -548,9 +578,9 @@ module ej_jac_rows (
   reg [PAIR_W-1:0] aw_block;
 
   assign aw_buf = aw_pair_q[0] ? obuf_q[2*OBUF_W-1:OBUF_W] : obuf_q[OBUF_W-1:0];
-  assign aw_second = row_wide_i ? aw_cycle_q[1] : aw_cycle_q[0];
-  assign aw_half = row_wide_i & aw_cycle_q[0];
-  assign aw_end = row_wide_i ? &aw_cycle_q : aw_cycle_q[0];
+  assign aw_second = row_wide ? aw_cycle_q[1] : aw_cycle_q[0];
+  assign aw_half = row_wide & aw_cycle_q[0];
+  assign aw_end = row_wide ? &aw_cycle_q : aw_cycle_q[0];
   assign aw_row = aw_second ? pick_index(
       row_cur_q_i, aw_pair_q
   ) : pick_index(
@@ -638,12 +668,12 @@ module ej_jac_rows (
       v_wr_half_q <= 1'b0;
       v_wr_mask_q <= {EJ_BANKS{1'b0}};
     end else begin
-      if (rot_vrow && vb_cycle == row_wide_i) begin
+      if (rot_vrow && vb_cycle == row_wide) begin
         vw_active_q <= 1'b1;
         vw_half_q <= 1'b0;
         vw_row_q <= vb_row;
       end else if (vw_active_q) begin
-        vw_active_q <= row_wide_i && !vw_half_q;
+        vw_active_q <= row_wide && !vw_half_q;
         vw_half_q   <= 1'b1;
       end
       v_wr_en_q   <= vw_active_q;
@@ -669,8 +699,8 @@ module ej_jac_rows (
   reg [EJ_IDX_W-1:0] piv_partner;
   reg [PAIR_W-1:0] piv_next_pair;
   reg [PAIR_W-1:0] piv_block;
-  reg [EJ_M_MAX-1:0] piv_row_done_d;
-  reg [EJ_M_MAX*EJ_A_W-1:0] piv_diag_d;
+  reg [M_MAX-1:0] piv_row_done_d;
+  reg [M_MAX*EJ_A_W-1:0] piv_diag_d;
   reg [PAIRS*EJ_A_W-1:0] piv_apq_d;
 
   assign piv_take = aw_active_q && aw_cycle_q == 2'd0;
@@ -691,7 +721,7 @@ module ej_jac_rows (
       piv_block = pick_pair(row_cur_col_pair_i, piv_partner);
       if ({1'b0, piv_row} < row_m_i) begin
         piv_row_done_d[piv_row] = 1'b1;
-        for (t = 0; t < EJ_M_MAX; t = t + 1) begin
+        for (t = 0; t < M_MAX; t = t + 1) begin
           if (piv_row == t[EJ_IDX_W-1:0]) begin
             piv_diag_d[t*EJ_A_W+:EJ_A_W] = pick_element(aw_buf, {aw_pair_q, j[0], j[0]});
           end
@@ -708,9 +738,9 @@ module ej_jac_rows (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_piv_row_done_o <= {EJ_M_MAX{1'b0}};
+      row_piv_row_done_o <= {M_MAX{1'b0}};
     end else if (row_piv_clear_i) begin
-      row_piv_row_done_o <= {EJ_M_MAX{1'b0}};
+      row_piv_row_done_o <= {M_MAX{1'b0}};
     end else if (piv_take) begin
       row_piv_row_done_o <= piv_row_done_d;
     end

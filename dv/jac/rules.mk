@@ -8,9 +8,13 @@ JAC_MODEL := $(filter-out dv/model/ej_model_cli.c dv/model/ej_model_selftest.c,$
 # the cluster is also compared with the reference model of the whole phase
 JAC_PLUSARGS ?= +model
 
-TESTS += test-jac
+# the largest M that syn/config.mk gives the layout of ej_jac
+JAC_LAYOUT_OUT := $(BUILD)/jac_layout
+JAC_LAYOUT_M_MAX ?= 8
 
-.PHONY: build-jac test-jac
+TESTS += test-jac test-jac-layout
+
+.PHONY: build-jac test-jac build-jac-layout test-jac-layout
 
 build-jac: $(JAC_OUT)/Vtb_jac
 
@@ -21,5 +25,15 @@ $(JAC_OUT)/Vtb_jac: $(JAC_RTL) $(JAC_DV) $(JAC_MODEL) $(wildcard dv/model/*.h)
 
 test-jac: $(JAC_OUT)/Vtb_jac
 	$(JAC_OUT)/Vtb_jac $(VRUN) +seed=1 $(JAC_PLUSARGS)
+
+build-jac-layout: $(JAC_LAYOUT_OUT)/Vtb_jac
+
+$(JAC_LAYOUT_OUT)/Vtb_jac: $(JAC_RTL) $(JAC_DV) $(JAC_MODEL) $(wildcard dv/model/*.h)
+	@mkdir -p $(JAC_LAYOUT_OUT)
+	$(VERILATOR) $(VFLAGS) -GM_MAX=$(JAC_LAYOUT_M_MAX) -Mdir $(JAC_LAYOUT_OUT) --top-module tb_jac \
+	  -o Vtb_jac -CFLAGS "-I$(abspath dv/model)" $(JAC_RTL) $(JAC_DV) $(abspath $(JAC_MODEL))
+
+test-jac-layout: $(JAC_LAYOUT_OUT)/Vtb_jac
+	$(JAC_LAYOUT_OUT)/Vtb_jac $(VRUN) +seed=1 $(JAC_PLUSARGS)
 
 include dv/jac/eig.mk

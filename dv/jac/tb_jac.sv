@@ -6,6 +6,9 @@ module tb_jac;
   `include "ej_defs.vh"
   `include "ej_layout.vh"
 
+  // jobs above the unit's largest M are counted and not run
+  parameter int M_MAX = EJ_M_MAX;
+
   import "DPI-C" function void ej_dpi_jac_run(
     input int m,
     input int thresh,
@@ -38,8 +41,8 @@ module tb_jac;
   logic jac_own;
   logic jobq_abort;
   logic [EJ_THRESH_W-1:0] reg_thresh;
-  logic [EJ_M_MAX*EJ_A_W-1:0] jac_eig;
-  logic [EJ_M_MAX*EJ_IDX_W-1:0] jac_eig_idx;
+  logic [M_MAX*EJ_A_W-1:0] jac_eig;
+  logic [M_MAX*EJ_IDX_W-1:0] jac_eig_idx;
 
   // lanes
   logic jac_rot_valid;
@@ -111,7 +114,9 @@ module tb_jac;
   logic ld_v_wr_half = 1'b0;
   logic [EJ_BANKS*EJ_V_W-1:0] ld_v_wr_data = '0;
 
-  ej_jac u_jac (
+  ej_jac #(
+      .M_MAX(M_MAX)
+  ) u_jac (
       .clk               (clk),
       .rst_n             (rst_n),
       .cov_ctx_valid_i   (cov_ctx_valid),
@@ -276,6 +281,7 @@ module tb_jac;
   int fails = 0;
   int checks = 0;
   int jobs = 0;
+  int jobs_above = 0;
   string fail_log[$];
 
   task automatic fail(string what);
@@ -367,6 +373,10 @@ module tb_jac;
     int dpi_flags;
 
     if (only != "" && only != name) return;
+    if (m > M_MAX) begin
+      jobs_above++;
+      return;
+    end
     jobs++;
     run   = (code == 0) && !zero_signal && abort_at_step == -1;
     trace = 0;
@@ -469,8 +479,8 @@ module tb_jac;
           end
         end
         snap_count++;
-        if (m == 16 && advances > 1) step_cycles.push_back(int'(($time - last_advance) / 2));
-        if (m == 16 && snap_count % ref_model.steps == 0) begin
+        if (m == M_MAX && advances > 1) step_cycles.push_back(int'(($time - last_advance) / 2));
+        if (m == M_MAX && snap_count % ref_model.steps == 0) begin
           if (sweep_start != 0) sweep_cycles.push_back(int'(($time - sweep_start) / 2));
           sweep_start = $time;
         end
@@ -553,7 +563,7 @@ module tb_jac;
                m, e, ref_sweeps, ref_cap, $ln(worst_orth + 1e-30) / $ln(2.0),
                ref_model.worst_drift_ratio);
     end
-    for (int r = 0; r < N; r++) begin
+    for (int r = 0; r < M_MAX; r++) begin
       checks++;
       if (run && (longint'(signed'(jac_eig[r*EJ_A_W+:EJ_A_W])) != ref_eig[r] ||
                   int'(jac_eig_idx[r*EJ_IDX_W+:EJ_IDX_W]) != ref_idx[r]))
@@ -782,8 +792,8 @@ module tb_jac;
 
     // full size, several matrices
     for (int k = 0; k < 3; k++) begin
-      a = random_psd(16, 16);
-      run_job($sformatf("random16_%0d", k), a, 16, 14);
+      a = random_psd(M_MAX, M_MAX);
+      run_job($sformatf("random%0d_%0d", M_MAX, k), a, M_MAX, 14);
     end
 
     // a skipped pair among rotating ones: pair {1, 6} of step 0 at M = 8
@@ -810,13 +820,13 @@ module tb_jac;
     run_job("zero_matrix", a, 12, 12);
 
     // the strictest threshold, met only by an exactly diagonal A
-    a = random_psd(16, 16);
-    run_job("strict", a, 16, 31);
+    a = random_psd(M_MAX, M_MAX);
+    run_job("strict", a, M_MAX, 31);
     a = random_psd(7, 3);
     run_job("strict_rank3", a, 7, 31);
     for (int i = 0; i < 16; i++)
     for (int j = 0; j < 16; j++) a[i][j] = (i == j) ? 262144 : longint'((i + j) % 3) - 1;
-    run_job("strict_flat", a, 16, 31);
+    run_job("strict_flat", a, M_MAX, 31);
     for (int i = 0; i < 16; i++)
     for (int j = 0; j < 16; j++)
     a[i][j] = (i == j) ? 262144 + 3 * (i % 2) : longint'((i * j) % 5) - 2;
@@ -830,12 +840,12 @@ module tb_jac;
         a[i][j] = longint'($urandom_range(0, 16777214)) - 8388607;
         a[j][i] = a[i][j];
       end
-      run_job($sformatf("saturating_%0d", k), a, 16 - k, 31);
+      run_job($sformatf("saturating_%0d", k), a, M_MAX - k, 31);
     end
     for (int r = 1; r <= 3; r++) begin
-      a = random_psd(16, r);
-      run_job($sformatf("rank%0d_e14", r), a, 16, 14);
-      run_job($sformatf("rank%0d_e31", r), a, 16, 31);
+      a = random_psd(M_MAX, r);
+      run_job($sformatf("rank%0d_e14", r), a, M_MAX, 14);
+      run_job($sformatf("rank%0d_e31", r), a, M_MAX, 31);
     end
 
     // pass-through and abort
@@ -846,7 +856,7 @@ module tb_jac;
     run_job("abort_on_arrival", a, 9, 12, 1'b0, 0, -2);
 
     // reset in the middle of a job, then a job from the state reset leaves
-    reset_mid_job(a, 9);
+    reset_mid_job(a, M_MAX < 9 ? M_MAX : 9);
     a = random_psd(13, 13);
     run_job("after_reset", a, 13, 12);
 
@@ -859,16 +869,17 @@ module tb_jac;
         total += step_cycles[i];
         if (step_cycles[i] > worst) worst = step_cycles[i];
       end
-      $display("M=16: %0d steps, mean %0.1f cycles per step, worst %0d", step_cycles.size(),
-               real'(total) / step_cycles.size(), worst);
+      $display("M=%0d: %0d steps, mean %0.1f cycles per step, worst %0d", M_MAX,
+               step_cycles.size(), real'(total) / step_cycles.size(), worst);
     end
     if (sweep_cycles.size() > 0) begin
       int total;
       total = 0;
       foreach (sweep_cycles[i]) total += sweep_cycles[i];
-      $display("M=16: %0d sweeps, mean %0.1f cycles per sweep", sweep_cycles.size(),
+      $display("M=%0d: %0d sweeps, mean %0.1f cycles per sweep", M_MAX, sweep_cycles.size(),
                real'(total) / sweep_cycles.size());
     end
+    if (jobs_above != 0) $display("%0d jobs above M = %0d not run", jobs_above, M_MAX);
     $display("%s: %0d jobs, %0d checks, %0d failures%s", fails == 0 ? "PASS" : "FAIL", jobs,
              checks, fails, model_ready ? "" : " (reference model comparison not run)");
     foreach (fail_log[i]) $display("  %s", fail_log[i]);
