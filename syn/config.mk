@@ -5,6 +5,14 @@ EJ_UNIT ?= ej_top
 export DESIGN_NAME = $(EJ_UNIT)
 export DESIGN_NICKNAME = $(EJ_UNIT)
 
+# a unit past 40,000 cells does not fit one layout, so it is laid out at a reduced size
+ifeq ($(EJ_UNIT),ej_rot)
+export VERILOG_TOP_PARAMS = LANES 2
+endif
+ifeq ($(EJ_UNIT),ej_jac)
+export VERILOG_TOP_PARAMS = M_MAX 8
+endif
+
 export VERILOG_FILES = $(addprefix $(EJ_ROOT)/,$(filter %.v,$(shell cat $(EJ_ROOT)/rtl/ej_top.f)))
 export VERILOG_INCLUDE_DIRS = $(EJ_ROOT)/rtl/include
 export VERILOG_DEFINES = -D EJ_RAM_MACRO
