@@ -389,11 +389,50 @@ The units are ``ej_jac``, ``ej_rot``, ``ej_cov`` (with ``ej_cov_scale``),
 submodules. The wires between units and the glue of ``ej_top`` are not timed
 after placement. Those paths are timed only in ``make synth``, without wires.
 
-``ej_rot`` (65,725 cells) and ``ej_jac`` (64,486 cells) are above the 40,000
-cells at which one layout fits the machine. Neither has a module parameter
-that sets its size (the lane count and the largest M are localparams of the
-shared include files), so neither can be laid out at a reduced size from the
-same RTL. ``make pnr`` skips both and counts them as failures.
+``ej_rot`` and ``ej_jac`` are above the 40,000 cells at which one layout fits
+the machine (63,992 and 62,656 cells when synthesized alone at full size).
+Each has a module parameter that sets its size, and ``syn/config.mk`` passes
+a reduced value to the unit run through ``VERILOG_TOP_PARAMS``. ``ej_top``
+leaves both parameters at their defaults, which give the same logic as the
+full-size design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - parameter
+     - full size
+     - layout size
+     - cells at layout size
+     - simulated by
+   * - ``ej_rot``
+     - ``LANES``
+     - 4
+     - 2
+     - 33,191
+     - ``make test-rot-layout``
+   * - ``ej_jac``
+     - ``M_MAX``
+     - 16
+     - 8
+     - 34,339 (``ej_jac_rows`` 23,326)
+     - ``make test-jac-layout``
+
+The lanes of ``ej_rot`` are identical, so two lanes have the paths of four,
+except that the saturation count adds four flags per request instead of eight.
+At ``M_MAX`` = 8 a row of ``ej_jac`` fits in one store line, so its row
+buffers, crossbars and pivot tables hold half as many elements and the logic
+for rows that span both halves of a line is removed. Its multiplexers are one
+level shallower than at full size, so the slack of this layout is optimistic
+for the full unit. At this size the unit takes jobs up to M = 8 only.
+``make test-jac-layout`` runs the testbench of ``make test-jac`` with its
+full-size jobs at M = 8 and counts the 16 jobs above M = 8 without running
+them.
+
+The cell counts are from ``synth_stat.txt`` of the flow's synthesis step, run
+on its own with ``EJ_UNIT`` set to the unit. Neither unit has been laid out at
+its reduced size yet, and ``make pnr`` still skips both and counts them as
+failures.
 
 .. list-table::
    :header-rows: 1
