@@ -65,7 +65,7 @@ module ej_jac (
   `include "ej_defs.vh"
   `include "ej_layout.vh"
 
-  // largest M, lowered only for a layout of the unit alone
+  // largest M, 8 for a layout of the unit alone and 16 otherwise
   parameter M_MAX = EJ_M_MAX;
 
   input wire clk;
