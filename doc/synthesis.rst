@@ -390,7 +390,7 @@ submodules. The wires between units and the glue of ``ej_top`` are not timed
 after placement. Those paths are timed only in ``make synth``, without wires.
 
 ``ej_rot`` and ``ej_jac`` are above the 40,000 cells at which one layout fits
-the machine (63,992 and 62,656 cells when synthesized alone at full size).
+the machine (63,992 and 62,335 cells when synthesized alone at full size).
 Each has a module parameter that sets its size, and ``syn/config.mk`` passes
 a reduced value to the unit run through ``VERILOG_TOP_PARAMS``. ``ej_top``
 leaves both parameters at their defaults, which give the same logic as the
