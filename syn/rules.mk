@@ -8,15 +8,11 @@ SYN_WORK = $(abspath $(BUILD)/flow)
 SYN_REPORTS = $(SYN_WORK)/reports/asap7/ej_top/base
 SYN_NETLIST = $(SYN_WORK)/results/asap7/ej_top/base/1_2_yosys.v
 
-# largest first; ej_rst_sync, two flops, is not laid out alone
+# largest first; ej_rst_sync, two flops, is not laid out alone, and ej_jac and
+# ej_rot are laid out at the reduced sizes that syn/config.mk sets
 PNR_UNITS := ej_jac ej_rot ej_cov ej_spec ej_cordic ej_mstore ej_reg ej_prep ej_dma ej_mdl \
   ej_jobq ej_res
 UNIT ?= $(PNR_UNITS)
-
-# Above 40,000 cells a layout needs more memory than the machines have, and
-# these units have no parameter that sets their size, so they are skipped and
-# show up as failures in the summary.
-PNR_TOO_LARGE := ej_jac ej_rot
 
 .PHONY: synth pnr pnr-report gls gls-rtl gls-rtl-flops gls-job
 synth:
@@ -29,7 +25,7 @@ synth:
 # one unit after the other, each in its own folder; a unit whose flow stops
 # shows up as a failure in the summary
 pnr:
-	@for unit in $(filter-out $(PNR_TOO_LARGE),$(UNIT)); do \
+	@for unit in $(UNIT); do \
 	  echo "layout of $$unit in $(BUILD)/pnr/$$unit"; \
 	  mkdir -p $(BUILD)/pnr/$$unit; \
 	  $(FLOW) EJ_UNIT=$$unit WORK_HOME=$(abspath $(BUILD)/pnr)/$$unit > $(BUILD)/pnr/$$unit/flow.log 2>&1 && \
