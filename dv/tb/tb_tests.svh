@@ -1749,6 +1749,14 @@ task automatic run_test(input string name);
     "random": test_random();
     "scenario": test_scenario();
     "sequence": test_sequence();
+    "apb_in_reset": test_apb_in_reset();
+    "abort_rules": test_abort_rules();
+    "map_then_enable": test_map_then_enable();
+    "equal_eigenvalues": test_equal_eigenvalues();
+    "edge_bins": test_edge_bins();
+    "res_size_zero": test_res_size_zero();
+    "exokay": test_exokay();
+    "res_cons_race": test_res_cons_race();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
