@@ -305,12 +305,13 @@ is a top-level one is not covered until that test passes.
        ``cp_jobq_check_format``
    * - Bus errors on descriptor, snapshot and record transfers, and the stop
        after a record write error
-     - ``test-top-bus_errors``, ``test-dma``, ``test-jobq``
+     - ``test-top-bus_errors``, ``test-top-exokay``, ``test-dma``, ``test-jobq``
      - ``cp_jobq_desc_error``, ``cp_jobq_snap_error``, ``cp_dma_r_slverr``,
        ``cp_dma_r_decerr``, ``cp_dma_b_slverr``,
        ``cp_dma_b_decerr``, ``cp_top_rec_error``, ``cp_jobq_stop``
    * - Abort at each fetch state and with each chain unit owning the job
-     - ``test-top-abort``, ``test-top-abort_scan_end``, ``test-jobq``,
+     - ``test-top-abort``, ``test-top-abort_scan_end``, ``test-top-abort_rules``,
+       ``test-jobq``,
        ``test-dma``, ``test-jac``, ``test-back``
      - ``cp_jobq_abort_fetch_idle``, ``cp_jobq_abort_desc_wait``,
        ``cp_jobq_abort_check``, ``cp_jobq_abort_snap_wait``,
@@ -322,19 +323,21 @@ is a top-level one is not covered until that test passes.
      - ``test-top-priority``, ``test-jobq``
      - ``cp_jobq_pick_urgent``, ``cp_jobq_pick_starved``
    * - Result ring full
-     - ``test-top-res_full``, ``test-dma``
+     - ``test-top-res_full``, ``test-top-res_size_zero``, ``test-dma``
      - ``cp_res_ring_full``
    * - Interrupt coalescing by count and by timeout
      - ``test-top-coalesce``, ``test-top-abort``, ``test-jobq``
      - ``cp_reg_done_count``, ``cp_reg_done_timeout``,
        ``cp_reg_done_consumed``, ``cp_reg_error_clear_race``, ``cp_top_irq``
    * - Register access rules
-     - ``test-jobq``, ``test-top-cfg_busy``
+     - ``test-jobq``, ``test-top-cfg_busy``, ``test-top-map_then_enable``,
+       ``test-top-abort_rules``, ``test-top-res_cons_race``
      - ``cp_reg_config_locked``, ``cp_reg_partial_write``,
        ``cp_reg_unmapped``, ``cp_reg_res_cons_bad``, ``cp_reg_cal_stall``,
        ``cp_reg_map_then_enable``
    * - Reset in mid-traffic and an access in the first cycle after reset
-     - ``test-top-reset``, ``test-dma``, ``test-front``, ``test-jobq``
+     - ``test-top-reset``, ``test-top-apb_in_reset``, ``test-dma``,
+       ``test-front``, ``test-jobq``
      - ``cp_top_reset_busy``, ``cp_top_apb_in_reset``,
        ``cp_top_apb_after_reset``
    * - Preparation: channel map, calibration sets, normalization
@@ -383,7 +386,7 @@ Corner cases
      - ``test-top-corners``, ``test-front``
      - ``cp_cov_no_smoothing``, ``cp_top_m_equals_l``
    * - Two exactly equal eigenvalues
-     - ``test-jac``
+     - ``test-jac``, ``test-top-equal_eigenvalues``
      - None. The test builds the matrix and checks the order of the
        indices.
    * - All-zero snapshot
@@ -396,7 +399,7 @@ Corner cases
      - ``test-top-sweep_cap``, ``test-jac``
      - ``cp_jac_sweep_cap``, ``cp_top_sweep_cap``
    * - Minimum in the first or last grid bin
-     - ``test-back``
+     - ``test-back``, ``test-top-edge_bins``
      - ``cp_min_first_bin``, ``cp_min_last_bin``
    * - Two minima in adjacent bins, taken as two adjacent bins with the
        same minimum D
@@ -476,6 +479,72 @@ while ERROR is written clear, with the clear swept over the cycles after that
 record's AW until the two meet in one cycle (``res_wr_err_i`` of ``ej_reg``).
 ERROR must stay set and ``FAULT.INDEX`` must take the new index. The other
 cycles of the sweep are checked by their order.
+
+Register rules and corners
+--------------------------
+
+The tests below check rules of the interface specification that the random
+traffic meets only by chance, and two corner cases at the top level that the
+unit testbenches also cover. A number of cycles between two events is counted
+between the clock edges at which each is first seen at the ports, as for the
+abort latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``test-top-apb_in_reset``
+     - An ``IRQ_ENABLE`` write is started while ``rst_n`` is low after a
+       reset in mid-traffic, and an ``ID`` read and a ``JOB_CFG`` write are
+       started in a reset from idle. ``rst_n`` is released between edges.
+       PREADY must stay low in reset and on the two edges after ``rst_n``
+       rises, and each access must complete on the third edge without
+       PSLVERR, with its write in effect.
+   * - ``test-top-abort_rules``
+     - With a result ring of four slots full, ABORT is written, followed by
+       ``ENABLE`` as 0, ``ENABLE`` as 1 and ABORT again, and ``CTRL`` must
+       read both bits set after each write. The next record write ends with
+       SLVERR, so its record is lost and ``ERROR`` and ``FAULT.INDEX`` are
+       set. The abort must complete once, with ``CTRL`` and ``STATUS``
+       clear and ``irq`` low, because no cause is enabled. Writing 1 to
+       ``DONE`` must leave it set. ``ABORT_DONE`` is then written clear
+       from two edges before to three edges after the completion of an
+       abort of an M = 4 job, and must stay set unless the clear comes
+       after the completion.
+   * - ``test-top-map_then_enable``
+     - A descriptor is rung while the engine is disabled, a channel map
+       entry is written and ``ENABLE`` follows at once. The record must
+       follow the new map, MALFORMED or OK, and the descriptor read must
+       be seen no later than 34 cycles after the map write.
+   * - ``test-top-equal_eigenvalues``
+     - Real snapshots on the first M / 2 channels with M = L (4, 8, 12 and
+       16) give an A whose even and odd rows form two equal blocks without
+       coupling, so every eigenvalue appears twice, which is checked on the
+       model's A. One M = 4 job has equal pivots. Each record must match
+       the model, and ``EIG[0]`` and ``EIG[1]`` may differ by at most
+       2^-12 of ``EIG[0]``.
+   * - ``test-top-edge_bins``
+     - One source at 0.3 or -0.3 in sine (M = 8, L = 16, K = 1) on the first
+       bin, on the last bin, 100 LSB beyond either end and on the first of
+       two bins, and two sources at -0.3 and 0.3 (K = 2) on the two end
+       bins. The model's angles must be the end bins, unrefined, and each
+       record must match the model.
+   * - ``test-top-res_size_zero``
+     - A job is rung with ``RES_SIZE`` at its reset value. No record may be
+       written in 20,000 cycles, ``STATUS`` shows BUSY, a ``RES_SIZE`` write
+       is refused, and an abort stays in progress without ``ABORT_DONE``.
+       A reset leaves this state.
+   * - ``test-top-exokay``
+     - Four jobs with every read beat and write response forced to EXOKAY.
+       The records must match the model, ``RES_PROD`` must move past each,
+       and ``ERROR`` and ``STOPPED`` must stay clear.
+   * - ``test-top-res_cons_race``
+     - ``RES_CONS`` is written one slot ahead from 0 to 15 cycles after the
+       AW of a record. A write that completes on or before the edge of the
+       record's write response must be refused, and the sweep must see both
+       outcomes. Every record must match the model.
 
 Resolution
 ----------
