@@ -22,12 +22,13 @@ synth:
 	syn/synth_report.sh $(SYN_REPORTS)
 	syn/unit_paths.sh $(SYN_REPORTS)/synth_unit_paths.rpt
 
-# one unit after the other, each in its own folder; a unit whose flow stops
-# shows up as a failure in the summary
+# one unit after the other, each from scratch in its own folder, because the
+# flow would otherwise reuse stages run with older sources; a unit whose flow
+# stops shows up as a failure in the summary
 pnr:
 	@for unit in $(UNIT); do \
 	  echo "layout of $$unit in $(BUILD)/pnr/$$unit"; \
-	  mkdir -p $(BUILD)/pnr/$$unit; \
+	  rm -rf $(BUILD)/pnr/$$unit; mkdir -p $(BUILD)/pnr/$$unit; \
 	  $(FLOW) EJ_UNIT=$$unit WORK_HOME=$(abspath $(BUILD)/pnr)/$$unit > $(BUILD)/pnr/$$unit/flow.log 2>&1 && \
 	  $(FLOW) EJ_UNIT=$$unit WORK_HOME=$(abspath $(BUILD)/pnr)/$$unit run \
 	    RUN_SCRIPT=$(abspath syn/sta_route.tcl) RUN_LOG_NAME_STEM=6_3_sta >> $(BUILD)/pnr/$$unit/flow.log 2>&1; \
