@@ -471,8 +471,13 @@ module ej_spec (
   end
 
   // the first request of a bin starts from the center element
-  always @(posedge clk) begin
-    if (spec_dot_back) begin
+  // the sum has a reset although no bin reads the value left before it, because
+  // synthesis selects on that old value inside the adder, and an unknown
+  // power-up value would reach the lane operands in gate-level simulation
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_proj_q <= {(EJ_K_MAX * SPEC_P_W) {1'b0}};
+    end else if (spec_dot_back) begin
       for (column_2 = 0; column_2 < EJ_K_MAX; column_2 = column_2 + 1) begin
         spec_proj_q[column_2*SPEC_P_W+:SPEC_P_W] <=
               (rot_tag_i[ROT_TAG_FIRST] ? spec_proj_init_q[column_2*SPEC_P_W+:SPEC_P_W] :
