@@ -116,6 +116,7 @@ module gls_tb;
   always #(HALF) clk = !clk;
 
   integer cycle = 0;
+  integer started = 0;
   integer errors = 0;
   reg     running = 1'b0;
 
@@ -255,6 +256,8 @@ module gls_tb;
             mem[word_index(beat_addr)][8*byte_index+:8] = wdata_s[8*byte_index+:8];
         writes = writes + 1;
         if (wlast_s) begin
+          $display("[%0d] write burst to %h complete, %0d cycles after the doorbell", cycle,
+                   aw_addr_q[aw_head%FIFO_DEPTH], cycle - started);
           b_id_q[b_tail%FIFO_DEPTH] = aw_id_q[aw_head%FIFO_DEPTH];
           b_tail = b_tail + 1;
           aw_head = aw_head + 1;
@@ -314,7 +317,6 @@ module gls_tb;
   reg [EJ_ADDR_W-1:0] rec_addr;
   integer limit;
   integer n;
-  integer started;
   integer mismatches;
 
   initial begin
