@@ -446,7 +446,9 @@ flip-flop and macro word starts unknown. The reset is held for 8 cycles, and
 from 4 cycles after its release on, ``pready``, ``pslverr``, ``irq`` and every
 AXI valid and ready output must be known in every cycle. The test passes when
 the interrupt rises within 5,000 cycles of the doorbell (``+limit`` changes
-this), ``RES_PROD`` reads 1 and the 64-byte record equals the model's.
+this), ``RES_PROD`` reads 1 and the 64-byte record equals the model's. The
+testbench prints the cycle at which each write burst completes, counted from
+time zero.
 
 .. list-table::
    :header-rows: 1
@@ -456,23 +458,30 @@ this), ``RES_PROD`` reads 1 and the 64-byte record equals the model's.
      - run time
      - measured by
    * - RTL, flip-flop arrays
-     - pass, record written 699 cycles after the doorbell
+     - pass, record written in cycle 782 (725 cycles after the doorbell),
+       interrupt 730 cycles after the doorbell
      - 1 s
      - ``make gls-rtl-flops``
    * - RTL, macro models
-     - fail, no record 200,000 cycles after the doorbell. The covariance group buffer
-       returns unknown data after its one-cycle read enable, so A and every
-       later result are unknown.
-     - 218 s (machine loaded)
-     - ``make gls-rtl GLS_ARGS=+limit=200000``
-   * - netlist of ``make synth``, RTL of commit ``f215cf3``
-     - fail. Every control output is known after reset, but ``awvalid``,
-       ``wvalid`` and ``bready`` are unknown from cycle 199 on. The job
-       controls of ``ej_jac`` (``jac_ctx_valid``, ``jac_own``) are unknown
-       by cycle 188, after the unknown covariance data of the RTL run has
-       reached them.
-     - compile 105 s, run 194 s for 460 cycles (2.4 cycles per second)
-     - ``make gls GLS_ARGS=+limit=400``
+     - pass, record written in cycle 782 (725 cycles after the doorbell),
+       interrupt 730 cycles after the doorbell
+     - 1 s
+     - ``make gls-rtl``
+   * - netlist of ``make synth``
+     - pass, every control output known from 4 cycles after reset, record
+       written in cycle 782 (725 cycles after the doorbell), interrupt 730
+       cycles after the doorbell
+     - about 30 s to compile, 91 s to run 790 cycles
+     - ``make gls``
 
 The netlist is run with the RVT cell models and ``empty.v`` of the platform
-and the project's macro models.
+and the project's macro models. It runs the job in the same cycles as the RTL.
+
+Before the projection sum ``spec_proj_q`` of ``ej_spec`` had a reset, the
+netlist drove ``awvalid``, ``wvalid`` and ``bready`` unknown from cycle 724.
+The first request of a bin replaces that sum without reading it, but the
+synthesized adder selects on the old value between two inputs that are then
+equal, and the gate models pass the unknown power-up value on to the lane 2
+operands, the kept minima of ``ej_spec_min`` and the peak count that steps the
+state machine of ``ej_spec``. No power-up value can change a result, so the
+reset only removes this pessimism of the gate models.
