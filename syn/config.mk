@@ -45,6 +45,13 @@ export CORE_UTILIZATION = 55
 ifneq ($(filter ej_mdl ej_res,$(EJ_UNIT)),)
 export CORE_UTILIZATION = 20
 endif
+
+# The write data of the covariance group buffer needs about 130 ps of hold
+# buffers per bit at BC, and at 55 % the detailed placement found no room for
+# some of them beside the macros.
+ifeq ($(EJ_UNIT),ej_cov)
+export CORE_UTILIZATION = 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
