@@ -11,18 +11,23 @@ prove: mode prove
 prove: depth 5
 cover: mode cover
 cover: depth 6
+# the harness windows make the store rule inductive, so k-induction closes
+# at depth 3
 sched4: mode prove
+sched4: depth 3
 sched5: mode prove
+sched5: depth 3
 sched6: mode prove
+sched6: depth 3
 sched_cover: mode cover
 sched_cover: depth 80
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
-sched4: abc pdr
-sched5: abc pdr
-sched6: abc pdr
+sched4: smtbmc yices
+sched5: smtbmc yices
+sched6: smtbmc yices
 sched_cover: smtbmc yices
 
 [script]
@@ -37,6 +42,9 @@ cover: prep -top ej_mstore_prop
 sched4: prep -top ej_mstore_sched_prop
 sched5: prep -top ej_mstore_sched_prop
 sched6: prep -top ej_mstore_sched_prop
+# The angle done flag and the convergence test depend on matrix values and
+# CORDIC results, so they are cut free. A free signal only adds traces, and a
+# rule proved with the cuts holds in the design.
 sched4: cutpoint w:u_jac.ang_done w:u_jac.jac_converged
 sched5: cutpoint w:u_jac.ang_done w:u_jac.jac_converged
 sched6: cutpoint w:u_jac.ang_done w:u_jac.jac_converged

@@ -213,6 +213,139 @@ module ej_mstore_sched_prop #(
     end
   end
 
+  // Up to M = 8 the passes of a step never overlap. The windows below tie
+  // every request and lane result in flight to the count of its own pass,
+  // which makes the rules above inductive. They are proved with them.
+  localparam [3:0] S_APASS = 4'd4;
+  localparam [3:0] S_VPASS = 4'd5;
+  localparam [3:0] S_OFF = 4'd6;
+  localparam [3:0] S_OFF_WAIT = 4'd7;
+  localparam [3:0] S_STEP = 4'd8;
+  localparam [3:0] S_OUT = 4'd11;
+  localparam [1:0] TAG_P1 = 2'd0;
+  localparam [1:0] TAG_P2 = 2'd1;
+  localparam [1:0] TAG_V = 2'd2;
+  localparam [1:0] TAG_MISC = 2'd3;
+
+  // Pass count at which each stage can first hold a request. The second lane
+  // request of a pair follows the first by the lanes and the delay line of
+  // ej_jac_rows, 8 cycles in all.
+  localparam A_ISSUE = 4;
+  localparam A_FIRST = A_ISSUE + 1;
+  localparam A_DELAY = A_FIRST + EJ_ROT_LAT;
+  localparam A_SECOND = A_FIRST + 8;
+  localparam A_ROW_WRITE = A_SECOND + EJ_ROT_LAT + 1;
+  localparam V_ISSUE = 3;
+  localparam V_ROT = V_ISSUE + 1;
+  localparam V_ROW_WRITE = V_ROT + EJ_ROT_LAT + 1;
+  localparam OFF_STAGES = EJ_ROT_LAT + 5;
+
+  if (M_HIGH <= 8) begin : g_narrow
+    logic [3:0] state;
+    logic [7:0] rows;
+    logic [7:0] pair_rows;
+    logic ap_active;
+    logic [7:0] ap_count;
+    logic vp_active;
+    logic [7:0] vp_count;
+    logic op_active;
+    logic [7:0] op_count;
+    logic [1:0] rot_kind;
+    logic [1:0] lane_kind[EJ_ROT_LAT];
+    logic [OFF_STAGES-1:0] off_last;
+
+    assign state = u_jac.jac_state_q;
+    assign rows = {3'd0, u_jac.jac_m_q};
+    assign pair_rows = {3'd0, u_jac.jac_half_q, 1'b0};
+    assign ap_active = u_jac.ap_active_q;
+    assign ap_count = u_jac.ap_cnt_q;
+    assign vp_active = u_jac.vp_active_q;
+    assign vp_count = u_jac.vp_cnt_q;
+    assign op_active = u_jac.op_active_q;
+    assign op_count = u_jac.op_cnt_q;
+    assign rot_kind = jac_rot_tag[7:6];
+
+    // last norm request in flight: read, lane request, lanes, sum
+    assign off_last[0] = u_jac.rd1_off_q && u_jac.rd1_last_q;
+    assign off_last[1] = u_jac.rd2_off_q && u_jac.rd2_last_q;
+    assign off_last[2] = jac_rot_valid && rot_kind == TAG_MISC && jac_rot_tag[0];
+    assign off_last[OFF_STAGES-2] = u_jac.off_half_valid_q;
+    assign off_last[OFF_STAGES-1] = u_jac.off_valid_q;
+
+    for (genvar s = 0; s < EJ_ROT_LAT; s++) begin : g_lane
+      assign lane_kind[s]  = lane_tag_q[s][7:6];
+      assign off_last[3+s] = lane_valid_q[s] && lane_kind[s] == TAG_MISC && lane_tag_q[s][0];
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        // sequencer and pass counters
+        assert (state <= S_OUT);
+        assert (state == 4'd0 || (u_jac.jac_m_q >= M_LOW && u_jac.jac_m_q <= M_HIGH &&
+            !u_jac.jac_wide_q && u_jac.jac_groups_q == 4'd1 &&
+            {u_jac.jac_half_q, 1'b0} == u_jac.jac_m_q + u_jac.jac_m_q[0]));
+        assert (!(ap_active && vp_active) && !(ap_active && op_active) && !(vp_active && op_active));
+        assert (!ap_active || (state == S_APASS &&
+            ap_count <= (u_jac.ap_prime_q ? u_jac.ap_end : u_jac.ap_done)) ||
+            (state == S_STEP && u_jac.ap_prime_q && ap_count > u_jac.ap_end &&
+             ap_count <= u_jac.ap_done));
+        assert (!vp_active || (state == S_VPASS && vp_count <= u_jac.vp_end) ||
+            ((state == S_STEP || state == S_OFF) && vp_count > u_jac.vp_end &&
+             vp_count <= u_jac.vp_done));
+        assert (!op_active || (state == S_OFF_WAIT && op_count <= rows));
+        assert (state != S_APASS || ap_active);
+        assert (state != S_VPASS || vp_active);
+
+        // store requests
+        assert (!u_jac.a_rd_en_q || (ap_active && ap_count >= 1 && ap_count <= pair_rows) ||
+            (op_active && op_count >= 1 && op_count <= rows));
+        assert (!u_jac.v_rd_en_q || (vp_active && vp_count >= 1 && vp_count <= rows));
+        assert (!u_jac.u_rows.a_wr_en_q || (ap_active && !u_jac.ap_prime_q &&
+            ap_count > A_ROW_WRITE && ap_count <= pair_rows + A_ROW_WRITE + 1));
+        assert (!u_jac.u_rows.v_wr_en_q || (vp_active && vp_count >= V_ROW_WRITE + 1 &&
+            vp_count <= rows + V_ROW_WRITE));
+
+        // lane requests and results of the row passes
+        assert (!u_jac.iss_valid_q || (u_jac.iss_vrow_q ?
+            (vp_active && vp_count >= V_ISSUE && vp_count < rows + V_ISSUE) :
+            (ap_active && ap_count >= A_ISSUE && ap_count < pair_rows + A_ISSUE)));
+        assert (!(jac_rot_valid && rot_kind == TAG_P1) ||
+            (ap_active && ap_count >= A_FIRST && ap_count < pair_rows + A_FIRST));
+        assert (!(jac_rot_valid && rot_kind == TAG_P2) ||
+            (ap_active && ap_count >= A_SECOND && ap_count < pair_rows + A_SECOND));
+        assert (!(jac_rot_valid && rot_kind == TAG_V) ||
+            (vp_active && vp_count >= V_ROT && vp_count < rows + V_ROT));
+        for (int s = 0; s < EJ_ROT_LAT; s++) begin
+          assert (!(lane_valid_q[s] && lane_kind[s] == TAG_P1) ||
+              (ap_active && ap_count > A_FIRST + s && ap_count <= pair_rows + A_FIRST + s));
+          assert (!(lane_valid_q[s] && lane_kind[s] == TAG_P2) ||
+              (ap_active && ap_count > A_SECOND + s && ap_count <= pair_rows + A_SECOND + s));
+          assert (!(lane_valid_q[s] && lane_kind[s] == TAG_V) ||
+              (vp_active && vp_count > V_ROT + s && vp_count <= rows + V_ROT + s));
+        end
+        for (int d = 1; d <= 3; d++) begin
+          assert (!u_jac.u_rows.dl_valid[d] ||
+              (ap_active && ap_count >= A_DELAY + d && ap_count < pair_rows + A_DELAY + d));
+        end
+        assert (!u_jac.u_rows.aw_active_q || (ap_active && ap_count >= A_ROW_WRITE &&
+            ap_count <= pair_rows + A_ROW_WRITE &&
+            (ap_count != pair_rows + A_ROW_WRITE || u_jac.u_rows.aw_cycle_q[0])));
+        assert (!u_jac.u_rows.vw_active_q || (vp_active && vp_count >= V_ROW_WRITE &&
+            vp_count < rows + V_ROW_WRITE));
+
+        // norm pass, whose last result ends the wait
+        assert (!u_jac.rd1_off_q || (op_active && op_count >= 1 && op_count <= rows));
+        assert (!u_jac.rd2_off_q || (state == S_OFF_WAIT &&
+            ((op_active && op_count >= 2) || (!op_active && op_count == rows + 1))));
+        assert (!off_last[0] || (op_active && op_count == rows));
+        for (int s = 1; s < OFF_STAGES; s++) begin
+          assert (!off_last[s] || (state == S_OFF_WAIT && !op_active));
+        end
+        assert ((off_last & (off_last - 1'b1)) == '0);
+      end
+    end
+  end
+
   // non-vacuity: A rows written and V rows read at the largest size
   logic [EJ_M_W-1:0] size_q;
 

@@ -2,7 +2,7 @@ SBY ?= sby
 NPROC ?= $(shell nproc)
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_NAMES := cordic mstore jac-order jobq
-# the schedule proof of the store takes longest, so each M is a target of its own
+# the schedule proof of the store has a target for each M
 FORMAL_SCHED := formal-mstore-sched4 formal-mstore-sched5 formal-mstore-sched6
 FORMAL_TARGETS := $(FORMAL_SCHED) $(addprefix formal-,$(FORMAL_NAMES))
 
