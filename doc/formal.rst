@@ -17,15 +17,16 @@ proof passes on an empty set of traces.
 fails, ends undecided, times out or does not build. ``make formal-<name>``
 runs one job (``cordic``, ``mstore``, ``jac-order``, ``jobq``), and
 ``make formal-mstore-sched4`` to ``-sched6`` run the schedule proof of the
-store at one M each, because a single run over M = 4 to 6 took over half an
-hour. The ``formal`` target is not part of ``make test``, and a whole run with
-its cover tasks takes about eight minutes on two cores, apart from the
-schedule tasks of ``mstore``. Their cover task reaches an A row write at step
-61 and a V row read at step 73 (M = 6) in about six minutes of processor
-time. In a CI run on 8 cores the proof tasks at M = 4 and 6 took 6 and 9
-minutes and the task at M = 5 took 53 minutes, close to the 3600 s limit of
-a check, although it had taken 10 minutes on the RTL before ``ej_jac`` held
-its angle unit clear while idle.
+store at one M each. The ``formal`` target is not part of ``make test``.
+Apart from the schedule tasks of ``mstore``, a whole run with its cover tasks
+takes about eight minutes on two cores. Each schedule proof task takes under
+10 s (``make formal-mstore-sched4`` to ``-sched6``), and the schedule cover
+task, run by ``make formal-mstore``, reaches an A row write at step 61 and a V
+row read at step 73 (M = 6) in 265 s. A whole ``make formal`` run with these
+tasks was not timed. With abc pdr and without the pass windows of its harness,
+the schedule proof took 380 s at M = 4 on a shared 8-core machine, and 6, 53
+and 9 minutes at M = 4, 5 and 6 in a CI run on 8 cores, where the task at
+M = 5 came close to the 3600 s limit of a check.
 
 Properties
 ----------
@@ -70,9 +71,16 @@ harness at once, and the time given is the wall-clock time of that job.
        name the same word in every bank, and so do an A write and a V write
        in every bank that both write.
      - ej_jac, ej_mstore
-     - abc pdr
-     - unbounded, M = 4, 5, 6
-     - proved, 37 min
+     - smtbmc yices
+     - k-induction, depth 3, M = 4, 5, 6
+     - proved, 7 s to 8 s
+   * - At M = 4, 5 and 6 no two passes of ``ej_jac`` (A, V and norm) run at
+       once, and every store request, lane request and lane result in flight
+       lies in a fixed window of the count of its own pass.
+     - ej_jac
+     - smtbmc yices
+     - k-induction, depth 3, M = 4, 5, 6
+     - proved, same run
    * - Every step has N/2 valid pairs with p < q < N, the pairs are disjoint,
        and for odd M pair 0 holds the phantom. The column tables give the pair
        and side of every index of the step.
@@ -127,6 +135,16 @@ later with free data, and cuts the angle unit's done flag and the
 convergence test free, so the angles of a step may be ready at any time and
 any sweep may be the last. The context, abort, threshold and handoff inputs
 are free apart from M.
+
+Up to M = 8 the V reads of a step wait for its last A write, so no two passes
+of ``ej_jac`` run at once. The schedule harness asserts this, together with
+the window of its own pass count in which each store request, lane request and
+lane result can be in flight. These windows make the store rule inductive, and
+k-induction proves the rule and the windows together at depth 3, so none of
+them is assumed. The windows are written for M up to 8 only. With the V pass
+of a step started at the end of its A pass count (``ap_end``, as above M = 8),
+the proof at M = 5 fails, and abc pdr finds a trace of 63 cycles in which the
+two passes overlap.
 
 N is M rounded up to even and n = N - 1, as in the ordering section of the
 Jacobi eigensolver document. The ordering harness holds M constant for a
