@@ -143,8 +143,9 @@ lane result can be in flight. These windows make the store rule inductive, and
 k-induction proves the rule and the windows together at depth 3, so none of
 them is assumed. The windows are written for M up to 8 only. With the V pass
 of a step started at the end of its A pass count (``ap_end``, as above M = 8),
-the proof at M = 5 fails, and abc pdr finds a trace of 63 cycles in which the
-two passes overlap.
+the proof at M = 5 fails, and abc pdr finds a trace in which the two passes
+overlap at step 63. The same change stops ``make test-jac`` at M = 5 on a read
+and a write of one word in one cycle.
 
 N is M rounded up to even and n = N - 1, as in the ordering section of the
 Jacobi eigensolver document. The ordering harness holds M constant for a
