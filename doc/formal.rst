@@ -22,11 +22,11 @@ Apart from the schedule tasks of ``mstore``, a whole run with its cover tasks
 takes about eight minutes on two cores. Each schedule proof task takes under
 10 s (``make formal-mstore-sched4`` to ``-sched6``), and the schedule cover
 task, run by ``make formal-mstore``, reaches an A row write at step 61 and a V
-row read at step 73 (M = 6) in 265 s. A whole ``make formal`` run with these
-tasks was not timed. With abc pdr and without the pass windows of its harness,
-the schedule proof took 380 s at M = 4 on a shared 8-core machine, and 6, 53
-and 9 minutes at M = 4, 5 and 6 in a CI run on 8 cores, where the task at
-M = 5 came close to the 3600 s limit of a check.
+row read at step 73 (M = 6) in about five minutes. A whole ``make formal`` run
+with these tasks was not timed. With abc pdr and without the pass windows of
+its harness, the schedule proof took 380 s at M = 4 and 465 s at M = 6 on a
+shared 8-core machine, and 6, 53 and 9 minutes at M = 4, 5 and 6 in a CI run
+on 8 cores, where the task at M = 5 came close to the 3600 s limit of a check.
 
 Properties
 ----------
