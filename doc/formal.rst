@@ -25,8 +25,9 @@ task, run by ``make formal-mstore``, reaches an A row write at step 61 and a V
 row read at step 73 (M = 6) in about five minutes. A whole ``make formal`` run
 with these tasks was not timed. With abc pdr and without the pass windows of
 its harness, the schedule proof took 380 s at M = 4 and 465 s at M = 6 on a
-shared 8-core machine, and 6, 53 and 9 minutes at M = 4, 5 and 6 in a CI run
-on 8 cores, where the task at M = 5 came close to the 3600 s limit of a check.
+shared 8-core machine, where the task at M = 5 had proved 8 of its 17 outputs
+when it was stopped after 6,037 s. In a CI run on 8 cores it took 6, 53 and 9
+minutes at M = 4, 5 and 6, close to the 3600 s limit of a check at M = 5.
 
 Properties
 ----------
