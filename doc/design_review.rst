@@ -142,7 +142,7 @@ into register-file macros.
        hidden by the angle latency. The off-norm pass starts after the last V
        write. The bank rule is extended to no read and write of one macro word
        in a cycle, at every M.
-     - ``make formal-mstore`` (schedule proof with ``ej_jac`` at M = 4 to 6), the same rule as SVA in ``ej_mstore_map_chk.sv`` and ``ej_mstore_chk.sv``, ``make test-jac`` and ``make test-top-every_m`` (every M from 4 to 16 with the macro models)
+     - ``make formal-mstore-sched4`` to ``make formal-mstore-sched6`` (schedule proof with ``ej_jac`` at M = 4, 5 and 6), the same rule as SVA in ``ej_mstore_map_chk.sv`` and ``ej_mstore_chk.sv``, ``make test-jac`` and ``make test-top-every_m`` (every M from 4 to 16 with the macro models)
    * - 17
      - Covariance group buffer (8 x 320) in a register-file macro. A pop
        reads one word and the writer takes its eight values over the next
