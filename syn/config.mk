@@ -52,6 +52,13 @@ endif
 ifeq ($(EJ_UNIT),ej_cov)
 export CORE_UTILIZATION = 40
 endif
+
+# The detailed routing of ej_rot at 55 % still had thousands of violations
+# after three iterations and 50 minutes, so the other units built around wide
+# multipliers and adders are placed at 40 %.
+ifneq ($(filter ej_jac ej_spec ej_cordic,$(EJ_UNIT)),)
+export CORE_UTILIZATION = 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
