@@ -403,6 +403,17 @@ Corner cases
      - ``test-back`` (plateau job: bin 17 reported, refined half a bin up)
      - ``cp_min_flat_pair``, ``cp_top_fewer_peaks``
 
+No input is known that stops at the sweep cap with the convergence test in
+place, so ``test-top-sweep_cap`` and ``test-top-speed_cap`` fail and the cap
+is covered with the test forced false (``test-top-sweep_cap_forced``). At
+threshold 31 on the model, 400,000 random jobs of every M (full-range,
+small-integer, sparse, tone, constant and Gaussian snapshots, loading 0 to 11)
+needed at most 7 sweeps. A hill-climbing search on M = 16, L = 32 snapshots,
+scored by sweep count and late off-diagonal energy, found jobs that converge
+in the tenth sweep, but none of 232,000 variants of them with up to four
+samples changed by up to 3 LSB (and for one of them loading of 6 to 41)
+stopped at the cap.
+
 Abort
 -----
 
