@@ -437,11 +437,23 @@ ID (0x000)
      - Access
      - Reset
      - Description
-   * - 31:0
-     - ``ID``
+   * - 31:16
+     - ``BLOCK``
      - RO
-     - 0x454A0100
-     - Identification value
+     - 0x454A
+     - Block identifier (the characters EJ)
+   * - 15:8
+     - ``MAJOR``
+     - RO
+     - 0x01
+     - Major version of the release
+   * - 7:0
+     - ``MINOR``
+     - RO
+     - 0x00
+     - Minor version of the release
+
+The value 0x454A0100 identifies release 1.0.
 
 CTRL (0x004)
 ~~~~~~~~~~~~
