@@ -110,16 +110,6 @@ module ej_reg (
   wire [1:0] apb_byte_unused = paddr_i[1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // reset release
-  reg alive_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alive_q <= 1'b0;
-    end else begin
-      alive_q <= 1'b1;
-    end
-  end
-
   // address decode
   wire [EJ_APB_ADDR_W-3:0] apb_word = paddr_i[EJ_APB_ADDR_W-1:2];
   wire apb_access = psel_i & penable_i;
@@ -231,7 +221,10 @@ module ej_reg (
   wire cal_read = psel_i & ~pwrite_i & hit_cal;
   wire cal_issue = cal_read & ~cal_issued_q & ~prep_cal_rd_en_i;
   wire cal_stall = apb_access & cal_read & ~cal_issued_q;
-  wire apb_ready = alive_q & ~cal_stall;
+
+  // The synchronized reset gates pready itself, so that an access held over
+  // reset completes on the first edge after reset ends.
+  wire apb_ready = rst_n & ~cal_stall;
   wire apb_done = apb_access & apb_ready;
   wire apb_write = apb_done & pwrite_i & ~access_bad;
 
@@ -628,18 +621,24 @@ module ej_reg (
   reg [EJ_APB_DATA_W-1:0] prdata_q;
   reg cal_select_q;
 
+  // Read data is also taken while in reset, because an access held over the
+  // end of reset completes on the next edge. The port is gated to 0 instead.
+  always @(posedge clk) begin
+    if (psel_i) begin
+      prdata_q <= read_value;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prdata_q <= {EJ_APB_DATA_W{1'b0}};
       cal_select_q <= 1'b0;
     end else if (psel_i) begin
-      prdata_q <= read_value;
       cal_select_q <= cal_read;
     end
   end
 
   // outputs
-  assign prdata_o = cal_select_q ? cal_word : prdata_q;
+  assign prdata_o = !rst_n ? {EJ_APB_DATA_W{1'b0}} : cal_select_q ? cal_word : prdata_q;
   assign pready_o = apb_ready;
   assign pslverr_o = apb_done & access_bad;
   assign irq_o = irq_q;

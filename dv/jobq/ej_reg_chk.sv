@@ -34,7 +34,6 @@ module ej_reg_chk #(
     input logic [CH_MAX*CH_W-1:0] reg_chmap_o,
     input logic [CH_MAX*CH_W-1:0] reg_chmap_pmax_o,
     input logic prep_cal_rd_en_i,
-    input logic alive_q,
     input logic walk_q,
 
     input logic jobq_busy_i,
@@ -86,11 +85,11 @@ module ej_reg_chk #(
   else $error("ej_reg_chk: PSLVERR outside a completing access");
 
   a_ready_after_reset :
-  assert property (psel_i && penable_i && !pready_o |-> $past(prep_cal_rd_en_i) || $past(!alive_q))
+  assert property (psel_i && penable_i && !pready_o |-> $past(prep_cal_rd_en_i) || $past(!rst_n))
   else $error("ej_reg_chk: wait state at %h without a table conflict", paddr_i);
 
   a_wait_only_for_table :
-  assert property (psel_i && penable_i && !pready_o && alive_q |-> paddr_i[11:9] == 3'b001 && !pwrite_i)
+  assert property (psel_i && penable_i && !pready_o |-> paddr_i[11:9] == 3'b001 && !pwrite_i)
   else $error("ej_reg_chk: wait state outside a calibration read");
 
   // configuration holds while the engine may use it
@@ -153,7 +152,7 @@ module ej_reg_chk #(
   c_config_refused :
   cover property (apb_done && pwrite_i && config_addr && pslverr_o);
   c_table_wait :
-  cover property (psel_i && penable_i && !pready_o && alive_q);
+  cover property (psel_i && penable_i && !pready_o && $past(rst_n));
 
 endmodule
 
@@ -191,7 +190,6 @@ bind ej_reg ej_reg_chk #(
     .reg_chmap_o(reg_chmap_o),
     .reg_chmap_pmax_o(reg_chmap_pmax_o),
     .prep_cal_rd_en_i(prep_cal_rd_en_i),
-    .alive_q(alive_q),
     .walk_q(walk_q),
     .jobq_busy_i(jobq_busy_i),
     .jobq_abort_i(jobq_abort_i),
