@@ -360,6 +360,7 @@ module ej_reg (
   reg [EJ_CH_MAX*EJ_CH_W-1:0] map_q;
   reg [EJ_CH_MAX*EJ_CH_W-1:0] pmax_q;
   reg walk_q;
+  reg walk_hold_q;
   reg [EJ_CH_W-1:0] walk_index_q;
   reg [EJ_CH_W-1:0] walk_max_q;
 
@@ -384,6 +385,7 @@ module ej_reg (
         pmax_q[m*EJ_CH_W+:EJ_CH_W] <= m[EJ_CH_W-1:0];
       end
       walk_q <= 1'b0;
+      walk_hold_q <= 1'b0;
       walk_index_q <= {EJ_CH_W{1'b0}};
     end else begin
       if (write_map) begin
@@ -393,11 +395,19 @@ module ej_reg (
       // prefix maximum, one entry per cycle, restarted by every map write
       if (write_map) begin
         walk_q <= 1'b1;
+        walk_hold_q <= 1'b1;
         walk_index_q <= {EJ_CH_W{1'b0}};
       end else if (walk_q) begin
         pmax_q[walk_base+:EJ_CH_W] <= walk_max;
         walk_index_q <= walk_index_q + 1'b1;
         walk_q <= walk_index_q != LAST_CHANNEL;
+      end
+
+      // The engine is released for the last step of the walk. A fetch started
+      // then reads the maximum only in its descriptor check, several cycles
+      // after the last entry is written.
+      if (walk_q && (walk_index_q == LAST_CHANNEL - 1'b1)) begin
+        walk_hold_q <= 1'b0;
       end
     end
   end
@@ -642,7 +652,7 @@ module ej_reg (
   assign pready_o = apb_ready;
   assign pslverr_o = apb_done & access_bad;
   assign irq_o = irq_q;
-  assign reg_enable_o = enable_q & ~walk_q;
+  assign reg_enable_o = enable_q & ~walk_hold_q;
   assign reg_abort_o = abort_q;
   assign reg_thresh_o = thresh_q;
   assign reg_load_o = load_q;

@@ -108,8 +108,8 @@ module ej_reg_chk #(
   else $error("ej_reg_chk: a refused write changed a register");
 
   a_pmax_valid :
-  assert property (reg_enable_o |-> reg_chmap_pmax_o == pmax_expect)
-  else $error("ej_reg_chk: running map maximum is stale while enabled");
+  assert property (reg_enable_o |=> reg_chmap_pmax_o == pmax_expect)
+  else $error("ej_reg_chk: running map maximum is stale a cycle after enable");
 
   a_pmax_settled :
   assert property (!walk_q |-> reg_chmap_pmax_o == pmax_expect)
@@ -146,8 +146,8 @@ module ej_reg_chk #(
   else $error("ej_reg_chk: enable still set after the abort completed");
 
   a_no_enable_while_walking :
-  assert property (walk_q |-> !reg_enable_o)
-  else $error("ej_reg_chk: engine enabled while the map maximum is computed");
+  assert property (walk_q && reg_enable_o |=> !walk_q)
+  else $error("ej_reg_chk: engine enabled before the last step of the map walk");
 
   c_config_refused :
   cover property (apb_done && pwrite_i && config_addr && pslverr_o);
