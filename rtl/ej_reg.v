@@ -1,6 +1,7 @@
 module ej_reg (
     clk,
     rst_n,
+    rst_live_i,
     paddr_i,
     psel_i,
     penable_i,
@@ -51,6 +52,7 @@ module ej_reg (
 
   input wire clk;
   input wire rst_n;
+  input wire rst_live_i;
   input wire [EJ_APB_ADDR_W-1:0] paddr_i;
   input wire psel_i;
   input wire penable_i;
@@ -222,9 +224,9 @@ module ej_reg (
   wire cal_issue = cal_read & ~cal_issued_q & ~prep_cal_rd_en_i;
   wire cal_stall = apb_access & cal_read & ~cal_issued_q;
 
-  // The synchronized reset gates pready itself, so that an access held over
-  // reset completes on the first edge after reset ends.
-  wire apb_ready = rst_n & ~cal_stall;
+  // The last synchronizer stage gates pready itself, so that an access held
+  // over reset completes on the first edge after reset ends.
+  wire apb_ready = rst_live_i & ~cal_stall;
   wire apb_done = apb_access & apb_ready;
   wire apb_write = apb_done & pwrite_i & ~access_bad;
 
@@ -648,7 +650,7 @@ module ej_reg (
   end
 
   // outputs
-  assign prdata_o = !rst_n ? {EJ_APB_DATA_W{1'b0}} : cal_select_q ? cal_word : prdata_q;
+  assign prdata_o = !rst_live_i ? {EJ_APB_DATA_W{1'b0}} : cal_select_q ? cal_word : prdata_q;
   assign pready_o = apb_ready;
   assign pslverr_o = apb_done & access_bad;
   assign irq_o = irq_q;

@@ -106,6 +106,7 @@ module ej_top (
   output wire rready;
 
   wire rst_n_sync;
+  wire rst_live;
   wire [EJ_OWN_W-1:0] own;
   wire cor_req_gain;
   wire [EJ_COR_OP_W-1:0] cor_req_op;
@@ -349,7 +350,8 @@ module ej_top (
   ej_rst_sync u_rst_sync (
       .clk(clk),
       .rst_n_i(rst_n),
-      .rst_n_o(rst_n_sync)
+      .rst_n_o(rst_n_sync),
+      .live_o(rst_live)
   );
 
   // chain owners
@@ -511,6 +513,7 @@ module ej_top (
   ej_reg u_reg (
       .clk(clk),
       .rst_n(rst_n_sync),
+      .rst_live_i(rst_live),
       .paddr_i(paddr),
       .psel_i(psel),
       .penable_i(penable),

@@ -52,6 +52,7 @@ module ej_jobq_tb;
 
   // units under test
   logic rst_n_sync;
+  logic rst_live;
   logic reg_enable;
   logic reg_abort;
   logic [EJ_THRESH_W-1:0] reg_thresh;
@@ -107,12 +108,14 @@ module ej_jobq_tb;
   ej_rst_sync u_rst_sync (
       .clk(clk),
       .rst_n_i(rst_n),
-      .rst_n_o(rst_n_sync)
+      .rst_n_o(rst_n_sync),
+      .live_o(rst_live)
   );
 
   ej_reg u_reg (
       .clk(clk),
       .rst_n(rst_n_sync),
+      .rst_live_i(rst_live),
       .paddr_i(paddr),
       .psel_i(psel),
       .penable_i(penable),
