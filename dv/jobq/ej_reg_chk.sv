@@ -8,6 +8,7 @@ module ej_reg_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_live_i,
 
     input logic [11:0] paddr_i,
     input logic psel_i,
@@ -76,6 +77,17 @@ module ej_reg_chk #(
       a_reset_quiet :
       assert (!pready_o && !pslverr_o && !irq_o && prdata_o == '0 && !reg_enable_o && !reg_abort_o)
       else $error("ej_reg_chk: an output is active in reset");
+    end
+  end
+
+  // the data copy of the last synchronizer stage follows the reset tree
+  logic reset_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+    if (reset_seen_q) begin
+      a_live_with_reset :
+      assert (rst_live_i == rst_n)
+      else $error("ej_reg_chk: end of reset seen apart from the reset tree");
     end
   end
 
@@ -166,6 +178,7 @@ bind ej_reg ej_reg_chk #(
 ) u_reg_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .rst_live_i(rst_live_i),
     .paddr_i(paddr_i),
     .psel_i(psel_i),
     .penable_i(penable_i),
