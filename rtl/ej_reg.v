@@ -1,6 +1,7 @@
 module ej_reg (
     clk,
     rst_n,
+    rst_live_i,
     paddr_i,
     psel_i,
     penable_i,
@@ -51,6 +52,7 @@ module ej_reg (
 
   input wire clk;
   input wire rst_n;
+  input wire rst_live_i;
   input wire [EJ_APB_ADDR_W-1:0] paddr_i;
   input wire psel_i;
   input wire penable_i;
@@ -109,16 +111,6 @@ module ej_reg (
   wire [2:0] apb_prot_unused = pprot_i;
   wire [1:0] apb_byte_unused = paddr_i[1:0];
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // reset release
-  reg alive_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alive_q <= 1'b0;
-    end else begin
-      alive_q <= 1'b1;
-    end
-  end
 
   // address decode
   wire [EJ_APB_ADDR_W-3:0] apb_word = paddr_i[EJ_APB_ADDR_W-1:2];
@@ -231,7 +223,10 @@ module ej_reg (
   wire cal_read = psel_i & ~pwrite_i & hit_cal;
   wire cal_issue = cal_read & ~cal_issued_q & ~prep_cal_rd_en_i;
   wire cal_stall = apb_access & cal_read & ~cal_issued_q;
-  wire apb_ready = alive_q & ~cal_stall;
+
+  // The last synchronizer stage gates pready itself, so that an access held
+  // over reset completes on the first edge after reset ends.
+  wire apb_ready = rst_live_i & ~cal_stall;
   wire apb_done = apb_access & apb_ready;
   wire apb_write = apb_done & pwrite_i & ~access_bad;
 
@@ -367,6 +362,7 @@ module ej_reg (
   reg [EJ_CH_MAX*EJ_CH_W-1:0] map_q;
   reg [EJ_CH_MAX*EJ_CH_W-1:0] pmax_q;
   reg walk_q;
+  reg walk_hold_q;
   reg [EJ_CH_W-1:0] walk_index_q;
   reg [EJ_CH_W-1:0] walk_max_q;
 
@@ -391,6 +387,7 @@ module ej_reg (
         pmax_q[m*EJ_CH_W+:EJ_CH_W] <= m[EJ_CH_W-1:0];
       end
       walk_q <= 1'b0;
+      walk_hold_q <= 1'b0;
       walk_index_q <= {EJ_CH_W{1'b0}};
     end else begin
       if (write_map) begin
@@ -400,11 +397,19 @@ module ej_reg (
       // prefix maximum, one entry per cycle, restarted by every map write
       if (write_map) begin
         walk_q <= 1'b1;
+        walk_hold_q <= 1'b1;
         walk_index_q <= {EJ_CH_W{1'b0}};
       end else if (walk_q) begin
         pmax_q[walk_base+:EJ_CH_W] <= walk_max;
         walk_index_q <= walk_index_q + 1'b1;
         walk_q <= walk_index_q != LAST_CHANNEL;
+      end
+
+      // The engine is released for the last step of the walk. A fetch started
+      // then reads the maximum only in its descriptor check, several cycles
+      // after the last entry is written.
+      if (walk_q && (walk_index_q == LAST_CHANNEL - 1'b1)) begin
+        walk_hold_q <= 1'b0;
       end
     end
   end
@@ -628,22 +633,28 @@ module ej_reg (
   reg [EJ_APB_DATA_W-1:0] prdata_q;
   reg cal_select_q;
 
+  // Read data is also taken while in reset, because an access held over the
+  // end of reset completes on the next edge. The port is gated to 0 instead.
+  always @(posedge clk) begin
+    if (psel_i) begin
+      prdata_q <= read_value;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prdata_q <= {EJ_APB_DATA_W{1'b0}};
       cal_select_q <= 1'b0;
     end else if (psel_i) begin
-      prdata_q <= read_value;
       cal_select_q <= cal_read;
     end
   end
 
   // outputs
-  assign prdata_o = cal_select_q ? cal_word : prdata_q;
+  assign prdata_o = !rst_live_i ? {EJ_APB_DATA_W{1'b0}} : cal_select_q ? cal_word : prdata_q;
   assign pready_o = apb_ready;
   assign pslverr_o = apb_done & access_bad;
   assign irq_o = irq_q;
-  assign reg_enable_o = enable_q & ~walk_q;
+  assign reg_enable_o = enable_q & ~walk_hold_q;
   assign reg_abort_o = abort_q;
   assign reg_thresh_o = thresh_q;
   assign reg_load_o = load_q;

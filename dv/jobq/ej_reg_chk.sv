@@ -8,6 +8,7 @@ module ej_reg_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_live_i,
 
     input logic [11:0] paddr_i,
     input logic psel_i,
@@ -34,7 +35,6 @@ module ej_reg_chk #(
     input logic [CH_MAX*CH_W-1:0] reg_chmap_o,
     input logic [CH_MAX*CH_W-1:0] reg_chmap_pmax_o,
     input logic prep_cal_rd_en_i,
-    input logic alive_q,
     input logic walk_q,
 
     input logic jobq_busy_i,
@@ -80,17 +80,28 @@ module ej_reg_chk #(
     end
   end
 
+  // the data copy of the last synchronizer stage follows the reset tree
+  logic reset_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+    if (reset_seen_q) begin
+      a_live_with_reset :
+      assert (rst_live_i == rst_n)
+      else $error("ej_reg_chk: end of reset seen apart from the reset tree");
+    end
+  end
+
   // apb rules
   a_slverr_with_ready :
   assert property (pslverr_o |-> apb_done)
   else $error("ej_reg_chk: PSLVERR outside a completing access");
 
   a_ready_after_reset :
-  assert property (psel_i && penable_i && !pready_o |-> $past(prep_cal_rd_en_i) || $past(!alive_q))
+  assert property (psel_i && penable_i && !pready_o |-> $past(prep_cal_rd_en_i) || $past(!rst_n))
   else $error("ej_reg_chk: wait state at %h without a table conflict", paddr_i);
 
   a_wait_only_for_table :
-  assert property (psel_i && penable_i && !pready_o && alive_q |-> paddr_i[11:9] == 3'b001 && !pwrite_i)
+  assert property (psel_i && penable_i && !pready_o |-> paddr_i[11:9] == 3'b001 && !pwrite_i)
   else $error("ej_reg_chk: wait state outside a calibration read");
 
   // configuration holds while the engine may use it
@@ -109,8 +120,8 @@ module ej_reg_chk #(
   else $error("ej_reg_chk: a refused write changed a register");
 
   a_pmax_valid :
-  assert property (reg_enable_o |-> reg_chmap_pmax_o == pmax_expect)
-  else $error("ej_reg_chk: running map maximum is stale while enabled");
+  assert property (reg_enable_o |=> reg_chmap_pmax_o == pmax_expect)
+  else $error("ej_reg_chk: running map maximum is stale a cycle after enable");
 
   a_pmax_settled :
   assert property (!walk_q |-> reg_chmap_pmax_o == pmax_expect)
@@ -147,13 +158,13 @@ module ej_reg_chk #(
   else $error("ej_reg_chk: enable still set after the abort completed");
 
   a_no_enable_while_walking :
-  assert property (walk_q |-> !reg_enable_o)
-  else $error("ej_reg_chk: engine enabled while the map maximum is computed");
+  assert property (walk_q && reg_enable_o |=> !walk_q)
+  else $error("ej_reg_chk: engine enabled before the last step of the map walk");
 
   c_config_refused :
   cover property (apb_done && pwrite_i && config_addr && pslverr_o);
   c_table_wait :
-  cover property (psel_i && penable_i && !pready_o && alive_q);
+  cover property (psel_i && penable_i && !pready_o && $past(rst_n));
 
 endmodule
 
@@ -167,6 +178,7 @@ bind ej_reg ej_reg_chk #(
 ) u_reg_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .rst_live_i(rst_live_i),
     .paddr_i(paddr_i),
     .psel_i(psel_i),
     .penable_i(penable_i),
@@ -191,7 +203,6 @@ bind ej_reg ej_reg_chk #(
     .reg_chmap_o(reg_chmap_o),
     .reg_chmap_pmax_o(reg_chmap_pmax_o),
     .prep_cal_rd_en_i(prep_cal_rd_en_i),
-    .alive_q(alive_q),
     .walk_q(walk_q),
     .jobq_busy_i(jobq_busy_i),
     .jobq_abort_i(jobq_abort_i),
