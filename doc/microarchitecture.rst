@@ -388,6 +388,11 @@ payloads, the descriptor fields and span-check terms, the running maximum of
 the map walk, the written flag and half select of a table read, the job
 context a unit holds, pipeline data behind a valid bit, request operands that
 reach a shared resource only through the owner multiplexers, and the kept
-minima and peaks behind their used bits. Valid bits, counters, state, ring
-indices, the register file and every port value given for reset in the
-interface document keep their asynchronous reset.
+minima and peaks behind their used bits, and the APB read data register.
+Valid bits, counters, state, ring indices, the register file and every port
+value given for reset in the interface document keep their asynchronous
+reset, except ``prdata``, which is held at zero by the live flag of
+``ej_rst_sync`` rather than by a register reset. The projection sum of
+``ej_spec`` is always loaded before it is read but keeps a reset, because the
+synthesized adder selects on its old value and an unknown power-up value would
+otherwise reach the lane operands in gate-level simulation.

@@ -243,6 +243,14 @@ and delay of the worst path at WC before the change.
      - 60 to 856
      - Kept. These are the APB response of the access phase, and they meet
        the bus delays with at least 255 ps of slack.
+   * - ``ej_reg``
+     - ``rst_live_i``
+     - ``pready_o``, ``pslverr_o``, ``prdata_o``
+     - 1 to 2
+     - not measured
+     - Split. The live flag is a copy of the last synchronizer stage, so an
+       APB access held over reset completes in the first cycle after reset
+       ends while ``pready`` and ``prdata`` stay low in reset.
    * - ``ej_res``
      - ``reg_res_cons_i``, ``reg_res_size_i``
      - ``res_ctx_ready_o``
@@ -299,7 +307,7 @@ that receives it. The affected ports have these delays in their unit runs
      - ``reg_enable_i``, ``reg_abort_i``
      - arrive at 30 % (input delay 833 ps)
    * - ``ej_reg``
-     - ``res_prod_i``, ``jobq_busy_i``, ``jobq_abort_i``
+     - ``res_prod_i``, ``jobq_busy_i``, ``jobq_abort_i``, ``rst_live_i``
      - arrive at 30 % (input delay 833 ps)
    * - ``ej_res``
      - ``reg_res_cons_i``, ``reg_res_size_i``

@@ -86,7 +86,7 @@ if { [llength $unit_outputs] > 0 } {
 set feed_arrivals {
   ej_jobq {reg_enable_i 0.3 reg_abort_i 0.3 dma_snap_req_ready_i 0.9 prep_ctx_ready_i 0.7}
   ej_prep {own_i 0.3}
-  ej_reg {res_prod_i 0.3 jobq_busy_i 0.3 jobq_abort_i 0.3}
+  ej_reg {res_prod_i 0.3 jobq_busy_i 0.3 jobq_abort_i 0.3 rst_live_i 0.3}
   ej_res {reg_res_cons_i 0.3 reg_res_size_i 0.3}
   ej_spec {res_ctx_ready_i 0.7}
   ej_cov {rot_acc0_i 0.3 rot_acc1_i 0.3}
