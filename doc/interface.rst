@@ -446,14 +446,14 @@ ID (0x000)
      - ``MAJOR``
      - RO
      - 0x01
-     - Major version of the release
+     - Major version
    * - 7:0
      - ``MINOR``
      - RO
      - 0x00
-     - Minor version of the release
+     - Minor version
 
-The value 0x454A0100 identifies release 1.0.
+The value 0x454A0100 is version 1.0 of the block.
 
 CTRL (0x004)
 ~~~~~~~~~~~~
