@@ -453,8 +453,6 @@ ID (0x000)
      - 0x00
      - Minor version
 
-The value 0x454A0100 is version 1.0 of the block.
-
 CTRL (0x004)
 ~~~~~~~~~~~~
 
