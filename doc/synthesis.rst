@@ -46,7 +46,7 @@ Running
 
 ``BUILD`` selects the output folder (``build``), ``NUM_CORES`` the threads
 given to the flow (4) and ``FLOW_HOME`` the flow (``/opt/orfs/flow``).
-Synthesis took 17 minutes in the last run, most of it in ABC on one core. A unit
+Synthesis took about 20 minutes in the last run on 2 cores, most of it in ABC on one core. A unit
 layout of 5,000 cells takes about 40 minutes on 4 cores. Only one layout should run at a time, because a layout of
 30,000 cells takes up to 9 GB. None of these targets is part of continuous
 integration.
@@ -385,7 +385,7 @@ arrays stay in flip-flops.
      - target
      - measured by
    * - standard-cell area, macros excluded
-     - 30,931 µm²
+     - 31,323 µm²
      - at most 35,000 µm²
      - ``make synth``
    * - macros
@@ -394,7 +394,7 @@ arrays stay in flip-flops.
      -
      - ``make synth``
    * - cells
-     - 243,276 standard cells and 19 macros
+     - 247,374 standard cells and 19 macros
      -
      - ``make synth``
    * - multipliers
@@ -406,7 +406,7 @@ arrays stay in flip-flops.
      - 0
      - ``make synth``
    * - worst setup slack, WC, 2,778 ps, data pins
-     - +301 ps
+     - +322 ps
      - at least 0
      - ``make synth``
    * - failing setup endpoints, WC
@@ -434,58 +434,61 @@ without the macros (``make synth``, ``synth_stat.txt``).
      - cells
      - area (µm²)
      - macros
-   * - ``ej_jac`` (``ej_jac_rows`` 44,644 cells)
-     - 61,909
-     - 8,139
+   * - ``ej_jac``
+     - 63,281
+     - 8,217
      -
    * - ``ej_rot``
-     - 64,932
-     - 7,664
+     - 65,588
+     - 7,739
      -
    * - ``ej_cov``
-     - 29,859
-     - 3,652
+     - 29,882
+     - 3,651
      - 5 x 64x64
    * - ``ej_spec``
-     - 22,958
-     - 3,191
+     - 23,111
+     - 3,192
      -
    * - ``ej_cordic``
-     - 23,933
-     - 3,133
+     - 24,324
+     - 3,166
      -
    * - ``ej_prep``
-     - 9,485
-     - 1,380
+     - 9,503
+     - 1,379
      - 3 x 64x64
    * - ``ej_reg``
-     - 7,056
-     - 873
+     - 7,320
+     - 919
      - 1 x 64x64
    * - ``ej_mdl``
-     - 6,020
-     - 786
+     - 6,565
+     - 870
      -
    * - ``ej_mstore``
-     - 7,253
-     - 717
+     - 7,600
+     - 750
      - 8 x 32x46
    * - ``ej_dma``
-     - 3,154
+     - 3,151
      - 454
      - 2 x 64x64
    * - ``ej_jobq``
-     - 3,310
-     - 403
+     - 3,329
+     - 411
      -
    * - ``ej_top`` glue, ``ej_res`` and ``ej_rst_sync``
-     - 3,396
-     - 538
+     - 3,720
+     - 571
      -
    * - total
-     - 243,276
-     - 30,931
+     - 247,374
+     - 31,321
      - 19
+
+The units add up to 2 µm² less than the total of the report (31,323 µm²),
+because the per-module areas are rounded in ``synth_stat.txt``.
 
 Worst paths
 ~~~~~~~~~~~
@@ -501,63 +504,67 @@ point. Paths from an input port start 833 ps into the cycle.
      - levels
      - start point
      - end point
-   * - 724
-     - 12
-     - ``paddr[2]``
-     - ``u_reg/reg_chmap_o[152]``
-   * - 814
-     - 38
-     - ``u_rot/g_lane[2].sum1_s3[44]``
-     - ``u_rot/g_lane[2].r1_s4[10]``
-   * - 933
-     - 39
-     - ``u_cov/cov_ctx_o[38]``
-     - ``u_cov/u_scale/scale_high_s1[39]``
-   * - 1,068
-     - 15
-     - ``u_jac/jac_state_q[0]``
-     - ``u_mstore/g_bank[2].u_ram`` (macro)
-   * - 1,205
-     - 32
-     - ``u_cordic/cor_prod_x_s15[14]``
-     - ``u_cordic/cor_prod_g_s16[39]``
-   * - 1,324
-     - 31
-     - ``u_jac/u_rows/aw_pair_q[1]``
-     - ``u_jac/u_rows/row_piv_apq_o[69]``
-   * - 1,537
-     - 11
-     - ``rvalid``
-     - ``u_dma/u_trk_ram.rd_data_o[4]``
-   * - 1,548
-     - 25
-     - ``u_mdl/mdl_index_q[1]``
-     - ``u_mdl/mdl_noise_sum_q[25]``
-   * - 1,673
-     - 20
-     - ``u_rot/g_lane[0].acc1_q[6]``
-     - ``u_spec/spec_proj_q[81]``
-   * - 1,915
-     - 15
-     - ``u_jobq/starve_count_q[0]``
-     - ``u_jobq/jobq_desc_req_addr_o[38]``
-   * - 2,097
+   * - 668
      - 13
-     - ``u_res.res_prod_o[3]``
-     - ``u_res.res_rec_data_o[341]``
-   * - 2,148
-     - 12
-     - ``u_cov/cov_state_q[1]``
-     - ``u_prep/prep_state_q[1]``
-   * - 2,294
+     - ``paddr[2]``
+     - ``u_reg/reg_chmap_o[8]``
+   * - 848
+     - 41
+     - ``u_cov/cov_ctx_o[41]``
+     - ``u_cov/u_scale/scale_low_s1[38]``
+   * - 943
+     - 35
+     - ``u_rot/g_lane[0].acc0_q[1]``
+     - ``u_rot/g_lane[0].acc0_q[32]``
+   * - 1,054
+     - 17
+     - ``u_jac/jac_state_q[3]``
+     - ``u_mstore/g_bank[7].u_ram`` (macro)
+   * - 1,255
+     - 30
+     - ``u_cordic/cor_shift_y_s1[2]``
+     - ``u_cordic/g_stage[0].x_q[29]``
+   * - 1,347
+     - 26
+     - ``u_jac/u_rows/aw_pair_q[0]``
+     - ``u_jac/u_rows/row_piv_apq_o[109]``
+   * - 1,549
      - 8
-     - ``u_jac/jac_state_q[1]``
+     - ``rvalid``
+     - ``u_dma/u_trk_ram.rd_data_o[3]``
+   * - 1,554
+     - 24
+     - ``u_mdl/mdl_index_q[1]``
+     - ``u_mdl/mdl_noise_sum_q[23]``
+   * - 1,733
+     - 19
+     - ``u_rot/g_lane[0].acc0_q[13]``
+     - ``u_spec/spec_proj_q[40]``
+   * - 1,963
+     - 17
+     - ``u_jobq/l_q[0]``
+     - ``u_jobq/code_q[1]``
+   * - 2,043
+     - 14
+     - ``u_reg/reg_res_size_o[7]``
+     - ``u_res.res_rec_addr_o[29]``
+   * - 2,129
+     - 13
+     - ``u_jac/jac_state_q[3]``
+     - ``u_prep/prep_snap_o[0]``
+   * - 2,255
+     - 9
+     - ``u_jac/jac_state_q[3]``
      - ``cor_req_valid_q`` (``ej_top``)
+   * - 2,625
+     - 1
+     - ``u_rst_sync.sync_q[0]``
+     - ``u_rst_sync.live_o``
 
 The CORDIC request is registered in ``ej_top`` after its owner multiplexer, so
 the path from the Jacobi sequencer into the CORDIC input fold, 1,734 ps over
 34 levels before that register was added, now ends at the register with
-2,294 ps of slack.
+2,255 ps of slack.
 
 Layout
 ------
