@@ -487,8 +487,8 @@ without the macros (``make synth``, ``synth_stat.txt``).
      - 31,321
      - 19
 
-The units add up to 2 µm² less than the total of the report (31,323 µm²),
-because the per-module areas are rounded in ``synth_stat.txt``.
+The units add up to 2 µm² less than the total that ``make synth`` prints
+(31,323 µm²). The difference was not traced.
 
 Worst paths
 ~~~~~~~~~~~
