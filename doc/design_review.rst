@@ -192,6 +192,10 @@ Departures from the plan
 
    * - Plan
      - Specification and reason
+   * - V held as 20 bits in the matrix store
+     - V is 21-bit Q1.20 (row 4), because a 20-bit V misses the orthogonality
+       target of max|V^T V - I| at most 2^-14 in about one job in 400. The
+       store keeps A and V in one 46-bit word, so the extra bit costs no macro.
    * - A two-entry job context FIFO
      - ej_jobq holds one context, because it fetches exactly one job ahead and
        a second entry could never fill.

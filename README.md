@@ -117,16 +117,16 @@ RTL with the macro models unless it says model.
 | abort latency at zero wait with ring space, landings in every phase | worst 135 cycles (a Jacobi step) | at most 512 | `make test-top-abort` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
 | line and branch coverage | 99.9 % of lines and 99.5 % of branches, 137 of 137 plan cover points | at least 90 %, every plan point | `make coverage` |
-| formal proofs (CORDIC tags, bank mapping, the store schedule at M = 4 and 6, Jacobi ordering at M = 4, 5, 6 and 16, job path) | all proved, unbounded or by k-induction at the stated depth; the store schedule at M = 5 proved in 3,156 s, close to the check limit (known issues) | proved | `make formal` |
+| formal proofs (CORDIC tags, bank mapping, the store schedule at M = 4, 5 and 6, Jacobi ordering at M = 4, 5, 6 and 16, job path) | all proved, unbounded or by k-induction at the stated depth; the store schedule proofs take 7 s each | proved | `make formal` |
 | mutants, 30 live (`doc/mutants.rst`) | 26 killed, 2 proved equivalent (m08, m33), 2 waived (m13, m14) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m33` |
-| standard-cell area, ASAP7, after synthesis, macros excluded | 30,931 um^2 | at most 35,000 um^2 | `make synth` |
+| standard-cell area, ASAP7, after synthesis, macros excluded | 31,323 um^2 | at most 35,000 um^2 | `make synth` |
 | register-file macros | 19 (8 of 32x46, 11 of 64x64), 3,179 um^2 | | `make synth` |
-| cells | 243,276 standard cells and 19 macros | | `make synth` |
+| cells | 247,374 standard cells and 19 macros | | `make synth` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
-| worst setup slack at 2,778 ps, WC corner, before placement | +301 ps, no failing endpoint | at least 0 | `make synth` |
+| worst setup slack at 2,778 ps, WC corner, before placement | +322 ps, no failing endpoint | at least 0 | `make synth` |
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level M = 4 job from unknown state, RTL with macro models in Icarus | record equal to the model | | `make gls-rtl` |
-| gate-level M = 4 job from unknown state, synthesized netlist | every control output known after reset, no record (see known issues) | record equal to the model | `make gls` |
+| gate-level M = 4 job from unknown state, synthesized netlist | every control output known from 4 cycles after reset, record equal to the model, written in cycle 782 as on the RTL | record equal to the model | `make gls` |
 | `make ci` wall-clock time, 8 cores, clean clone | 3,162 s (53 minutes), set by the store schedule proof at M = 5; every other check done after about 20 minutes | about 30 minutes (aim) | `.ci/run` |
 
 No unit has been laid out successfully yet, so the release is not made. The
