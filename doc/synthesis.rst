@@ -623,47 +623,29 @@ full-size jobs at M = 8 and counts the 16 jobs above M = 8 without running
 them.
 
 The cell counts are from ``synth_stat.txt`` of the flow's synthesis step, run
-on its own with ``EJ_UNIT`` set to the unit. Neither unit has been laid out at
-its reduced size yet, and ``make pnr`` still skips both and counts them as
-failures.
+on its own with ``EJ_UNIT`` set to the unit.
 
-.. list-table::
-   :header-rows: 1
+The table gives the line that ``syn/pnr_report.py`` printed for each unit
+after ``make pnr UNIT=<unit>``. The cells include the buffers, tap and filler
+cells of the layout. Every unit was laid out from the RTL and the
+constraints of this tree.
 
-   * - unit
-     - size
-     - commit
-     - cells
-     - area (µm²)
-     - util.
-     - setup WC / BC (ps)
-     - hold WC / BC (ps)
-     - DRC
-     - routed
-   * - ``ej_jobq``
-     - full
-     - ``0dcc370``
-     - 5,262
-     - 522
-     - 70 %
-     - -705 / -624
-     - -2.8 / +3.3
-     - 0
-     - yes
+RST_TABLE
 
-The figures of ``ej_jobq`` were measured by ``make pnr UNIT=ej_jobq`` before
-the unit ports were moved to ``unit_clock`` and before the hold margin was set.
-Its setup miss is the path from ``reg_enable_i`` to ``jobq_desc_req_valid_o``,
-which passes through the unit without a flop (see Constraints). Its hold miss
-is the removal check of ``rst_n``, which the hold margin of 20 ps is meant to
-cover.
-
-A first layout of ``ej_spec`` stopped in clock tree synthesis when the hold
-repair reached its buffer limit (5,943 buffers, worst hold -160 ps at
-``spec_cos_q``), because its input ports were then timed against the ideal
-clock. The virtual clock ``unit_clock`` was introduced for this reason. A first
-layout of ``ej_mdl`` stopped in pin placement, because its 2,401 ports need a
-die perimeter of 231 µm and the die at 55 % has 170 µm.
+``ej_cov`` needs about 2,800 hold buffers at BC on the write data of its five
+group buffer macros. At 55 % utilization the detailed placement found no room
+for some of them beside the macros, so it is placed at 40 %. There its
+placement and clock tree synthesis pass with no setup violation, but the
+detailed routing, which needed 11.6 GB, was stopped by the machine's memory
+limit after 79 minutes with 4,146 violations left after its second iteration,
+while other layouts and builds shared the machine. ``ej_spec`` and
+``ej_cordic`` have not been laid out with the current constraints. An
+earlier layout of ``ej_spec``, with its ports timed against the ideal clock,
+stopped in clock tree synthesis when the hold repair reached its buffer limit
+(5,943 buffers, worst hold -160 ps at ``spec_cos_q``). An earlier layout of
+``ej_cordic`` was stopped during routing. A layout of
+``ej_rot`` at 55 % took 100 minutes, most of it in detailed routing, so the
+other units built around wide arithmetic are placed at 40 %.
 
 Gate-level check
 ----------------

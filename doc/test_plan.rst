@@ -29,6 +29,9 @@ Testbenches
      - ej_rot
      - Every lane operation, rounding ties, saturation, and the saturation
        count with its limit and its clear
+   * - ``test-rot-layout``
+     - ej_rot with ``LANES`` = 2
+     - The same tests at the reduced size of its layout
    * - ``test-front``
      - ej_prep, ej_cov, ej_rot, ej_mstore
      - Channel map, calibration, normalization, smoothing, unitary transform,
@@ -37,6 +40,9 @@ Testbenches
      - ej_jac and its submodules, ej_rot, ej_cordic, ej_mstore
      - Every M with random matrices, symmetry of A after every step, skipped
        and equal pivots, equal eigenvalues, zero matrix, sweep cap, abort
+   * - ``test-jac-layout``
+     - ej_jac with ``M_MAX`` = 8, ej_rot, ej_cordic, ej_mstore
+     - The jobs of ``test-jac`` up to M = 8 at the reduced size of its layout
    * - ``test-jac-accuracy``
      - ej_jac and its submodules, ej_rot, ej_cordic, ej_mstore
      - Eigenvalues and V of the accuracy jobs, read back through the store's

@@ -127,50 +127,65 @@ RTL with the macro models unless it says model.
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level M = 4 job from unknown state, RTL with macro models in Icarus | record equal to the model | | `make gls-rtl` |
 | gate-level M = 4 job from unknown state, synthesized netlist | every control output known from 4 cycles after reset, record equal to the model, written in cycle 782 as on the RTL | record equal to the model | `make gls` |
-| `make ci` wall-clock time, 8 cores, clean clone | 3,162 s (53 minutes), set by the store schedule proof at M = 5; every other check done after about 20 minutes | about 30 minutes (aim) | `.ci/run` |
+| `make ci` wall-clock time, 8 cores, clean clone | 2,318 s (39 minutes), ending "133 passed, 0 failed", with two unit layouts and `make synth` running on the same machine | about 30 minutes (aim) | `.ci/run` |
 
-No unit has been laid out successfully yet, so the release is not made. The
-wires between units are not timed after placement in any case, because the
-units are laid out one at a time (`doc/synthesis.rst`).
+### Layout
+
+`make pnr` lays out the units one at a time from `syn/config.mk` and
+`syn/constraint.sdc` (`doc/synthesis.rst`), each with its submodules and
+macros. `ej_rot` and `ej_jac` are above the 40,000 cells that one layout can
+hold on the project's machines, so they are laid out at reduced size through
+their module parameters. The wires between units and the glue of `ej_top` are
+not timed after placement; those paths are timed only in `make synth`. Each
+line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
+(slack in ps at 2,778 ps).
+
+LAYOUT_TABLE
+
+No release has been made, because `ej_cov`, `ej_spec` and `ej_cordic` have
+not been laid out (known issues).
 
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`, so
 that they run in CI without failing it.
 
-- `test-top-sweep_cap` and `test-top-speed_cap` fail: no seeded input reaches
-  the 10-sweep cap, because off(A) reaches zero within 8 sweeps for every
-  matrix tried. The cap, its flag and its timing are tested with the
-  convergence test forced false (`test-top-sweep_cap_forced`,
-  `test-top-speed_cap_forced`, and the cluster test).
-- Layout is not done. `make pnr` has laid out only `ej_jobq`, which routes
-  with no DRC violation but misses setup by 705 ps at WC on the path from
-  `reg_enable_i` to `jobq_desc_req_valid_o`, which crosses the unit without a
-  flop and so gets no share of the period in a unit run, and hold by 2.8 ps
-  on the removal check of `rst_n`. `ej_jac` (61,909 cells) and `ej_rot`
-  (64,932 cells) are above the 40,000 cells at which one layout fits the
-  machine and have no parameter that sets their size, so they cannot be laid
-  out at a reduced size from the same RTL. The first layouts of `ej_spec` and
-  `ej_mdl` stopped in clock tree synthesis and pin placement, and were not run
-  again after the constraints were changed for it.
-- The gate-level check fails on the netlist: every control output is known
-  after reset, but `awvalid`, `wvalid` and `bready` become unknown from cycle
-  724 of the M = 4 job and no record is written. The same testbench passes on
-  the RTL with the macro models (`make gls-rtl`), and every Verilator run
-  starts from random register values, so the unknowns are believed to come
-  from registers without reset reaching control logic through gates that
-  propagate X more pessimistically than the RTL. This was not diagnosed.
-- `formal-mstore-sched5`, the store schedule proof at M = 5, passed in
-  3,156 s in the last CI run, close to the 3600 s limit of a check at which
-  it would count as undecided, so it is listed in `dv/known_failures.txt`.
-  It had passed in 10 minutes on the RTL before `ej_jac` held its angle unit
-  clear while idle. M = 4 and 6, the sizes the requirements name, take under
-  10 minutes, and the same rule is asserted in every simulation at every M.
-- `make ci` takes 53 minutes on 8 cores, against the half hour it aims at,
-  because of the store schedule proof at M = 5 (figure above). With `nproc`
-  limited to 2 it was not measured on the final tree. An earlier run, with
-  failing tests, on a loaded machine and before the proofs ran beside the
-  builds, took 83 minutes.
+- `test-top-sweep_cap` and `test-top-speed_cap` fail: no input is known that
+  stops at the 10-sweep cap unless the convergence test is forced false. A
+  search on the model (400,000 random jobs over every M, hill-climbing on
+  M = 16 snapshots and 232,000 variants of the slowest ones) found jobs that
+  converge in the tenth sweep but none at the cap. The cap, its flag and its
+  timing are tested with the convergence test forced false
+  (`test-top-sweep_cap_forced`, `test-top-speed_cap_forced`, and the cluster
+  test).
+- Layout is not complete (table above). `ej_cov` passes placement and clock
+  tree synthesis at 40 % utilization, with about 2,800 hold buffers on the
+  write data of its group buffer macros, but its detailed routing was stopped
+  by the machine's memory limit (11.6 GB peak, 4,146 violations after the
+  second of its routing iterations) while other jobs ran beside it. At 55 %
+  the detailed placement found no room for those hold buffers. `ej_spec` and
+  `ej_cordic` were not laid out with the current constraints, for lack of
+  machine time. Their earlier layouts stopped in clock tree synthesis (hold
+  repair against the ideal clock, `ej_spec`) and were stopped during routing
+  (`ej_cordic`). Each needs about an hour with the machine to itself.
+- `ej_rot` is laid out with 2 of its 4 lanes and `ej_jac` with M up to 8
+  (`doc/synthesis.rst`), not at full size. The reduced `ej_jac` has shallower
+  multiplexers than the full one, so its slack is optimistic for the full
+  unit. The reduced sizes are simulated by `test-rot-layout` and
+  `test-jac-layout`. At M_MAX = 8 Verilator reports eight width warnings where
+  a 4-bit index selects from an 8-entry table; `make lint` runs the full size
+  only.
+- The wires between units and the glue of `ej_top` are not timed after
+  placement, because the units are laid out one at a time.
+- A job accepted while `RES_SIZE` is 0 can never write its record, because a
+  ring of size 0 is always full, `RES_SIZE` cannot be written while busy and
+  an abort waits for ring space. Only a reset leaves this state. The
+  interface specification defines this behavior and
+  `test-top-res_size_zero` checks it; it arises only from programming the
+  result ring after enabling the engine.
+- A read of the calibration window that is held over a reset completes one
+  cycle later than other held accesses, because its table read cannot start
+  in reset. No test covers this case.
 - Automatic model order over-estimates or under-estimates K for some single
   smoothed snapshots (figure above), because MDL counts the overlapping
   subarrays as independent observations. With L = M + 1 the criterion picks
@@ -182,9 +197,17 @@ that they run in CI without failing it.
   where no doorbell of either ring was written within 16 cycles before the
   read (139 of 187 choices on seed 1), because the ports do not show when the
   engine saw a doorbell. The other choices are checked against both readings.
+  From reading the test, it also counts a descriptor read whose ARVALID rises
+  one cycle after an ENABLE-clearing write as late, although the engine may
+  raise it then when the DMA takes the request in the same cycle; no run has
+  shown this.
 - Mutants m13 and m14 are waived and m08 and m33 are proved equivalent
   (`doc/mutants.rst`). The proof of m33 starts both copies with their
   registers without reset at zero, not at any equal value.
 - `make synth` maps a flip-flop without reset to `DFFHQx4` rather than the
   smaller `DFFHQNx1` with an inverter, so removing a reset saved about 4 % of
   a flop instead of the 30 % the storage plan assumed.
+- `make ci` took 39 minutes on 8 cores against the half hour it aims at. That
+  run shared the machine with two unit layouts and `make synth`, and its build
+  stage took 1,502 s. It has not been timed on an idle machine, nor with
+  `nproc` limited to 2.
