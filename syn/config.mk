@@ -40,9 +40,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 55
 
-# These units have more ports than the die at 55 % has pin positions
-# (ej_mdl: 2,401 pins against 1,712), so their core is made larger.
-ifneq ($(filter ej_mdl ej_res,$(EJ_UNIT)),)
+# These units have more ports than the die at 55 % has pin positions (ej_mdl:
+# 2,401 pins against 1,712, ej_prep: 3,318 against 2,664), so their core is
+# made larger.
+ifneq ($(filter ej_mdl ej_res ej_prep,$(EJ_UNIT)),)
 export CORE_UTILIZATION = 20
 endif
 
