@@ -630,7 +630,139 @@ after ``make pnr UNIT=<unit>``. The cells include the buffers, tap and filler
 cells of the layout. Every unit was laid out from the RTL and the
 constraints of this tree.
 
-RST_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - size
+     - cells
+     - area (µm²)
+     - util.
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - DRC
+     - routed
+     - result
+   * - ``ej_jac``
+     - M up to 8
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - detailed routing not finished (17,656 violations after its first iteration)
+   * - ``ej_rot``
+     - 2 lanes
+     - 32,835
+     - 3,945
+     - 55 %
+     - +63 / +182
+     - +25 / +22
+     - 0
+     - yes
+     - pass
+   * - ``ej_cov``
+     - full
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - placed and clock tree built at 40 %; detailed routing stopped by the memory limit at 4,146 violations
+   * - ``ej_spec``
+     - full
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run with the current constraints
+   * - ``ej_cordic``
+     - full
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run with the current constraints
+   * - ``ej_mstore``
+     - full
+     - 8,032
+     - 771
+     - 56 %
+     - +124 / +606
+     - +47 / +22
+     - 0
+     - yes
+     - pass
+   * - ``ej_reg``
+     - full
+     - 8,731
+     - 984
+     - 60 %
+     - +86 / +193
+     - +33 / +20
+     - 0
+     - yes
+     - pass
+   * - ``ej_prep``
+     - full
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - global routing ended with congestion at 20 %; at 55 % its 3,318 pins did not fit the die
+   * - ``ej_dma``
+     - full
+     - 5,057
+     - 584
+     - 63 %
+     - +151 / +220
+     - +38 / +16
+     - 0
+     - yes
+     - pass
+   * - ``ej_mdl``
+     - full
+     - 8,201
+     - 976
+     - 23 %
+     - +80 / +191
+     - +35 / +24
+     - 0
+     - yes
+     - pass
+   * - ``ej_jobq``
+     - full
+     - 4,132
+     - 443
+     - 63 %
+     - +55 / +176
+     - +29 / +22
+     - 0
+     - yes
+     - pass
+   * - ``ej_res``
+     - full
+     - 2,799
+     - 343
+     - 24 %
+     - +87 / +195
+     - +22 / +19
+     - 0
+     - yes
+     - pass
 
 ``ej_cov`` needs about 2,800 hold buffers at BC on the write data of its five
 group buffer macros. At 55 % utilization the detailed placement found no room
@@ -643,7 +775,11 @@ while other layouts and builds shared the machine. ``ej_spec`` and
 earlier layout of ``ej_spec``, with its ports timed against the ideal clock,
 stopped in clock tree synthesis when the hold repair reached its buffer limit
 (5,943 buffers, worst hold -160 ps at ``spec_cos_q``). An earlier layout of
-``ej_cordic`` was stopped during routing. A layout of
+``ej_cordic`` was stopped during routing. ``ej_prep`` has 3,318 ports,
+which need a die perimeter of 319 µm where the die at 55 % has 262 µm, and at
+20 % its global routing ended with congestion. The detailed routing of
+``ej_jac`` at ``M_MAX`` = 8 had 17,656 violations after its first iteration
+and had not finished when these figures were written. A layout of
 ``ej_rot`` at 55 % took 100 minutes, most of it in detailed routing, so the
 other units built around wide arithmetic are placed at 40 %.
 

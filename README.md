@@ -140,10 +140,25 @@ not timed after placement; those paths are timed only in `make synth`. Each
 line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 (slack in ps at 2,778 ps).
 
-LAYOUT_TABLE
+| unit | size | cells | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | routed | result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `ej_jac` | M up to 8 | | | | | | | | detailed routing not finished (17,656 violations after its first iteration) |
+| `ej_rot` | 2 lanes | 32,835 | 3,945 | 55 % | +63 / +182 | +25 / +22 | 0 | yes | pass |
+| `ej_cov` | full | | | | | | | | placed and clock tree built at 40 %; detailed routing stopped by the memory limit at 4,146 violations |
+| `ej_spec` | full | | | | | | | | not run with the current constraints |
+| `ej_cordic` | full | | | | | | | | not run with the current constraints |
+| `ej_mstore` | full | 8,032 | 771 | 56 % | +124 / +606 | +47 / +22 | 0 | yes | pass |
+| `ej_reg` | full | 8,731 | 984 | 60 % | +86 / +193 | +33 / +20 | 0 | yes | pass |
+| `ej_prep` | full | | | | | | | | global routing ended with congestion at 20 %; at 55 % its 3,318 pins did not fit the die |
+| `ej_dma` | full | 5,057 | 584 | 63 % | +151 / +220 | +38 / +16 | 0 | yes | pass |
+| `ej_mdl` | full | 8,201 | 976 | 23 % | +80 / +191 | +35 / +24 | 0 | yes | pass |
+| `ej_jobq` | full | 4,132 | 443 | 63 % | +55 / +176 | +29 / +22 | 0 | yes | pass |
+| `ej_res` | full | 2,799 | 343 | 24 % | +87 / +195 | +22 / +19 | 0 | yes | pass |
 
-No release has been made, because `ej_cov`, `ej_spec` and `ej_cordic` have
-not been laid out (known issues).
+Seven units pass: `ej_rot` at reduced size and `ej_mstore`, `ej_reg`,
+`ej_dma`, `ej_mdl`, `ej_jobq` and `ej_res` at full size. No release has been
+made, because `ej_jac`, `ej_cov`, `ej_spec`, `ej_cordic` and `ej_prep` have
+not completed a layout (known issues).
 
 ## Known issues
 
@@ -163,7 +178,11 @@ that they run in CI without failing it.
   write data of its group buffer macros, but its detailed routing was stopped
   by the machine's memory limit (11.6 GB peak, 4,146 violations after the
   second of its routing iterations) while other jobs ran beside it. At 55 %
-  the detailed placement found no room for those hold buffers. `ej_spec` and
+  the detailed placement found no room for those hold buffers. `ej_prep` has
+  3,318 ports, which did not fit the die at 55 %, and at 20 % its global
+  routing ended with congestion. The detailed routing of `ej_jac` at M up to
+  8 had 17,656 violations after its first iteration and had not finished when
+  this tree was committed. `ej_spec` and
   `ej_cordic` were not laid out with the current constraints, for lack of
   machine time. Their earlier layouts stopped in clock tree synthesis (hold
   repair against the ideal clock, `ej_spec`) and were stopped during routing
