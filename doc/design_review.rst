@@ -200,7 +200,7 @@ Departures from the plan
      - ej_jobq holds one context, because it fetches exactly one job ahead and
        a second entry could never fill.
    * - A rotation is skipped when a_pq = 0
-     - A pair is skipped when |a_pq| is below 4 LSB and its pivot is written as
+     - A pair is skipped when the magnitude of a_pq is below 4 LSB and its pivot is written as
        zero. A rank-1 matrix at the largest threshold otherwise ran to the sweep
        cap with max|V^T V - I| = 2^-12.95, above the 2^-14 target.
    * - MDL over all M eigenvalues
