@@ -60,9 +60,28 @@ endif
 ifneq ($(filter ej_jac ej_spec ej_cordic,$(EJ_UNIT)),)
 export CORE_UTILIZATION = 40
 endif
+
+# At a placement density of 0.60 the detailed routing of ej_jac and ej_cov at
+# 40 % still had about 3,500 and 4,100 violations after the first two
+# iterations, most of them end-of-line keep-outs on M2 between the pins of
+# neighbouring cells. The wide arithmetic units are spread to 0.50 and keep a
+# site free on each side of a cell in the detailed placement.
+ifneq ($(filter ej_jac ej_cov ej_spec ej_cordic,$(EJ_UNIT)),)
+export PLACE_DENSITY = 0.50
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif
+
+# The global routing of ej_prep at 20 % ended with an overflow of 6 on M3, M5
+# and M7, and the router proposed a capacity reduction of 22 % instead of the
+# platform's 25 %. syn/fastroute.tcl is the platform's setup with the value
+# from ROUTING_LAYER_ADJUSTMENT.
+ifeq ($(EJ_UNIT),ej_prep)
+export ROUTING_LAYER_ADJUSTMENT = 0.20
+export FASTROUTE_TCL = $(EJ_ROOT)/syn/fastroute.tcl
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.60
+export PLACE_DENSITY ?= 0.60
 
 # Hold is repaired to 20 ps rather than 0, because the repair works on the
 # estimated wires and left 3 ps of removal violation on the reset after routing.
