@@ -1013,6 +1013,12 @@ as the lane section defines. The convergence decision is still that of the
 exact sum, because a saturated accumulator already exceeds the largest
 possible threshold.
 
+The requests take the rows in ascending order and, within a row, half 0
+before half 1. The order matters only for the saturation count of a matrix
+far from positive semidefinite. A from ``ej_cov`` has a loaded trace below 1/2
+and is positive semidefinite up to its rounding, so its off(A) stays below
+2^38 and no accumulator clamps.
+
 The threshold uses the TRACE field T of the context and the register value e
 (``reg_thresh_i``, 0 to 31):
 

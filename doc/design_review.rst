@@ -1,12 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second time by reading alone. Each row is a
-failing case that a reviewer worked through, the fix taken into the plan or the
-specification, and the test or run that covers it. Rows 14 and 15 come from
-the second reading, and rows 16 to 19 from a review of the move of the arrays
-into register-file macros.
+Each row below is a failing case found in the plan before design work, with
+the fix taken into the plan or the specification and the test or run that
+covers it. Rows 1 to 13 were found by working cases through the requirements
+and the plan, rows 14 and 15 in a second reading, and rows 16 to 19 when the
+arrays moved into register-file macros.
 
 .. list-table::
    :header-rows: 1
@@ -49,7 +48,7 @@ into register-file macros.
        by up to 84 LSB of A.
      - serious
      - V is 21-bit Q1.20 and 1 - cos is 18-bit unsigned with LSB 2^-19.
-     - ``make test-top-accuracy`` (200 seeded jobs against numpy.linalg.eigh on the bit-exact model) and ``make test-jac`` (max|V^T V - I| at most 2^-14 on every job)
+     - ``make test-top-accuracy`` (200 seeded jobs against scipy.linalg.eigh on the bit-exact model) and ``make test-jac`` (max|V^T V - I| at most 2^-14 on every job)
    * - 5
      - D0 clamped at zero with D- = 0.20 and D+ = 0.21 gives a parabola vertex
        of -3e-5, so the reciprocal receives a negative operand.
@@ -215,6 +214,7 @@ Departures from the plan
        M = 16, L = 32) because column pairs are aligned, which keeps the
        operand multiplexers at 8 to 1. The job budget still holds.
    * - The sweep cap reached by hard matrices
-     - With exact zeros in the diagonal blocks off(A) reaches zero within 8
-       sweeps for every matrix tried, so the cap is tested by forcing the
-       convergence test false.
+     - With exact zeros in the diagonal blocks every matrix tried converged
+       before the cap (random matrices within 8 sweeps, the slowest found by
+       search in the tenth), so the cap is tested by forcing the convergence
+       test false.

@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Eigensolver accuracy of the bit-exact model against numpy.linalg.eigh.
+"""Eigensolver accuracy of the bit-exact model against scipy.linalg.eigh.
 
-Runs seeded jobs of every size, a fifth of them built to stop at the sweep
-cap, and reports the worst and median eigenvalue error relative to
-lambda_max, the worst and median max|V^T V - I| and the worst trace drift
-against the requirements' targets. The Jacobi cluster testbench runs the same
+Runs seeded jobs of every size, a fifth of them with M = L and no loading,
+the slowest family to converge (none has reached the sweep cap), and reports
+the worst and median eigenvalue error relative to lambda_max and the worst
+and median max|V^T V - I| against the requirements' targets, and the worst
+trace drift. The Jacobi cluster testbench runs the same
 matrices on the RTL (make test-jac-accuracy).
 
     python3 dv/scen/accuracy.py --lib build/model/libejmodel.so --jobs 200
@@ -27,7 +28,7 @@ def seeded_jobs(model, jobs, seed):
     """Yields the threshold register and the model's eigensolver run of each job."""
     rng = np.random.default_rng(seed)
     for n in range(jobs):
-        # every fifth job is M = L without loading, which mostly ends at the cap
+        # every fifth job is M = L without loading, the slowest to converge
         at_cap = n % 5 == 4
         m = int(rng.integers(12, 17)) if at_cap else int(rng.integers(4, 17))
         l = m if at_cap else int(rng.integers(m, 33))

@@ -3,7 +3,7 @@
 
 The model library is loaded through ctypes. eigh_of_model() returns the
 quantized matrix A that the model hands to its eigensolver, the model's
-eigenvalues and V, and numpy's float64 eigendecomposition of the same A.
+eigenvalues and V, and SciPy's float64 eigendecomposition of the same A.
 music() is a float64 unitary MUSIC with forward-backward spatial smoothing on
 the descriptor's grid, with the same minimum rule and parabolic refinement as
 the hardware.
@@ -17,6 +17,7 @@ import ctypes
 import os
 
 import numpy as np
+from scipy import linalg
 
 import gen_scenarios as scen
 
@@ -82,7 +83,7 @@ def eigh_of_model(model, cfg, job):
     a_in = t["a_in"].reshape(STRIDE, STRIDE)[:m, :m].astype(float)
     a_out = t["a_out"].reshape(STRIDE, STRIDE)[:m, :m].astype(float)
     v_out = t["v_out"].reshape(STRIDE, STRIDE)[:m, :m].astype(float) / V_ONE
-    w_float = np.linalg.eigh(a_in)[0][::-1]
+    w_float = linalg.eigh(a_in, eigvals_only=True)[::-1]
     w_model = np.sort(np.diag(a_out))[::-1]
     return {"rec": record(rec), "a_in": a_in, "a_out": a_out, "v": v_out,
             "w_float": w_float, "w_model": w_model, "sweeps": t["sweeps"]}
@@ -101,7 +102,7 @@ def spectrum_float(x, l, m, k, sines):
         r += np.outer(sub, sub.conj())
     exchange = np.eye(m)[::-1]
     r = (r + exchange @ r.conj() @ exchange) / 2
-    w, e = np.linalg.eigh(r)
+    w, e = linalg.eigh(r)
     signal = e[:, np.argsort(w)[::-1][:k]]
     phase = np.pi * np.outer(np.arange(m) - (m - 1) / 2, sines)
     steer = np.exp(1j * phase)

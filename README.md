@@ -82,8 +82,9 @@ register header for software is `sw/ej_regs.h`.
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Python 3 with NumPy and SciPy, and the OpenROAD flow with the ASAP7 platform.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
+and eqy, Verible, Icarus Verilog for the gate-level check, Python 3 with NumPy
+and SciPy, and the OpenROAD flow with the ASAP7 platform.
 
 | command | what it does |
 | --- | --- |
@@ -223,6 +224,11 @@ that they run in CI without failing it.
 - Mutants m13 and m14 are waived and m08 and m33 are proved equivalent
   (`doc/mutants.rst`). The proof of m33 starts both copies with their
   registers without reset at zero, not at any equal value.
+- V is held with 21 bits (Q1.20), one more than the 20 bits of the
+  requirements, because 20 bits missed the orthogonality target
+  (max|V^T V - I| at most 2^-14) in about one job in 400
+  (`doc/design_review.rst`). A and V share one 46-bit store word, so the bit
+  costs no macro.
 - `make synth` maps a flip-flop without reset to `DFFHQx4` rather than the
   smaller `DFFHQNx1` with an inverter, so removing a reset saved about 4 % of
   a flop instead of the 30 % the storage plan assumed.
