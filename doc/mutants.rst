@@ -178,7 +178,7 @@ table and was run on the RTL of its draw.
      - ``cov_req_first_q <= 1'b0;``
      - ``cov_req_first_q <= 1'b1;``
      - ``test-front``
-     - Waived, see below
+     - Proved equivalent by a miter (``mutant-eqy-m14``)
    * - m15
      - cov
      - control
@@ -378,10 +378,15 @@ The others cannot be seen at the unit's ports, or only as timing:
 * m13 is waived because it only lets a job aborted during its first
   subarray groups leave ``ej_cov`` up to two cycles earlier, while the
   diagonal sums are still in the trace adder whose result an aborted job
-  never uses, and the specification leaves that latency free.
-* m14 is waived because ``cov_rot_op_o`` is forced to zero whenever
-  ``cov_req_valid_q`` is low, and the register is rewritten on the first
-  clock after reset, before the valid can rise.
+  never uses. The interface specification bounds the completion of an abort
+  only from above and places ``ABORT_DONE`` after the last record write,
+  which holds for both copies. A job starts in ``ej_cov`` only once the
+  abort has completed, so the stale sums, which drain within five cycles,
+  never reach it.
+* m14 sets ``cov_req_first_q`` during reset. The flag reaches only
+  ``cov_rot_op_o``, which is forced to zero whenever ``cov_req_valid_q`` is
+  low, and it is rewritten on the first clock after reset, before the valid
+  can rise. ``make mutant-eqy-m14`` proves it equivalent (see below).
 * m16, m24 and m31 changed the reset value of a data-path register that is
   written before any output reads it. Those registers lost their reset, so
   the three rows left the table with their lines and m32, m33 and m34 were
@@ -409,6 +414,23 @@ m32 and m33 replace m16 and m24 and survived their tests in their first run:
   registers that have no reset and the RAM cleared, because otherwise their
   differing power-up contents would show at the outputs regardless of the
   fault. ``ej_ram_1r1w`` is read as its flip-flop array.
+
+``make mutant-eqy-m14`` proves the mutated ``ej_cov`` equivalent to the
+unchanged one by k-induction at depth 1 (``smtbmc`` with Bitwuzla),
+unbounded. The miter (``dv/formal/ej_cov_miter.sv``) holds both copies with
+their own ``ej_cov_scale`` and group buffer and drives them from the same
+free inputs. Reset is asserted in the first cycle and free afterwards, and
+every output is asserted equal in every cycle. Every register and buffer
+word is also asserted equal in both copies, except that ``cov_req_first_q``
+may differ while ``cov_req_valid_q`` is low, which makes the proof a single
+induction step. The registers without reset and the buffer words power up
+with any contents, assumed equal in both copies, because their differing
+contents would otherwise show at the outputs regardless of the fault. The
+proof takes about 30 s and 400 MB. Yices left the induction step undecided
+after five minutes, so the proof uses Bitwuzla. As a check that the miter
+can fail, a copy in which the flag takes ``cov_valid_q2 & cov_last_q2``
+instead was run once in bounded mode to depth 16, and ``cov_rot_op_o``
+differed at step 12.
 
 Note that the old text of m31 also occurs on the default assignment of the
 same register a few lines below. ``run.sh`` changes the occurrence nearest
