@@ -119,7 +119,7 @@ RTL with the macro models unless it says model.
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
 | line and branch coverage | 99.9 % of lines and 99.5 % of branches, 137 of 137 plan cover points | at least 90 %, every plan point | `make coverage` |
 | formal proofs (CORDIC tags, bank mapping, the store schedule at M = 4, 5 and 6, Jacobi ordering at M = 4, 5, 6 and 16, job path) | all proved, unbounded or by k-induction at the stated depth; the store schedule proofs take 7 s each | proved | `make formal` |
-| mutants, 30 live (`doc/mutants.rst`) | 26 killed, 2 proved equivalent (m08, m33), 2 waived (m13, m14) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m33` |
+| mutants, 30 live (`doc/mutants.rst`) | 26 killed, 3 proved equivalent (m08, m14, m33), 1 waived (m13) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14`, `make mutant-eqy-m33` |
 | standard-cell area, ASAP7, after synthesis, macros excluded | 31,323 um^2 | at most 35,000 um^2 | `make synth` |
 | register-file macros | 19 (8 of 32x46, 11 of 64x64), 3,179 um^2 | | `make synth` |
 | cells | 247,374 standard cells and 19 macros | | `make synth` |
@@ -221,7 +221,7 @@ that they run in CI without failing it.
   one cycle after an ENABLE-clearing write as late, although the engine may
   raise it then when the DMA takes the request in the same cycle; no run has
   shown this.
-- Mutants m13 and m14 are waived and m08 and m33 are proved equivalent
+- Mutant m13 is waived and m08, m14 and m33 are proved equivalent
   (`doc/mutants.rst`). The proof of m33 starts both copies with their
   registers without reset at zero, not at any equal value.
 - V is held with 21 bits (Q1.20), one more than the 20 bits of the
