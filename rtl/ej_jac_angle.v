@@ -33,6 +33,7 @@ module ej_jac_angle (
 
   localparam PAIRS = M_MAX / 2;
   localparam PAIR_W = 3;
+  localparam IDX_W = $clog2(M_MAX);
   localparam TAG_ROTATE = EJ_COR_TAG_W - 1;
   localparam DIFF_W = EJ_A_W + 1;
 
@@ -121,8 +122,8 @@ module ej_jac_angle (
   always @(*) begin
     for (l = 0; l < PAIRS; l = l + 1) begin
       ang_real[l] = ang_valid_i[l] && !(l == 0 && ang_phantom_i);
-      ang_ready[l] = ang_real[l] && ang_row_done_i[ang_p_i[l*EJ_IDX_W+:EJ_IDX_W]] &&
-          ang_row_done_i[ang_q_i[l*EJ_IDX_W+:EJ_IDX_W]];
+      ang_ready[l] = ang_real[l] && ang_row_done_i[ang_p_i[l*EJ_IDX_W+:IDX_W]] &&
+          ang_row_done_i[ang_q_i[l*EJ_IDX_W+:IDX_W]];
       ang_small[l] = ang_apq_i[l*EJ_A_W+SKIP_BITS+:EJ_A_W-SKIP_BITS] == {(EJ_A_W - SKIP_BITS) {1'b0}} ||
           (ang_apq_i[l*EJ_A_W+SKIP_BITS+:EJ_A_W-SKIP_BITS] == {(EJ_A_W - SKIP_BITS) {1'b1}} &&
            ang_apq_i[l*EJ_A_W+:SKIP_BITS] != {SKIP_BITS{1'b0}});

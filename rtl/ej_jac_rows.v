@@ -66,6 +66,7 @@ module ej_jac_rows (
 
   localparam PAIRS = M_MAX / 2;
   localparam PAIR_W = 3;
+  localparam IDX_W = $clog2(M_MAX);
   localparam HALF = 8;
   localparam HALVES = M_MAX / HALF;
   localparam COLS_W = M_MAX * EJ_A_W;
@@ -592,7 +593,7 @@ module ej_jac_rows (
       aw_col = {aw_half, t[2:0]};
       aw_block = pick_pair(row_cur_col_pair_i, aw_col);
       aw_data[t*EJ_A_W+:EJ_A_W] =
-          pick_element(aw_buf, {aw_block, aw_second, row_cur_col_side_i[aw_col]});
+          pick_element(aw_buf, {aw_block, aw_second, row_cur_col_side_i[aw_col[IDX_W-1:0]]});
       aw_mask[t] = {1'b0, aw_col} < row_m_i;
     end
   end
@@ -653,7 +654,8 @@ module ej_jac_rows (
     for (t = 0; t < HALF; t = t + 1) begin
       vw_col = {vw_half_q, t[2:0]};
       vw_block = pick_pair(row_cur_col_pair_i, vw_col);
-      vw_data[t*EJ_V_W+:EJ_V_W] = pick_vector(vw_buf, {vw_block, row_cur_col_side_i[vw_col]});
+      vw_data[t*EJ_V_W+:EJ_V_W] =
+          pick_vector(vw_buf, {vw_block, row_cur_col_side_i[vw_col[IDX_W-1:0]]});
       vw_mask[t] = {1'b0, vw_col} < row_m_i;
     end
   end
@@ -716,20 +718,20 @@ module ej_jac_rows (
     for (j = 0; j < 2; j = j + 1) begin
       piv_row = j[0] ? pick_index(row_cur_q_i, aw_pair_q) : pick_index(row_cur_p_i, aw_pair_q);
       piv_next_pair = pick_pair(row_nxt_col_pair_i, piv_row);
-      piv_partner = row_nxt_col_side_i[piv_row] ? pick_index(row_nxt_p_i, piv_next_pair) :
-          pick_index(row_nxt_q_i, piv_next_pair);
+      piv_partner = row_nxt_col_side_i[piv_row[IDX_W-1:0]] ?
+          pick_index(row_nxt_p_i, piv_next_pair) : pick_index(row_nxt_q_i, piv_next_pair);
       piv_block = pick_pair(row_cur_col_pair_i, piv_partner);
       if ({1'b0, piv_row} < row_m_i) begin
-        piv_row_done_d[piv_row] = 1'b1;
         for (t = 0; t < M_MAX; t = t + 1) begin
           if (piv_row == t[EJ_IDX_W-1:0]) begin
+            piv_row_done_d[t] = 1'b1;
             piv_diag_d[t*EJ_A_W+:EJ_A_W] = pick_element(aw_buf, {aw_pair_q, j[0], j[0]});
           end
         end
         for (t = 0; t < PAIRS; t = t + 1) begin
-          if (piv_next_pair == t[PAIR_W-1:0] && !row_nxt_col_side_i[piv_row] && {1'b0, piv_partner} < row_m_i) begin
+          if (piv_next_pair == t[PAIR_W-1:0] && !row_nxt_col_side_i[piv_row[IDX_W-1:0]] && {1'b0, piv_partner} < row_m_i) begin
             piv_apq_d[t*EJ_A_W+:EJ_A_W] =
-                pick_element(aw_buf, {piv_block, j[0], row_cur_col_side_i[piv_partner]});
+                pick_element(aw_buf, {piv_block, j[0], row_cur_col_side_i[piv_partner[IDX_W-1:0]]});
           end
         end
       end
