@@ -28,6 +28,7 @@ include $(sort $(wildcard dv/*/rules.mk))
 
 test: $(TESTS)
 
+# ej_jac and ej_rot are also linted at the reduced sizes of their layouts
 lint: lint-verilator lint-slang
 
 # UNUSEDPARAM is off because the shared include files declare every width, code
@@ -36,10 +37,16 @@ lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -I$(RTL_INC) rtl/lint.vlt -f $(RTL_F) --top-module ej_top
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -I$(RTL_INC) rtl/lint.vlt +define+EJ_RAM_MACRO \
 	  -f $(RTL_F) $(MACRO_MODELS) --top-module ej_top
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -I$(RTL_INC) rtl/lint.vlt -f $(RTL_F) --top-module ej_jac \
+	  -GM_MAX=$(JAC_LAYOUT_M_MAX)
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -I$(RTL_INC) rtl/lint.vlt -f $(RTL_F) --top-module ej_rot \
+	  -GLANES=$(ROT_LAYOUT_LANES)
 
 lint-slang:
 	$(SLANG) -f $(RTL_F) --top ej_top -Wextra --error-limit 50
 	$(SLANG) -D EJ_RAM_MACRO -f $(RTL_F) $(MACRO_MODELS) --top ej_top -Wextra --error-limit 50
+	$(SLANG) -f $(RTL_F) --top ej_jac -G M_MAX=$(JAC_LAYOUT_M_MAX) -Wextra --error-limit 50
+	$(SLANG) -f $(RTL_F) --top ej_rot -G LANES=$(ROT_LAYOUT_LANES) -Wextra --error-limit 50
 
 # no latch, no loop, no undriven or multiply driven net in the whole design
 elab:
