@@ -55,13 +55,7 @@ logic held_err;
 task automatic access_over_reset(input logic write, input logic [EJ_APB_ADDR_W-1:0] addr,
                                  input logic [31:0] data, input int hold, input string what);
   longint unsigned start = cycle;
-  held_finished = 1'b0;
-  fork
-    begin
-      apb(write, addr, data, 4'hF, 3'b000, held_value, held_err);
-      held_finished = 1'b1;
-    end
-  join_none
+  start_held(write, addr, data);
   repeat (hold) @(posedge clk);
   if (rst_n) fail($sformatf("%s: reset released before the access was held", what));
 
@@ -69,6 +63,35 @@ task automatic access_over_reset(input logic write, input logic [EJ_APB_ADDR_W-1
   #(HalfPeriod / 2);
   rst_n = 1'b1;
   reset_shadow();
+  finish_held(start, what);
+endtask
+
+// Releases rst_n and starts the access after the first edge that sees it, so
+// that its setup phase is the last cycle of reset.
+task automatic access_at_reset_end(input logic write, input logic [EJ_APB_ADDR_W-1:0] addr,
+                                   input logic [31:0] data, input string what);
+  longint unsigned start;
+  #(HalfPeriod / 2);
+  rst_n = 1'b1;
+  reset_shadow();
+  @(posedge clk);
+  start = cycle;
+  start_held(write, addr, data);
+  finish_held(start, what);
+endtask
+
+task automatic start_held(input logic write, input logic [EJ_APB_ADDR_W-1:0] addr,
+                          input logic [31:0] data);
+  held_finished = 1'b0;
+  fork
+    begin
+      apb(write, addr, data, 4'hF, 3'b000, held_value, held_err);
+      held_finished = 1'b1;
+    end
+  join_none
+endtask
+
+task automatic finish_held(input longint unsigned start, input string what);
   while (!held_finished && cycle - start < 1000) @(posedge clk);
   @(negedge clk);
   if (!held_finished) begin
@@ -87,6 +110,12 @@ task automatic access_over_reset(input logic write, input logic [EJ_APB_ADDR_W-1
            edge_apb_done - start, edge_apb_done - edge_rst_rise + 1);
 endtask
 
+task automatic enter_reset();
+  #(HalfPeriod / 3);
+  rst_n = 1'b0;
+  @(posedge clk);
+endtask
+
 task automatic test_apb_in_reset();
   job_t jobs[$];
 
@@ -102,17 +131,54 @@ task automatic test_apb_in_reset();
   reg_check(EJ_REG_CTRL, 32'hFFFF_FFFF, 0, "CTRL after reset");
   if (u_mem.rd_pending() != 0 || u_mem.wr_pending() != 0) fail("bursts left in memory after reset");
 
+  // a calibration read held over a reset in traffic
+  restart_env();
+  set_cal(1, 3, 32'h0400_3000);
+  reset_in_traffic(3);
+  access_over_reset(1'b0, EJ_REG_CAL + 12'(128 * 1 + 4 * 3), 32'h0, 3, "CAL read in traffic");
+  if (held_value != CalUnity)
+    fail($sformatf("CAL read over reset in traffic returned %h, expected %h", held_value, CalUnity
+         ));
+  if (u_mem.rd_pending() != 0 || u_mem.wr_pending() != 0) fail("bursts left in memory after reset");
+
   // a read and a configuration write held over a reset from idle
   #(HalfPeriod / 2);
   rst_n = 1'b0;
   repeat (2) @(posedge clk);
   access_over_reset(1'b0, EJ_REG_ID, 32'h0, 6, "ID read");
   if (held_value != EJ_ID_VALUE) fail($sformatf("ID read over reset returned %h", held_value));
-  #(HalfPeriod / 3);
-  rst_n = 1'b0;
-  @(posedge clk);
+  enter_reset();
   access_over_reset(1'b1, EJ_REG_JOB_CFG, 32'h0212, 3, "JOB_CFG write");
   reg_check(EJ_REG_JOB_CFG, 32'hFFFF_FFFF, 32'h0212, "JOB_CFG written over reset");
+
+  // calibration and map entries written before the reset read as their reset
+  // values, and writes held over a reset take effect
+  set_cal(2, 5, 32'h1234_C000);
+  set_map(7, 3);
+  enter_reset();
+  access_over_reset(1'b0, EJ_REG_CAL + 12'(128 * 2 + 4 * 5), 32'h0, 5, "CAL read");
+  if (held_value != CalUnity)
+    fail($sformatf("CAL read over reset returned %h, expected %h", held_value, CalUnity));
+  enter_reset();
+  access_over_reset(1'b0, EJ_REG_CHMAP + 12'(4 * 7), 32'h0, 2, "CHMAP read");
+  if (held_value != 7) fail($sformatf("CHMAP read over reset returned %h, expected 7", held_value));
+  enter_reset();
+  access_over_reset(1'b1, EJ_REG_CAL + 12'(128 * 1 + 4 * 9), 32'h0123_3F00, 4, "CAL write");
+  cfg[CfgCal+32*1+9] = 32'h0123_3F00;
+  reg_check(EJ_REG_CAL + 12'(128 * 1 + 4 * 9), 32'hFFFF_FFFF, 32'h0123_3F00,
+            "CAL written over reset");
+  enter_reset();
+  access_over_reset(1'b1, EJ_REG_CHMAP + 12'(4 * 2), 32'h5, 3, "CHMAP write");
+  cfg[CfgMap+2] = 5;
+  reg_check(EJ_REG_CHMAP + 12'(4 * 2), 32'hFFFF_FFFF, 32'h5, "CHMAP written over reset");
+
+  // a calibration read whose setup phase is the last cycle of reset
+  set_cal(3, 31, 32'hFFFF_8001);
+  enter_reset();
+  @(posedge clk);
+  access_at_reset_end(1'b0, EJ_REG_CAL + 12'(128 * 3 + 4 * 31), 32'h0, "CAL read at reset end");
+  if (held_value != CalUnity)
+    fail($sformatf("CAL read at reset end returned %h, expected %h", held_value, CalUnity));
 
   // the engine runs jobs afterwards
   u_mem.set_waits(0, 0, 0);
