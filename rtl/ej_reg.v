@@ -220,9 +220,10 @@ module ej_reg (
 
   // calibration reads wait for the table port, which the job side owns
   reg cal_issued_q;
+  reg reset_exit_q;
   wire cal_read = psel_i & ~pwrite_i & hit_cal;
   wire cal_issue = cal_read & ~cal_issued_q & ~prep_cal_rd_en_i;
-  wire cal_stall = apb_access & cal_read & ~cal_issued_q;
+  wire cal_stall = apb_access & cal_read & ~cal_issued_q & ~reset_exit_q;
 
   // The last synchronizer stage gates pready itself, so that an access held
   // over reset completes on the first edge after reset ends.
@@ -237,6 +238,17 @@ module ej_reg (
       cal_issued_q <= 1'b0;
     end else if (cal_issue) begin
       cal_issued_q <= 1'b1;
+    end
+  end
+
+  // A read held over reset has its table read on the edge that ends reset,
+  // while cal_issued_q is still held clear, so the first cycle after reset
+  // counts as issued. The job side shares the reset and leaves the port free.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_exit_q <= 1'b1;
+    end else begin
+      reset_exit_q <= 1'b0;
     end
   end
 
@@ -633,18 +645,12 @@ module ej_reg (
   reg [EJ_APB_DATA_W-1:0] prdata_q;
   reg cal_select_q;
 
-  // Read data is also taken while in reset, because an access held over the
-  // end of reset completes on the next edge. The port is gated to 0 instead.
+  // Read data and its source are also taken while in reset, because an access
+  // held over the end of reset completes on the next edge. The port is gated
+  // to 0 instead.
   always @(posedge clk) begin
     if (psel_i) begin
       prdata_q <= read_value;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cal_select_q <= 1'b0;
-    end else if (psel_i) begin
       cal_select_q <= cal_read;
     end
   end
