@@ -374,9 +374,13 @@ and ``ej_reg`` picks the half of a read with the channel's low bit, registered
 with the read. A written flag per channel, cleared by reset, gives unity gain
 until that channel is written, so a write of one channel leaves its neighbour
 at unity. An APB read of the table is issued in a cycle in which ``ej_prep``
-does not read and completes in the next cycle. Configuration writes are
-refused while a job is accepted, so an APB write never meets a read by
-``ej_prep``.
+does not read and completes in the next cycle. The table read of an access
+held over reset is issued in every cycle of the reset, the last one included,
+because ``ej_prep`` shares the reset and leaves the port free. A flag that
+reset sets and the first edge after reset clears lets that access complete in
+the first cycle after reset, as every other held access does. Configuration
+writes are refused while a job is accepted, so an APB write never meets a read
+by ``ej_prep``.
 
 The head entry of the read tracker is read again in every cycle in which its
 burst is being received, so the tracker does not rely on held read data
@@ -388,7 +392,8 @@ payloads, the descriptor fields and span-check terms, the running maximum of
 the map walk, the written flag and half select of a table read, the job
 context a unit holds, pipeline data behind a valid bit, request operands that
 reach a shared resource only through the owner multiplexers, and the kept
-minima and peaks behind their used bits, and the APB read data register.
+minima and peaks behind their used bits, and the APB read data register and
+its table select, which also load in reset.
 Valid bits, counters, state, ring indices, the register file and every port
 value given for reset in the interface document keep their asynchronous
 reset, except ``prdata``, which is held at zero by the live flag of
