@@ -203,9 +203,6 @@ that they run in CI without failing it.
   interface specification defines this behavior and
   `test-top-res_size_zero` checks it; it arises only from programming the
   result ring after enabling the engine.
-- A read of the calibration window that is held over a reset completes one
-  cycle later than other held accesses, because its table read cannot start
-  in reset. No test covers this case.
 - Automatic model order over-estimates or under-estimates K for some single
   smoothed snapshots (figure above), because MDL counts the overlapping
   subarrays as independent observations. With L = M + 1 the criterion picks
