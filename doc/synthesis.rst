@@ -127,9 +127,17 @@ The flow settings are in ``syn/config.mk``:
      - ``WC``, ``WC BC``
      - setup at the slow corner, hold at the fast corner
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-     - 55 % (20 % for ``ej_mdl`` and ``ej_res``), 0.60
-     - layout only. The two units have more ports than a die at 55 % has pin
-       positions
+     - 55 %, 0.60 by default
+     - layout only. ``ej_mdl``, ``ej_res`` and ``ej_prep`` are placed at 20 %
+       because they have more ports than a die at 55 % has pin positions.
+       ``ej_cov``, ``ej_jac``, ``ej_spec`` and ``ej_cordic`` are placed at
+       40 % with a density of 0.50 and one free site on each side of a cell
+       (``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``), to ease detailed routing
+   * - ``ROUTING_LAYER_ADJUSTMENT``, ``FASTROUTE_TCL``
+     - 0.20 and ``syn/fastroute.tcl`` for ``ej_prep``
+     - layout only. The platform reduces every routing layer by a fixed 25 %,
+       and the global routing of ``ej_prep`` ended with an overflow of 6
+       there
    * - ``HOLD_SLACK_MARGIN``
      - 20 ps
      - layout only, see below
@@ -358,8 +366,7 @@ insertion of a layout raises by about 120 ps. The flop-to-port pieces have at
 least 148 ps, which the same insertion lowers by about 120 ps. In the whole
 netlist the pieces of a chain add up to at most 1,035 ps (from the producer
 flop of ``ej_res`` to ``pslverr_o``, which may take 1,945 ps), well inside the
-period. These figures come from the unit runs. ``make synth`` and ``make pnr``
-were not run with these constraints.
+period. These figures come from the unit runs.
 
 ``syn/sta.tcl`` times the synthesized netlist of ``ej_top``, in which every
 inter-unit path is complete but has no wires. Before placement the reset tree
