@@ -89,7 +89,7 @@ and SciPy, and the OpenROAD flow with the ASAP7 platform.
 | command | what it does |
 | --- | --- |
 | `make ci` | the test command: lint, elab, every test and the active mutants, ending with `N passed, N failed` (this is what `.ci/run` calls) |
-| `make lint` | Verilator `-Wall` and slang on the shipped file list |
+| `make lint` | Verilator `-Wall` and slang on the shipped file list, and on `ej_jac` and `ej_rot` at the sizes of their layouts |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test |
 | `make formal` | the SymbiYosys proofs |
@@ -192,9 +192,8 @@ that they run in CI without failing it.
   (`doc/synthesis.rst`), not at full size. The reduced `ej_jac` has shallower
   multiplexers than the full one, so its slack is optimistic for the full
   unit. The reduced sizes are simulated by `test-rot-layout` and
-  `test-jac-layout`. At M_MAX = 8 Verilator reports eight width warnings where
-  a 4-bit index selects from an 8-entry table; `make lint` runs the full size
-  only.
+  `test-jac-layout`, and `make lint` also checks `ej_jac` at M_MAX = 8 and
+  `ej_rot` at two lanes.
 - The wires between units and the glue of `ej_top` are not timed after
   placement, because the units are laid out one at a time.
 - A job accepted while `RES_SIZE` is 0 can never write its record, because a
