@@ -1,4 +1,6 @@
-module ej_jobq_prop (
+module ej_jobq_prop #(
+    parameter BOUNDED = 0
+) (
     input logic clk,
     input logic rst_n,
     input logic reg_enable_i,
@@ -388,9 +390,169 @@ module ej_jobq_prop (
     end
   end
 
+  // bounded response
+  localparam ABORT_OFFER_MAX = 10;
+  localparam OFFER_W = 4;
+
+  logic fetch_allowed;
+  logic ring_waiting;
+  logic fetch_wanted;
+  logic res_space;
+  logic live_q;
+  logic fetch_wanted_q;
+  logic ctx_in_q;
+  logic abort_idle_q;
+  logic [OFFER_W-1:0] abort_offer_q;
+
+  assign fetch_allowed = reg_enable_i && !reg_abort_i && !jobq_abort_o && !jobq_stopped_o;
+  assign ring_waiting = (reg_urg_prod_i != jobq_urg_cons_o) || (reg_nrm_prod_i != jobq_nrm_cons_o);
+  assign fetch_wanted = fetch_allowed && ring_waiting && !fetch_q && !jobq_desc_req_valid_o;
+  assign res_space = ((res_prod_o + 1'b1) % RING_SIZE) != reg_res_cons_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+      fetch_wanted_q <= 1'b0;
+      ctx_in_q <= 1'b0;
+      abort_idle_q <= 1'b0;
+      abort_offer_q <= '0;
+    end else begin
+      live_q <= 1'b1;
+      fetch_wanted_q <= fetch_wanted;
+      ctx_in_q <= ctx_in;
+      abort_idle_q <= reg_abort_i && in_flight == 0;
+      if (jobq_abort_o && fetch_q && !desc_open_q && !snap_open_q && !jobq_ctx_valid_o) begin
+        abort_offer_q <= abort_offer_q + 1'b1;
+      end else begin
+        abort_offer_q <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (fetch_wanted_q && fetch_allowed) assert (jobq_desc_req_valid_o);
+      if (ctx_in_q) assert (res_rec_valid_o);
+      if (live_q && !format_q && !write_q && res_space) assert (res_ctx_ready_o);
+      if (jobq_abort_o && in_flight == 0) assert (jobq_abort_done_o);
+      if (abort_idle_q) assert (jobq_abort_done_o);
+      assert (abort_offer_q <= ABORT_OFFER_MAX);
+    end
+  end
+
+  // Progress under a bounded environment. The bus takes every request and
+  // answers it within BUS_WAIT cycles, the chain takes a context within
+  // CHAIN_WAIT cycles while it has room and offers its oldest job within
+  // CHAIN_WAIT cycles, prep releases the buffer of a job it took with code OK
+  // within CHAIN_WAIT cycles, and software keeps the result ring empty. Short
+  // waits keep the proof small, and every bound below grows with them.
+  localparam BUS_WAIT = 2;
+  localparam CHAIN_WAIT = 2;
+  localparam REC_GAP_MAX = 25;
+  localparam ABORT_MAX = 20;
+  localparam WAIT_W = 2;
+  localparam AGE_W = 6;
+
+  if (BOUNDED) begin : g_bounded
+    logic [WAIT_W-1:0] desc_req_wait_q;
+    logic [WAIT_W-1:0] desc_rsp_wait_q;
+    logic [WAIT_W-1:0] snap_req_wait_q;
+    logic [WAIT_W-1:0] snap_done_wait_q;
+    logic [WAIT_W-1:0] rec_req_wait_q;
+    logic [WAIT_W-1:0] rec_done_wait_q;
+    logic [WAIT_W-1:0] take_wait_q;
+    logic [WAIT_W-1:0] give_wait_q;
+    logic give_held_q;
+    logic [1:0] release_due_q;
+    logic [WAIT_W-1:0] release_wait_q[2];
+    logic [AGE_W-1:0] rec_gap_q;
+    logic [AGE_W-1:0] abort_age_q;
+    logic chain_room;
+    logic out_buf;
+
+    assign chain_room = chain_count_q < CHAIN_DEPTH;
+    assign out_buf = jobq_ctx_o[EJ_X_BUF_LSB];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        desc_req_wait_q <= '0;
+        desc_rsp_wait_q <= '0;
+        snap_req_wait_q <= '0;
+        snap_done_wait_q <= '0;
+        rec_req_wait_q <= '0;
+        rec_done_wait_q <= '0;
+        take_wait_q <= '0;
+        give_wait_q <= '0;
+        give_held_q <= 1'b0;
+        release_due_q <= '0;
+        release_wait_q[0] <= '0;
+        release_wait_q[1] <= '0;
+        rec_gap_q <= '0;
+        abort_age_q <= '0;
+      end else begin
+        desc_req_wait_q <= (jobq_desc_req_valid_o && !dma_desc_req_ready_i) ? desc_req_wait_q + 1'b1 : '0;
+        desc_rsp_wait_q <= (desc_open_q && !dma_desc_rsp_valid_i) ? desc_rsp_wait_q + 1'b1 : '0;
+        snap_req_wait_q <= (jobq_snap_req_valid_o && !dma_snap_req_ready_i) ? snap_req_wait_q + 1'b1 : '0;
+        snap_done_wait_q <= (snap_open_q && !dma_snap_done_valid_i) ? snap_done_wait_q + 1'b1 : '0;
+        rec_req_wait_q <= (res_rec_valid_o && !dma_rec_ready_i) ? rec_req_wait_q + 1'b1 : '0;
+        rec_done_wait_q <= (rec_open_q && !dma_rec_done_valid_i) ? rec_done_wait_q + 1'b1 : '0;
+        take_wait_q <= (jobq_ctx_valid_o && chain_room && !prep_ctx_ready_i) ? take_wait_q + 1'b1 : '0;
+        give_wait_q <= (chain_count_q != 0 && !spec_ctx_valid_i) ? give_wait_q + 1'b1 : '0;
+        give_held_q <= spec_ctx_valid_i && !res_ctx_ready_o;
+        for (int b = 0; b < 2; b++) begin
+          if (ctx_out && out_code == EJ_CODE_OK && out_buf == b) begin
+            release_due_q[b]  <= 1'b1;
+            release_wait_q[b] <= '0;
+          end else if (prep_buf_release_i && prep_buf_release_id_i == b) begin
+            release_due_q[b] <= 1'b0;
+          end else if (release_due_q[b]) begin
+            release_wait_q[b] <= release_wait_q[b] + 1'b1;
+          end
+        end
+        rec_gap_q   <= (in_flight != 0 && !res_rec_done_o) ? rec_gap_q + 1'b1 : '0;
+        abort_age_q <= (jobq_abort_o && !jobq_abort_done_o) ? abort_age_q + 1'b1 : '0;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        if (jobq_desc_req_valid_o && desc_req_wait_q == BUS_WAIT - 1) assume (dma_desc_req_ready_i);
+        if (desc_open_q && desc_rsp_wait_q == BUS_WAIT - 1) assume (dma_desc_rsp_valid_i);
+        if (jobq_snap_req_valid_o && snap_req_wait_q == BUS_WAIT - 1) assume (dma_snap_req_ready_i);
+        if (snap_open_q && snap_done_wait_q == BUS_WAIT - 1) assume (dma_snap_done_valid_i);
+        if (res_rec_valid_o && rec_req_wait_q == BUS_WAIT - 1) assume (dma_rec_ready_i);
+        if (rec_open_q && rec_done_wait_q == BUS_WAIT - 1) assume (dma_rec_done_valid_i);
+        if (jobq_ctx_valid_o && chain_room && take_wait_q == CHAIN_WAIT - 1) assume (chain_take_i);
+        if (chain_count_q != 0 && give_wait_q == CHAIN_WAIT - 1) assume (chain_give_i);
+
+        // a context offered to ej_res stays offered until taken
+        if (give_held_q) assume (chain_give_i);
+
+        // prep releases only the buffer of a job it holds
+        if (prep_buf_release_i) assume (release_due_q[prep_buf_release_id_i]);
+        for (int b = 0; b < 2; b++) begin
+          if (release_due_q[b] && release_wait_q[b] == CHAIN_WAIT - 1) begin
+            assume (prep_buf_release_i && prep_buf_release_id_i == b);
+          end
+        end
+      end
+      assume (reg_res_cons_i == res_prod_o);
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        assert (rec_gap_q <= REC_GAP_MAX);
+        assert (abort_age_q <= ABORT_MAX);
+        cover (rec_gap_q == REC_GAP_MAX);
+        cover (abort_age_q == ABORT_MAX);
+      end
+    end
+  end
+
   // non-vacuity
   always_comb begin
     if (rst_n) begin
+      cover (abort_offer_q == ABORT_OFFER_MAX);
       cover (in_flight == FLIGHT_MAX);
       cover (rec_take && rec_code == EJ_CODE_DESC_ERROR && write_seq_q == 3'd2);
       cover (rec_take && rec_code == EJ_CODE_ABORTED && write_seq_q == 3'd1);
