@@ -344,6 +344,52 @@ module ej_mstore_sched_prop #(
         assert ((off_last & (off_last - 1'b1)) == '0);
       end
     end
+
+    // Step and norm wait lengths. Below M = 9 an A pass covers one group of
+    // 16 row-pair slots, 5 cycles of reads before its first lane request, the
+    // lanes and 6 cycles of write-back, and a V pass covers M rows, 4 cycles of
+    // reads, the lanes and 5 cycles of write-back. The V pass follows the A pass
+    // without a gap.
+    localparam A_PASS_CYCLES = 16 + 5 + EJ_ROT_LAT + 6;
+    localparam V_PASS_EXTRA = 4 + EJ_ROT_LAT + 5;
+
+    logic [7:0] step_age_q;
+    logic [7:0] off_age_q;
+    logic step_go_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        step_age_q <= '0;
+        off_age_q  <= '0;
+        step_go_q  <= 1'b0;
+      end else begin
+        step_age_q <= (ap_active || vp_active) ? step_age_q + 1'b1 : '0;
+        off_age_q <= (state == S_OFF_WAIT) ? off_age_q + 1'b1 : '0;
+        step_go_q <= state == S_STEP && !ap_active && !vp_active && u_jac.ang_done && !jobq_abort_i;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        // a step starts once its angles are ready
+        if (step_go_q) assert (state == S_APASS && ap_active && ap_count == 0);
+
+        // passes end within their length
+        assert (!ap_active || ap_count < A_PASS_CYCLES);
+        assert (!vp_active || vp_count < rows + V_PASS_EXTRA);
+        assert (!ap_active || step_age_q == ap_count);
+        assert (!vp_active || step_age_q == A_PASS_CYCLES + vp_count);
+        assert (!(ap_active || vp_active) || step_age_q < A_PASS_CYCLES + rows + V_PASS_EXTRA);
+
+        // the norm wait ends with the last norm result
+        assert (!op_active || off_age_q == op_count);
+        assert (state != S_OFF_WAIT || op_active || off_last != '0);
+        for (int s = 0; s < OFF_STAGES; s++) begin
+          assert (!off_last[s] || off_age_q == rows + s);
+        end
+        assert (state != S_OFF_WAIT || off_age_q < rows + OFF_STAGES);
+      end
+    end
   end
 
   // non-vacuity: A rows written and V rows read at the largest size
