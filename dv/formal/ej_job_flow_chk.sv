@@ -16,7 +16,24 @@ module ej_job_flow_chk #(
     input logic [31:0] res_rec_tag,
     input logic dma_rec_done_valid,
     input logic res_rec_done,
-    input logic jobq_busy
+    input logic jobq_busy,
+    input logic unit_rst_n,
+    input logic reg_enable,
+    input logic reg_abort,
+    input logic [9:0] reg_urg_prod,
+    input logic [9:0] reg_nrm_prod,
+    input logic [9:0] jobq_urg_cons,
+    input logic [9:0] jobq_nrm_cons,
+    input logic jobq_abort,
+    input logic jobq_abort_done,
+    input logic jobq_stopped,
+    input logic dma_desc_rsp_valid,
+    input logic jobq_snap_req_valid,
+    input logic dma_snap_req_ready,
+    input logic dma_snap_done_valid,
+    input logic [10:0] reg_res_size,
+    input logic [9:0] reg_res_cons,
+    input logic [9:0] res_prod
 );
 
   logic desc_accept;
@@ -97,6 +114,59 @@ module ej_job_flow_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_take |-> tags_q.size() != 0 && res_rec_tag == tags_q[0]);
 
+  // bounded response
+  localparam ABORT_OFFER_MAX = 10;
+
+  logic fetch_allowed;
+  logic fetch_wanted;
+  logic [10:0] prod_inc;
+  logic res_space;
+  logic desc_open_q;
+  logic snap_open_q;
+  logic live_q;
+  int unsigned abort_offer_q;
+
+  assign fetch_allowed = reg_enable && !reg_abort && !jobq_abort && !jobq_stopped;
+  assign fetch_wanted = fetch_allowed && accepted_q == handed_q && !jobq_desc_req_valid &&
+      (reg_urg_prod != jobq_urg_cons || reg_nrm_prod != jobq_nrm_cons);
+  assign prod_inc = {1'b0, res_prod} + 11'd1;
+  assign res_space = reg_res_size != 0 &&
+      ((prod_inc == reg_res_size) ? 10'd0 : prod_inc[9:0]) != reg_res_cons;
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      desc_open_q <= 1'b0;
+      snap_open_q <= 1'b0;
+      live_q <= 1'b0;
+      abort_offer_q <= 0;
+    end else begin
+      if (desc_accept) desc_open_q <= 1'b1;
+      else if (dma_desc_rsp_valid) desc_open_q <= 1'b0;
+      if (jobq_snap_req_valid && dma_snap_req_ready) snap_open_q <= 1'b1;
+      else if (dma_snap_done_valid) snap_open_q <= 1'b0;
+      live_q <= 1'b1;
+      if (jobq_abort && accepted_q != handed_q && !desc_open_q && !snap_open_q && !jobq_ctx_valid) begin
+        abort_offer_q <= abort_offer_q + 1;
+      end else begin
+        abort_offer_q <= 0;
+      end
+    end
+  end
+
+  job_fetch_prompt :
+  assert property (@(posedge clk) disable iff (!unit_rst_n)
+      fetch_wanted |=> jobq_desc_req_valid || !fetch_allowed);
+  job_record_prompt :
+  assert property (@(posedge clk) disable iff (!unit_rst_n) ctx_in |=> res_rec_valid);
+  job_res_ready :
+  assert property (@(posedge clk) disable iff (!unit_rst_n)
+      live_q && taken_q == answered_q && res_space |-> res_ctx_ready);
+  job_abort_idle :
+  assert property (@(posedge clk) disable iff (!unit_rst_n)
+      jobq_abort && accepted_q == reported_q |-> jobq_abort_done);
+  job_abort_offer :
+  assert property (@(posedge clk) disable iff (!unit_rst_n) abort_offer_q <= ABORT_OFFER_MAX);
+
   job_full_flight :
   cover property (@(posedge clk) disable iff (!rst_n) accepted_q - reported_q == FLIGHT_MAX);
 
@@ -118,5 +188,22 @@ bind ej_top ej_job_flow_chk u_job_flow_chk (
     .res_rec_tag        (res_rec_data[31:0]),
     .dma_rec_done_valid (dma_rec_done_valid),
     .res_rec_done       (res_rec_done),
-    .jobq_busy          (jobq_busy)
+    .jobq_busy          (jobq_busy),
+    .unit_rst_n         (rst_n_sync),
+    .reg_enable         (reg_enable),
+    .reg_abort          (reg_abort),
+    .reg_urg_prod       (reg_urg_prod),
+    .reg_nrm_prod       (reg_nrm_prod),
+    .jobq_urg_cons      (jobq_urg_cons),
+    .jobq_nrm_cons      (jobq_nrm_cons),
+    .jobq_abort         (jobq_abort),
+    .jobq_abort_done    (jobq_abort_done),
+    .jobq_stopped       (jobq_stopped),
+    .dma_desc_rsp_valid (dma_desc_rsp_valid),
+    .jobq_snap_req_valid(jobq_snap_req_valid),
+    .dma_snap_req_ready (dma_snap_req_ready),
+    .dma_snap_done_valid(dma_snap_done_valid),
+    .reg_res_size       (reg_res_size),
+    .reg_res_cons       (reg_res_cons),
+    .res_prod           (res_prod)
 );
