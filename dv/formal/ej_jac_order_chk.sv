@@ -196,3 +196,88 @@ module ej_jac_order_chk (
 endmodule
 
 bind ej_jac_order ej_jac_order_chk u_jac_order_chk (.*);
+
+module ej_jac_pass_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [3:0] state,
+    input logic [4:0] m,
+    input logic wide,
+    input logic [3:0] groups,
+    input logic ap_active,
+    input logic vp_active,
+    input logic angles_done,
+    input logic abort
+);
+
+  localparam ROT_LAT = 4;
+  localparam OFF_STAGES = ROT_LAT + 5;
+  localparam [3:0] S_APASS = 4'd4;
+  localparam [3:0] S_OFF_WAIT = 4'd7;
+  localparam [3:0] S_STEP = 4'd8;
+
+  // Pass lengths of the row schedule. An A pass covers 16 row-pair slots per
+  // group of four pairs, and a V pass one row, or half a row above M = 8, a
+  // cycle. Above M = 8 the V pass starts when the A reads end.
+  int unsigned rows;
+  int unsigned a_cycles;
+  int unsigned v_cycles;
+  int unsigned v_offset;
+
+  assign rows = wide ? 2 * m : m;
+  assign a_cycles = 16 * groups + (wide ? 19 : 15);
+  assign v_cycles = rows + (wide ? 15 : 13);
+  assign v_offset = wide ? 16 * groups + 8 : a_cycles;
+
+  int unsigned a_age_q;
+  int unsigned v_age_q;
+  int unsigned step_age_q;
+  int unsigned off_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_age_q <= 0;
+      v_age_q <= 0;
+      step_age_q <= 0;
+      off_age_q <= 0;
+    end else begin
+      a_age_q <= ap_active ? a_age_q + 1 : 0;
+      v_age_q <= vp_active ? v_age_q + 1 : 0;
+      step_age_q <= (ap_active || vp_active) ? step_age_q + 1 : 0;
+      off_age_q <= (state == S_OFF_WAIT) ? off_age_q + 1 : 0;
+    end
+  end
+
+  pass_step_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == S_STEP && !ap_active && !vp_active && angles_done && !abort |=>
+      state == S_APASS && ap_active);
+  pass_a_length :
+  assert property (@(posedge clk) disable iff (!rst_n) ap_active |-> a_age_q < a_cycles);
+  pass_v_length :
+  assert property (@(posedge clk) disable iff (!rst_n) vp_active |-> v_age_q < v_cycles);
+  pass_step_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ap_active || vp_active |-> step_age_q < v_offset + v_cycles);
+  pass_norm_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == S_OFF_WAIT |-> off_age_q < rows + OFF_STAGES);
+
+  pass_whole_step :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      vp_active && step_age_q == v_offset + v_cycles - 1);
+
+endmodule
+
+bind ej_jac ej_jac_pass_chk u_jac_pass_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .state      (jac_state_q),
+    .m          (jac_m_q),
+    .wide       (jac_wide_q),
+    .groups     (jac_groups_q),
+    .ap_active  (ap_active_q),
+    .vp_active  (vp_active_q),
+    .angles_done(ang_done),
+    .abort      (jobq_abort_i)
+);
