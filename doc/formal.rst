@@ -13,16 +13,26 @@ written as immediate assertions over registered history in the harness.
 Each harness also carries cover statements that must be reached, so that no
 proof passes on an empty set of traces.
 
+Progress is proved as bounded response. A counter in the harness counts the
+cycles that a request has waited, and an assertion bounds it, so a proof
+without a depth holds for traces of any length. Where the specification gives
+a latency, the bound is that latency. Elsewhere the bound is derived from the
+schedule of the unit, as stated with each property.
+
 ``make formal`` runs every job into ``build/formal`` and fails if any task
 fails, ends undecided, times out or does not build. ``make formal-<name>``
 runs one job (``cordic``, ``mstore``, ``jac-order``, ``jobq``), and
 ``make formal-mstore-sched4`` to ``-sched6`` run the schedule proof of the
 store at one M each. The ``formal`` target is not part of ``make test``.
 Apart from the schedule tasks of ``mstore``, a whole run with its cover tasks
-takes about eight minutes on two cores. Each schedule proof task takes under
-10 s (``make formal-mstore-sched4`` to ``-sched6``), and the schedule cover
-task, run by ``make formal-mstore``, reaches an A row write at step 61 and a V
-row read at step 73 (M = 6) in about five minutes. A whole ``make formal`` run
+took about eight minutes on two cores before the progress tasks of the job
+path were added. ``make formal-jobq`` runs its four tasks (``prove``,
+``progress``, ``cover`` and ``progress_cover``) one after another in 7 min
+17 s on a shared 8-core machine, of which the two progress tasks take 122 s
+and 82 s. Each schedule proof task takes under 10 s
+(``make formal-mstore-sched4`` to ``-sched6``), and the schedule cover task, run by
+``make formal-mstore``, reaches an A row write at step 61 and a V row read at
+step 73 (M = 6) in about five minutes. A whole ``make formal`` run
 with these tasks was not timed. With abc pdr and without the pass windows of
 its harness, the schedule proof took 380 s at M = 4 and 465 s at M = 6 on a
 shared 8-core machine, where the task at M = 5 had proved 8 of its 17 outputs
@@ -46,9 +56,10 @@ harness at once, and the time given is the wall-clock time of that job.
      - Engine
      - Proof
      - Result as run
-   * - Every request gives exactly one result ``EJ_COR_LAT`` cycles later,
-       with the request's tag, and no result appears without a request. So
-       results leave in request order, and none is lost or duplicated.
+   * - Every request gives exactly one result ``EJ_COR_LAT`` (17) cycles
+       later, with the request's tag, and no result appears without a request.
+       So results leave in request order, none is lost or duplicated, and none
+       waits longer than the latency of the arithmetic document.
      - ej_cordic
      - abc pdr
      - unbounded
@@ -74,10 +85,19 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jac, ej_mstore
      - smtbmc yices
      - k-induction, depth 3, M = 4, 5, 6
-     - proved, 7 s to 8 s
+     - proved, 8 s to 9 s
    * - At M = 4, 5 and 6 no two passes of ``ej_jac`` (A, V and norm) run at
        once, and every store request, lane request and lane result in flight
        lies in a fixed window of the count of its own pass.
+     - ej_jac
+     - smtbmc yices
+     - k-induction, depth 3, M = 4, 5, 6
+     - proved, same run
+   * - At M = 4, 5 and 6 a step whose angles are ready starts its A pass in
+       the next cycle. The A pass ends within 31 cycles, the V pass within
+       M + 13 cycles, and the two together within M + 44 cycles of the first
+       A cycle. The wait for the off-norm ends within M + 9 cycles of the
+       start of the norm pass.
      - ej_jac
      - smtbmc yices
      - k-induction, depth 3, M = 4, 5, 6
@@ -102,21 +122,46 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 95 s
+     - proved, 94 s
    * - A job counted in ``ej_jobq`` keeps its fetch sequence out of the idle
        and request states, and a job counted in ``ej_res`` keeps
        ``rec_valid_q`` or ``res_busy_q`` set.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 95 s
+     - proved, 94 s
    * - Contexts and records leave in acceptance order: the tag of each
        carries the sequence number of the oldest job in line, and a
        descriptor read error carries its ring and index instead.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 95 s
+     - proved, 94 s
+   * - With ``ENABLE`` set, no abort, not stopped, a descriptor in either
+       ring and no job held in ``ej_jobq``, the descriptor read is requested
+       in the next cycle. A context taken by ``ej_res`` is offered as a record
+       write in the next cycle, and ``ej_res`` is ready for a context in every
+       cycle in which it holds no record and the result ring has space.
+     - ej_jobq, ej_res
+     - abc pdr
+     - unbounded
+     - proved, 94 s
+   * - An abort started with no job in flight completes in the next cycle,
+       and an abort completes in every cycle in which no job is in flight.
+       During an abort, a job held by ``ej_jobq`` offers its context no
+       later than 11 cycles after its last read response.
+     - ej_jobq, ej_res
+     - abc pdr
+     - unbounded
+     - proved, 94 s
+   * - In the bounded environment below, while any job is in flight a
+       record is reported at least every 25 cycles, and an abort completes
+       within 20 cycles of ``jobq_abort_o`` rising. A cover task reaches both
+       bounds, so neither can be lowered.
+     - ej_jobq, ej_res
+     - abc pdr
+     - unbounded
+     - proved, 122 s
 
 Assumptions
 -----------
@@ -182,15 +227,74 @@ behaves as follows:
 Out-of-range selects of the channel-map maximum in ``ej_jobq`` are given free
 values in the proof, which can only add behavior.
 
+The bounds of the job path that need no environment come from the fetch
+sequence of ``ej_jobq``. It leaves its idle state in the cycle after it sees
+a descriptor. Its descriptor checks take 10 cycles after the response (nine
+steps of the span check and one for the result), and a job held during an
+abort is offered in the cycle after the checks or after its snapshot read.
+The end-to-end bounds need an environment that answers, so a separate task
+(``progress``) adds the following assumptions to those above. Each gives a
+wait of at most two cycles (``BUS_WAIT`` and ``CHAIN_WAIT``). Short waits keep
+the proof small, and the two bounds hold for these waits only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Assumption
+     - Reason
+   * - descriptor, snapshot and record requests
+     - taken by the second cycle of valid
+     - a bus that never takes a request stops every job
+   * - descriptor, snapshot and record responses
+     - arrive by the second cycle after the request is taken
+     - as above for the memory
+   * - chain input
+     - takes an offered context by the second cycle while it holds fewer
+       than two jobs
+     - the chain is a free queue in this harness
+   * - chain output
+     - offers its oldest job by the second cycle and holds the offer until
+       ``ej_res`` takes it
+     - the hop rule of the microarchitecture document, and the time the
+       real chain takes for a job is not part of this harness
+   * - snapshot buffers
+     - a buffer is released only for a job taken with code OK, and by the
+       second cycle after the take
+     - ``ej_prep`` releases a buffer after its last snapshot read
+   * - result ring
+     - ``RES_CONS`` equals ``RES_PROD``
+     - the abort bound of the interface specification assumes ring space
+
+The ``progress_cover`` task runs the same harness in cover mode and reaches a
+record gap of 25 and an abort of 20 cycles, which shows that the assumptions
+leave traces and that both bounds are exact.
+
+The bounds of the store schedule come from the pass counts of ``ej_jac``.
+Up to M = 8 an A pass covers one group of 16 row-pair slots, 5 cycles of
+reads before its first lane request, ``EJ_ROT_LAT`` cycles in the lanes and
+6 cycles of write-back. A V pass covers M rows, 4 cycles of reads, the lanes
+and 5 cycles of write-back, and it starts in the cycle after the A pass ends.
+The norm pass reads M rows, and its last result reaches the sum
+``EJ_ROT_LAT`` + 5 cycles after its read. The harness counts each wait with
+its own counter and ties the counter to the pass count, which makes the
+bounds inductive at depth 3.
+
 Left out
 --------
 
 The compute chain from ``ej_prep`` to ``ej_spec`` is too large for these
-engines, so its one-job-at-a-time ordering is not proved. Liveness is not
-proved either. A job may wait forever in every harness, and no progress bound
-is shown. A job that a unit drops is still caught, because the unit then sits
-idle while the harness counts a job in it. Rings of two entries are the
-smallest that wrap, and larger rings or other ring bases are not covered.
+engines, so its one-job-at-a-time ordering is not proved. Nor is its time
+per job, because the job-path harness replaces it with a queue that answers
+within two cycles. The abort bound of 512 cycles in the interface
+specification therefore rests on simulation (``make test-top-abort``), and
+the proof shows only that the bus side adds no wait beyond those of the bus
+and the chain. Progress is proved as bounded response only, and liveness
+without a bound on the environment is not proved. The pass bounds of
+``ej_jac`` are proved at M = 4 to 6, and above M = 8, where the V pass
+overlaps the A pass, they are checked in simulation only. Rings of two
+entries are the smallest that wrap, and larger rings or other ring bases are
+not covered.
 
 Simulation checkers
 -------------------
@@ -217,6 +321,9 @@ adding the file to its source list.
    * - ``ej_jac_order_chk.sv``
      - ej_jac_order
      - tb_jac, tb_top
+   * - ``ej_jac_order_chk.sv`` (``ej_jac_pass_chk``)
+     - ej_jac
+     - tb_jac, tb_top
    * - ``ej_job_flow_chk.sv``
      - ej_top
      - tb_top
@@ -230,6 +337,18 @@ Jacobi sequencer reads and writes whole rows, so tb_jac checks the row path
 alone. The rule that no bank reads and writes one word in a cycle runs in
 tb_jac and tb_top at every M from 4 to 16. With the V pass of a step started
 when its A reads end at every M, it fires in tb_jac.
+
+The bounded-response rules have simulation forms as well. ``ej_jac_pass_chk``
+bounds the A pass, the V pass, the whole step and the wait for the off-norm at
+every M. Above M = 8 it takes an A pass as 16 slots per group of four pairs,
+7 cycles of reads, the lanes and 8 cycles of write-back, and a V pass as 2M
+half-rows, 5 cycles of reads, the lanes and 6 cycles of write-back, started in
+the cycle after the A reads end. It ran in tb_jac with seed 1
+(``make test-jac``) without a failure. It was not shown to fire on a fault. The
+bounded-response assertions of ``ej_job_flow_chk`` (``job_fetch_prompt``,
+``job_record_prompt``, ``job_res_ready``, ``job_abort_idle`` and
+``job_abort_offer``) have not been run in tb_top. Slang elaborates them with
+the whole design without an error.
 
 The simulation form of the sweep rule also checks that ``ej_jac`` steps
 through 0 to n - 1 in order, which the ordering proof takes as given. The job
