@@ -27,9 +27,9 @@ store at one M each. The ``formal`` target is not part of ``make test``.
 Apart from the schedule tasks of ``mstore``, a whole run with its cover tasks
 took about eight minutes on two cores before the progress tasks of the job
 path were added. ``make formal-jobq`` runs its four tasks (``prove``,
-``progress``, ``cover`` and ``progress_cover``) one after another in 7 min
-17 s on a shared 8-core machine, of which the two progress tasks take 122 s
-and 82 s. Each schedule proof task takes under 10 s
+``progress``, ``cover`` and ``progress_cover``) one after another in 6 min
+37 s on a shared 8-core machine, of which the two progress tasks take 79 s
+and 83 s. Each schedule proof task takes under 10 s
 (``make formal-mstore-sched4`` to ``-sched6``), and the schedule cover task, run by
 ``make formal-mstore``, reaches an A row write at step 61 and a V row read at
 step 73 (M = 6) in about five minutes. A whole ``make formal`` run
@@ -122,21 +122,21 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 94 s
+     - proved, 97 s
    * - A job counted in ``ej_jobq`` keeps its fetch sequence out of the idle
        and request states, and a job counted in ``ej_res`` keeps
        ``rec_valid_q`` or ``res_busy_q`` set.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 94 s
+     - proved, 97 s
    * - Contexts and records leave in acceptance order: the tag of each
        carries the sequence number of the oldest job in line, and a
        descriptor read error carries its ring and index instead.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 94 s
+     - proved, 97 s
    * - With ``ENABLE`` set, no abort, not stopped, a descriptor in either
        ring and no job held in ``ej_jobq``, the descriptor read is requested
        in the next cycle. A context taken by ``ej_res`` is offered as a record
@@ -145,7 +145,7 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 94 s
+     - proved, 97 s
    * - An abort started with no job in flight completes in the next cycle,
        and an abort completes in every cycle in which no job is in flight.
        During an abort, a job held by ``ej_jobq`` offers its context no
@@ -153,7 +153,7 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 94 s
+     - proved, 97 s
    * - In the bounded environment below, while any job is in flight a
        record is reported at least every 25 cycles, and an abort completes
        within 20 cycles of ``jobq_abort_o`` rising. A cover task reaches both
@@ -161,7 +161,7 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 122 s
+     - proved, 79 s
 
 Assumptions
 -----------
@@ -344,11 +344,11 @@ every M. Above M = 8 it takes an A pass as 16 slots per group of four pairs,
 7 cycles of reads, the lanes and 8 cycles of write-back, and a V pass as 2M
 half-rows, 5 cycles of reads, the lanes and 6 cycles of write-back, started in
 the cycle after the A reads end. It ran in tb_jac with seed 1
-(``make test-jac``) without a failure. It was not shown to fire on a fault. The
-bounded-response assertions of ``ej_job_flow_chk`` (``job_fetch_prompt``,
-``job_record_prompt``, ``job_res_ready``, ``job_abort_idle`` and
-``job_abort_offer``) have not been run in tb_top. Slang elaborates them with
-the whole design without an error.
+(``make test-jac``) without a failure, and with its V pass bound lowered by
+one cycle it fires in tb_jac. The bounded-response assertions of
+``ej_job_flow_chk`` (``job_fetch_prompt``, ``job_record_prompt``,
+``job_res_ready``, ``job_abort_idle`` and ``job_abort_offer``) have not been
+run in tb_top. Slang elaborates them with the whole design without an error.
 
 The simulation form of the sweep rule also checks that ``ej_jac`` steps
 through 0 to n - 1 in order, which the ordering proof takes as given. The job
