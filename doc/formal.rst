@@ -349,6 +349,8 @@ one cycle it fires in tb_jac. The bounded-response assertions of
 ``ej_job_flow_chk`` (``job_fetch_prompt``, ``job_record_prompt``,
 ``job_res_ready``, ``job_abort_idle`` and ``job_abort_offer``) have not been
 run in tb_top. Slang elaborates them with the whole design without an error.
+The record gap and abort bounds of the ``progress`` task have no simulation
+form, because they hold only for the waits that its harness assumes.
 
 The simulation form of the sweep rule also checks that ``ej_jac`` steps
 through 0 to n - 1 in order, which the ordering proof takes as given. The job

@@ -440,12 +440,11 @@ module ej_jobq_prop #(
     end
   end
 
-  // Progress under a bounded environment. The bus takes every request and
-  // answers it within BUS_WAIT cycles, the chain takes a context within
-  // CHAIN_WAIT cycles while it has room and offers its oldest job within
-  // CHAIN_WAIT cycles, prep releases the buffer of a job it took with code OK
-  // within CHAIN_WAIT cycles, and software keeps the result ring empty. Short
-  // waits keep the proof small, and every bound below grows with them.
+  // Progress needs an environment that answers, so the bus takes and answers
+  // every request within BUS_WAIT cycles and the chain and prep take, offer
+  // and release a job within CHAIN_WAIT cycles. Software keeps the result ring
+  // empty, because the abort bound of the specification assumes ring space.
+  // Short waits keep the proof small, and the bounds grow with them.
   localparam BUS_WAIT = 2;
   localparam CHAIN_WAIT = 2;
   localparam REC_GAP_MAX = 25;
