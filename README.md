@@ -118,7 +118,7 @@ RTL with the macro models unless it says model.
 | abort latency at zero wait with ring space, landings in every phase | worst 135 cycles (a Jacobi step) | at most 512 | `make test-top-abort` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
 | line and branch coverage | 99.9 % of lines and 99.5 % of branches, 137 of 137 plan cover points | at least 90 %, every plan point | `make coverage` |
-| formal proofs (CORDIC tags, bank mapping, the store schedule at M = 4, 5 and 6, Jacobi ordering at M = 4, 5, 6 and 16, job path) | all proved, unbounded or by k-induction at the stated depth; the store schedule proofs take 7 s each | proved | `make formal` |
+| formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6, Jacobi ordering at M = 4, 5, 6 and 16, job path with bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles a record is reported at least every 25 cycles and an abort completes within 20 | proved | `make formal` |
 | mutants, 30 live (`doc/mutants.rst`) | 26 killed, 3 proved equivalent (m08, m14, m33), 1 waived (m13) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14`, `make mutant-eqy-m33` |
 | standard-cell area, ASAP7, after synthesis, macros excluded | 31,323 um^2 | at most 35,000 um^2 | `make synth` |
 | register-file macros | 19 (8 of 32x46, 11 of 64x64), 3,179 um^2 | | `make synth` |
