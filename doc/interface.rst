@@ -416,6 +416,8 @@ cases:
 * ``pstrb`` is not 0xF (partial writes are not supported),
 * the address is a read-only register or is not in the map,
 * the register is configuration and the engine is enabled or busy,
+* a ``CTRL`` write with ``ENABLE`` set while ``RES_SIZE`` is 0 (the whole
+  write is refused, including an ``ABORT`` bit in it),
 * a ring size outside 2 to 1024,
 * a producer index (``URG_PROD``, ``NRM_PROD``) at or above the ring size,
 * a result consumer index at or above the ring size, or one that moves the
@@ -469,7 +471,7 @@ CTRL (0x004)
      - RW
      - 0
      - 1 lets the engine accept descriptors. Cleared by hardware when an
-       abort completes.
+       abort completes. Cannot be set while ``RES_SIZE`` is 0.
    * - 1
      - ``ABORT``
      - W1S
@@ -744,8 +746,9 @@ descriptor slot can be reused once the consumer index has moved past it.
 A write of a ring's ``*_BASE_LO``, ``*_BASE_HI`` or ``*_SIZE`` sets both of
 that ring's indices to 0. The reset value of ``*_SIZE`` is 0, which is not a
 legal size. A descriptor ring of size 0 is always empty (no producer index
-write is accepted). A result ring of size 0 is always full, so no record is
-written until ``RES_SIZE`` has been set.
+write is accepted). ``RES_SIZE`` holds 0 only until its first accepted write
+after reset, and ``ENABLE`` cannot be set before that write. The engine
+therefore never accepts a job while the result ring has no slots.
 
 Channel map (0x100)
 ~~~~~~~~~~~~~~~~~~~
