@@ -211,11 +211,16 @@ module ej_reg (
       cons_raw + res_size_q;
   wire res_cons_bad = index_high || (wdata_index >= res_size_q) || (cons_dist > prod_dist);
 
+  // ENABLE is refused while RES_SIZE is still 0, because a job accepted then
+  // would find the result ring always full and never write its record.
+  wire res_size_zero = res_size_q == {EJ_RING_SIZE_W{1'b0}};
+  wire enable_bad = wdata[EJ_CTRL_ENABLE] & res_size_zero;
+
   wire write_bad = (pstrb_i != {(EJ_APB_DATA_W / 8) {1'b1}}) || hit_read_only ||
       (hit_config && config_locked) ||
       ((hit_urg_size || hit_nrm_size || hit_res_size) && size_value_bad) ||
       (hit_urg_prod && urg_prod_bad) || (hit_nrm_prod && nrm_prod_bad) ||
-      (hit_res_cons && res_cons_bad);
+      (hit_res_cons && res_cons_bad) || (hit_ctrl && enable_bad);
   wire access_bad = ~hit_any | (pwrite_i & write_bad);
 
   // calibration reads wait for the table port, which the job side owns
