@@ -14,6 +14,7 @@ module ej_reg_chk #(
     input logic psel_i,
     input logic penable_i,
     input logic pwrite_i,
+    input logic [31:0] pwdata_i,
     input logic [31:0] prdata_o,
     input logic pready_o,
     input logic pslverr_o,
@@ -97,7 +98,7 @@ module ej_reg_chk #(
   else $error("ej_reg_chk: PSLVERR outside a completing access");
 
   a_ready_after_reset :
-  assert property (psel_i && penable_i && !pready_o |-> $past(prep_cal_rd_en_i) || $past(!rst_n))
+  assert property (psel_i && penable_i && !pready_o |-> $past(prep_cal_rd_en_i))
   else $error("ej_reg_chk: wait state at %h without a table conflict", paddr_i);
 
   a_wait_only_for_table :
@@ -108,6 +109,16 @@ module ej_reg_chk #(
   a_config_write_refused :
   assert property (apb_done && pwrite_i && config_addr && (reg_enable_o || jobq_busy_i) |-> pslverr_o)
   else $error("ej_reg_chk: configuration write at %h accepted while running", paddr_i);
+
+  // the engine is never enabled with a result ring of size 0
+  a_enable_write_refused :
+  assert property (apb_done && pwrite_i && paddr_i == 12'h004 && pwdata_i[0] && reg_res_size_o == 0
+                   |-> pslverr_o)
+  else $error("ej_reg_chk: ENABLE accepted while RES_SIZE is 0");
+
+  a_enable_with_res_size :
+  assert property (reg_enable_o |-> reg_res_size_o != 0)
+  else $error("ej_reg_chk: engine enabled while RES_SIZE is 0");
 
   a_config_stable_enabled :
   assert property (reg_enable_o || jobq_busy_i |-> $stable({job_config, ring_config, reg_chmap_o}))
@@ -163,6 +174,8 @@ module ej_reg_chk #(
 
   c_config_refused :
   cover property (apb_done && pwrite_i && config_addr && pslverr_o);
+  c_enable_refused :
+  cover property (apb_done && pwrite_i && paddr_i == 12'h004 && pwdata_i[0] && reg_res_size_o == 0);
   c_table_wait :
   cover property (psel_i && penable_i && !pready_o && $past(rst_n));
 
@@ -183,6 +196,7 @@ bind ej_reg ej_reg_chk #(
     .psel_i(psel_i),
     .penable_i(penable_i),
     .pwrite_i(pwrite_i),
+    .pwdata_i(pwdata_i),
     .prdata_o(prdata_o),
     .pready_o(pready_o),
     .pslverr_o(pslverr_o),
