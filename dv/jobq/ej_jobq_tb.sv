@@ -593,6 +593,16 @@ module ej_jobq_tb;
     rd_check(EJ_REG_URG_BASE_HI, 32'h0000_00FF);
     wr(EJ_REG_RES_BASE_LO, 32'hFFFF_FFFF);
     rd_check(EJ_REG_RES_BASE_LO, 32'hFFFF_FFC0);
+
+    // ENABLE is refused until the result ring has a size
+    wr(EJ_REG_CTRL, 1, 1);
+    wr(EJ_REG_CTRL, 3, 1);
+    rd_check(EJ_REG_CTRL, 0);
+    rd_check(EJ_REG_IRQ_STATUS, 0);
+    wr(EJ_REG_RES_SIZE, 1, 1);
+    wr(EJ_REG_CTRL, 1, 1);
+    wr(EJ_REG_CTRL, 0);
+    rd_check(EJ_REG_CTRL, 0);
     wr(EJ_REG_RES_SIZE, 4);
     wr(EJ_REG_RES_CONS, 1, 1);
     wr(EJ_REG_RES_CONS, 0);
@@ -1089,6 +1099,8 @@ module ej_jobq_tb;
     rd_check(EJ_REG_ID, EJ_ID_VALUE);
     rd_check(EJ_REG_CTRL, 0);
     rd_check(EJ_REG_URG_SIZE, 0);
+    wr(EJ_REG_CTRL, 1, 1);
+    rd_check(EJ_REG_CTRL, 0);
 
     // an access in the first cycle after reset
     rd_first_cycle(EJ_REG_ID, EJ_ID_VALUE);
