@@ -630,7 +630,20 @@ task automatic test_edge_bins();
   edge_job(job, angles[0], step, 40, '{0, 39}, "sources at the first and the last bin");
 endtask
 
-// a result ring of size 0 is always full
+// ENABLE is refused until RES_SIZE has a legal size
+
+task automatic watch_no_read(input int unsigned count, input string what);
+  int unsigned reads = u_mem.ar_count();
+  int unsigned valid_cycles = 0;
+  repeat (count) begin
+    @(posedge clk);
+    if (arvalid) valid_cycles++;
+  end
+  if (valid_cycles != 0 || u_mem.ar_count() != reads)
+    fail($sformatf(
+         "%s: ARVALID high for %0d cycles, %0d reads", what, valid_cycles, u_mem.ar_count() - reads
+         ));
+endtask
 
 task automatic test_res_size_zero();
   job_t job;
@@ -645,35 +658,44 @@ task automatic test_res_size_zero();
   setup_ring(RingNrm, NrmBase, 64);
   load_cfg("cfg_default.hex", image);
   apply_cfg(image);
+  reg_write(EJ_REG_COAL_COUNT, 1);
+  reg_write(EJ_REG_IRQ_ENABLE, IrqDone);
   load_cases("smoke_m4.hex");
   u_mem.fill(ResBase, 4 * RecSlot, RecPoison);
   writes = u_mem.aw_count();
-  enable(1);
-  job = cases[0];
-  job.tag = 32'h1E00_0000;
-  place_job(job, 1'b0);
-  doorbell(1'b0);
-  idle_cycles(20_000);
-  if (u_mem.aw_count() != writes) fail("record written with RES_SIZE 0");
-  reg_check(EJ_REG_RES_PROD, 32'h3FF, 0, "RES_PROD with RES_SIZE 0");
-  reg_check(EJ_REG_STATUS, 32'h03FF_0007, StatusBusy, "STATUS with RES_SIZE 0");
-  reg_write_expect(EJ_REG_RES_SIZE, 4, 1'b1);
+
+  // refused writes of CTRL
+  reg_write_expect(EJ_REG_CTRL, CtrlEnable, 1'b1);
+  reg_check(EJ_REG_CTRL, 32'hFFFF_FFFF, 0, "CTRL after ENABLE with RES_SIZE 0");
+  reg_write_expect(EJ_REG_CTRL, CtrlEnable | CtrlAbort, 1'b1);
+  reg_check(EJ_REG_CTRL, 32'hFFFF_FFFF, 0, "CTRL after ENABLE | ABORT with RES_SIZE 0");
+  reg_check(EJ_REG_IRQ_STATUS, IrqAbortDone, 0, "ABORT_DONE after a refused ABORT");
+  reg_write_expect(EJ_REG_CTRL, 0, 1'b0);
+  reg_check(EJ_REG_CTRL, 32'hFFFF_FFFF, 0, "CTRL after 0 with RES_SIZE 0");
+
+  // an illegal size leaves RES_SIZE at 0 and ENABLE still refused
+  reg_write_expect(EJ_REG_RES_SIZE, 1, 1'b1);
   reg_check(EJ_REG_RES_SIZE, 32'h7FF, 0, "RES_SIZE after a refused write");
+  reg_write_expect(EJ_REG_CTRL, CtrlEnable, 1'b1);
+  reg_check(EJ_REG_CTRL, 32'hFFFF_FFFF, 0, "CTRL after ENABLE with RES_SIZE still 0");
 
-  // an abort waits for ring space like any record
-  reg_write(EJ_REG_CTRL, CtrlEnable | CtrlAbort);
-  idle_cycles(20_000);
-  if (u_mem.aw_count() != writes) fail("record written with RES_SIZE 0 during an abort");
-  reg_check(EJ_REG_STATUS, 32'h03FF_0007, StatusBusy | StatusAborting,
-            "STATUS 20000 cycles after ABORT with RES_SIZE 0");
-  reg_check(EJ_REG_IRQ_STATUS, IrqAbortDone, 0, "ABORT_DONE with RES_SIZE 0");
+  // doorbells rung meanwhile read no descriptor
+  for (int n = 0; n < 3; n++) begin
+    job = cases[n%cases.size()];
+    job.tag = 32'h1E00_0000 + n;
+    submit(job, 1'b0);
+  end
+  watch_no_read(2000, "doorbells with RES_SIZE 0");
+  reg_check(EJ_REG_NRM_CONS, 32'h3FF, 0, "NRM_CONS with RES_SIZE 0");
+  reg_check(EJ_REG_STATUS, 32'h03FF_0007, 0, "STATUS with RES_SIZE 0");
+  if (u_mem.aw_count() != writes) fail("record written with RES_SIZE 0");
 
-  // a reset leaves the state, and the ring works once it has a size
-  start_env("cfg_default.hex", 16, 64, 4);
+  // the queued jobs run once the ring has a size
+  setup_ring(RingRes, ResBase, 4);
+  reg_check(EJ_REG_RES_SIZE, 32'h7FF, 4, "RES_SIZE after its first write");
   enable(1);
-  job.tag = 32'h1E00_0001;
-  submit(job, 1'b0);
-  collect(1, 1_000_000, taken);
+  reg_check(EJ_REG_CTRL, 32'h3, CtrlEnable, "CTRL after ENABLE with RES_SIZE 4");
+  collect(3, 2_000_000, taken);
 endtask
 
 // EXOKAY on every read beat and write response is taken as OKAY
