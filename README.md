@@ -196,12 +196,6 @@ that they run in CI without failing it.
   `ej_rot` at two lanes.
 - The wires between units and the glue of `ej_top` are not timed after
   placement, because the units are laid out one at a time.
-- A job accepted while `RES_SIZE` is 0 can never write its record, because a
-  ring of size 0 is always full, `RES_SIZE` cannot be written while busy and
-  an abort waits for ring space. Only a reset leaves this state. The
-  interface specification defines this behavior and
-  `test-top-res_size_zero` checks it; it arises only from programming the
-  result ring after enabling the engine.
 - Automatic model order over-estimates or under-estimates K for some single
   smoothed snapshots (figure above), because MDL counts the overlapping
   subarrays as independent observations. With L = M + 1 the criterion picks
