@@ -682,24 +682,24 @@ constraints of this tree.
      - placed and clock tree built at 40 %; detailed routing stopped by the memory limit at 4,146 violations
    * - ``ej_spec``
      - full
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with the current constraints
+     - 25,443
+     - 3,410
+     - 43 %
+     - +36 / +176
+     - +33 / +22
+     - 0
+     - yes
+     - pass
    * - ``ej_cordic``
      - full
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with the current constraints
+     - 23,674
+     - 3,121
+     - 41 %
+     - +9 / +600
+     - +21 / +18
+     - 0
+     - yes
+     - pass
    * - ``ej_mstore``
      - full
      - 8,032

@@ -146,8 +146,8 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 | `ej_jac` | M up to 8 | | | | | | | | detailed routing not finished (17,656 violations after its first iteration) |
 | `ej_rot` | 2 lanes | 32,835 | 3,945 | 55 % | +63 / +182 | +25 / +22 | 0 | yes | pass |
 | `ej_cov` | full | | | | | | | | placed and clock tree built at 40 %; detailed routing stopped by the memory limit at 4,146 violations |
-| `ej_spec` | full | | | | | | | | not run with the current constraints |
-| `ej_cordic` | full | | | | | | | | not run with the current constraints |
+| `ej_spec` | full | 25,443 | 3,410 | 43 % | +36 / +176 | +33 / +22 | 0 | yes | pass |
+| `ej_cordic` | full | 23,674 | 3,121 | 41 % | +9 / +600 | +21 / +18 | 0 | yes | pass |
 | `ej_mstore` | full | 8,032 | 771 | 56 % | +124 / +606 | +47 / +22 | 0 | yes | pass |
 | `ej_reg` | full | 8,731 | 984 | 60 % | +86 / +193 | +33 / +20 | 0 | yes | pass |
 | `ej_prep` | full | | | | | | | | global routing ended with congestion at 20 %; at 55 % its 3,318 pins did not fit the die |
