@@ -85,4 +85,10 @@ export PLACE_DENSITY ?= 0.60
 
 # Hold is repaired to 20 ps rather than 0, because the repair works on the
 # estimated wires and left 3 ps of removal violation on the reset after routing.
-export HOLD_SLACK_MARGIN = 20
+# ej_prep writes lane results straight into its macros, whose clock arrives
+# about 65 ps after that of the sending flops, and after routing one such bit
+# missed hold by 6 ps at BC with a 20 ps margin.
+ifeq ($(EJ_UNIT),ej_prep)
+export HOLD_SLACK_MARGIN = 40
+endif
+export HOLD_SLACK_MARGIN ?= 20
