@@ -328,9 +328,11 @@ adding the file to its source list.
      - ej_top
      - tb_top
 
-All four checkers were run with seed 1 without a failure: the first three in
-tb_cordic, tb_jac and ej_back_tb, and all four in tb_top with the smoke_m4,
-bus_errors, abort, reset, every_m, desc_checks and res_full tests. Each
+The checkers were run with seed 1 without a failure in tb_cordic, tb_jac and
+ej_back_tb, and all of them in tb_top with the smoke_m4, abort, every_m,
+res_full, reset, speed, priority, abort_rules, abort_scan_end, coalesce,
+rerun and corners tests and the random test on seeds 1 to 4. Every top-level
+test runs them in ``make ci``. Each
 checker was also shown to fire on a one-line fault in its unit. Column
 accesses of the matrix store come only from the spectrum scan, because the
 Jacobi sequencer reads and writes whole rows, so tb_jac checks the row path
