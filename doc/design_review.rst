@@ -164,7 +164,7 @@ arrays moved into register-file macros.
      - serious
      - The covariance group buffer and prep's normalized words move into
        macros as well, for 19 macros in all.
-     - ``make synth``: 31,323 µm² of standard cells without the macros,
+     - ``make synth``: 31,274 µm² of standard cells without the macros,
        against 35,000 µm²
    * - 19
      - Units laid out one at a time with the block's port delays on every

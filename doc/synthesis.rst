@@ -392,7 +392,7 @@ arrays stay in flip-flops.
      - target
      - measured by
    * - standard-cell area, macros excluded
-     - 31,323 µm²
+     - 31,274 µm²
      - at most 35,000 µm²
      - ``make synth``
    * - macros
@@ -401,7 +401,7 @@ arrays stay in flip-flops.
      -
      - ``make synth``
    * - cells
-     - 247,374 standard cells and 19 macros
+     - 246,892 standard cells and 19 macros
      -
      - ``make synth``
    * - multipliers
@@ -413,7 +413,7 @@ arrays stay in flip-flops.
      - 0
      - ``make synth``
    * - worst setup slack, WC, 2,778 ps, data pins
-     - +322 ps
+     - +351 ps
      - at least 0
      - ``make synth``
    * - failing setup endpoints, WC
@@ -442,60 +442,60 @@ without the macros (``make synth``, ``synth_stat.txt``).
      - area (µm²)
      - macros
    * - ``ej_jac``
-     - 63,281
-     - 8,217
+     - 63,693
+     - 8,288
      -
    * - ``ej_rot``
-     - 65,588
-     - 7,739
+     - 65,328
+     - 7,704
      -
    * - ``ej_cov``
-     - 29,882
-     - 3,651
+     - 29,860
+     - 3,652
      - 5 x 64x64
    * - ``ej_spec``
-     - 23,111
-     - 3,192
+     - 23,334
+     - 3,212
      -
    * - ``ej_cordic``
-     - 24,324
-     - 3,166
+     - 23,861
+     - 3,120
      -
    * - ``ej_prep``
-     - 9,503
-     - 1,379
+     - 9,472
+     - 1,377
      - 3 x 64x64
    * - ``ej_reg``
-     - 7,320
-     - 919
+     - 7,352
+     - 905
      - 1 x 64x64
    * - ``ej_mdl``
-     - 6,565
-     - 870
+     - 6,456
+     - 850
      -
    * - ``ej_mstore``
-     - 7,600
-     - 750
+     - 7,350
+     - 736
      - 8 x 32x46
    * - ``ej_dma``
-     - 3,151
+     - 3,155
      - 454
      - 2 x 64x64
    * - ``ej_jobq``
-     - 3,329
-     - 411
+     - 3,311
+     - 401
      -
    * - ``ej_top`` glue, ``ej_res`` and ``ej_rst_sync``
      - 3,720
      - 571
      -
    * - total
-     - 247,374
-     - 31,321
+     - 246,892
+     - 31,272
      - 19
 
-The units add up to 2 µm² less than the total that ``make synth`` prints
-(31,323 µm²). The difference was not traced.
+The units add up to 3 µm² less than the total that ``make synth`` prints
+(31,274 µm²). The difference was not traced.
 
 Worst paths
 ~~~~~~~~~~~
@@ -511,57 +511,57 @@ point. Paths from an input port start 833 ps into the cycle.
      - levels
      - start point
      - end point
-   * - 668
-     - 13
+   * - 646
+     - 15
      - ``paddr[2]``
-     - ``u_reg/reg_chmap_o[8]``
-   * - 848
-     - 41
-     - ``u_cov/cov_ctx_o[41]``
-     - ``u_cov/u_scale/scale_low_s1[38]``
-   * - 943
-     - 35
-     - ``u_rot/g_lane[0].acc0_q[1]``
-     - ``u_rot/g_lane[0].acc0_q[32]``
-   * - 1,054
-     - 17
-     - ``u_jac/jac_state_q[3]``
-     - ``u_mstore/g_bank[7].u_ram`` (macro)
-   * - 1,255
-     - 30
-     - ``u_cordic/cor_shift_y_s1[2]``
-     - ``u_cordic/g_stage[0].x_q[29]``
-   * - 1,347
-     - 26
-     - ``u_jac/u_rows/aw_pair_q[0]``
-     - ``u_jac/u_rows/row_piv_apq_o[109]``
-   * - 1,549
-     - 8
-     - ``rvalid``
-     - ``u_dma/u_trk_ram.rd_data_o[3]``
-   * - 1,554
-     - 24
+     - ``u_reg/reg_chmap_o[140]``
+   * - 798
+     - 37
+     - ``u_rot/g_lane[0].acc0_q[0]``
+     - ``u_rot/g_lane[0].acc0_q[14]``
+   * - 932
+     - 39
+     - ``u_cov/cov_ctx_o[38]``
+     - ``u_cov/u_scale/scale_high_s1[39]``
+   * - 1,091
+     - 14
+     - ``u_jac/jac_state_q[0]``
+     - ``u_mstore/g_bank[4].u_ram`` (macro)
+   * - 1,269
+     - 31
+     - ``u_cordic/cor_mb_s14[3]``
+     - ``u_cordic/cor_prod_y_s15[39]``
+   * - 1,373
+     - 27
+     - ``u_jac/jac_wide_q``
+     - ``u_jac/u_rows/row_rot_a1_o[56]``
+   * - 1,450
+     - 27
      - ``u_mdl/mdl_index_q[1]``
-     - ``u_mdl/mdl_noise_sum_q[23]``
-   * - 1,733
-     - 19
-     - ``u_rot/g_lane[0].acc0_q[13]``
-     - ``u_spec/spec_proj_q[40]``
-   * - 1,963
+     - ``u_mdl/mdl_noise_sum_q[26]``
+   * - 1,537
+     - 11
+     - ``rvalid``
+     - ``u_dma/u_trk_ram.rd_data_o[4]``
+   * - 1,739
      - 17
-     - ``u_jobq/l_q[0]``
-     - ``u_jobq/code_q[1]``
-   * - 2,043
+     - ``u_rot/rot_tag_o[1]``
+     - ``u_spec/spec_proj_q[88]``
+   * - 1,931
+     - 15
+     - ``u_reg/reg_urg_prod_o[9]``
+     - ``u_jobq/jobq_desc_req_addr_o[37]``
+   * - 2,058
      - 14
      - ``u_reg/reg_res_size_o[7]``
      - ``u_res.res_rec_addr_o[29]``
-   * - 2,129
-     - 13
-     - ``u_jac/jac_state_q[3]``
-     - ``u_prep/prep_snap_o[0]``
-   * - 2,255
-     - 9
-     - ``u_jac/jac_state_q[3]``
+   * - 2,116
+     - 12
+     - ``u_prep/prep_state_q[2]``
+     - ``u_prep/prep_sat_clear_o``
+   * - 2,280
+     - 8
+     - ``u_jac/jac_state_q[0]``
      - ``cor_req_valid_q`` (``ej_top``)
    * - 2,625
      - 1
@@ -571,7 +571,7 @@ point. Paths from an input port start 833 ps into the cycle.
 The CORDIC request is registered in ``ej_top`` after its owner multiplexer, so
 the path from the Jacobi sequencer into the CORDIC input fold, 1,734 ps over
 34 levels before that register was added, now ends at the register with
-2,255 ps of slack.
+2,280 ps of slack.
 
 Layout
 ------

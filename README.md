@@ -120,11 +120,11 @@ RTL with the macro models unless it says model.
 | line and branch coverage | 99.9 % of lines and 99.5 % of branches, 137 of 137 plan cover points | at least 90 %, every plan point | `make coverage` |
 | formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6, Jacobi ordering at M = 4, 5, 6 and 16, job path with bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles a record is reported at least every 25 cycles and an abort completes within 20 | proved | `make formal` |
 | mutants, 30 live (`doc/mutants.rst`) | 26 killed, 3 proved equivalent (m08, m14, m33), 1 waived (m13) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14`, `make mutant-eqy-m33` |
-| standard-cell area, ASAP7, after synthesis, macros excluded | 31,323 um^2 | at most 35,000 um^2 | `make synth` |
+| standard-cell area, ASAP7, after synthesis, macros excluded | 31,274 um^2 | at most 35,000 um^2 | `make synth` |
 | register-file macros | 19 (8 of 32x46, 11 of 64x64), 3,179 um^2 | | `make synth` |
-| cells | 247,374 standard cells and 19 macros | | `make synth` |
+| cells | 246,892 standard cells and 19 macros | | `make synth` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
-| worst setup slack at 2,778 ps, WC corner, before placement | +322 ps, no failing endpoint | at least 0 | `make synth` |
+| worst setup slack at 2,778 ps, WC corner, before placement | +351 ps, no failing endpoint | at least 0 | `make synth` |
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level M = 4 job from unknown state, RTL with macro models in Icarus | record equal to the model | | `make gls-rtl` |
 | gate-level M = 4 job from unknown state, synthesized netlist | every control output known from 4 cycles after reset, record equal to the model, written in cycle 782 as on the RTL | record equal to the model | `make gls` |
