@@ -712,11 +712,11 @@ constraints of this tree.
      - pass
    * - ``ej_reg``
      - full
-     - 8,731
-     - 984
+     - 8,931
+     - 1,010
      - 60 %
-     - +86 / +193
-     - +33 / +20
+     - +63 / +184
+     - +42 / +19
      - 0
      - yes
      - pass

@@ -149,7 +149,7 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 | `ej_spec` | full | 25,443 | 3,410 | 43 % | +36 / +176 | +33 / +22 | 0 | yes | pass |
 | `ej_cordic` | full | 23,674 | 3,121 | 41 % | +9 / +600 | +21 / +18 | 0 | yes | pass |
 | `ej_mstore` | full | 8,032 | 771 | 56 % | +124 / +606 | +47 / +22 | 0 | yes | pass |
-| `ej_reg` | full | 8,731 | 984 | 60 % | +86 / +193 | +33 / +20 | 0 | yes | pass |
+| `ej_reg` | full | 8,931 | 1,010 | 60 % | +63 / +184 | +42 / +19 | 0 | yes | pass |
 | `ej_prep` | full | | | | | | | | global routing ended with congestion at 20 %; at 55 % its 3,318 pins did not fit the die |
 | `ej_dma` | full | 5,057 | 584 | 63 % | +151 / +220 | +38 / +16 | 0 | yes | pass |
 | `ej_mdl` | full | 8,201 | 976 | 23 % | +80 / +191 | +35 / +24 | 0 | yes | pass |
