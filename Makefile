@@ -55,14 +55,22 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/elab_macro.log -s syn/elab_macro.ys
 
 # testbenches that several checks share are built first, and no check rebuilds them
-CI_BUILDS = build-top build-jac build-front build-back build-dma build-jobq model-lib $(COVER_BUILDS)
+CI_LONG_BUILDS = build-top cover-build-top
+CI_BUILDS = build-jac build-front build-back build-dma build-jobq model-lib \
+  $(filter-out $(CI_LONG_BUILDS),$(COVER_BUILDS))
 CI_BUILT = $(TOP_OUT)/Vtb_top $(JAC_OUT)/Vtb_jac $(FRONT_DIR)/Vtb_front $(BACK_OUT)/Vej_back_tb \
   $(DMA_OUT)/Vej_dma_tb $(JOBQ_OUT)/Vej_jobq_tb $(BUILD)/model/libejmodel.so
+CI_CHECKS = $(MUTANTS) $(COVER_RUN_TARGETS) $(TESTS) lint elab
+CI_TOP_LONGEST = cover-run-test-top-speed test-top-resolution test-top-speed
+CI_TOP_CHECKS = $(filter $(CI_TOP_LONGEST),$(CI_CHECKS)) \
+  $(filter-out $(CI_TOP_LONGEST),$(filter test-top-% cover-run-test-top-%,$(CI_CHECKS)))
 
-# longest checks first; the proofs need no shared build and start at once
+# longest checks first; the proofs need no shared build and start at once, and checks of
+# the two top-level builds wait for them while the rest run beside them
 ci:
-	@dv/ci.sh --early "$(FORMAL_TARGETS) $(MUTANTS_EQY)" --build "$(CI_BUILDS)" --built "$(CI_BUILT)" \
-	  --last cover-report $(MUTANTS) $(COVER_RUN_TARGETS) $(TESTS) lint elab
+	@dv/ci.sh --early "$(FORMAL_TARGETS) $(MUTANTS_EQY)" --long "$(CI_LONG_BUILDS)" \
+	  --build "$(CI_BUILDS)" --built "$(CI_BUILT)" --after "$(CI_TOP_CHECKS)" --last cover-report \
+	  $(filter-out $(CI_TOP_CHECKS),$(CI_CHECKS))
 
 clean:
 	rm -rf $(BUILD)

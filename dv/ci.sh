@@ -1,26 +1,29 @@
 #!/usr/bin/env bash
 # runs every check as its own make target and counts the outcomes
-# usage: dv/ci.sh [--early "TARGET..."] [--build "TARGET..."] [--built "FILE..."]
-#   [--last "TARGET..."] CHECK...
-# builds shared by several checks run first, then the checks, then the --last targets,
-# each stage CI_JOBS at a time (nproc by default) and in the order given
+# usage: dv/ci.sh [--early "TARGET..."] [--long "TARGET..."] [--build "TARGET..."]
+#   [--built "FILE..."] [--after "TARGET..."] [--last "TARGET..."] CHECK...
 set -u
 known=dv/known_failures.txt
 log_dir=${BUILD:-build}/ci
 jobs=${CI_JOBS:-$(nproc)}
+long_jobs=${CI_LONG_JOBS:-3}
 rm -rf "$log_dir"
 mkdir -p "$log_dir"
 
 early=()
+long=()
 builds=()
-last=()
 built=()
+after=()
+last=()
 checks=()
 while [ $# -gt 0 ]; do
   case "$1" in
     --early) read -r -a early <<<"$2"; shift 2 ;;
+    --long) read -r -a long <<<"$2"; shift 2 ;;
     --build) read -r -a builds <<<"$2"; shift 2 ;;
     --built) read -r -a built <<<"$2"; shift 2 ;;
+    --after) read -r -a after <<<"$2"; shift 2 ;;
     --last) read -r -a last <<<"$2"; shift 2 ;;
     *) checks+=("$1"); shift ;;
   esac
@@ -54,30 +57,50 @@ stage() {
   start=$(date +%s)
   [ $# -gt 0 ] || return 0
   echo "stage $name: $# targets, $width at a time"
-  printf '%s\n' "$@" | xargs -P "$width" -I{} bash -c 'run_one "$@"' _ {} "${make_args[@]}"
+  printf '%s\n' "$@" | nice -n "$niceness" xargs -P "$width" -I{} bash -c 'run_one "$@"' _ {} \
+    "${make_args[@]}"
   echo "stage $name: $(($(date +%s) - start)) s"
 }
 
-# the --early targets need no shared build, so they run beside all three stages on
-# half of the slots, to keep the longest proofs off the critical path
 total_start=$(date +%s)
+niceness=0
+
+# proofs need no shared build and run beside everything else on half of the slots
 early_pid=
 if [ "${#early[@]}" -gt 0 ]; then
   make_args=(JOBS=1)
   stage early $(((jobs + 1) / 2)) "${early[@]}" &
   early_pid=$!
 fi
+
+# the --long builds set the length of the run, so they start at once with more compile
+# jobs each, and the builds and checks that do not wait for them run beside them at a
+# lower priority to leave them their cores
+long_pid=
+if [ "${#long[@]}" -gt 0 ]; then
+  make_args=(JOBS="$long_jobs")
+  stage long "${#long[@]}" "${long[@]}" &
+  long_pid=$!
+fi
+niceness=${CI_NICE:-10}
 make_args=(JOBS=2)
 stage build "$jobs" "${builds[@]}"
 make_args=(JOBS=1 "${keep[@]}")
-stage check "$jobs" "${checks[@]}"
+stage check "$jobs" "${checks[@]}" &
+check_pid=$!
+
+# the checks that run the --long builds go ahead of the rest once those builds are done
+[ -z "$long_pid" ] || wait "$long_pid"
+niceness=0
+stage after "$jobs" "${after[@]}"
+wait "$check_pid"
 stage last "$jobs" "${last[@]}"
 [ -z "$early_pid" ] || wait "$early_pid"
 
 passed=0
 failed=0
 expected=0
-for target in "${early[@]}" "${builds[@]}" "${checks[@]}" "${last[@]}"; do
+for target in "${early[@]}" "${long[@]}" "${builds[@]}" "${checks[@]}" "${after[@]}" "${last[@]}"; do
   if ! read -r status took <"$log_dir/$target.result" 2>/dev/null; then
     status=none
     took=0
