@@ -6,7 +6,6 @@ set -u
 known=dv/known_failures.txt
 log_dir=${BUILD:-build}/ci
 jobs=${CI_JOBS:-$(nproc)}
-long_jobs=${CI_LONG_JOBS:-3}
 rm -rf "$log_dir"
 mkdir -p "$log_dir"
 
@@ -73,12 +72,12 @@ if [ "${#early[@]}" -gt 0 ]; then
   early_pid=$!
 fi
 
-# the --long builds set the length of the run, so they start at once with more compile
-# jobs each, and the builds and checks that do not wait for them run beside them at a
-# lower priority to leave them their cores
+# the --long builds set the length of the run, so they start at once, and the builds and
+# checks that do not wait for them run beside them at a lower priority to leave them their
+# cores; more compile jobs would not help, because one generated file takes most of each
 long_pid=
 if [ "${#long[@]}" -gt 0 ]; then
-  make_args=(JOBS="$long_jobs")
+  make_args=(JOBS=2)
   stage long "${#long[@]}" "${long[@]}" &
   long_pid=$!
 fi

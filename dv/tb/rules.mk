@@ -25,10 +25,12 @@ $(TOP_OUT)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
 	@mkdir -p $(TOP_OUT)/model
 	$(CC) -std=c99 -O2 -Idv/model -I$(TOP_VLTSTD) -c $< -o $@
 
+# the test tasks are not inlined eagerly, because every test is inlined into the one
+# process that runs them, and gcc takes three times as long on that function at full size
 $(TOP_OUT)/Vtb_top: $(TOP_SV) $(wildcard dv/tb/*.svh) $(RTL_SRC) $(wildcard $(RTL_INC)/*.vh) $(TOP_MODEL_O)
 	@mkdir -p $(TOP_OUT)
-	$(VERILATOR) $(VFLAGS) --top-module tb_top -Mdir $(TOP_OUT) -o Vtb_top -Idv/tb --timescale 1ps/1ps \
-	  -f $(RTL_F) $(TOP_SV) $(abspath $(TOP_MODEL_O))
+	$(VERILATOR) $(VFLAGS) -fno-inline-funcs-eager --top-module tb_top -Mdir $(TOP_OUT) -o Vtb_top \
+	  -Idv/tb --timescale 1ps/1ps -f $(RTL_F) $(TOP_SV) $(abspath $(TOP_MODEL_O))
 
 top-tb: $(TOP_OUT)/Vtb_top
 
