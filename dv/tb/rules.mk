@@ -25,8 +25,8 @@ $(TOP_OUT)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
 	@mkdir -p $(TOP_OUT)/model
 	$(CC) -std=c99 -O2 -Idv/model -I$(TOP_VLTSTD) -c $< -o $@
 
-# the test tasks are not inlined eagerly, because every test is inlined into the one
-# process that runs them, and gcc takes three times as long on that function at full size
+# tasks and functions are not inlined eagerly, because eager inlining puts every test into
+# the one process that runs them, and gcc takes three times as long on that function
 $(TOP_OUT)/Vtb_top: $(TOP_SV) $(wildcard dv/tb/*.svh) $(RTL_SRC) $(wildcard $(RTL_INC)/*.vh) $(TOP_MODEL_O)
 	@mkdir -p $(TOP_OUT)
 	$(VERILATOR) $(VFLAGS) -fno-inline-funcs-eager --top-module tb_top -Mdir $(TOP_OUT) -o Vtb_top \
