@@ -72,9 +72,9 @@ if [ "${#early[@]}" -gt 0 ]; then
   early_pid=$!
 fi
 
-# the --long builds set the length of the run, so they start at once, and the builds and
-# checks that do not wait for them run beside them at a lower priority to leave them their
-# cores; more compile jobs would not help, because one generated file takes most of each
+# the --long builds set the length of the run, so they start at once. The builds and checks
+# that do not need them run beside them at a lower priority, which leaves them their cores.
+# Two compile jobs are enough, because one generated file takes most of each long build.
 long_pid=
 if [ "${#long[@]}" -gt 0 ]; then
   make_args=(JOBS=2)
