@@ -150,19 +150,23 @@ Continuous integration
 ----------------------
 
 ``make ci`` runs ``dv/ci.sh``, which runs every check as a make target of its
-own and prints its wall-clock time. It works in three stages, each ``nproc``
-targets at a time (``CI_JOBS`` overrides the count):
+own and prints its wall-clock time, ``nproc`` targets at a time in each stage
+(``CI_JOBS`` overrides the count):
 
-#. the testbenches that several checks share, with their coverage builds and
-   the coverage inventory;
-#. the mutants, the coverage runs, every target in ``TESTS``, ``lint`` and
-   ``elab``, longest first, where no check rebuilds a shared testbench;
+#. the two top-level builds (``build-top``, ``cover-build-top``) start at
+   once, because they set the length of the run;
+#. beside them, at a lower priority (``CI_NICE``, 10 by default), the other
+   shared testbenches with their coverage builds and the coverage inventory,
+   and then the mutants, the unit tests, the coverage runs of the unit
+   testbenches, ``lint`` and ``elab``;
+#. when the top-level builds are done, every ``test-top-*`` and
+   ``cover-run-test-top-*`` target, longest first;
 #. the coverage report (``cover-report``).
 
-The formal proofs and the eqy proofs of mutants need no shared build. They
-start with the first stage and run beside all three on a quarter of the
-slots (at least one), because the longest of them would otherwise set the
-length of the whole run.
+No check rebuilds a shared testbench. The formal proofs and the eqy proofs of
+mutants need no shared build. They start at once and run beside all stages on
+half of the slots, because the longest of them would otherwise set the length
+of the whole run.
 
 A check that fails, cannot run or reaches the wall-clock backstop
 (``CHECK_TIMEOUT``, 3600 s) counts as failed. A target listed in
