@@ -1,8 +1,6 @@
 // random traffic, included in tb_top
 
-// a doorbell that lands this many cycles or fewer before a descriptor read
-// may or may not have been seen by the ring choice of that read
-localparam int TrafficChoiceWindow = 16;
+localparam int TrafficStreakTop = 255;
 localparam longint unsigned TrafficStallLimit = 400_000;
 localparam int TrafficKinds = 13;
 localparam int TrafficPrintLimit = 8;
@@ -52,7 +50,8 @@ int unsigned traffic_seq = 0;
 int unsigned traffic_aw_issued = 0;
 bit traffic_ar_waiting = 1'b0;
 bit traffic_aw_waiting = 1'b0;
-longint unsigned traffic_ar_rise = 0;
+longint unsigned traffic_desc_done = 0;
+longint unsigned traffic_desc_issued = 0;
 bit traffic_r_desc[$];
 int unsigned traffic_res_prod = 0;
 longint unsigned traffic_progress = 0;
@@ -60,6 +59,7 @@ longint unsigned traffic_progress = 0;
 // acceptance state implied by the register writes
 bit traffic_closed = 1'b1;
 longint unsigned traffic_closed_cycle = 0;
+longint unsigned traffic_open_cycle = 0;
 bit traffic_aborting = 1'b0;
 bit traffic_enabled = 1'b0;
 bit traffic_stopped = 1'b0;
@@ -71,10 +71,9 @@ bit traffic_error_flag = 1'b0;
 bit traffic_error_running = 1'b0;
 int unsigned traffic_fault_index = 0;
 
-// ring choice
+// ring choice, with every urgent streak length that some reading allows
 int unsigned traffic_limit = 0;
-int unsigned traffic_streak_min = 0;
-int unsigned traffic_streak_max = 0;
+bit [TrafficStreakTop:0] traffic_streaks = 1;
 int unsigned traffic_urgent_pct = 50;
 
 // statistics
@@ -115,75 +114,117 @@ function automatic int unsigned traffic_seen_before(int ring, longint unsigned l
   return 0;
 endfunction
 
-// the ring choice rule, with each ring counted as surely or possibly not
-// empty depending on whether its last doorbell is older than the window
-function automatic void traffic_check_choice(int ring, longint unsigned issued);
-  longint unsigned early = (issued > TrafficChoiceWindow) ? issued - TrafficChoiceWindow : 0;
-  bit urgent_sure = traffic_seen_before(RingUrg, early) > traffic_accepted[RingUrg];
-  bit urgent_maybe = traffic_seen_before(RingUrg, issued) > traffic_accepted[RingUrg];
-  bit normal_sure = traffic_seen_before(RingNrm, early) > traffic_accepted[RingNrm];
-  bit normal_maybe = traffic_seen_before(RingNrm, issued) > traffic_accepted[RingNrm];
-  bit starve_sure = traffic_limit != 0 && normal_sure && traffic_streak_min >= traffic_limit;
-  bit starve_maybe = traffic_limit != 0 && normal_maybe && traffic_streak_max >= traffic_limit;
-
-  traffic_choices++;
-  if (urgent_sure == urgent_maybe && normal_sure == normal_maybe &&
-      traffic_streak_min == traffic_streak_max)
-    traffic_choices_exact++;
-
-  if (ring == RingUrg) begin
-    if (!urgent_maybe) fail("urgent descriptor read before its doorbell");
-    if (starve_sure)
-      fail($sformatf(
-           "urgent descriptor read after %0d urgent jobs in a row with the normal ring waiting, STARVE_LIMIT %0d",
-           traffic_streak_min,
-           traffic_limit
-           ));
-    if (normal_sure) traffic_urgent_first++;
-    if (normal_sure) begin
-      traffic_streak_min++;
-      traffic_streak_max++;
-    end else if (normal_maybe) begin
-      traffic_streak_min = 0;
-      traffic_streak_max++;
-    end else begin
-      traffic_streak_min = 0;
-      traffic_streak_max = 0;
-    end
-  end else begin
-    if (!normal_maybe) fail("normal descriptor read before its doorbell");
-    if (urgent_sure && !starve_maybe)
-      fail($sformatf(
-           "normal descriptor read with the urgent ring waiting, %0d urgent jobs in a row, STARVE_LIMIT %0d",
-           traffic_streak_max,
-           traffic_limit
-           ));
-    if (urgent_sure && starve_sure) traffic_starved++;
-    traffic_streak_min = 0;
-    traffic_streak_max = 0;
-  end
+function automatic int traffic_streak_low();
+  for (int s = 0; s <= TrafficStreakTop; s++) if (traffic_streaks[s]) return s;
+  return 0;
 endfunction
 
-function automatic void traffic_on_read(longint unsigned addr, longint unsigned issued);
-  int ring = -1;
+function automatic int traffic_streak_high();
+  for (int s = TrafficStreakTop; s >= 0; s--) if (traffic_streaks[s]) return s;
+  return 0;
+endfunction
+
+// A doorbell is used from the cycle after its write, and a fetch in progress
+// may use the old or the new index. The fetch of a read cannot start before
+// acceptance was opened or before the previous job has its descriptor, so a
+// doorbell written from then until the read may or may not have been seen.
+function automatic void traffic_check_choice(int ring, longint unsigned issued);
+  longint unsigned start = (traffic_open_cycle > traffic_desc_done) ?
+      traffic_open_cycle : traffic_desc_done;
+  bit urgent_sure = traffic_seen_before(RingUrg, start) > traffic_accepted[RingUrg];
+  bit urgent_maybe = traffic_seen_before(RingUrg, issued) > traffic_accepted[RingUrg];
+  bit normal_sure = traffic_seen_before(RingNrm, start) > traffic_accepted[RingNrm];
+  bit normal_maybe = traffic_seen_before(RingNrm, issued) > traffic_accepted[RingNrm];
+  bit urgent_allowed = 1'b0;
+  bit normal_allowed = 1'b0;
+  bit [TrafficStreakTop:0] next = '0;
+
+  for (int normal = 0; normal < 2; normal++) begin
+    for (int urgent = 0; urgent < 2; urgent++) begin
+      if ((normal != 0) ? !normal_maybe : normal_sure) continue;
+      if ((urgent != 0) ? !urgent_maybe : urgent_sure) continue;
+      for (int s = 0; s <= TrafficStreakTop; s++) begin
+        if (!traffic_streaks[s]) continue;
+        if (urgent != 0 && !(traffic_limit != 0 && normal != 0 && s >= traffic_limit)) begin
+          urgent_allowed = 1'b1;
+          if (ring == RingUrg && normal == 0) next[0] = 1'b1;
+          if (ring == RingUrg && normal != 0) next[traffic_min(s+1, TrafficStreakTop)] = 1'b1;
+        end else if (normal != 0) begin
+          normal_allowed = 1'b1;
+          if (ring == RingNrm) next[0] = 1'b1;
+        end
+      end
+    end
+  end
+
+  traffic_choices++;
+  if (urgent_allowed != normal_allowed) traffic_choices_exact++;
+
+  if (ring == RingUrg && !urgent_allowed) begin
+    if (!urgent_maybe) fail("urgent descriptor read before its doorbell");
+    else
+      fail($sformatf(
+           "urgent descriptor read after %0d to %0d urgent jobs in a row with the normal ring waiting, STARVE_LIMIT %0d",
+           traffic_streak_low(),
+           traffic_streak_high(),
+           traffic_limit
+           ));
+  end
+  if (ring == RingNrm && !normal_allowed) begin
+    if (!normal_maybe) fail("normal descriptor read before its doorbell");
+    else
+      fail($sformatf(
+           "normal descriptor read with the urgent ring waiting, %0d to %0d urgent jobs in a row, STARVE_LIMIT %0d",
+           traffic_streak_low(),
+           traffic_streak_high(),
+           traffic_limit
+           ));
+  end
+
+  if (ring == RingUrg && urgent_allowed && normal_sure) traffic_urgent_first++;
+  if (ring == RingNrm && normal_allowed && urgent_sure) traffic_starved++;
+
+  // after a failed urgent choice any streak is possible
+  if (next == 0 && ring == RingNrm) next = 1;
+  if (next == 0) next = '1;
+  traffic_streaks = next;
+endfunction
+
+function automatic int traffic_ring_of(longint unsigned addr);
+  for (int r = RingUrg; r <= RingNrm; r++)
+  if (ring_size[r] != 0 && addr >= ring_base[r] && addr < ring_base[r] + DescSlot * ring_size[r])
+    return r;
+  return -1;
+endfunction
+
+// acceptance is checked in the cycle in which ARVALID rises, before the
+// register accesses of the same cycle
+function automatic void traffic_on_issue(longint unsigned addr);
+  int ring = traffic_ring_of(addr);
+  if (ring < 0) return;
+  traffic_desc_issued = cycle;
+  if (traffic_closed)
+    fail($sformatf(
+         "descriptor read issued in cycle %0d, acceptance stopped in cycle %0d",
+         cycle,
+         traffic_closed_cycle
+         ));
+  foreach (traffic_r_desc[i])
+  if (traffic_r_desc[i])
+    fail($sformatf("descriptor read issued in cycle %0d before the previous one returned", cycle));
+  traffic_check_choice(ring, cycle);
+endfunction
+
+function automatic void traffic_on_read(longint unsigned addr);
+  int ring = traffic_ring_of(addr);
   int unsigned index;
   traffic_entry_t entry;
 
-  for (int r = RingUrg; r <= RingNrm; r++)
-  if (ring_size[r] != 0 && addr >= ring_base[r] && addr < ring_base[r] + DescSlot * ring_size[r])
-    ring = r;
   traffic_r_desc.push_back(ring >= 0);
   if (ring < 0) return;
 
   traffic_progress = cycle;
   index = int'((addr - ring_base[ring]) / DescSlot);
-  if (traffic_closed && issued > traffic_closed_cycle)
-    fail($sformatf(
-         "descriptor read issued in cycle %0d, acceptance stopped in cycle %0d",
-         issued,
-         traffic_closed_cycle
-         ));
-  traffic_check_choice(ring, issued);
   if (index != traffic_accepted[ring] % ring_size[ring])
     fail($sformatf(
          "%s ring slot %0d read, expected slot %0d",
@@ -251,7 +292,10 @@ function automatic void traffic_on_ctrl(logic [31:0] data);
     traffic_close(cycle);
   end else begin
     traffic_enabled = 1'b1;
-    if (!traffic_stopped) traffic_closed = 1'b0;
+    if (traffic_closed && !traffic_stopped) begin
+      traffic_closed = 1'b0;
+      traffic_open_cycle = cycle + 1;
+    end
   end
 endfunction
 
@@ -275,9 +319,14 @@ function automatic void traffic_on_apb();
     endcase
   end
   if (!pwrite && !pslverr) begin
+    // the read shows the cycle before, so STOPPED held in both cycles
     if (paddr == EJ_REG_STATUS && prdata[EJ_STATUS_STOPPED]) begin
+      if (traffic_desc_issued != 0 && traffic_desc_issued + 1 >= cycle &&
+          !(traffic_closed && traffic_desc_issued > traffic_closed_cycle))
+        fail($sformatf(
+             "descriptor read issued in cycle %0d with STATUS.STOPPED set", traffic_desc_issued));
       traffic_stopped = 1'b1;
-      traffic_close(cycle);
+      traffic_close(cycle - 2);
     end
     if (paddr == EJ_REG_IRQ_STATUS && prdata[EJ_IRQ_ABORT_DONE] && traffic_aborting) begin
       traffic_aborting = 1'b0;
@@ -287,24 +336,26 @@ function automatic void traffic_on_apb();
   end
 endfunction
 
-// the order within a cycle matters: AW issue before an ABORT write, and an
-// ERROR clear before a write response of the same cycle
+// the order within a cycle matters: read data before a descriptor read, AW
+// issue before an ABORT write, and an ERROR clear before a write response of
+// the same cycle
 always @(posedge clk) begin
   if (traffic_on && rst_n) begin
     if (awvalid && !traffic_aw_waiting) traffic_aw_issued++;
     traffic_aw_waiting = awvalid && !awready;
-
-    if (arvalid && !traffic_ar_waiting) traffic_ar_rise = cycle;
-    if (arvalid && arready) traffic_on_read(longint'(araddr), traffic_ar_rise);
-    traffic_ar_waiting = arvalid && !arready;
 
     if (rvalid && rready) begin
       if (rresp[1]) begin
         if (traffic_r_desc.size() != 0 && traffic_r_desc[0]) traffic_desc_errors[rresp[0]]++;
         else traffic_snap_errors[rresp[0]]++;
       end
+      if (rlast && traffic_r_desc.size() != 0 && traffic_r_desc[0]) traffic_desc_done = cycle;
       if (rlast && traffic_r_desc.size() != 0) void'(traffic_r_desc.pop_front());
     end
+
+    if (arvalid && !traffic_ar_waiting) traffic_on_issue(longint'(araddr));
+    if (arvalid && arready) traffic_on_read(longint'(araddr));
+    traffic_ar_waiting = arvalid && !arready;
 
     if (psel && penable && pready) traffic_on_apb();
     if (bvalid && bready) traffic_on_response(bresp);
@@ -845,8 +896,9 @@ task automatic traffic_reset();
   traffic_stopped = 1'b0;
   traffic_error_flag = 1'b0;
   traffic_write_errors_handled = traffic_write_errors;
-  traffic_streak_min = 0;
-  traffic_streak_max = 0;
+  traffic_streaks = 1;
+  traffic_desc_done = 0;
+  traffic_desc_issued = 0;
   traffic_forget();
   u_mem.clear_errors();
   u_mem.set_waits(tb_rand(), tb_rand() % 60, tb_rand() % 16);
@@ -936,7 +988,7 @@ task automatic traffic_summary();
   $display("  computed records: M %0d to %0d (%0d odd, %0d even), L %0d to %0d", traffic_m_low,
            traffic_m_high, traffic_odd_m, traffic_even_m, traffic_l_low, traffic_l_high);
   $display(
-      "  ring choices: %0d checked, %0d exactly, %0d normal jobs by the starvation rule, %0d urgent jobs with the normal ring waiting",
+      "  ring choices: %0d checked, %0d with one ring allowed, %0d normal jobs by the starvation rule, %0d urgent jobs with the normal ring waiting",
       traffic_choices, traffic_choices_exact, traffic_starved, traffic_urgent_first);
   $display("  result ring full for %0d of %0d cycles", traffic_full_cycles, cycle);
 endtask
