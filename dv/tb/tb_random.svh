@@ -4,6 +4,7 @@ localparam int TrafficStreakTop = 255;
 localparam longint unsigned TrafficStallLimit = 400_000;
 localparam int TrafficKinds = 13;
 localparam int TrafficPrintLimit = 8;
+localparam int TrafficRaceDelays = 40;
 
 typedef struct {
   job_t job;
@@ -993,6 +994,55 @@ task automatic traffic_summary();
   $display("  result ring full for %0d of %0d cycles", traffic_full_cycles, cycle);
 endtask
 
+// a channel map write delays the first fetch by 32 to 34 cycles, so clearing
+// ENABLE at every distance from it meets the fetch in some cycle
+task automatic traffic_enable_race();
+  int unsigned early = 0;
+  int unsigned held = 0;
+  traffic_configure();
+  u_mem.set_waits(tb_rand(), 0, 0);
+  traffic_quiesce = 1'b0;
+  traffic_producer_done = 1'b1;
+  for (int delay = 0; delay < TrafficRaceDelays; delay++) begin
+    int ring = (delay % 2 == 0) ? RingUrg : RingNrm;
+    int unsigned issued;
+    int unsigned taken;
+    longint unsigned start;
+
+    traffic_post(ring);
+    traffic_ring(ring);
+    issued = traffic_choices;
+    set_map(0, cfg[CfgMap]);
+    reg_write(EJ_REG_CTRL, 32'h1 << EJ_CTRL_ENABLE);
+    idle_cycles(delay);
+    reg_write(EJ_REG_CTRL, 0);
+    idle_cycles(4);
+    if (traffic_choices != issued) early++;
+    else held++;
+
+    reg_write(EJ_REG_CTRL, 32'h1 << EJ_CTRL_ENABLE);
+    start = cycle;
+    while (traffic_inflight.size() != 0 ||
+           traffic_accepted[RingUrg] != traffic_visible[RingUrg] ||
+           traffic_accepted[RingNrm] != traffic_visible[RingNrm]) begin
+      if (cycle - start > TrafficStallLimit) begin
+        fail("job of the ENABLE race not written");
+        return;
+      end
+      repeat (16) @(posedge clk);
+    end
+    taken = traffic_written.size();
+    for (int n = 0; n < taken; n++) traffic_take();
+    if (taken != 0) consume(res_cons, taken);
+    reg_write(EJ_REG_CTRL, 0);
+    wait_idle(TrafficStallLimit);
+  end
+  traffic_settle();
+  $display("  ENABLE race: %0d descriptors read before ENABLE was set again, %0d after", early,
+           held);
+  if (early == 0 || held == 0) fail("the ENABLE race never met the fetch of a descriptor");
+endtask
+
 task automatic test_random();
   int unsigned epochs = 12;
   int unsigned jobs = 16;
@@ -1014,8 +1064,9 @@ task automatic test_random();
   traffic_closed_cycle = cycle;
   for (int epoch = 0; epoch < epochs; epoch++)
     traffic_epoch(jobs / 2 + tb_rand() % (jobs + 1), epoch == first_reset || epoch == second_reset);
-  traffic_on = 1'b0;
   traffic_summary();
+  traffic_enable_race();
+  traffic_on = 1'b0;
 
   // every part of the traffic must have taken place
   if (attr_errors != 0) fail($sformatf("%0d bursts without the AXI_ATTR attributes", attr_errors));
