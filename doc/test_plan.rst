@@ -244,9 +244,6 @@ test, and the model must agree with them.
 
 The run also checks the following:
 
-* no descriptor read is issued after the cycle in which a write of ``ENABLE``
-  as 0 or of ``ABORT`` completes, or after a read of ``STATUS`` shows
-  ``STOPPED``, until ``ENABLE`` is written as 1,
 * ``ABORT_DONE`` is set only after every accepted job has its write response,
   and ``CTRL`` and ``STATUS`` are clear then,
 * after a record write error, ``STATUS.STOPPED``, ``IRQ_STATUS.ERROR`` and
@@ -259,15 +256,54 @@ The run also checks the following:
   and ``RES_PROD`` matches the records written,
 * AxCACHE and AxPROT follow ``AXI_ATTR``.
 
-The ring choice rule of the interface specification is checked at every
-descriptor read, from the ring occupancy and the count of urgent jobs accepted
-in a row while the normal ring was not empty. The choice is made inside the
-engine some cycles before ARVALID rises, so the ports do not show whether a
-doorbell written just before a read was seen. A ring whose last doorbell
-completed within 16 cycles before ARVALID rose counts as possibly empty, the
-count of urgent jobs in a row is carried as a lower and an upper bound, and a
-read fails only when every reading breaks the rule. The summary gives the
-number of choices that were decided exactly.
+A descriptor is accepted when its read is issued, which the monitor takes as
+the cycle in which ARVALID rises at a descriptor slot. A register write takes
+effect at the end of the cycle in which it completes. The monitor applies the
+following rules of the interface specification at every descriptor read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Descriptor reads that fail
+   * - Write of ``ENABLE`` as 0 or of ``ABORT`` completes in cycle W
+     - A read whose ARVALID rises in W + 1 or later, until a write of
+       ``ENABLE`` as 1 opens acceptance again at the end of its cycle. A read
+       that rises in W is accepted.
+   * - Read of ``STATUS`` with ``STOPPED`` set completes in cycle R
+     - A read that rises in R - 1 or later, until ``ENABLE`` has been written
+       as 0 and then as 1, because the read shows ``STOPPED`` as it was in
+       R - 1.
+   * - Last beat of a descriptor read not yet received
+     - The next descriptor read. The job fetched ahead cannot have started
+       its computation before its descriptor arrived.
+
+The ring choice is checked against every reading of the doorbells that the
+specification allows. A doorbell write that completes in cycle D is used from
+D + 1, and a fetch in progress may use the old or the new producer index. The
+specification does not bound how long before ARVALID the ring is chosen. The
+earliest start of a fetch that the ports show is the later of the cycle after
+the write of ``ENABLE`` as 1 that last opened acceptance and the cycle in
+which the last beat of the previous descriptor read was received. A doorbell
+written before that start has been seen, one written from the start to the
+cycle before ARVALID rises may or may not have been, and one written in the
+cycle in which ARVALID rises has not. The count of urgent descriptors accepted
+in a row while the normal ring was not empty is carried as the set of values
+that some reading allows, from 0 to 255, and only a reset clears it. A read
+fails when no reading allows its ring, and a reading that fails is dropped
+from the count that follows. A choice is checked exactly when every reading
+allows the same ring, and the summary gives the number of such choices.
+
+The last stage of a run checks the cycle in which acceptance stops. After a channel
+map write the engine accepts no descriptor for 32 cycles and starts fetching
+no later than 34 cycles after the write, so the write places the fetch. With the memory at zero wait and the engine idle and disabled, one
+descriptor is posted and rung, the channel map entry 0 is written again with
+its value, and ``ENABLE`` is written as 1 at once and as 0 after 0 to 39 idle
+cycles, one delay per descriptor. ``ENABLE`` is then set again and the record
+is taken. The run fails if no delay left the descriptor unread until
+``ENABLE`` was set again, or if none was read before, because the write then
+never met the fetch.
 
 A run fails when 400,000 cycles pass without a descriptor read, a record write
 or a record taken by software while work is outstanding. It also fails when
