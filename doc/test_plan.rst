@@ -295,9 +295,10 @@ fails when no reading allows its ring, and a reading that fails is dropped
 from the count that follows. A choice is checked exactly when every reading
 allows the same ring, and the summary gives the number of such choices.
 
-The last stage of a run checks the cycle in which acceptance stops. After a channel
-map write the engine accepts no descriptor for 32 cycles and starts fetching
-no later than 34 cycles after the write, so the write places the fetch. With the memory at zero wait and the engine idle and disabled, one
+The last stage of a run checks the cycle in which acceptance stops. After a
+channel map write the engine accepts no descriptor for 32 cycles and starts
+fetching no later than 34 cycles after the write, so the write places the
+fetch. With the memory at zero wait and the engine idle and disabled, one
 descriptor is posted and rung, the channel map entry 0 is written again with
 its value, and ``ENABLE`` is written as 1 at once and as 0 after 0 to 39 idle
 cycles, one delay per descriptor. ``ENABLE`` is then set again and the record
