@@ -52,7 +52,7 @@ int unsigned traffic_aw_issued = 0;
 bit traffic_ar_waiting = 1'b0;
 bit traffic_aw_waiting = 1'b0;
 longint unsigned traffic_desc_done = 0;
-longint unsigned traffic_desc_issued = 0;
+longint unsigned traffic_desc_accepted = 0;
 bit traffic_r_desc[$];
 int unsigned traffic_res_prod = 0;
 longint unsigned traffic_progress = 0;
@@ -126,16 +126,17 @@ function automatic int traffic_streak_high();
 endfunction
 
 // A doorbell is used from the cycle after its write, and a fetch in progress
-// may use the old or the new index. The fetch of a read cannot start before
-// acceptance was opened or before the previous job has its descriptor, so a
-// doorbell written from then until the read may or may not have been seen.
-function automatic void traffic_check_choice(int ring, longint unsigned issued);
+// may use the old or the new index. The fetch cannot start before acceptance
+// was opened or before the previous job has its descriptor, so a doorbell
+// written from then until the cycle before acceptance may or may not have
+// been seen.
+function automatic void traffic_check_choice(int ring, longint unsigned accepted);
   longint unsigned start = (traffic_open_cycle > traffic_desc_done) ?
       traffic_open_cycle : traffic_desc_done;
   bit urgent_sure = traffic_seen_before(RingUrg, start) > traffic_accepted[RingUrg];
-  bit urgent_maybe = traffic_seen_before(RingUrg, issued) > traffic_accepted[RingUrg];
+  bit urgent_maybe = traffic_seen_before(RingUrg, accepted) > traffic_accepted[RingUrg];
   bit normal_sure = traffic_seen_before(RingNrm, start) > traffic_accepted[RingNrm];
-  bit normal_maybe = traffic_seen_before(RingNrm, issued) > traffic_accepted[RingNrm];
+  bit normal_maybe = traffic_seen_before(RingNrm, accepted) > traffic_accepted[RingNrm];
   bit urgent_allowed = 1'b0;
   bit normal_allowed = 1'b0;
   bit [TrafficStreakTop:0] next = '0;
@@ -198,22 +199,39 @@ function automatic int traffic_ring_of(longint unsigned addr);
   return -1;
 endfunction
 
-// acceptance is checked in the cycle in which ARVALID rises, before the
-// register accesses of the same cycle
+// acceptance open in a cycle, as far as the register writes seen so far tell
+function automatic bit traffic_open_in(longint unsigned at);
+  if (at < traffic_open_cycle) return 1'b0;
+  return !traffic_closed || at <= traffic_closed_cycle;
+endfunction
+
+// A descriptor is accepted in the cycle before its ARVALID rises. The monitor
+// runs at the rise, so it has seen the register writes of the acceptance
+// cycle, which take effect only at its end and are told apart by their cycle.
 function automatic void traffic_on_issue(longint unsigned addr);
   int ring = traffic_ring_of(addr);
+  longint unsigned accepted = cycle - 1;
+  string closed = "";
   if (ring < 0) return;
-  traffic_desc_issued = cycle;
-  if (traffic_closed)
+  traffic_desc_accepted = accepted;
+  if (traffic_closed) closed = $sformatf(" to %0d", traffic_closed_cycle);
+  if (!traffic_open_in(accepted))
     fail($sformatf(
-         "descriptor read issued in cycle %0d, acceptance stopped in cycle %0d",
-         cycle,
-         traffic_closed_cycle
+         "descriptor accepted in cycle %0d, acceptance open from cycle %0d%s",
+         accepted,
+         traffic_open_cycle,
+         closed
          ));
   foreach (traffic_r_desc[i])
   if (traffic_r_desc[i])
-    fail($sformatf("descriptor read issued in cycle %0d before the previous one returned", cycle));
-  traffic_check_choice(ring, cycle);
+    fail($sformatf("descriptor accepted in cycle %0d before the previous one returned", accepted));
+  if (traffic_desc_done >= accepted)
+    fail($sformatf(
+         "descriptor accepted in cycle %0d, previous descriptor received in cycle %0d",
+         accepted,
+         traffic_desc_done
+         ));
+  traffic_check_choice(ring, accepted);
 endfunction
 
 function automatic void traffic_on_read(longint unsigned addr);
@@ -320,12 +338,12 @@ function automatic void traffic_on_apb();
     endcase
   end
   if (!pwrite && !pslverr) begin
-    // the read shows the cycle before, so STOPPED held in both cycles
+    // the read shows the cycle before, so STOPPED held from then on
     if (paddr == EJ_REG_STATUS && prdata[EJ_STATUS_STOPPED]) begin
-      if (traffic_desc_issued != 0 && traffic_desc_issued + 1 >= cycle &&
-          !(traffic_closed && traffic_desc_issued > traffic_closed_cycle))
+      bit recent = traffic_desc_accepted != 0 && traffic_desc_accepted + 1 >= cycle;
+      if (recent && traffic_open_in(traffic_desc_accepted))
         fail($sformatf(
-             "descriptor read issued in cycle %0d with STATUS.STOPPED set", traffic_desc_issued));
+             "descriptor accepted in cycle %0d with STATUS.STOPPED set", traffic_desc_accepted));
       traffic_stopped = 1'b1;
       traffic_close(cycle - 2);
     end
@@ -899,7 +917,7 @@ task automatic traffic_reset();
   traffic_write_errors_handled = traffic_write_errors;
   traffic_streaks = 1;
   traffic_desc_done = 0;
-  traffic_desc_issued = 0;
+  traffic_desc_accepted = 0;
   traffic_forget();
   u_mem.clear_errors();
   u_mem.set_waits(tb_rand(), tb_rand() % 60, tb_rand() % 16);
@@ -909,6 +927,7 @@ task automatic traffic_reset();
   reset_shadow();
   traffic_closed = 1'b1;
   traffic_closed_cycle = cycle;
+  traffic_open_cycle = cycle + 1;
   @(posedge clk);
   @(posedge clk);
 
@@ -1062,6 +1081,7 @@ task automatic test_random();
   traffic_on = 1'b1;
   traffic_closed = 1'b1;
   traffic_closed_cycle = cycle;
+  traffic_open_cycle = cycle + 1;
   for (int epoch = 0; epoch < epochs; epoch++)
     traffic_epoch(jobs / 2 + tb_rand() % (jobs + 1), epoch == first_reset || epoch == second_reset);
   traffic_summary();
