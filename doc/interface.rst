@@ -989,12 +989,18 @@ Acceptance and order
 
 While ``CTRL.ENABLE`` is 1, no abort is in progress and acceptance is not
 stopped, the engine takes descriptors from the rings. A descriptor is
-accepted when the engine issues its read, and from then on it yields exactly
-one record. Records are written in acceptance order, across both rings.
-Every descriptor read on AR belongs to an accepted job, so the records match
-the descriptor reads one to one and in order. The consumer index of the ring
-moves past the descriptor when its read completes, including a read that
-ended with an error.
+accepted in the cycle in which the engine takes its read into the AXI read
+address register, and from then on it yields exactly one record. The read is
+taken only when that register is empty, so ``arvalid`` of the read rises in
+the next cycle. A descriptor read whose ``arvalid`` rises in cycle C was
+accepted in cycle C - 1, and every rule that allows or stops acceptance
+applies to that cycle.
+
+Records are written in acceptance order, across both rings. Every descriptor
+read on AR belongs to an accepted job, so the records match the descriptor
+reads one to one and in order. The consumer index of the ring moves past the
+descriptor when its read completes, including a read that ended with an
+error.
 
 The engine fetches one job ahead of the job being computed. It reads the
 descriptor, checks it, and reads the snapshot of a well-formed descriptor
@@ -1055,7 +1061,8 @@ Abort
 Writing ``CTRL.ABORT`` as 1 starts an abort, and the following takes place:
 
 #. No further descriptor is accepted.
-#. A descriptor read already issued is completed, and its data is used.
+#. The read of a descriptor already accepted is completed, and its data is
+   used.
 #. Snapshot reads already issued are completed, and their data is discarded.
 #. Every accepted job whose record is not yet being written ends with code
    ABORTED, unless its code is already MALFORMED, DESC_ERROR or SNAP_ERROR.
@@ -1098,7 +1105,10 @@ Concurrent requests
    * - A doorbell write while the engine chooses the ring of its next fetch
      - Order free. The new producer index is used from the cycle after the
        write, and the fetch in progress may use the old or the new value.
-       Every descriptor made visible is accepted at a later job boundary.
+       A descriptor made visible by a write that completes in cycle D is
+       accepted in D + 1 at the earliest, so its read rises in D + 2 at the
+       earliest. Every descriptor made visible is accepted at a later job
+       boundary.
    * - A ``RES_CONS`` write while a record is written
      - Order free. The freed slots are seen from the cycle after the write.
        The range check of the write uses the producer index of the cycle in
@@ -1108,8 +1118,12 @@ Concurrent requests
    * - A ring base or size write while the engine is enabled
      - The write completes with ``pslverr`` high and changes nothing.
    * - ``ENABLE`` written as 0 while jobs are in flight
-     - No descriptor is accepted after the cycle in which the write
-       completes. Accepted jobs finish and their records are written.
+     - No descriptor is accepted after the cycle W in which the write
+       completes, so the last descriptor read rises in W + 1 at the latest.
+       Accepted jobs finish and their records are written.
+   * - ``ABORT`` while a descriptor is fetched
+     - No descriptor is accepted after the cycle W in which the write
+       completes, so the last descriptor read rises in W + 1 at the latest.
    * - ``ABORT`` while a record is being written
      - That record keeps its outcome and is counted as written.
    * - ``ABORT`` while the result ring is full
