@@ -256,10 +256,12 @@ The run also checks the following:
   and ``RES_PROD`` matches the records written,
 * AxCACHE and AxPROT follow ``AXI_ATTR``.
 
-A descriptor is accepted when its read is issued, which the monitor takes as
-the cycle in which ARVALID rises at a descriptor slot. A register write takes
-effect at the end of the cycle in which it completes. The monitor applies the
-following rules of the interface specification at every descriptor read.
+A descriptor is accepted in the cycle before ARVALID of its read rises, so
+the monitor takes a descriptor read whose ARVALID rises in cycle C as
+accepted in C - 1 and applies every acceptance rule to that cycle. A register
+write takes effect at the end of the cycle in which it completes. The monitor
+applies the following rules of the interface specification at every
+descriptor read.
 
 .. list-table::
    :header-rows: 1
@@ -268,32 +270,35 @@ following rules of the interface specification at every descriptor read.
    * - Event
      - Descriptor reads that fail
    * - Write of ``ENABLE`` as 0 or of ``ABORT`` completes in cycle W
-     - A read whose ARVALID rises in W + 1 or later, until a write of
-       ``ENABLE`` as 1 opens acceptance again at the end of its cycle. A read
-       that rises in W is accepted.
+     - A read accepted in W + 1 to E (ARVALID rises in W + 2 to E + 1),
+       where E is the cycle in which a later write of ``ENABLE`` as 1
+       completes and opens acceptance again. A read accepted in W is
+       allowed.
    * - Read of ``STATUS`` with ``STOPPED`` set completes in cycle R
-     - A read that rises in R - 1 or later, until ``ENABLE`` has been written
+     - A read accepted in R - 1 or later, until ``ENABLE`` has been written
        as 0 and then as 1, because the read shows ``STOPPED`` as it was in
        R - 1.
-   * - Last beat of a descriptor read not yet received
-     - The next descriptor read. The job fetched ahead cannot have started
-       its computation before its descriptor arrived.
+   * - Last beat of a descriptor read received in cycle X
+     - The next descriptor read, if it was accepted in X or earlier. The job
+       fetched ahead cannot have started its computation before its
+       descriptor arrived.
 
 The ring choice is checked against every reading of the doorbells that the
 specification allows. A doorbell write that completes in cycle D is used from
 D + 1, and a fetch in progress may use the old or the new producer index. The
-specification does not bound how long before ARVALID the ring is chosen. The
-earliest start of a fetch that the ports show is the later of the cycle after
-the write of ``ENABLE`` as 1 that last opened acceptance and the cycle in
-which the last beat of the previous descriptor read was received. A doorbell
-written before that start has been seen, one written from the start to the
-cycle before ARVALID rises may or may not have been, and one written in the
-cycle in which ARVALID rises has not. The count of urgent descriptors accepted
-in a row while the normal ring was not empty is carried as the set of values
-that some reading allows, from 0 to 255, and only a reset clears it. A read
-fails when no reading allows its ring, and a reading that fails is dropped
-from the count that follows. A choice is checked exactly when every reading
-allows the same ring, and the summary gives the number of such choices.
+specification does not bound how long before acceptance the ring is chosen.
+The earliest start of a fetch that the ports show is the later of the cycle
+after the write of ``ENABLE`` as 1 that last opened acceptance and the cycle
+in which the last beat of the previous descriptor read was received. A
+doorbell written before that start has been seen, one written from the start
+to the cycle before acceptance may or may not have been, and one written in
+the cycle of acceptance or later has not. The count of urgent descriptors
+accepted in a row while the normal ring was not empty is carried as the set
+of values that some reading allows, from 0 to 255, and only a reset clears
+it. A read fails when no reading allows its ring, and a reading that fails is
+dropped from the count that follows. A choice is checked exactly when every
+reading allows the same ring, and the summary gives the number of such
+choices.
 
 The last stage of a run checks the cycle in which acceptance stops. After a
 channel map write the engine accepts no descriptor for 32 cycles and starts
@@ -310,10 +315,10 @@ A run fails when 400,000 cycles pass without a descriptor read, a record write
 or a record taken by software while work is outstanding. It also fails when
 it saw no reset, abort, error of each transfer, malformed descriptor of each
 kind, normal job taken by the starvation rule or urgent job taken while the
-normal ring was waiting. Its summary lists the jobs, the records checked, lost and dropped, the
-aborts and resets, the errors per transfer and response, the malformed
-kinds, the M and L ranges of the computed records, the ring choices, and the
-cycles with the result ring full.
+normal ring was waiting. Its summary lists the jobs, the records checked,
+lost and dropped, the aborts and resets, the errors per transfer and
+response, the malformed kinds, the M and L ranges of the computed records,
+the ring choices, and the cycles with the result ring full.
 
 ``test-top-sequence`` runs jobs back to back without waits, errors or aborts,
 with the identity map, unity calibration, ``THRESH`` 16 and ``LOAD`` 0. M
