@@ -203,14 +203,12 @@ that they run in CI without failing it.
 - A Jacobi step at M = 16 takes up to 162 cycles, and the prep and cov phases
   take 55 and 336 cycles at M = 16, L = 32, above the plan's budgets of 127,
   about 40 and about 320. The job targets hold.
-- The random test checks the ring choice of a descriptor fetch exactly only
-  where no doorbell of either ring was written within 16 cycles before the
-  read (139 of 187 choices on seed 1), because the ports do not show when the
-  engine saw a doorbell. The other choices are checked against both readings.
-  From reading the test, it also counts a descriptor read whose ARVALID rises
-  one cycle after an ENABLE-clearing write as late, although the engine may
-  raise it then when the DMA takes the request in the same cycle; no run has
-  shown this.
+- The random test checks each ring choice against every reading of the
+  doorbells that the interface allows, because the ports do not show when the
+  engine saw a doorbell. Only one ring is allowed in 156 of 169 choices on
+  seed 1, and in 151 of 164, 158 of 178 and 137 of 147 on seeds 2 to 4
+  (`make test-top-random-1` to `-4`). The other choices pass if the ring taken
+  is allowed by some reading.
 - Mutant m13 is waived and m08, m14 and m33 are proved equivalent
   (`doc/mutants.rst`). The proof of m33 starts both copies with their
   registers without reset at zero, not at any equal value.
