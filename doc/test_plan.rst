@@ -141,6 +141,12 @@ unit testbenches alone and reports the points bound into ``ej_top`` as
 missed. The data of a failing test are merged if the run leaves any, and the
 target fails.
 
+The bound checkers also carry cover statements of their own, outside this
+plan, and two of them are not reached by any test: ``job_full_flight``
+(``dv/formal/ej_job_flow_chk.sv``, the largest number of jobs in flight) and
+``c_desc_withdrawn`` (``dv/jobq/ej_jobq_chk.sv``, a descriptor request
+withdrawn because acceptance stopped before the DMA took it).
+
 A point that no compliant stimulus can reach is not a cover point of this
 plan. An EXOKAY read response is such a case: the block issues no exclusive
 access, so a compliant memory never returns EXOKAY, and ``ej_cover.sv`` has no

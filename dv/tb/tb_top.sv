@@ -856,7 +856,7 @@ module tb_top;
   `include "tb_random.svh"
   `include "tb_seq.svh"
   `include "tb_tests.svh"
-  `include "tb_audit.svh"
+  `include "tb_rules.svh"
 
   initial begin
     int unsigned seed;

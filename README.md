@@ -169,7 +169,8 @@ that they run in CI without failing it.
 - `test-top-sweep_cap` and `test-top-speed_cap` fail: no input is known that
   stops at the 10-sweep cap unless the convergence test is forced false. A
   search on the model (400,000 random jobs over every M, hill-climbing on
-  M = 16 snapshots and 232,000 variants of the slowest ones) found jobs that
+  M = 16 snapshots and 232,000 variants of the slowest ones, run outside the
+  make targets with a script that is not in the repository) found jobs that
   converge in the tenth sweep but none at the cap. The cap, its flag and its
   timing are tested with the convergence test forced false
   (`test-top-sweep_cap_forced`, `test-top-speed_cap_forced`, and the cluster
@@ -217,6 +218,10 @@ that they run in CI without failing it.
   (max|V^T V - I| at most 2^-14) in about one job in 400
   (`doc/design_review.rst`). A and V share one 46-bit store word, so the bit
   costs no macro.
+- Two cover statements of the bound checkers, outside the test plan's cover
+  points, are never reached: the largest number of jobs in flight and a
+  descriptor request withdrawn because acceptance stopped before the DMA took
+  it (`doc/test_plan.rst`). No test aims at either.
 - `make synth` maps a flip-flop without reset to `DFFHQx4` rather than the
   smaller `DFFHQNx1` with an inverter, so removing a reset saved about 4 % of
   a flop instead of the 30 % the storage plan assumed.
