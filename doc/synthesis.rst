@@ -828,7 +828,7 @@ time zero.
      - pass, every control output known from 4 cycles after reset, record
        written in cycle 782 (725 cycles after the doorbell), interrupt 730
        cycles after the doorbell
-     - about 30 s to compile, 81 s to run 790 cycles
+     - 99 s to run 790 cycles on a loaded machine
      - ``make gls``
 
 The netlist is run with the RVT cell models and ``empty.v`` of the platform
