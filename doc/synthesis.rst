@@ -652,14 +652,14 @@ constraints of this tree.
      - result
    * - ``ej_jac``
      - M up to 8
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - detailed routing not finished (17,656 violations after its first iteration)
+     - 38,210
+     - 4,987
+     - 43 %
+     - +34 / +170
+     - +24 / +19
+     - 0
+     - yes
+     - pass
    * - ``ej_rot``
      - 2 lanes
      - 32,835

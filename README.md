@@ -143,7 +143,7 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 
 | unit | size | cells | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | routed | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ej_jac` | M up to 8 | | | | | | | | detailed routing not finished (17,656 violations after its first iteration) |
+| `ej_jac` | M up to 8 | 38,210 | 4,987 | 43 % | +34 / +170 | +24 / +19 | 0 | yes | pass |
 | `ej_rot` | 2 lanes | 32,835 | 3,945 | 55 % | +63 / +182 | +25 / +22 | 0 | yes | pass |
 | `ej_cov` | full | | | | | | | | placed and clock tree built at 40 %; detailed routing stopped by the memory limit at 4,146 violations |
 | `ej_spec` | full | 25,443 | 3,410 | 43 % | +36 / +176 | +33 / +22 | 0 | yes | pass |
