@@ -115,7 +115,7 @@ RTL with the macro models unless it says model.
 | two sources 0.1 apart, 20 dB, L = 32, M = 16, K given as 2, 500 trials through the top level | both found in 100 %, RMS error 1.00 times float64 MUSIC, every record equal to the model | at least 90 %, at most 1.25 times | `make test-top-resolution` |
 | the same with automatic K | both found in 100 %, 1.002 times float64 MUSIC | | `make resolution-auto` |
 | MDL picks the true K, 20 dB, M = 16, L = 32, 200 trials each on the model | 1 source 82.5 %, 2 76.0 %, 3 72.5 %, 4 100 % | figure only | `make mdl-rate` |
-| abort latency at zero wait with ring space, landings in every phase | worst 135 cycles (a Jacobi step) | at most 512 | `make test-top-abort` |
+| abort latency at zero wait with ring space, landings in every phase | worst 149 cycles (a Jacobi step at the forced sweep cap) | at most 512 | `make test-top-abort` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
 | line and branch coverage | 99.9 % of lines and 99.5 % of branches, 137 of 137 plan cover points | at least 90 %, every plan point | `make coverage` |
 | formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6, Jacobi ordering at M = 4, 5, 6 and 16, job path with bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles a record is reported at least every 25 cycles and an abort completes within 20 | proved | `make formal` |
@@ -128,7 +128,7 @@ RTL with the macro models unless it says model.
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level M = 4 job from unknown state, RTL with macro models in Icarus | record equal to the model | | `make gls-rtl` |
 | gate-level M = 4 job from unknown state, synthesized netlist | every control output known from 4 cycles after reset, record equal to the model, written in cycle 782 as on the RTL | record equal to the model | `make gls` |
-| `make ci` wall-clock time, 8 cores, clean clone | 2,318 s (39 minutes), ending "133 passed, 0 failed", with two unit layouts and `make synth` running on the same machine | about 30 minutes (aim) | `.ci/run` |
+| `make ci` wall-clock time, 8 cores, clean clone | 1,678 s (28 minutes), ending "134 passed, 0 failed", while two unit layouts ran on the same machine | about 30 minutes (aim) | `.ci/run` |
 
 ### Layout
 
@@ -225,7 +225,3 @@ that they run in CI without failing it.
 - `make synth` maps a flip-flop without reset to `DFFHQx4` rather than the
   smaller `DFFHQNx1` with an inverter, so removing a reset saved about 4 % of
   a flop instead of the 30 % the storage plan assumed.
-- `make ci` took 39 minutes on 8 cores against the half hour it aims at. That
-  run shared the machine with two unit layouts and `make synth`, and its build
-  stage took 1,502 s. It has not been timed on an idle machine, nor with
-  `nproc` limited to 2.
