@@ -65,15 +65,13 @@ endif
 # had about 3,500 violations after its first two iterations, most of them
 # end-of-line keep-outs on M2 between the pins of neighbouring cells. The wide
 # arithmetic units are spread to 0.50 and keep a site free on each side of a
-# cell in the detailed placement. ej_cov is spread without the free sites,
-# because with them the detailed placement after clock tree synthesis found
-# no room for 27 of its 2,396 hold buffers beside the macros.
+# cell in the detailed placement. ej_cov keeps 0.60, the only setting at which
+# its clock tree synthesis passed (1,206 hold buffers). At 0.50 it needed
+# 2,396 hold buffers with the free sites and 2,617 without, and the detailed
+# placement found no room for some of them beside the macros.
 ifneq ($(filter ej_jac ej_spec ej_cordic,$(EJ_UNIT)),)
 export PLACE_DENSITY = 0.50
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
-endif
-ifeq ($(EJ_UNIT),ej_cov)
-export PLACE_DENSITY = 0.50
 endif
 
 # The global routing of ej_prep at 20 % ended with an overflow of 6 on M3, M5
