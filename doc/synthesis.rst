@@ -634,8 +634,9 @@ on its own with ``EJ_UNIT`` set to the unit.
 
 The table gives the line that ``syn/pnr_report.py`` printed for each unit
 after ``make pnr UNIT=<unit>``. The cells include the buffers, tap and filler
-cells of the layout. Every unit was laid out from the RTL and the
-constraints of this tree.
+cells of the layout. Each line comes from a layout of the unit's RTL and the
+constraints of this tree, with the settings that ``syn/config.mk`` now holds
+for the unit.
 
 .. list-table::
    :header-rows: 1
@@ -679,7 +680,7 @@ constraints of this tree.
      -
      -
      -
-     - placed and clock tree built at 40 %; detailed routing stopped by the memory limit at 4,146 violations
+     - no complete layout (see below)
    * - ``ej_spec``
      - full
      - 25,443
@@ -771,24 +772,33 @@ constraints of this tree.
      - yes
      - pass
 
-``ej_cov`` needs about 2,800 hold buffers at BC on the write data of its five
-group buffer macros. At 55 % utilization the detailed placement found no room
-for some of them beside the macros, so it is placed at 40 %. There its
-placement and clock tree synthesis pass with no setup violation, but the
-detailed routing, which needed 11.6 GB, was stopped by the machine's memory
-limit after 79 minutes with 4,146 violations left after its second iteration,
-while other layouts and builds shared the machine. ``ej_spec`` and
-``ej_cordic`` have not been laid out with the current constraints. An
-earlier layout of ``ej_spec``, with its ports timed against the ideal clock,
-stopped in clock tree synthesis when the hold repair reached its buffer limit
-(5,943 buffers, worst hold -160 ps at ``spec_cos_q``). An earlier layout of
-``ej_cordic`` was stopped during routing. ``ej_prep`` has 3,318 ports,
-which need a die perimeter of 319 µm where the die at 55 % has 262 µm, and at
-20 % its global routing ended with congestion. The detailed routing of
-``ej_jac`` at ``M_MAX`` = 8 had 17,656 violations after its first iteration
-and had not finished when these figures were written. A layout of
-``ej_rot`` at 55 % took 100 minutes, most of it in detailed routing, so the
-other units built around wide arithmetic are placed at 40 %.
+The units built around wide arithmetic (``ej_jac``, ``ej_spec`` and
+``ej_cordic``) are placed at 40 % with a density of 0.50 and a free site on
+each side of a cell. At 0.60 the detailed routing of ``ej_jac`` still had
+about 3,500 violations after two iterations, most of them end-of-line
+keep-outs on M2 between the pins of neighbouring cells. With the wider
+spacing its detailed routing ended with no violation. ``ej_prep`` has 3,318
+ports, which need a die perimeter of 319 µm where the die at 55 % has 262 µm,
+so it is placed at 20 %. There its global routing first ended with an
+overflow of 6 with the platform's 25 % capacity reduction, which
+``syn/fastroute.tcl`` lowers to 20 % for this unit, and after routing one
+write-data bit of its macros missed hold by 6 ps at BC with a repair margin
+of 20 ps, so its margin is 40 ps.
+
+``ej_cov`` has no complete layout. The write data of its five group buffer
+macros come straight from flops. The macros have a hold time of 50 ps and
+their clock arrives later than that of the flops (65 ps in the layout of
+``ej_prep``), so the write data need between 1,200 and 2,600 hold buffers at
+BC. At 55 % utilization, and at 40 % with a density of 0.50 with or without
+the free sites, the detailed placement after clock tree synthesis found no
+room for some of them beside the macros (2,396 and 2,617 buffers at 0.50).
+At 40 % and 0.60, placement and clock tree synthesis pass with 1,206 hold
+buffers and no setup violation. That detailed routing, which needed 11.6 GB,
+had 4,146 violations after its first iteration and 3,833 during its second,
+when it was stopped by the machine's memory limit while other layouts shared
+the machine. ``syn/config.mk`` keeps these settings for the unit. A register
+change that takes the hold time off those paths, such as launching the write
+data from the falling clock edge, would remove the buffers and was not made.
 
 Gate-level check
 ----------------

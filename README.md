@@ -145,7 +145,7 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `ej_jac` | M up to 8 | 38,210 | 4,987 | 43 % | +34 / +170 | +24 / +19 | 0 | yes | pass |
 | `ej_rot` | 2 lanes | 32,835 | 3,945 | 55 % | +63 / +182 | +25 / +22 | 0 | yes | pass |
-| `ej_cov` | full | | | | | | | | placed and clock tree built at 40 %; detailed routing stopped by the memory limit at 4,146 violations |
+| `ej_cov` | full | | | | | | | | no complete layout: at 40 % and a density of 0.60 placed and clock tree built, detailed routing stopped by the memory limit at 3,833 violations in its second iteration |
 | `ej_spec` | full | 25,443 | 3,410 | 43 % | +36 / +176 | +33 / +22 | 0 | yes | pass |
 | `ej_cordic` | full | 23,674 | 3,121 | 41 % | +9 / +600 | +21 / +18 | 0 | yes | pass |
 | `ej_mstore` | full | 8,032 | 771 | 56 % | +124 / +606 | +47 / +22 | 0 | yes | pass |
@@ -175,20 +175,20 @@ that they run in CI without failing it.
   timing are tested with the convergence test forced false
   (`test-top-sweep_cap_forced`, `test-top-speed_cap_forced`, and the cluster
   test).
-- Layout is not complete (table above). `ej_cov` passes placement and clock
-  tree synthesis at 40 % utilization, with about 2,800 hold buffers on the
-  write data of its group buffer macros, but its detailed routing was stopped
-  by the machine's memory limit (11.6 GB peak, 4,146 violations after the
-  second of its routing iterations) while other jobs ran beside it. At 55 %
-  the detailed placement found no room for those hold buffers. `ej_prep` has
-  3,318 ports, which did not fit the die at 55 %, and at 20 % its global
-  routing ended with congestion. The detailed routing of `ej_jac` at M up to
-  8 had 17,656 violations after its first iteration and had not finished when
-  this tree was committed. `ej_spec` and
-  `ej_cordic` were not laid out with the current constraints, for lack of
-  machine time. Their earlier layouts stopped in clock tree synthesis (hold
-  repair against the ideal clock, `ej_spec`) and were stopped during routing
-  (`ej_cordic`). Each needs about an hour with the machine to itself.
+- `ej_cov` has no complete layout (`make pnr UNIT=ej_cov`). Its five group
+  buffer macros take their write data straight from flops, and the macros'
+  50 ps hold time, with their clock arriving later than that of the flops
+  (65 ps in the layout of `ej_prep`), needs between 1,200 and 2,600 hold
+  buffers at BC. At 55 % utilization, and at 40 % with a placement density
+  of 0.50 with or without a free site beside each cell, the detailed
+  placement after clock tree synthesis found no room for some of them beside
+  the macros. In the best run, at 40 % and 0.60, placement and clock tree
+  synthesis passed with 1,206 hold buffers and no setup violation, and the
+  detailed routing had 4,146 violations after its first iteration and 3,833
+  during its second when the machine's memory limit stopped it (11.6 GB
+  peak, with other layouts beside it). A register change that takes the hold
+  time off those paths, such as launching the write data from the falling
+  clock edge, is the likely fix and was not made.
 - `ej_rot` is laid out with 2 of its 4 lanes and `ej_jac` with M up to 8
   (`doc/synthesis.rst`), not at full size. The reduced `ej_jac` has shallower
   multiplexers than the full one, so its slack is optimistic for the full
