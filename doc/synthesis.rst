@@ -723,14 +723,14 @@ for the unit.
      - pass
    * - ``ej_prep``
      - full
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - global routing ended with congestion at 20 %; at 55 % its 3,318 pins did not fit the die
+     - 14,997
+     - 1,766
+     - 24 %
+     - +37 / +171
+     - +64 / +20
+     - 0
+     - yes
+     - pass
    * - ``ej_dma``
      - full
      - 5,057

@@ -10,6 +10,11 @@ pseudo-spectrum and writes one 64-byte record per job. The block runs on one
 clock (360 MHz in the reference flow) with an APB4 register port and a 128-bit
 AXI4 master.
 
+This is release 1.0 of the block, and its ID register reads 0x454A0100
+(block 0x454A, version 1.0). Every feature of the requirements is built. The
+known issues at the end list every target that is not met and every check
+that fails.
+
 ```
             APB4 slave                                   AXI4 master (128-bit)
                 |                                                  |
@@ -130,7 +135,7 @@ RTL with the macro models unless it says model.
 | gate-level M = 4 job from unknown state, synthesized netlist | every control output known from 4 cycles after reset, record equal to the model, written in cycle 782 as on the RTL | record equal to the model | `make gls` |
 | `make ci` wall-clock time, 8 cores, clean clone | 1,678 s (28 minutes), ending "134 passed, 0 failed", while two unit layouts ran on the same machine | about 30 minutes (aim) | `.ci/run` |
 
-### Layout
+### Place and route
 
 `make pnr` lays out the units one at a time from `syn/config.mk` and
 `syn/constraint.sdc` (`doc/synthesis.rst`), each with its submodules and
@@ -150,16 +155,15 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 | `ej_cordic` | full | 23,674 | 3,121 | 41 % | +9 / +600 | +21 / +18 | 0 | yes | pass |
 | `ej_mstore` | full | 8,032 | 771 | 56 % | +124 / +606 | +47 / +22 | 0 | yes | pass |
 | `ej_reg` | full | 8,931 | 1,010 | 60 % | +63 / +184 | +42 / +19 | 0 | yes | pass |
-| `ej_prep` | full | | | | | | | | global routing ended with congestion at 20 %; at 55 % its 3,318 pins did not fit the die |
+| `ej_prep` | full | 14,997 | 1,766 | 24 % | +37 / +171 | +64 / +20 | 0 | yes | pass |
 | `ej_dma` | full | 5,057 | 584 | 63 % | +151 / +220 | +38 / +16 | 0 | yes | pass |
 | `ej_mdl` | full | 8,201 | 976 | 23 % | +80 / +191 | +35 / +24 | 0 | yes | pass |
 | `ej_jobq` | full | 4,132 | 443 | 63 % | +55 / +176 | +29 / +22 | 0 | yes | pass |
 | `ej_res` | full | 2,799 | 343 | 24 % | +87 / +195 | +22 / +19 | 0 | yes | pass |
 
-Seven units pass: `ej_rot` at reduced size and `ej_mstore`, `ej_reg`,
-`ej_dma`, `ej_mdl`, `ej_jobq` and `ej_res` at full size. No release has been
-made, because `ej_jac`, `ej_cov`, `ej_spec`, `ej_cordic` and `ej_prep` have
-not completed a layout (known issues).
+Eleven of the twelve units pass, `ej_jac` and `ej_rot` at reduced size and
+the others at full size. `ej_cov` has no complete layout after four attempts
+(known issues).
 
 ## Known issues
 
