@@ -47,8 +47,9 @@ Running
 ``BUILD`` selects the output folder (``build``), ``NUM_CORES`` the threads
 given to the flow (4) and ``FLOW_HOME`` the flow (``/opt/orfs/flow``).
 Synthesis took about 20 minutes in the last run on 2 cores, most of it in ABC on one core. A unit
-layout of 5,000 cells takes about 40 minutes on 4 cores. Only one layout should run at a time, because a layout of
-30,000 cells takes up to 9 GB. None of these targets is part of continuous
+layout of 5,000 cells takes about 40 minutes on 4 cores, and one of 30,000 to
+38,000 cells about 80 minutes on 8 cores. The detailed routing of such a unit
+takes 9 to 13 GB, so at most one large layout should run at a time. None of these targets is part of continuous
 integration.
 
 The reports of ``make synth`` are placed in
@@ -673,14 +674,14 @@ for the unit.
      - pass
    * - ``ej_cov``
      - full
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - no complete layout (see below)
+     - 33,192
+     - 3,887
+     - 43 %
+     - +84 / +190
+     - +32 / +14
+     - 0
+     - yes
+     - pass
    * - ``ej_spec``
      - full
      - 25,443
@@ -785,20 +786,18 @@ overflow of 6 with the platform's 25 % capacity reduction, which
 write-data bit of its macros missed hold by 6 ps at BC with a repair margin
 of 20 ps, so its margin is 40 ps.
 
-``ej_cov`` has no complete layout. The write data of its five group buffer
-macros come straight from flops. The macros have a hold time of 50 ps and
-their clock arrives later than that of the flops (65 ps in the layout of
-``ej_prep``), so the write data need between 1,200 and 2,600 hold buffers at
-BC. At 55 % utilization, and at 40 % with a density of 0.50 with or without
-the free sites, the detailed placement after clock tree synthesis found no
-room for some of them beside the macros (2,396 and 2,617 buffers at 0.50).
-At 40 % and 0.60, placement and clock tree synthesis pass with 1,206 hold
-buffers and no setup violation. That detailed routing, which needed 11.6 GB,
-had 4,146 violations after its first iteration and 3,833 during its second,
-when it was stopped by the machine's memory limit while other layouts shared
-the machine. ``syn/config.mk`` keeps these settings for the unit. A register
-change that takes the hold time off those paths, such as launching the write
-data from the falling clock edge, would remove the buffers and was not made.
+The write data of the five group buffer macros of ``ej_cov`` come straight
+from flops. The macros have a hold time of 50 ps and their clock arrives
+later than that of the flops (65 ps in the layout of ``ej_prep``), so the
+write data need 1,206 hold buffers at BC in the layout that passes, at 40 %
+and a density of 0.60. At 55 % utilization, and at 40 % with a density of
+0.50 with or without the free sites, the detailed placement after clock tree
+synthesis found no room for some of them beside the macros (2,396 and 2,617
+buffers at 0.50). The detailed routing at 40 % and 0.60 needs 13.2 GB with
+eight threads and nine iterations, and an earlier run of it was stopped by the machine's memory
+limit while other layouts shared the machine. A register change that takes
+the hold time off those paths, such as launching the write data from the
+falling clock edge, would remove the buffers and was not made.
 
 Gate-level check
 ----------------

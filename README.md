@@ -150,7 +150,7 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `ej_jac` | M up to 8 | 38,210 | 4,987 | 43 % | +34 / +170 | +24 / +19 | 0 | yes | pass |
 | `ej_rot` | 2 lanes | 32,835 | 3,945 | 55 % | +63 / +182 | +25 / +22 | 0 | yes | pass |
-| `ej_cov` | full | | | | | | | | no complete layout: at 40 % and a density of 0.60 placed and clock tree built, detailed routing stopped by the memory limit at 3,833 violations in its second iteration |
+| `ej_cov` | full | 33,192 | 3,887 | 43 % | +84 / +190 | +32 / +14 | 0 | yes | pass |
 | `ej_spec` | full | 25,443 | 3,410 | 43 % | +36 / +176 | +33 / +22 | 0 | yes | pass |
 | `ej_cordic` | full | 23,674 | 3,121 | 41 % | +9 / +600 | +21 / +18 | 0 | yes | pass |
 | `ej_mstore` | full | 8,032 | 771 | 56 % | +124 / +606 | +47 / +22 | 0 | yes | pass |
@@ -161,9 +161,8 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 | `ej_jobq` | full | 4,132 | 443 | 63 % | +55 / +176 | +29 / +22 | 0 | yes | pass |
 | `ej_res` | full | 2,799 | 343 | 24 % | +87 / +195 | +22 / +19 | 0 | yes | pass |
 
-Eleven of the twelve units pass, `ej_jac` and `ej_rot` at reduced size and
-the others at full size. `ej_cov` has no complete layout after four attempts
-(known issues).
+Every unit passes, `ej_jac` and `ej_rot` at reduced size and the others at
+full size.
 
 ## Known issues
 
@@ -179,20 +178,17 @@ that they run in CI without failing it.
   timing are tested with the convergence test forced false
   (`test-top-sweep_cap_forced`, `test-top-speed_cap_forced`, and the cluster
   test).
-- `ej_cov` has no complete layout (`make pnr UNIT=ej_cov`). Its five group
-  buffer macros take their write data straight from flops, and the macros'
-  50 ps hold time, with their clock arriving later than that of the flops
-  (65 ps in the layout of `ej_prep`), needs between 1,200 and 2,600 hold
-  buffers at BC. At 55 % utilization, and at 40 % with a placement density
-  of 0.50 with or without a free site beside each cell, the detailed
-  placement after clock tree synthesis found no room for some of them beside
-  the macros. In the best run, at 40 % and 0.60, placement and clock tree
-  synthesis passed with 1,206 hold buffers and no setup violation, and the
-  detailed routing had 4,146 violations after its first iteration and 3,833
-  during its second when the machine's memory limit stopped it (11.6 GB
-  peak, with other layouts beside it). A register change that takes the hold
-  time off those paths, such as launching the write data from the falling
-  clock edge, is the likely fix and was not made.
+- The write data of the five group buffer macros of `ej_cov` come straight
+  from flops, and the macros' 50 ps hold time, with their clock arriving later
+  than that of the flops (65 ps in the layout of `ej_prep`), needs 1,206 hold
+  buffers at BC in the layout that passes. That layout passes only at 40 %
+  utilization and a placement density of 0.60. At 55 %, and at 0.50 with or
+  without a free site beside each cell, the detailed placement after clock
+  tree synthesis found no room for some of the hold buffers beside the
+  macros, and at 40 % and 0.60 the detailed routing needs 13.2 GB and nine
+  iterations. A register change that takes the hold time off those paths,
+  such as launching the write data from the falling clock edge, would remove
+  the buffers and was not made.
 - `ej_rot` is laid out with 2 of its 4 lanes and `ej_jac` with M up to 8
   (`doc/synthesis.rst`), not at full size. The reduced `ej_jac` has shallower
   multiplexers than the full one, so its slack is optimistic for the full
