@@ -48,7 +48,7 @@ Running
 given to the flow (4) and ``FLOW_HOME`` the flow (``/opt/orfs/flow``).
 Synthesis took about 20 minutes in the last run on 2 cores, most of it in ABC on one core. A unit
 layout of 5,000 cells takes about 40 minutes on 4 cores, and one of 30,000 to
-38,000 cells about 80 minutes on 8 cores. The detailed routing of such a unit
+38,000 cells about an hour on 8 cores. The detailed routing of such a unit
 takes 9 to 13 GB, so at most one large layout should run at a time. None of these targets is part of continuous
 integration.
 
