@@ -322,6 +322,18 @@ writes.
      - ``AXI_ATTR``
      - RW, config
      - AxCACHE and AxPROT of every transaction
+   * - 0x02C
+     - ``STORE_FAULT``
+     - RO, W1C
+     - First matrix-store parity error since the last clear
+   * - 0x030
+     - ``STORE_COUNT``
+     - RO, WC
+     - Matrix-store parity error count
+   * - 0x034
+     - ``STORE_INJECT``
+     - RW, config
+     - Parity error injection for A and V
    * - 0x040
      - ``URG_BASE_LO``
      - RW, config
@@ -407,8 +419,8 @@ Registers marked config are configuration. They can be written only while
 register at any other time completes with ``pslverr`` high and changes
 nothing, so a job never sees a partly written configuration. The doorbells
 (``URG_PROD``, ``NRM_PROD``, ``RES_CONS``), ``CTRL``, ``IRQ_STATUS``,
-``IRQ_ENABLE``, ``COAL_COUNT`` and ``COAL_TIMEOUT`` can be written at any
-time. Reads are allowed at any time.
+``IRQ_ENABLE``, ``COAL_COUNT``, ``COAL_TIMEOUT``, ``STORE_FAULT`` and
+``STORE_COUNT`` can be written at any time. Reads are allowed at any time.
 
 A write completes with ``pslverr`` high and changes nothing in each of these
 cases:
@@ -544,6 +556,11 @@ IRQ_STATUS (0x00C)
      - W1C
      - 0
      - An abort has completed
+   * - 3
+     - ``STORE_FAULT``
+     - W1C
+     - 0
+     - The matrix store found a parity error
 
 The fields show the causes whether or not they are enabled. ``irq`` is high
 while any cause is set together with its enable bit, and it follows the
@@ -576,6 +593,11 @@ IRQ_ENABLE (0x010)
      - RW
      - 0
      - Enable of ``IRQ_STATUS.ABORT_DONE``
+   * - 3
+     - ``STORE_FAULT``
+     - RW
+     - 0
+     - Enable of ``IRQ_STATUS.STORE_FAULT``
 
 COAL_COUNT (0x014) and COAL_TIMEOUT (0x018)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -688,6 +710,98 @@ AXI_ATTR (0x028)
      - RW, config
      - 0
      - AxPROT of every read and write
+
+STORE_FAULT (0x02C)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - ``VALID``
+     - W1C
+     - 0
+     - A parity error has been found since ``VALID`` was last cleared
+   * - 1
+     - ``FIELD``
+     - RO
+     - 0
+     - Matrix of the error, 0 for A and 1 for V
+   * - 4:2
+     - ``BANK``
+     - RO
+     - 0
+     - Bank of the error, (i + j) mod 8 for element (i, j)
+   * - 9:5
+     - ``WORD``
+     - RO
+     - 0
+     - Word of the error in its bank, 2i + floor(j / 8) for element (i, j)
+   * - 13:12
+     - ``PHASE``
+     - RO
+     - 0
+     - Pass whose read found the error: 0 A pass, 1 V pass, 2 off-norm
+       pass, 3 spectrum
+
+``FIELD``, ``BANK``, ``WORD`` and ``PHASE`` are loaded by an error that finds
+``VALID`` at 0, and by one that arrives in the same cycle as the write that
+clears ``VALID``. They hold their value otherwise, also when ``VALID`` is
+cleared. When one store read finds errors in several banks, or in A and V,
+the error reported is the one in A before V and then in the lowest bank.
+
+STORE_COUNT (0x030)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 7:0
+     - ``COUNT``
+     - RO, WC
+     - 0
+     - Store reads that found a parity error, saturating at 255
+
+``COUNT`` goes up by one for every cycle in which a store read finds at least
+one parity error, in any bank or field, and stays at 255 once there. Any
+write of ``STORE_COUNT`` sets it to zero, whatever the data. An error in the
+cycle of that write is counted after the clear, so ``COUNT`` becomes 1.
+
+STORE_INJECT (0x034)
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - ``A``
+     - RW, config
+     - 0
+     - Store A of the next computed job with inverted parity
+   * - 1
+     - ``V``
+     - RW, config
+     - 0
+     - Store V of the next computed job with inverted parity
+
+Both bits are cleared by the engine when the job that uses them leaves the
+covariance pass, and a read shows whether an injection is still pending. See
+Matrix-store faults for the job that takes the injection.
 
 Rings
 ~~~~~
@@ -959,6 +1073,9 @@ are zero, and so are the angle and peak entries of peaks that were not found.
    * - 4
      - ``ABORTED``
      - The job was ended by an abort
+   * - 5
+     - ``STORE_ERROR``
+     - A matrix-store read of the job found a parity error
 
 .. list-table:: Status flags
    :header-rows: 1
@@ -1065,7 +1182,8 @@ Writing ``CTRL.ABORT`` as 1 starts an abort, and the following takes place:
    used.
 #. Snapshot reads already issued are completed, and their data is discarded.
 #. Every accepted job whose record is not yet being written ends with code
-   ABORTED, unless its code is already MALFORMED, DESC_ERROR or SNAP_ERROR.
+   ABORTED, unless its code is already MALFORMED, DESC_ERROR or SNAP_ERROR,
+   or it ends STORE_ERROR (see Matrix-store faults).
    A job whose record is already being written keeps its outcome.
 #. The records of all accepted jobs are written, in order.
 #. When the last record write has completed, ``CTRL.ENABLE`` clears,
@@ -1079,6 +1197,105 @@ the result ring, it completes within 512 cycles. The abort waits for result
 ring space like any record, so with the ring full it completes only after
 software has consumed records.
 
+Matrix-store faults
+~~~~~~~~~~~~~~~~~~~
+
+Every element of A and V in the matrix store carries an even parity bit,
+written with the element and checked by the reads of the Jacobi and spectrum
+phases. A read checks only the elements that the job uses, those whose row
+and column are both below M, so elements left from an earlier job with a
+larger M are never checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Phase (``PHASE``)
+     - Reads
+     - Elements checked
+   * - A pass (0)
+     - Rows of A, in the first pass of the job that takes the pivots and in
+       the A pass of every Jacobi step
+     - A of every element of the rows read
+   * - V pass (1)
+     - Rows of V in the V pass of every Jacobi step
+     - V of every element of the rows read
+   * - Off-norm pass (2)
+     - Rows of A after the last step of each sweep
+     - A of every element of the rows read, the diagonal included
+   * - Spectrum (3)
+     - The K signal columns of V before the scan
+     - V of every element of the columns read
+
+The covariance pass writes every element of A and V that a job uses before
+the Jacobi phase reads it, and every Jacobi step writes back every row it
+reads, so a parity error always means a word corrupted after it was written.
+The eigenvalue sort takes the diagonal from registers loaded in the last
+Jacobi step and reads no store word, so a word corrupted after the last
+off-norm pass is never checked and does not change the record.
+
+A parity error has these effects:
+
+* The job that read the word ends with code STORE_ERROR, and its record holds
+  only ``TAG`` and ``STATUS`` like every record whose code is not OK. The job
+  ends at the next step boundary of the unit that read the word (the end of
+  the first A pass, of a Jacobi step, of an off-norm pass, or of a spectrum
+  bin), as an aborted job does, and the later phases pass it on.
+* ``STORE_FAULT``, ``STORE_COUNT`` and ``IRQ_STATUS.STORE_FAULT`` are updated
+  as described for those registers, before the record of the job is
+  written.
+* The engine goes on with the next job, whose covariance pass rewrites every
+  element it uses.
+
+The job's record is written at the latest 512 cycles after
+``IRQ_STATUS.STORE_FAULT`` is set, with the memory at zero wait states and
+space in the result ring. The abort bound of 512 cycles holds for a job with
+a parity error too.
+
+When a job meets both a parity error and an abort, its code is STORE_ERROR,
+because the fault must reach software. Every parity error belongs to the job
+that was computed when it was found. The last store read of a job is the
+spectrum's, long before the job leaves the engine, so no error can be found
+after the job that caused it has moved on. A reset clears ``STORE_FAULT``,
+``STORE_COUNT``, ``STORE_INJECT`` and ``IRQ_STATUS.STORE_FAULT`` to zero, and
+the jobs in flight are lost as for any reset.
+
+Injection
+^^^^^^^^^
+
+``STORE_INJECT`` tests the detection path. While a bit of it is set, every
+write of that field (A or V) in the covariance pass of the next computed job
+stores the inverted parity bit, and the engine clears both bits when that
+job leaves the covariance pass. A computed job is one whose descriptor and
+snapshot read succeeded and which reached the covariance pass with no abort,
+so MALFORMED, DESC_ERROR and SNAP_ERROR jobs, and jobs aborted before that
+pass, leave the injection pending for a later job.
+
+The job that takes the injection ends as follows:
+
+* With ``A`` set, the first A pass of the Jacobi phase finds the error in
+  every row it reads. The job ends STORE_ERROR at the end of that pass, and
+  ``STORE_FAULT`` reports field A, phase A pass, and the first element of the
+  first row read, which is row 0, so bank 0 and word 0. ``COUNT`` goes up by
+  M for M up to 8 and by 2M above, one for each read of a half row.
+* With only ``V`` set, the V pass of the first Jacobi step finds the error in
+  every row. The job ends STORE_ERROR at the end of that step, and
+  ``STORE_FAULT`` reports field V, phase V pass, bank 0 and word 0. ``COUNT``
+  goes up by the same amount as for A.
+* With both set, the A error ends the job first, so the V words are never
+  checked and the report is that of ``A``.
+* A job whose covariance trace is zero (flag ZERO_SIGNAL) takes the
+  injection, but skips the Jacobi phase and the scan, so no word is checked
+  and its record is the normal one.
+* A job aborted in its covariance pass takes the injection and ends ABORTED.
+  Whether a job aborted on its way into the covariance pass has taken it
+  depends on when the abort arrived, so software reads ``STORE_INJECT``
+  after the abort has completed to see whether the injection is still
+  pending.
+
+The words written with inverted parity stay in the store until the next
+computed job rewrites them, and no job reads them before that.
+
 Interrupt
 ~~~~~~~~~
 
@@ -1091,7 +1308,9 @@ follows the pending count two cycles later, and a timeout sets it between
 ``COAL_TIMEOUT`` and ``COAL_TIMEOUT`` + 3 cycles after its start. Because
 DONE is a level, a record written while the handler runs is never stranded.
 
-``ERROR`` and ``ABORT_DONE`` are sticky and are cleared by writing 1.
+``ERROR``, ``ABORT_DONE`` and ``STORE_FAULT`` are sticky and are cleared by
+writing 1. ``STORE_FAULT`` is set by every parity error, including those that
+find it already set.
 
 Concurrent requests
 -------------------
@@ -1143,6 +1362,14 @@ Concurrent requests
      - The cause stays set.
    * - A record write error in the cycle in which ``ERROR`` is cleared
      - ``ERROR`` stays set and ``FAULT.INDEX`` takes the new index.
+   * - A parity error in the cycle in which ``STORE_FAULT.VALID`` is cleared
+     - ``VALID`` stays set and the other fields take the new error.
+   * - A parity error in the cycle of a ``STORE_COUNT`` write
+     - ``COUNT`` becomes 1.
+   * - A parity error and an abort in one job
+     - The job ends with code STORE_ERROR.
+   * - A ``STORE_INJECT`` write while the engine is enabled or busy
+     - The write completes with ``pslverr`` high and changes nothing.
    * - A write of the channel map followed at once by ``ENABLE``
      - The map write is processed first, and the engine starts fetching no
        later than 34 cycles after the map write.

@@ -202,6 +202,64 @@ bound checkers of the store assert every rule in every testbench.
 whole rows of A and V, and ``ej_spec`` reads V columns. Column reads of A are
 served for testbenches and column writes of A come from ``ej_cov``.
 
+Store parity
+------------
+
+A's parity bit is bit 45 of the bank word, written under A's part of the
+mask, so the word is 46 bits wide and fills the macro. V's parity bits are a
+flip-flop array of 8 banks by 32 words beside the macros, written with V's
+mask and read with the same enable and address as the macro, so a V field
+and its bit arrive in the same cycle. The array has no reset, because an
+element is checked only after the job has written it.
+
+.. list-table:: Parity ports of ``ej_mstore``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``ms_a_rd_keep_i[7:0]``, ``ms_v_rd_keep_i[7:0]``
+     - in
+     - Elements of the read, in data-bus order, that the pass keeps (row and
+       column below M). Only they are checked.
+   * - ``ms_a_rd_off_i``
+     - in
+     - The A read belongs to the off-norm pass
+   * - ``ms_a_wr_inject_i``, ``ms_v_wr_inject_i``
+     - in
+     - Store the inverted parity bit for every element of this write
+   * - ``ms_perr_valid_o``
+     - out
+     - A read of two cycles earlier found at least one error
+   * - ``ms_perr_field_o``, ``ms_perr_bank_o[2:0]``, ``ms_perr_word_o[4:0]``,
+       ``ms_perr_phase_o[1:0]``
+     - out
+     - The error reported, A before V and then the lowest bank
+
+The phase comes from the port and the direction of the read: an A read is
+the A pass, or the off-norm pass with ``ms_a_rd_off_i``, a V row read is the
+V pass and a V column read is the spectrum. The parity trees work on the
+macro read data, the per-bank error bits are registered, and the report is
+selected from those registers, so ``ms_perr_valid_o`` is high
+``EJ_MS_LAT`` + 1 cycles after the request, one cycle after the data.
+
+``ms_perr_valid_o`` goes to ``ej_jac``, ``ej_spec`` and ``ej_reg``. The unit
+that owns the chain marks its job, and at its next step boundary ends it with
+code ``EJ_CODE_STORE_ERROR`` as it would for an abort, taking precedence over
+ABORTED. ``ej_jac`` checks the mark at the end of the first A pass, of every
+step and of every off-norm pass, and ``ej_spec`` at every bin end. The
+report reaches the unit at least one cycle before the boundary that follows
+the read, because every boundary waits for the lane results of the pass.
+``ej_reg`` holds ``STORE_FAULT``, ``STORE_COUNT`` and the interrupt cause.
+
+``ej_reg`` drives the ``STORE_INJECT`` field on ``reg_inject_o[1:0]``.
+``ej_cov`` raises ``cov_ms_a_wr_inject_o`` or ``cov_ms_v_wr_inject_o`` with
+every write of the chosen field while it holds a job that it took with code
+OK, and pulses ``cov_inject_done_o`` when it hands that job on, which clears
+the field. ``ej_jac`` never injects, so ``ej_top`` multiplexes the inject bits
+with the other write request fields.
+
 Jacobi passes and the store
 ---------------------------
 

@@ -39,6 +39,19 @@ module fakeregfile_32x46 (
   endfunction
 `endif
 
+  // testbench fault hook: inverts one stored bit at once; flip_count tells the
+  // checkers that a parity error may follow
+  integer flip_count = 0;
+
+  task flip_bit;
+    input [4:0] addr;
+    input [5:0] bit_index;
+    begin
+      mem[addr][bit_index] = ~mem[addr][bit_index];
+      flip_count = flip_count + 1;
+    end
+  endtask
+
   always @(posedge wclk) begin
     if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);

@@ -109,6 +109,21 @@ localparam EJ_BANK_DEPTH = 32;
 localparam EJ_BANK_ADDR_W = 5;
 localparam EJ_MS_LAT = 1;
 
+// matrix-store parity: A's bit is word bit 45, V's bits are flip-flops
+localparam EJ_MS_WORD_W = EJ_A_W + EJ_V_W + 1;
+localparam EJ_MS_APAR_BIT = EJ_A_W + EJ_V_W;
+localparam EJ_MS_PHASE_W = 2;
+localparam [EJ_MS_PHASE_W-1:0] EJ_MS_PHASE_APASS = 2'd0;
+localparam [EJ_MS_PHASE_W-1:0] EJ_MS_PHASE_VPASS = 2'd1;
+localparam [EJ_MS_PHASE_W-1:0] EJ_MS_PHASE_OFF = 2'd2;
+localparam [EJ_MS_PHASE_W-1:0] EJ_MS_PHASE_SPEC = 2'd3;
+localparam EJ_MS_FIELD_A = 1'b0;
+localparam EJ_MS_FIELD_V = 1'b1;
+localparam EJ_INJ_W = 2;
+localparam EJ_INJ_A = 0;
+localparam EJ_INJ_V = 1;
+localparam EJ_STORE_COUNT_W = 8;
+
 // chain owners, one-hot
 localparam EJ_OWN_W = 5;
 localparam EJ_OWN_PREP = 0;
@@ -124,6 +139,7 @@ localparam [EJ_CODE_W-1:0] EJ_CODE_MALFORMED = 3'd1;
 localparam [EJ_CODE_W-1:0] EJ_CODE_DESC_ERROR = 3'd2;
 localparam [EJ_CODE_W-1:0] EJ_CODE_SNAP_ERROR = 3'd3;
 localparam [EJ_CODE_W-1:0] EJ_CODE_ABORTED = 3'd4;
+localparam [EJ_CODE_W-1:0] EJ_CODE_STORE_ERROR = 3'd5;
 
 // record status flags
 localparam EJ_FLAG_W = 3;
