@@ -39,7 +39,11 @@ module ej_cov (
     cov_ms_v_wr_line_o,
     cov_ms_v_wr_half_o,
     cov_ms_v_wr_mask_o,
-    cov_ms_v_wr_data_o
+    cov_ms_v_wr_data_o,
+    reg_inject_i,
+    cov_ms_a_wr_inject_o,
+    cov_ms_v_wr_inject_o,
+    cov_inject_done_o
 );
 
   `include "ej_defs.vh"
@@ -47,6 +51,10 @@ module ej_cov (
 
   input wire clk;
   input wire rst_n;
+  input wire [EJ_INJ_W-1:0] reg_inject_i;
+  output wire cov_ms_a_wr_inject_o;
+  output wire cov_ms_v_wr_inject_o;
+  output wire cov_inject_done_o;
   input wire prep_ctx_valid_i;
   output wire cov_ctx_ready_o;
   input wire [EJ_CTX_W-1:0] prep_ctx_i;
@@ -884,5 +892,11 @@ module ej_cov (
   assign cov_ctx_valid_o = cov_state_q == ST_OUT;
   assign cov_ctx_o = cov_ctx_q;
   assign cov_own_o = cov_state_q != ST_IDLE;
+
+  // store parity, not yet used
+  assign cov_ms_a_wr_inject_o = 1'b0;
+  assign cov_ms_v_wr_inject_o = 1'b0;
+  assign cov_inject_done_o = 1'b0;
+  wire ej_cov_unused_reg_inject_i = |reg_inject_i;
 
 endmodule

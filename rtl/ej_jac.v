@@ -59,7 +59,11 @@ module ej_jac (
     jac_ms_v_wr_line_o,
     jac_ms_v_wr_half_o,
     jac_ms_v_wr_mask_o,
-    jac_ms_v_wr_data_o
+    jac_ms_v_wr_data_o,
+    jac_ms_a_rd_keep_o,
+    jac_ms_a_rd_off_o,
+    jac_ms_v_rd_keep_o,
+    ms_perr_valid_i
 );
 
   `include "ej_defs.vh"
@@ -70,6 +74,10 @@ module ej_jac (
 
   input wire clk;
   input wire rst_n;
+  output wire [EJ_BANKS-1:0] jac_ms_a_rd_keep_o;
+  output wire jac_ms_a_rd_off_o;
+  output wire [EJ_BANKS-1:0] jac_ms_v_rd_keep_o;
+  input wire ms_perr_valid_i;
   input wire cov_ctx_valid_i;
   output wire jac_ctx_ready_o;
   input wire [EJ_CTX_W-1:0] cov_ctx_i;
@@ -838,5 +846,11 @@ module ej_jac (
       endcase
     end
   end
+
+  // store parity, not yet used
+  assign jac_ms_a_rd_keep_o = {EJ_BANKS{1'b0}};
+  assign jac_ms_a_rd_off_o  = 1'b0;
+  assign jac_ms_v_rd_keep_o = {EJ_BANKS{1'b0}};
+  wire ej_jac_unused_ms_perr_valid_i = |ms_perr_valid_i;
 
 endmodule

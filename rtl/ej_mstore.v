@@ -22,7 +22,17 @@ module ej_mstore (
     ms_v_wr_line_i,
     ms_v_wr_half_i,
     ms_v_wr_mask_i,
-    ms_v_wr_data_i
+    ms_v_wr_data_i,
+    ms_a_rd_keep_i,
+    ms_a_rd_off_i,
+    ms_v_rd_keep_i,
+    ms_a_wr_inject_i,
+    ms_v_wr_inject_i,
+    ms_perr_valid_o,
+    ms_perr_field_o,
+    ms_perr_bank_o,
+    ms_perr_word_o,
+    ms_perr_phase_o
 );
 
   `include "ej_defs.vh"
@@ -30,6 +40,16 @@ module ej_mstore (
 
   input wire clk;
   input wire rst_n;
+  input wire [EJ_BANKS-1:0] ms_a_rd_keep_i;
+  input wire ms_a_rd_off_i;
+  input wire [EJ_BANKS-1:0] ms_v_rd_keep_i;
+  input wire ms_a_wr_inject_i;
+  input wire ms_v_wr_inject_i;
+  output wire ms_perr_valid_o;
+  output wire ms_perr_field_o;
+  output wire [2:0] ms_perr_bank_o;
+  output wire [EJ_BANK_ADDR_W-1:0] ms_perr_word_o;
+  output wire [EJ_MS_PHASE_W-1:0] ms_perr_phase_o;
   input wire ms_a_rd_en_i;
   input wire ms_a_rd_col_i;
   input wire [EJ_IDX_W-1:0] ms_a_rd_line_i;
@@ -179,5 +199,17 @@ module ej_mstore (
       assign ms_v_rd_data_o[b*EJ_V_W+:EJ_V_W] = v_rd_word;
     end
   endgenerate
+
+  // store parity, not yet used
+  assign ms_perr_valid_o = 1'b0;
+  assign ms_perr_field_o = 1'b0;
+  assign ms_perr_bank_o  = 3'd0;
+  assign ms_perr_word_o  = {EJ_BANK_ADDR_W{1'b0}};
+  assign ms_perr_phase_o = {EJ_MS_PHASE_W{1'b0}};
+  wire ej_mstore_unused_ms_a_rd_keep_i = |ms_a_rd_keep_i;
+  wire ej_mstore_unused_ms_a_rd_off_i = |ms_a_rd_off_i;
+  wire ej_mstore_unused_ms_v_rd_keep_i = |ms_v_rd_keep_i;
+  wire ej_mstore_unused_ms_a_wr_inject_i = |ms_a_wr_inject_i;
+  wire ej_mstore_unused_ms_v_wr_inject_i = |ms_v_wr_inject_i;
 
 endmodule

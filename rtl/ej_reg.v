@@ -43,7 +43,14 @@ module ej_reg (
     jobq_stopped_i,
     res_prod_i,
     res_wr_err_i,
-    res_wr_err_index_i
+    res_wr_err_index_i,
+    ms_perr_valid_i,
+    ms_perr_field_i,
+    ms_perr_bank_i,
+    ms_perr_word_i,
+    ms_perr_phase_i,
+    cov_inject_done_i,
+    reg_inject_o
 );
 
   `include "ej_defs.vh"
@@ -52,6 +59,13 @@ module ej_reg (
 
   input wire clk;
   input wire rst_n;
+  input wire ms_perr_valid_i;
+  input wire ms_perr_field_i;
+  input wire [2:0] ms_perr_bank_i;
+  input wire [EJ_BANK_ADDR_W-1:0] ms_perr_word_i;
+  input wire [EJ_MS_PHASE_W-1:0] ms_perr_phase_i;
+  input wire cov_inject_done_i;
+  output wire [EJ_INJ_W-1:0] reg_inject_o;
   input wire rst_live_i;
   input wire [EJ_APB_ADDR_W-1:0] paddr_i;
   input wire psel_i;
@@ -685,5 +699,14 @@ module ej_reg (
   assign reg_chmap_o = map_q;
   assign reg_chmap_pmax_o = pmax_q;
   assign reg_cal_rd_data_o = cal_word;
+
+  // store parity, not yet used
+  assign reg_inject_o = {EJ_INJ_W{1'b0}};
+  wire ej_reg_unused_ms_perr_valid_i = |ms_perr_valid_i;
+  wire ej_reg_unused_ms_perr_field_i = |ms_perr_field_i;
+  wire ej_reg_unused_ms_perr_bank_i = |ms_perr_bank_i;
+  wire ej_reg_unused_ms_perr_word_i = |ms_perr_word_i;
+  wire ej_reg_unused_ms_perr_phase_i = |ms_perr_phase_i;
+  wire ej_reg_unused_cov_inject_done_i = |cov_inject_done_i;
 
 endmodule

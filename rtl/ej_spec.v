@@ -44,7 +44,9 @@ module ej_spec (
     spec_ms_v_rd_col_o,
     spec_ms_v_rd_line_o,
     spec_ms_v_rd_half_o,
-    ms_v_rd_data_i
+    ms_v_rd_data_i,
+    spec_ms_v_rd_keep_o,
+    ms_perr_valid_i
 );
 
   `include "ej_defs.vh"
@@ -52,6 +54,8 @@ module ej_spec (
 
   input wire clk;
   input wire rst_n;
+  output wire [EJ_BANKS-1:0] spec_ms_v_rd_keep_o;
+  input wire ms_perr_valid_i;
   input wire mdl_ctx_valid_i;
   output wire spec_ctx_ready_o;
   input wire [EJ_CTX_W-1:0] mdl_ctx_i;
@@ -911,5 +915,9 @@ module ej_spec (
   assign spec_ms_v_rd_col_o = spec_rd_en;
   assign spec_ms_v_rd_line_o = spec_rd_line;
   assign spec_ms_v_rd_half_o = spec_rd_half;
+
+  // store parity, not yet used
+  assign spec_ms_v_rd_keep_o = {EJ_BANKS{1'b0}};
+  wire ej_spec_unused_ms_perr_valid_i = |ms_perr_valid_i;
 
 endmodule

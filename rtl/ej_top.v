@@ -229,6 +229,24 @@ module ej_top (
   wire [EJ_ROT_TAG_W-1:0] mdl_rot_tag;
   wire mdl_rot_valid;
   wire mdl_rot_vsat;
+  wire [EJ_BANKS-1:0] jac_ms_a_rd_keep;
+  wire jac_ms_a_rd_off;
+  wire [EJ_BANKS-1:0] jac_ms_v_rd_keep;
+  wire [EJ_BANKS-1:0] spec_ms_v_rd_keep;
+  wire cov_ms_a_wr_inject;
+  wire cov_ms_v_wr_inject;
+  wire cov_inject_done;
+  wire [EJ_INJ_W-1:0] reg_inject;
+  wire [EJ_BANKS-1:0] ms_a_rd_keep;
+  wire ms_a_rd_off;
+  wire [EJ_BANKS-1:0] ms_v_rd_keep;
+  wire ms_a_wr_inject;
+  wire ms_v_wr_inject;
+  wire ms_perr_valid;
+  wire ms_perr_field;
+  wire [2:0] ms_perr_bank;
+  wire [EJ_BANK_ADDR_W-1:0] ms_perr_word;
+  wire [EJ_MS_PHASE_W-1:0] ms_perr_phase;
   wire ms_a_rd_col;
   wire [EJ_BANKS*EJ_A_W-1:0] ms_a_rd_data;
   wire ms_a_rd_en;
@@ -473,6 +491,13 @@ module ej_top (
   end
 
   // matrix store
+  assign ms_a_rd_keep = {EJ_BANKS{own[EJ_OWN_JAC]}} & jac_ms_a_rd_keep;
+  assign ms_a_rd_off = own[EJ_OWN_JAC] & jac_ms_a_rd_off;
+  assign ms_v_rd_keep =
+      ({EJ_BANKS{own[EJ_OWN_JAC]}} & jac_ms_v_rd_keep) |
+      ({EJ_BANKS{own[EJ_OWN_SPEC]}} & spec_ms_v_rd_keep);
+  assign ms_a_wr_inject = own[EJ_OWN_COV] & cov_ms_a_wr_inject;
+  assign ms_v_wr_inject = own[EJ_OWN_COV] & cov_ms_v_wr_inject;
   assign ms_a_rd_en = (own[EJ_OWN_JAC] & jac_ms_a_rd_en);
   assign ms_a_rd_col = 1'b0;
   assign ms_a_rd_line = ({EJ_IDX_W{own[EJ_OWN_JAC]}} & jac_ms_a_rd_line);
@@ -555,7 +580,14 @@ module ej_top (
       .jobq_stopped_i(jobq_stopped),
       .res_prod_i(res_prod),
       .res_wr_err_i(res_wr_err),
-      .res_wr_err_index_i(res_wr_err_index)
+      .res_wr_err_index_i(res_wr_err_index),
+      .ms_perr_valid_i(ms_perr_valid),
+      .ms_perr_field_i(ms_perr_field),
+      .ms_perr_bank_i(ms_perr_bank),
+      .ms_perr_word_i(ms_perr_word),
+      .ms_perr_phase_i(ms_perr_phase),
+      .cov_inject_done_i(cov_inject_done),
+      .reg_inject_o(reg_inject)
   );
 
   ej_jobq u_jobq (
@@ -752,7 +784,11 @@ module ej_top (
       .cov_ms_v_wr_line_o(cov_ms_v_wr_line),
       .cov_ms_v_wr_half_o(cov_ms_v_wr_half),
       .cov_ms_v_wr_mask_o(cov_ms_v_wr_mask),
-      .cov_ms_v_wr_data_o(cov_ms_v_wr_data)
+      .cov_ms_v_wr_data_o(cov_ms_v_wr_data),
+      .reg_inject_i(reg_inject),
+      .cov_ms_a_wr_inject_o(cov_ms_a_wr_inject),
+      .cov_ms_v_wr_inject_o(cov_ms_v_wr_inject),
+      .cov_inject_done_o(cov_inject_done)
   );
 
   ej_jac u_jac (
@@ -816,7 +852,11 @@ module ej_top (
       .jac_ms_v_wr_line_o(jac_ms_v_wr_line),
       .jac_ms_v_wr_half_o(jac_ms_v_wr_half),
       .jac_ms_v_wr_mask_o(jac_ms_v_wr_mask),
-      .jac_ms_v_wr_data_o(jac_ms_v_wr_data)
+      .jac_ms_v_wr_data_o(jac_ms_v_wr_data),
+      .jac_ms_a_rd_keep_o(jac_ms_a_rd_keep),
+      .jac_ms_a_rd_off_o(jac_ms_a_rd_off),
+      .jac_ms_v_rd_keep_o(jac_ms_v_rd_keep),
+      .ms_perr_valid_i(ms_perr_valid)
   );
 
   ej_mdl u_mdl (
@@ -897,7 +937,9 @@ module ej_top (
       .spec_ms_v_rd_col_o(spec_ms_v_rd_col),
       .spec_ms_v_rd_line_o(spec_ms_v_rd_line),
       .spec_ms_v_rd_half_o(spec_ms_v_rd_half),
-      .ms_v_rd_data_i(ms_v_rd_data)
+      .ms_v_rd_data_i(ms_v_rd_data),
+      .spec_ms_v_rd_keep_o(spec_ms_v_rd_keep),
+      .ms_perr_valid_i(ms_perr_valid)
   );
 
   ej_res u_res (
@@ -988,7 +1030,17 @@ module ej_top (
       .ms_v_wr_line_i(ms_v_wr_line),
       .ms_v_wr_half_i(ms_v_wr_half),
       .ms_v_wr_mask_i(ms_v_wr_mask),
-      .ms_v_wr_data_i(ms_v_wr_data)
+      .ms_v_wr_data_i(ms_v_wr_data),
+      .ms_a_rd_keep_i(ms_a_rd_keep),
+      .ms_a_rd_off_i(ms_a_rd_off),
+      .ms_v_rd_keep_i(ms_v_rd_keep),
+      .ms_a_wr_inject_i(ms_a_wr_inject),
+      .ms_v_wr_inject_i(ms_v_wr_inject),
+      .ms_perr_valid_o(ms_perr_valid),
+      .ms_perr_field_o(ms_perr_field),
+      .ms_perr_bank_o(ms_perr_bank),
+      .ms_perr_word_o(ms_perr_word),
+      .ms_perr_phase_o(ms_perr_phase)
   );
 
 endmodule
