@@ -26,18 +26,21 @@ runs one job (``cordic``, ``mstore``, ``jac-order``, ``jobq``), and
 store at one M each. The ``formal`` target is not part of ``make test``.
 Apart from the schedule tasks of ``mstore``, a whole run with its cover tasks
 took about eight minutes on two cores before the progress tasks of the job
-path were added. ``make formal-jobq`` runs its four tasks (``prove``,
-``progress``, ``cover`` and ``progress_cover``) one after another in 6 min
-37 s on a shared 8-core machine, of which the two progress tasks take 79 s
-and 83 s. Each schedule proof task takes under 10 s
-(``make formal-mstore-sched4`` to ``-sched6``), and the schedule cover task, run by
-``make formal-mstore``, reaches an A row write at step 61 and a V row read at
-step 73 (M = 6) in about five minutes. A whole ``make formal`` run
-with these tasks was not timed. With abc pdr and without the pass windows of
-its harness, the schedule proof took 380 s at M = 4 and 465 s at M = 6 on a
-shared 8-core machine, where the task at M = 5 had proved 8 of its 17 outputs
-when it was stopped after 6,037 s. In a CI run on 8 cores it took 6, 53 and 9
-minutes at M = 4, 5 and 6, close to the 3600 s limit of a check at M = 5.
+path were added. On a shared 8-core machine under a load of about ten,
+``make formal-jobq`` runs its four tasks (``prove``, ``progress``, ``cover``
+and ``progress_cover``) one after another in 10 min 29 s, of which they take
+105 s, 135 s, 246 s and 141 s. On the same machine each schedule proof task
+takes 12 s to 15 s (``make formal-mstore-sched4`` to ``-sched6``), and
+``make formal-mstore`` runs its three tasks in 9 min 3 s, of which the
+schedule cover task takes 8 min 17 s to depth 84. At M = 6 that task reaches
+a read of A row 5 with element 5 checked at step 18, an A row write at step
+68, and a V row read with element 5 checked at step 80. A whole
+``make formal`` run with these tasks was not timed. With abc pdr and without
+the pass windows of its harness, the schedule proof took 380 s at M = 4 and
+465 s at M = 6 on a shared 8-core machine, where the task at M = 5 had proved
+8 of its 17 outputs when it was stopped after 6,037 s. In a CI run on 8
+cores it took 6, 53 and 9 minutes at M = 4, 5 and 6, close to the 3600 s
+limit of a check at M = 5.
 
 Properties
 ----------
@@ -69,7 +72,7 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_mstore
      - smtbmc yices
      - k-induction, depth 5
-     - proved, 245 s
+     - proved, 45 s
    * - Element (i, j), i, j < 16, is held in bank (i + j) mod 8 at address
        2i + floor(j / 8), A and V in one word, and a read returns the last
        value written to it, whether it was written and read through a row or
@@ -77,7 +80,7 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_mstore
      - smtbmc yices
      - k-induction, depth 5
-     - proved, 245 s
+     - proved, 45 s
    * - With ``ej_jac`` driving the store at M = 4, 5 and 6, no bank reads and
        writes one word in the same cycle, an A read and a V read in one cycle
        name the same word in every bank, and so do an A write and a V write
@@ -85,7 +88,15 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jac, ej_mstore
      - smtbmc yices
      - k-induction, depth 3, M = 4, 5, 6
-     - proved, 8 s to 9 s
+     - proved, 12 s to 15 s
+   * - With ``ej_jac`` driving the store at M = 4, 5 and 6, every element
+       that a read of A or V checks for parity (its bit of
+       ``ms_a_rd_keep_i`` or ``ms_v_rd_keep_i`` set) was written in the same
+       job before the read, by the covariance pass or by ``ej_jac``.
+     - ej_jac, ej_mstore
+     - smtbmc yices
+     - k-induction, depth 3, M = 4, 5, 6
+     - proved, same run
    * - At M = 4, 5 and 6 no two passes of ``ej_jac`` (A, V and norm) run at
        once, and every store request, lane request and lane result in flight
        lies in a fixed window of the count of its own pass.
@@ -94,10 +105,10 @@ harness at once, and the time given is the wall-clock time of that job.
      - k-induction, depth 3, M = 4, 5, 6
      - proved, same run
    * - At M = 4, 5 and 6 a step whose angles are ready starts its A pass in
-       the next cycle. The A pass ends within 31 cycles, the V pass within
-       M + 13 cycles, and the two together within M + 44 cycles of the first
-       A cycle. The wait for the off-norm ends within M + 9 cycles of the
-       start of the norm pass.
+       the next cycle, unless a parity error has marked its job. The A pass
+       ends within 31 cycles, the V pass within M + 13 cycles, and the two
+       together within M + 44 cycles of the first A cycle. The wait for the
+       off-norm ends within M + 9 cycles of the start of the norm pass.
      - ej_jac
      - smtbmc yices
      - k-induction, depth 3, M = 4, 5, 6
@@ -122,21 +133,23 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 97 s
+     - proved, 105 s
    * - A job counted in ``ej_jobq`` keeps its fetch sequence out of the idle
        and request states, and a job counted in ``ej_res`` keeps
        ``rec_valid_q`` or ``res_busy_q`` set.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 97 s
+     - proved, 105 s
    * - Contexts and records leave in acceptance order: the tag of each
        carries the sequence number of the oldest job in line, and a
-       descriptor read error carries its ring and index instead.
+       descriptor read error carries its ring and index instead. Each record
+       carries the code with which its job left the chain, STORE_ERROR
+       included.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 97 s
+     - proved, 105 s
    * - With ``ENABLE`` set, no abort, not stopped, a descriptor in either
        ring and no job held in ``ej_jobq``, the descriptor read is requested
        in the next cycle. A context taken by ``ej_res`` is offered as a record
@@ -145,7 +158,7 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 97 s
+     - proved, 105 s
    * - An abort started with no job in flight completes in the next cycle,
        and an abort completes in every cycle in which no job is in flight.
        During an abort, a job held by ``ej_jobq`` offers its context no
@@ -153,7 +166,7 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 97 s
+     - proved, 105 s
    * - In the bounded environment below, while any job is in flight a
        record is reported at least every 25 cycles, and an abort completes
        within 20 cycles of ``jobq_abort_o`` rising. A cover task reaches both
@@ -161,7 +174,7 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 79 s
+     - proved, 135 s
 
 Assumptions
 -----------
@@ -179,19 +192,46 @@ in the cycle it is written. The schedule harness
 ``ej_jac`` and the store, returns each lane request's tag ``EJ_ROT_LAT`` cycles
 later with free data, and cuts the angle unit's done flag and the
 convergence test free, so the angles of a step may be ready at any time and
-any sweep may be the last. The context, abort, threshold and handoff inputs
-are free apart from M.
+any sweep may be the last. The parity report into ``ej_jac`` is free as
+well, so a parity error may end a job at any of its boundaries. The context,
+abort, threshold and handoff inputs are free apart from M.
+
+The schedule harness also plays the covariance pass. In any cycle in which
+``ej_jac`` is idle the pass may take the store, and it then writes any
+elements of A (through rows or columns) and of V (through rows), with the
+inject bits free, until it hands a context on. An A write and a V write of
+the pass in one cycle name the same word, as the store requires. A context
+with code OK and without ZERO_SIGNAL is handed on only once every element of
+A and V whose row and column are below M has been written since the pass
+took the store, which is what the interface specification requires of the
+covariance pass. Any other context may be handed on at once. The harness
+keeps a written flag for each element of A and of V, cleared when the pass
+takes the store and set by every write of the pass or of ``ej_jac``. Up to
+M = 8 a job uses rows and columns 0 to 7 only, so only those flags are kept,
+and a checked element outside them counts as never written.
 
 Up to M = 8 the V reads of a step wait for its last A write, so no two passes
 of ``ej_jac`` run at once. The schedule harness asserts this, together with
 the window of its own pass count in which each store request, lane request and
 lane result can be in flight. These windows make the store rule inductive, and
 k-induction proves the rule and the windows together at depth 3, so none of
-them is assumed. The windows are written for M up to 8 only. With the V pass
-of a step started at the end of its A pass count (``ap_end``, as above M = 8),
-the proof at M = 5 fails, and abc pdr finds a trace in which the two passes
-overlap at step 63. The same change stops ``make test-jac`` at M = 5 on a read
-and a write of one word in one cycle.
+them is assumed. The written flags need one more rule, proved with them:
+while ``ej_jac`` runs a job, from its first state after idle up to its
+output state, every element below M of A and V is flagged. The flags are
+cleared only when the covariance pass takes the store, which it does only
+while ``ej_jac`` is idle. The windows are written for M up to 8 only. With
+the V pass of a step started at the end of its A pass count (``ap_end``, as
+above M = 8), the proof at M = 5 fails, and abc pdr finds a trace in which
+the two passes overlap at step 63. The same change stops ``make test-jac`` at
+M = 5 on a read and a write of one word in one cycle.
+
+The written rule was also run against four faulty versions of the keep bits
+of ``ej_jac``. In each, a bounded run of the harness to depth 40 finds a read
+of an element that the job never wrote. Keep bits set for every element of a
+read fail at M = 4 in step 15, and so do keep bits that test only the row.
+Keep bits that test only the column fail at M = 5 in step 17, when the first
+A pass reads the row of the phantom, which no pass writes. Keep bits that
+take element M as below M fail at M = 6 in step 17.
 
 N is M rounded up to even and n = N - 1, as in the ordering section of the
 Jacobi eigensolver document. The ordering harness holds M constant for a
@@ -202,8 +242,9 @@ because a run over the whole range did not finish in 20 minutes.
 
 The job-path harness contains ``ej_jobq`` and ``ej_res`` with the compute
 chain replaced by an in-order queue of two contexts that may take and give a
-context in any cycle and may change code OK into ABORTED. Its environment
-behaves as follows:
+context in any cycle and may change code OK into ABORTED or STORE_ERROR,
+STORE_ERROR when both are raised, as the abort rules of the interface
+specification allow. Its environment behaves as follows:
 
 .. list-table::
    :header-rows: 1
@@ -296,6 +337,14 @@ overlaps the A pass, they are checked in simulation only. Rings of two
 entries are the smallest that wrap, and larger rings or other ring bases are
 not covered.
 
+The written rule of the store rests on the covariance pass writing every
+element below M before it hands a job on. The harness assumes this, and only
+the simulation checker ``ej_mstore_keep_chk`` checks it, in tb_top. The
+column reads of V by ``ej_spec`` are outside the harness and are also checked
+in simulation only, as is the rule above M = 6. The parity bits themselves
+(their generation, the checks, the error report and the inject path) are not
+proved.
+
 Simulation checkers
 -------------------
 
@@ -327,6 +376,9 @@ adding the file to its source list.
    * - ``ej_job_flow_chk.sv``
      - ej_top
      - tb_top
+   * - ``ej_mstore_keep_chk.sv``
+     - ej_mstore
+     - tb_jac, tb_top
 
 The checkers were run with seed 1 without a failure in tb_cordic, tb_jac and
 ej_back_tb, and all of them in tb_top with the smoke_m4, abort, every_m,
@@ -353,6 +405,33 @@ one cycle it fires in tb_jac. The bounded-response assertions of
 run in tb_top. Slang elaborates them with the whole design without an error.
 The record gap and abort bounds of the ``progress`` task have no simulation
 form, because they hold only for the waits that its harness assumes.
+
+``ej_mstore_keep_chk`` is the simulation form of the written rule. It keeps
+a written flag for every element of A and V and clears them all at the first
+store write after ``ej_jac`` has owned the store, which is the first write of
+the next covariance pass (of the loader in tb_jac). The spectrum reads of a
+job come before that write, so they are checked against the writes of their
+own job. The checker reaches ``ej_jac`` through the upward name ``u_jac``,
+the instance name in ej_top and in tb_jac. Its assertions ``a_kept_written``
+and ``v_kept_written`` require every element with a keep bit set in a read
+to have been written in the job. The loader of tb_jac writes every element
+of both matrices before most jobs, so there the rule is tested by the jobs
+that load only the elements below M, as the covariance pass of tb_top does.
+
+The parity tests flip bits of the bank macros through the fault hook of the
+macro model, which counts the flips but names neither the word nor the bit.
+``ej_mstore_map_chk`` therefore leaves every element of a bank out of its read
+check after a flip in that bank, until the element is written again, and
+``ej_jac_pass_chk`` expects no new step after a boundary at which a parity
+error has marked the job.
+
+These three checkers were run with seed 1 in tb_jac (both runs of
+``make test-jac``, and the parity run with every checker of tb_jac included)
+and in tb_top with the every_m, smoke_m4, corners, abort, reset, rerun,
+abort_rules and store_* tests and the random test on seeds 1 to 4, and none
+of them fired. With keep bits in ``ej_jac`` that test only the column,
+``a_kept_written`` fires in tb_jac in the power-up job at M = 5, on the read
+of the phantom's row.
 
 The simulation form of the sweep rule also checks that ``ej_jac`` steps
 through 0 to n - 1 in order, which the ordering proof takes as given. The job

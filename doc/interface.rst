@@ -415,7 +415,7 @@ the cycle in which the access completes. A read returns the register as it
 was in the cycle before the access completes.
 
 Registers marked config are configuration. They can be written only while
-``CTRL.ENABLE`` is 0 and ``STATUS.BUSY`` is 0. A write to a configuration
+``CTRL.ENABLE``, ``STATUS.BUSY`` and ``STATUS.ABORTING`` are all 0. A write to a configuration
 register at any other time completes with ``pslverr`` high and changes
 nothing, so a job never sees a partly written configuration. The doorbells
 (``URG_PROD``, ``NRM_PROD``, ``RES_CONS``), ``CTRL``, ``IRQ_STATUS``,
@@ -427,7 +427,8 @@ cases:
 
 * ``pstrb`` is not 0xF (partial writes are not supported),
 * the address is a read-only register or is not in the map,
-* the register is configuration and the engine is enabled or busy,
+* the register is configuration and the engine is enabled, busy or
+  aborting,
 * a ``CTRL`` write with ``ENABLE`` set while ``RES_SIZE`` is 0 (the whole
   write is refused, including an ``ABORT`` bit in it),
 * a ring size outside 2 to 1024,
@@ -1231,16 +1232,18 @@ The covariance pass writes every element of A and V that a job uses before
 the Jacobi phase reads it, and every Jacobi step writes back every row it
 reads, so a parity error always means a word corrupted after it was written.
 The eigenvalue sort takes the diagonal from registers loaded in the last
-Jacobi step and reads no store word, so a word corrupted after the last
-off-norm pass is never checked and does not change the record.
+Jacobi step and reads no store word, so an A word corrupted after the last
+off-norm pass is never checked and does not change the record. A V word of
+a signal column is still checked by the spectrum's column load.
 
 A parity error has these effects:
 
 * The job that read the word ends with code STORE_ERROR, and its record holds
   only ``TAG`` and ``STATUS`` like every record whose code is not OK. The job
   ends at the next step boundary of the unit that read the word (the end of
-  the first A pass, of a Jacobi step, of an off-norm pass, or of a spectrum
-  bin), as an aborted job does, and the later phases pass it on.
+  the first A pass, of a Jacobi step, of an off-norm pass, of the spectrum's
+  column load or of a spectrum bin), as an aborted job does, and the later
+  phases pass it on.
 * ``STORE_FAULT``, ``STORE_COUNT`` and ``IRQ_STATUS.STORE_FAULT`` are updated
   as described for those registers, before the record of the job is
   written.
@@ -1274,7 +1277,7 @@ pass, leave the injection pending for a later job.
 The job that takes the injection ends as follows:
 
 * With ``A`` set, the first A pass of the Jacobi phase finds the error in
-  every row it reads. The job ends STORE_ERROR at the end of that pass, and
+  every row below M that it reads. The job ends STORE_ERROR at the end of that pass, and
   ``STORE_FAULT`` reports field A, phase A pass, and the first element of the
   first row read, which is row 0, so bank 0 and word 0. ``COUNT`` goes up by
   M for M up to 8 and by 2M above, one for each read of a half row.
@@ -1332,8 +1335,12 @@ Concurrent requests
      - Order free. The freed slots are seen from the cycle after the write.
        The range check of the write uses the producer index of the cycle in
        which the write completes.
-   * - A configuration write while the engine is enabled or busy
+   * - A configuration write while the engine is enabled, busy or aborting
      - The write completes with ``pslverr`` high and changes nothing.
+   * - An accepted ``STORE_INJECT`` write in the cycle in which the job that
+       took the injection leaves the covariance pass
+     - The written value is kept. The two cannot meet while a job is in
+       flight, because the write is refused then.
    * - A ring base or size write while the engine is enabled
      - The write completes with ``pslverr`` high and changes nothing.
    * - ``ENABLE`` written as 0 while jobs are in flight
@@ -1368,8 +1375,6 @@ Concurrent requests
      - ``COUNT`` becomes 1.
    * - A parity error and an abort in one job
      - The job ends with code STORE_ERROR.
-   * - A ``STORE_INJECT`` write while the engine is enabled or busy
-     - The write completes with ``pslverr`` high and changes nothing.
    * - A write of the channel map followed at once by ``ENABLE``
      - The map write is processed first, and the engine starts fetching no
        later than 34 cycles after the map write.

@@ -174,10 +174,10 @@ bit ``t`` enables it. Element (i, j) is held in bank (i + j) mod 8 at word
 2i + floor(j / 8), so every access touches each bank once. Read data appears
 ``EJ_MS_LAT`` cycles after the request and is valid in that cycle only.
 
-Each bank is one ``ej_ram_1r1w`` of 32 words of 45 bits (one 32 x 46
-register-file macro), and a word holds both matrices at one element: A in bits
-23 to 0 and V in bits 44 to 24, each written under its own part of the write
-mask. The A and V requests therefore share the bank's one read port and one
+Each bank is one ``ej_ram_1r1w`` of 32 words of 46 bits, which fills one
+32 x 46 register-file macro. A word holds both matrices at one element: A in
+bits 23 to 0, V in bits 44 to 24 and the parity bit of A in bit 45, each
+matrix written under its own part of the write mask. The A and V requests therefore share the bank's one read port and one
 write port, and the units that drive the store keep to the rules below. The
 bound checkers of the store assert every rule in every testbench.
 
@@ -205,12 +205,15 @@ served for testbenches and column writes of A come from ``ej_cov``.
 Store parity
 ------------
 
-A's parity bit is bit 45 of the bank word, written under A's part of the
-mask, so the word is 46 bits wide and fills the macro. V's parity bits are a
-flip-flop array of 8 banks by 32 words beside the macros, written with V's
-mask and read with the same enable and address as the macro, so a V field
-and its bit arrive in the same cycle. The array has no reset, because an
-element is checked only after the job has written it.
+Every write of A or V stores one even parity bit per element, the XOR of the
+element's data bits, so that data and bit XOR to zero. While
+``ms_a_wr_inject_i`` or ``ms_v_wr_inject_i`` is high, every element of that
+write gets the inverted bit. A's bit is bit 45 of the bank word, written under
+A's part of the mask. V's bits are a flip-flop array of 8 banks by 32 words
+beside the macros, written under V's mask and read into a register with the
+same enable and address as the macro, so a V field and its bit arrive in the
+same cycle. The array has no reset, because an element is checked only after
+the job has written it.
 
 .. list-table:: Parity ports of ``ej_mstore``
    :header-rows: 1
@@ -237,21 +240,47 @@ element is checked only after the job has written it.
      - out
      - The error reported, A before V and then the lowest bank
 
-The phase comes from the port and the direction of the read: an A read is
-the A pass, or the off-norm pass with ``ms_a_rd_off_i``, a V row read is the
-V pass and a V column read is the spectrum. The parity trees work on the
-macro read data, the per-bank error bits are registered, and the report is
-selected from those registers, so ``ms_perr_valid_o`` is high
-``EJ_MS_LAT`` + 1 cycles after the request, one cycle after the data.
+A read with request in cycle R is checked as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Work
+   * - R
+     - Each bank takes the keep bit of the element it holds, element
+       (b - line) mod 8 of the access, and ANDs it with the read enable. These
+       check bits are registered with the line, half, direction and off bit.
+   * - R + 1
+     - The macro word and the V parity register arrive. One XOR tree per field
+       and bank works on them, and the per-bank error bits of A and V are
+       registered.
+   * - R + 2
+     - The report is selected from the error registers and
+       ``ms_perr_valid_o`` is high for this cycle only.
+
+The report is high ``EJ_MS_LAT`` + 1 cycles after the request, one cycle after
+the data reaches the units, and no path from the macro's 218 ps access reaches
+a unit without a register. The reported word is the one that the bank was read
+at, formed again from the registered line, half and direction (2 line + half
+for a row, 2 (8 half + element) + line / 8 for a column), so the eight bank
+addresses need no register. The phase comes from the port and the direction:
+an A read is the A pass, or the off-norm pass with ``ms_a_rd_off_i``, a V row
+read is the V pass and a V column read is the spectrum. An A read and a V read
+in the same cycle name one word in every bank, share the macro read and are
+checked together, and an error in A is then reported before one in V.
+
+The readers set the keep bits of the elements they use and of no other
+(see Jacobi passes and the store, and Spectrum (ej_spec)). Elements M to 15 of a line and
+the phantom's row at odd M are read with their keep bits low, because no pass
+writes them and their parity bits are left from power-up or an earlier job.
 
 ``ms_perr_valid_o`` goes to ``ej_jac``, ``ej_spec`` and ``ej_reg``. The unit
-that owns the chain marks its job, and at its next step boundary ends it with
-code ``EJ_CODE_STORE_ERROR`` as it would for an abort, taking precedence over
-ABORTED. ``ej_jac`` checks the mark at the end of the first A pass, of every
-step and of every off-norm pass, and ``ej_spec`` at every bin end. The
-report reaches the unit at least one cycle before the boundary that follows
-the read, because every boundary waits for the lane results of the pass.
-``ej_reg`` holds ``STORE_FAULT``, ``STORE_COUNT`` and the interrupt cause.
+that owns the chain marks its job and ends it at its next step boundary with
+code ``EJ_CODE_STORE_ERROR``, as it would for an abort but taking precedence
+over ABORTED. ``ej_reg`` holds ``STORE_FAULT``, ``STORE_COUNT`` and the
+interrupt cause.
 
 ``ej_reg`` drives the ``STORE_INJECT`` field on ``reg_inject_o[1:0]``.
 ``ej_cov`` raises ``cov_ms_a_wr_inject_o`` or ``cov_ms_v_wr_inject_o`` with
@@ -259,6 +288,28 @@ every write of the chosen field while it holds a job that it took with code
 OK, and pulses ``cov_inject_done_o`` when it hands that job on, which clears
 the field. ``ej_jac`` never injects, so ``ej_top`` multiplexes the inject bits
 with the other write request fields.
+
+The simulation model of the 32 x 46 macro has a task
+``flip_bit(addr, bit_index)`` that inverts one stored bit at once and counts
+it in ``flip_count``. Testbenches corrupt words through it, and the checker
+bound to the store reads the counts.
+
+.. list-table:: Checks bound into ej_mstore for parity
+   :header-rows: 1
+
+   * - Assertion or cover point
+     - Rule
+   * - ``no_false_error``
+     - No report unless a macro model has flipped a bit or an inject write
+       has been seen since reset
+   * - ``report_after_kept_a``, ``report_after_kept_v``
+     - The reported bank held a kept element of a read of the reported field
+       two cycles earlier, at the reported word and in the reported phase
+   * - ``a_read_data``, ``v_read_data``
+     - Every read returns the last write of each known element. A bank whose
+       bits were flipped is forgotten until its elements are written again.
+   * - ``perr_a_apass``, ``perr_a_off``, ``perr_v_vpass``, ``perr_v_spec``
+     - Cover points of an error in A and in V in each phase that reads them
 
 Jacobi passes and the store
 ---------------------------
@@ -272,6 +323,71 @@ step 0 at M = 8 (pairs {0,7} {1,6} {2,5} {3,4}) reads V row 3 at word 6 of a
 bank in the cycle that A row 3 is written there. The wait is hidden by the
 angle latency. The off-norm pass after the last step of a sweep starts after
 the last V write, and the next step's A reads start after the V pass ends.
+
+Every read request carries keep bits, registered with it. Bit t of
+``jac_ms_a_rd_keep_o`` or ``jac_ms_v_rd_keep_o`` is set when the line and
+element 8 half + t of the line are both below M, so the phantom's row at odd M
+and the elements M to 15 of a line are never checked. The off-norm pass keeps
+the diagonal, which it reads but does not sum, and raises
+``jac_ms_a_rd_off_o`` with each of its reads.
+
+.. list-table:: Store reads of the Jacobi unit
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Pass
+     - Reads
+   * - A pass, and the first pass of the job that takes the pivots
+     - Rows p and q of every pair in pair order, each once per half. At odd M
+       this includes the phantom's row, read with no keep bit set. Pair 0 of
+       step 0 is {0, M - 1} at even M and {0, M} at odd M, so the first read
+       of a job is row 0, half 0, word 0 in every bank.
+   * - V pass
+     - Rows 0 to M - 1 in order, each once per half, from row 0, half 0
+   * - Off-norm pass
+     - Rows 0 to M - 1 in order, each once per half
+   * - Sort
+     - None. The diagonal is held in registers loaded by the last A pass.
+
+Each pass therefore reads every row below M exactly once per half, M reads up
+to M = 8 and 2M above, and every one of them finds an error when a whole field
+was written with inverted parity.
+
+A report on ``ms_perr_valid_i`` while the unit owns a job sets
+``jac_perr_q``, which is cleared when the next job is taken. The mark is tested
+at every step boundary, before the abort:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Boundary
+     - Decision
+   * - End of the first A pass, and of every step but the last of a sweep
+     - In S_STEP, once both passes, their lane results and the next angles are
+       done. A marked job ends instead of starting the next step.
+   * - End of the last step of a sweep
+     - In S_OFF, once both passes are done. A marked job skips the off-norm
+       pass and ends through S_STEP.
+   * - End of an off-norm pass
+     - In S_STEP when the sweep is not the last, or in S_DRAIN before the
+       sort when it is.
+
+A marked job leaves with code ``EJ_CODE_STORE_ERROR``, SWEEPS zero, SWEEP_CAP
+clear and the eigenvalue outputs still cleared from the start of the job, after its outstanding lane and
+CORDIC results have returned, as an aborted job does. STORE_ERROR wins when an
+abort is pending at the same boundary.
+
+The report of a read is in the mark three cycles after the request,
+``EJ_MS_LAT`` + 1 cycles in the store and one more in the mark. Every boundary
+waits for the lane results of its pass, which follow the data of the pass's
+last read by at least ``EJ_ROT_LAT`` + 1 cycles, so the report of that read is
+always in the mark before the decision. From the last read request to the
+decision there are at least 23 cycles at the end of the first A pass, 13 at
+the end of a step and 9 at the end of an off-norm pass, at every M. The
+checker bound to the unit asserts that no read lies in the last two cycles
+before any decision (``report_before_boundary``) and that no report arrives
+once the job is in the sort or handed on (``no_late_report``).
 
 Preparation (ej_prep)
 ---------------------
@@ -344,6 +460,17 @@ cycles. A and V of an element share a write port in the matrix store, so no
 buffer word is popped before the last V row is written. The first A write
 then always comes later than the last V write, at every M and L.
 
+A job that cov takes with code OK while ``jobq_abort_i`` is low latches
+``reg_inject_i`` and drives its two bits on ``cov_ms_a_wr_inject_o`` and
+``cov_ms_v_wr_inject_o`` until the handoff. Every A and V write of the pass,
+the second write of each diagonal block included, therefore stores the
+inverted parity bit of the chosen field. Both outputs come straight from
+flip-flops, so they add nothing to the write path. ``cov_inject_done_o`` is
+high in the handoff cycle of every such job, also when it ends ZERO_SIGNAL or
+ABORTED, and ``ej_reg`` clears ``STORE_INJECT`` on it. A job taken with
+another code, or in a cycle with ``jobq_abort_i`` high, writes nothing, gives
+no pulse and leaves the injection pending.
+
 A job with M = 16 and L = 32 holds cov for 336 cycles, in 18 groups of 17
 subarrays.
 
@@ -363,11 +490,52 @@ subarrays.
      - No V write falls in the cycle of an A write
    * - ``a_column_follows_row``, ``a_column_after_row``
      - Every row write is followed by its column write with the same data
+   * - ``a_inject_taken``, ``a_inject_a_from_register``,
+       ``a_inject_v_from_register``
+     - The inject outputs are high only for a job taken with code OK and no
+       abort, and only with their ``reg_inject_i`` bit
+   * - ``a_inject_done_at_handoff``, ``a_inject_done_every_ok_job``
+     - ``cov_inject_done_o`` pulses at the handoff of exactly those jobs
 
 Data-path registers of prep and cov that are always written before they are
 read, such as the contexts, the lane operands and the scaling pipeline, have
 no reset. State machines, counters, pointers and valid bits keep their
 reset.
+
+Spectrum (ej_spec)
+------------------
+
+Before the scan, spec loads the K signal columns of V into its own buffer
+with two reads a column, one for each half, in column order. Each read
+carries ``spec_ms_v_rd_keep_o``, registered with the request, in which bit t
+is set when element 8 half + t of the column is below M. The store checks
+only those elements.
+
+A parity report on ``ms_perr_valid_i`` while spec owns a job marks the job,
+and the mark is cleared when the next job is taken. At the end of the column
+load, at every bin end and at the end of the peak search, a marked job stops
+as an aborted job does. Spec waits for its outstanding lane and CORDIC
+results and hands the context on with code STORE_ERROR and no peaks. The
+mark is tested before the abort, so STORE_ERROR wins when both hit one job.
+
+The report of a read arrives ``EJ_MS_LAT`` + 1 cycles after the request, one
+cycle after the data. The load counts returned data, so it ends in the very
+cycle in which the report of its last read arrives, and that report is seen
+first at the end of the first bin. A bin takes M/2 cycles, at least two, so
+the mark is always in place before that boundary, and the reports of all
+earlier reads end the job at the end of the load. Spec reads no store word
+after the load, so no report arrives for a job that has moved on.
+
+.. list-table:: Checks bound into ej_spec for the store
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_keep``
+     - Every keep bit equals the read enable and the element being below M
+   * - ``a_store_error_reported``, ``a_reported_not_ok``
+     - A job ends STORE_ERROR only if it arrived so or a parity report
+       marked it, and every marked job that spec computes ends so
 
 Bus-side ports
 --------------

@@ -351,6 +351,20 @@ module ej_jac (
     end
   endfunction
 
+  // elements of a read that belong to the matrix: a row below M, and
+  // columns below M
+  function automatic [EJ_BANKS-1:0] read_keep;
+    input [EJ_IDX_W-1:0] line;
+    input half;
+    input [EJ_M_W-1:0] size;
+    integer t;
+    begin
+      for (t = 0; t < EJ_BANKS; t = t + 1) begin
+        read_keep[t] = {1'b0, line} < size && {1'b0, half, t[2:0]} < size;
+      end
+    end
+  endfunction
+
   // pass counters
   reg ap_active_q;
   reg ap_prime_q;
@@ -423,6 +437,9 @@ module ej_jac (
   reg v_rd_en_q;
   reg [EJ_IDX_W-1:0] v_rd_line_q;
   reg v_rd_half_q;
+  reg [EJ_BANKS-1:0] a_rd_keep_q;
+  reg a_rd_off_q;
+  reg [EJ_BANKS-1:0] v_rd_keep_q;
 
   // capture info, one stage for the request and one for the data
   reg rd1_buf_valid_q;
@@ -457,6 +474,9 @@ module ej_jac (
       v_rd_en_q <= 1'b0;
       v_rd_line_q <= {EJ_IDX_W{1'b0}};
       v_rd_half_q <= 1'b0;
+      a_rd_keep_q <= {EJ_BANKS{1'b0}};
+      a_rd_off_q <= 1'b0;
+      v_rd_keep_q <= {EJ_BANKS{1'b0}};
       rd1_buf_valid_q <= 1'b0;
       rd1_off_q <= 1'b0;
       rd1_vrow_q <= 1'b0;
@@ -477,16 +497,24 @@ module ej_jac (
       a_rd_en_q   <= ap_reading || op_reading;
       a_rd_line_q <= {EJ_IDX_W{1'b0}};
       a_rd_half_q <= 1'b0;
+      a_rd_keep_q <= {EJ_BANKS{1'b0}};
+      a_rd_off_q  <= 1'b0;
       if (ap_reading) begin
         a_rd_line_q <= ap_rd_row;
         a_rd_half_q <= ap_rd_half;
+        a_rd_keep_q <= read_keep(ap_rd_row, ap_rd_half, jac_m_q);
       end else if (op_reading) begin
         a_rd_line_q <= op_rd_slot[4:1];
         a_rd_half_q <= op_rd_slot[0];
+        a_rd_keep_q <= read_keep(op_rd_slot[4:1], op_rd_slot[0], jac_m_q);
+        a_rd_off_q  <= 1'b1;
       end
       v_rd_en_q <= vp_reading;
       v_rd_line_q <= vp_reading ? vp_rd_slot[4:1] : {EJ_IDX_W{1'b0}};
       v_rd_half_q <= vp_reading & vp_rd_slot[0];
+      v_rd_keep_q <= vp_reading ? read_keep(
+          vp_rd_slot[4:1], vp_rd_slot[0], jac_m_q
+      ) : {EJ_BANKS{1'b0}};
       rd1_buf_valid_q <= ap_reading || vp_reading;
       rd1_off_q <= op_reading;
       rd1_vrow_q <= vp_reading;
@@ -512,6 +540,9 @@ module ej_jac (
   assign jac_ms_v_rd_en_o   = v_rd_en_q;
   assign jac_ms_v_rd_line_o = v_rd_line_q;
   assign jac_ms_v_rd_half_o = v_rd_half_q;
+  assign jac_ms_a_rd_keep_o = a_rd_keep_q;
+  assign jac_ms_a_rd_off_o  = a_rd_off_q;
+  assign jac_ms_v_rd_keep_o = v_rd_keep_q;
 
   // issue slots, a fixed lead behind the reads
   wire [CNT_W:0] ap_iss_count;
@@ -699,24 +730,40 @@ module ej_jac (
       .srt_index_o(jac_eig_idx_o)
   );
 
+  // A parity error found by a read of the job marks it, and the job ends at
+  // the next step boundary. Every boundary waits for the lane results of the
+  // last read of its pass, so the report of that read is always in the mark.
+  reg jac_perr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jac_perr_q <= 1'b0;
+    end else if (jac_state_q == S_IDLE) begin
+      jac_perr_q <= 1'b0;
+    end else if (ms_perr_valid_i) begin
+      jac_perr_q <= 1'b1;
+    end
+  end
+
   // sequencer
   wire step_ready;
+  wire step_go;
   wire sweep_end;
   wire table_prime;
   wire table_step;
 
   assign step_ready = !ap_active_q && !vp_active_q && ang_done;
+  assign step_go = jac_state_q == S_STEP && step_ready && !jobq_abort_i && !jac_perr_q;
   assign sweep_end = jac_step_q == jac_last_step_q;
 
   // the angle unit and the pivot flags are held clear while idle, because a
   // new M or step turns pivots left by the last job into ready ones
-  assign ang_clear = (jac_state_q == S_IDLE) || (jac_state_q == S_PRIME) ||
-      (jac_state_q == S_STEP && step_ready && !jobq_abort_i);
+  assign ang_clear = (jac_state_q == S_IDLE) || (jac_state_q == S_PRIME) || step_go;
   assign ap_start = ang_clear && jac_own;
   assign vp_start = jac_state_q == S_APASS && !ap_prime_q && ap_cnt_q == ap_vp_start;
   assign table_prime = jac_state_q == S_THRESH_WAIT && thr_result;
-  assign table_step = jac_state_q == S_STEP && step_ready && !jobq_abort_i;
-  assign op_start = jac_state_q == S_OFF && !ap_active_q && !vp_active_q;
+  assign table_step = step_go;
+  assign op_start = jac_state_q == S_OFF && !ap_active_q && !vp_active_q && !jac_perr_q;
 
   // step tables, loaded before the first pass of the job reads them
   always @(posedge clk) begin
@@ -793,6 +840,8 @@ module ej_jac (
         S_OFF: begin
           if (op_start) begin
             jac_state_q <= S_OFF_WAIT;
+          end else if (!ap_active_q && !vp_active_q) begin
+            jac_state_q <= S_STEP;
           end
         end
         S_OFF_WAIT: begin
@@ -811,7 +860,11 @@ module ej_jac (
         end
         S_STEP: begin
           if (step_ready) begin
-            if (jobq_abort_i) begin
+            if (jac_perr_q) begin
+              jac_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_STORE_ERROR;
+              jac_ctx_q[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W] <= {EJ_SWEEP_W{1'b0}};
+              jac_state_q <= S_OUT;
+            end else if (jobq_abort_i) begin
               jac_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
               jac_ctx_q[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W] <= {EJ_SWEEP_W{1'b0}};
               jac_state_q <= S_OUT;
@@ -826,7 +879,14 @@ module ej_jac (
         S_DRAIN: begin
           srt_index_q <= {EJ_IDX_W{1'b0}};
           if (step_ready) begin
-            jac_state_q <= S_SORT;
+            if (jac_perr_q) begin
+              jac_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_STORE_ERROR;
+              jac_ctx_q[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W] <= {EJ_SWEEP_W{1'b0}};
+              jac_ctx_q[EJ_X_FLAG_LSB+EJ_FLAG_SWEEP_CAP] <= 1'b0;
+              jac_state_q <= S_OUT;
+            end else begin
+              jac_state_q <= S_SORT;
+            end
           end
         end
         S_SORT: begin
@@ -846,11 +906,5 @@ module ej_jac (
       endcase
     end
   end
-
-  // store parity, not yet used
-  assign jac_ms_a_rd_keep_o = {EJ_BANKS{1'b0}};
-  assign jac_ms_a_rd_off_o  = 1'b0;
-  assign jac_ms_v_rd_keep_o = {EJ_BANKS{1'b0}};
-  wire ej_jac_unused_ms_perr_valid_i = |ms_perr_valid_i;
 
 endmodule

@@ -74,7 +74,7 @@ module ej_mstore (
   input wire [EJ_BANKS*EJ_V_W-1:0] ms_v_wr_data_i;
 
   localparam ROT_W = 3;
-  localparam WORD_W = EJ_A_W + EJ_V_W;
+  localparam WORD_W = EJ_MS_WORD_W;
 
   // read side: bank b holds element (b - line) mod 8 of the half
   reg [ROT_W-1:0] ms_a_rd_rot_q;
@@ -98,6 +98,10 @@ module ej_mstore (
   wire ms_unused_v_wr_col = ms_v_wr_col_i;
 
   wire [EJ_BANKS*WORD_W-1:0] ms_bank_word;
+  wire [EJ_BANKS-1:0] ms_a_rd_check;
+  wire [EJ_BANKS-1:0] ms_v_rd_check;
+  wire [EJ_BANKS-1:0] ms_a_rd_fail;
+  wire [EJ_BANKS-1:0] ms_v_rd_fail;
 
   genvar b;
   generate
@@ -125,6 +129,10 @@ module ej_mstore (
       reg [EJ_V_W-1:0] v_wr_word;
       reg a_wr_keep;
       reg v_wr_keep;
+      wire a_wr_parity;
+      wire v_wr_parity;
+      reg [EJ_BANK_DEPTH-1:0] v_parity;
+      reg v_parity_rd_q;
       integer e;
 
       // element of the access that lands in this bank
@@ -153,7 +161,11 @@ module ej_mstore (
       assign rd_addr = ms_a_rd_en_i ? a_rd_addr : v_rd_addr;
       assign wr_en = a_wr_hit | v_wr_hit;
       assign wr_addr = a_wr_hit ? a_wr_addr : v_wr_addr;
-      assign wr_mask = {{EJ_V_W{v_wr_hit}}, {EJ_A_W{a_wr_hit}}};
+      assign wr_mask = {a_wr_hit, {EJ_V_W{v_wr_hit}}, {EJ_A_W{a_wr_hit}}};
+
+      // even parity per field, inverted on request to exercise the check
+      assign a_wr_parity = ^{a_wr_word, ms_a_wr_inject_i};
+      assign v_wr_parity = ^{v_wr_word, ms_v_wr_inject_i};
 
       ej_ram_1r1w #(
           .DEPTH (EJ_BANK_DEPTH),
@@ -167,8 +179,28 @@ module ej_mstore (
           .wr_en_i  (wr_en),
           .wr_addr_i(wr_addr),
           .wr_mask_i(wr_mask),
-          .wr_data_i({v_wr_word, a_wr_word})
+          .wr_data_i({a_wr_parity, v_wr_word, a_wr_word})
       );
+
+      // V parity bits beside the macro, read with its enable and address
+      always @(posedge clk) begin
+        if (v_wr_hit) begin
+          v_parity[v_wr_addr] <= v_wr_parity;
+        end
+        if (rd_en) begin
+          v_parity_rd_q <= v_parity[rd_addr];
+        end
+      end
+
+      // only the elements that the pass keeps are checked
+      assign ms_a_rd_check[b] = ms_a_rd_en_i & ms_a_rd_keep_i[a_rd_elem];
+      assign ms_v_rd_check[b] = ms_v_rd_en_i & ms_v_rd_keep_i[v_rd_elem];
+
+      // parity trees on the macro read data
+      assign ms_a_rd_fail[b] = ^{
+        ms_bank_word[b*WORD_W+EJ_MS_APAR_BIT], ms_bank_word[b*WORD_W+:EJ_A_W]
+      };
+      assign ms_v_rd_fail[b] = ^{v_parity_rd_q, ms_bank_word[b*WORD_W+EJ_A_W+:EJ_V_W]};
 
       // output element b comes from bank (b + line) mod 8
       assign a_out_bank = b[ROT_W-1:0] + ms_a_rd_rot_q;
@@ -200,16 +232,78 @@ module ej_mstore (
     end
   endgenerate
 
-  // store parity, not yet used
-  assign ms_perr_valid_o = 1'b0;
-  assign ms_perr_field_o = 1'b0;
-  assign ms_perr_bank_o  = 3'd0;
-  assign ms_perr_word_o  = {EJ_BANK_ADDR_W{1'b0}};
-  assign ms_perr_phase_o = {EJ_MS_PHASE_W{1'b0}};
-  wire ej_mstore_unused_ms_a_rd_keep_i = |ms_a_rd_keep_i;
-  wire ej_mstore_unused_ms_a_rd_off_i = |ms_a_rd_off_i;
-  wire ej_mstore_unused_ms_v_rd_keep_i = |ms_v_rd_keep_i;
-  wire ej_mstore_unused_ms_a_wr_inject_i = |ms_a_wr_inject_i;
-  wire ej_mstore_unused_ms_v_wr_inject_i = |ms_v_wr_inject_i;
+  // Check stages: the request's check bits and place are registered with the
+  // macro access, and the per-bank results of the parity trees one cycle later.
+  reg [EJ_BANKS-1:0] ms_a_chk_q;
+  reg [EJ_BANKS-1:0] ms_v_chk_q;
+  reg ms_chk_off_q;
+  reg ms_chk_col_q;
+  reg [EJ_IDX_W-1:0] ms_chk_line_q;
+  reg ms_chk_half_q;
+  reg [EJ_BANKS-1:0] ms_a_err_q;
+  reg [EJ_BANKS-1:0] ms_v_err_q;
+  reg ms_err_off_q;
+  reg ms_err_col_q;
+  reg [EJ_IDX_W-1:0] ms_err_line_q;
+  reg ms_err_half_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ms_a_chk_q <= {EJ_BANKS{1'b0}};
+      ms_v_chk_q <= {EJ_BANKS{1'b0}};
+      ms_chk_off_q <= 1'b0;
+      ms_chk_col_q <= 1'b0;
+      ms_chk_line_q <= {EJ_IDX_W{1'b0}};
+      ms_chk_half_q <= 1'b0;
+      ms_a_err_q <= {EJ_BANKS{1'b0}};
+      ms_v_err_q <= {EJ_BANKS{1'b0}};
+      ms_err_off_q <= 1'b0;
+      ms_err_col_q <= 1'b0;
+      ms_err_line_q <= {EJ_IDX_W{1'b0}};
+      ms_err_half_q <= 1'b0;
+    end else begin
+      ms_a_chk_q <= ms_a_rd_check;
+      ms_v_chk_q <= ms_v_rd_check;
+      ms_chk_off_q <= ms_a_rd_en_i & ms_a_rd_off_i;
+      ms_chk_col_q <= ms_a_rd_en_i ? ms_a_rd_col_i : ms_v_rd_col_i;
+      ms_chk_line_q <= ms_a_rd_en_i ? ms_a_rd_line_i : ms_v_rd_line_i;
+      ms_chk_half_q <= ms_a_rd_en_i ? ms_a_rd_half_i : ms_v_rd_half_i;
+      ms_a_err_q <= ms_a_chk_q & ms_a_rd_fail;
+      ms_v_err_q <= ms_v_chk_q & ms_v_rd_fail;
+      ms_err_off_q <= ms_chk_off_q;
+      ms_err_col_q <= ms_chk_col_q;
+      ms_err_line_q <= ms_chk_line_q;
+      ms_err_half_q <= ms_chk_half_q;
+    end
+  end
+
+  // report: A before V, then the lowest bank
+  wire ms_err_a;
+  wire [EJ_BANKS-1:0] ms_err_banks;
+  wire [ROT_W-1:0] ms_err_elem;
+  reg [ROT_W-1:0] ms_err_bank;
+  integer k;
+
+  assign ms_err_a = |ms_a_err_q;
+  assign ms_err_banks = ms_err_a ? ms_a_err_q : ms_v_err_q;
+
+  always @(*) begin
+    ms_err_bank = {ROT_W{1'b0}};
+    for (k = EJ_BANKS - 1; k >= 0; k = k - 1) begin
+      if (ms_err_banks[k]) ms_err_bank = k[ROT_W-1:0];
+    end
+  end
+
+  // word of the reported bank, as the read addressed it
+  assign ms_err_elem = ms_err_bank - ms_err_line_q[ROT_W-1:0];
+
+  assign ms_perr_valid_o = ms_err_a | (|ms_v_err_q);
+  assign ms_perr_field_o = ms_err_a ? EJ_MS_FIELD_A : EJ_MS_FIELD_V;
+  assign ms_perr_bank_o = ms_err_bank;
+  assign ms_perr_word_o = ms_err_col_q ?
+      {ms_err_half_q, ms_err_elem, ms_err_line_q[EJ_IDX_W-1]} : {ms_err_line_q, ms_err_half_q};
+  assign ms_perr_phase_o = ms_err_a ?
+      (ms_err_off_q ? EJ_MS_PHASE_OFF : EJ_MS_PHASE_APASS) :
+      (ms_err_col_q ? EJ_MS_PHASE_SPEC : EJ_MS_PHASE_VPASS);
 
 endmodule

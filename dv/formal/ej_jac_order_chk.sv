@@ -207,7 +207,8 @@ module ej_jac_pass_chk (
     input logic ap_active,
     input logic vp_active,
     input logic angles_done,
-    input logic abort
+    input logic abort,
+    input logic parity_error
 );
 
   localparam ROT_LAT = 4;
@@ -250,7 +251,7 @@ module ej_jac_pass_chk (
 
   pass_step_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == S_STEP && !ap_active && !vp_active && angles_done && !abort |=>
+      state == S_STEP && !ap_active && !vp_active && angles_done && !abort && !parity_error |=>
       state == S_APASS && ap_active);
   pass_a_length :
   assert property (@(posedge clk) disable iff (!rst_n) ap_active |-> a_age_q < a_cycles);
@@ -270,14 +271,15 @@ module ej_jac_pass_chk (
 endmodule
 
 bind ej_jac ej_jac_pass_chk u_jac_pass_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .state      (jac_state_q),
-    .m          (jac_m_q),
-    .wide       (jac_wide_q),
-    .groups     (jac_groups_q),
-    .ap_active  (ap_active_q),
-    .vp_active  (vp_active_q),
-    .angles_done(ang_done),
-    .abort      (jobq_abort_i)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .state       (jac_state_q),
+    .m           (jac_m_q),
+    .wide        (jac_wide_q),
+    .groups      (jac_groups_q),
+    .ap_active   (ap_active_q),
+    .vp_active   (vp_active_q),
+    .angles_done (ang_done),
+    .abort       (jobq_abort_i),
+    .parity_error(jac_perr_q)
 );

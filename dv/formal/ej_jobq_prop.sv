@@ -25,6 +25,7 @@ module ej_jobq_prop #(
     input logic chain_take_i,
     input logic chain_give_i,
     input logic chain_abort_i,
+    input logic chain_store_error_i,
     input logic [462:0] chain_result_i,
     input logic dma_rec_ready_i,
     input logic dma_rec_done_valid_i,
@@ -238,7 +239,8 @@ module ej_jobq_prop #(
   assign out_tag  = jobq_ctx_o[EJ_X_TAG_LSB+:TAG_W];
   assign out_code = jobq_ctx_o[EJ_X_CODE_LSB+:EJ_CODE_W];
 
-  // in-order chain that may abort a job
+  // in-order chain that may abort a job or end it on a parity error, which
+  // takes precedence
   logic [1:0] chain_count_q;
   logic [TAG_W-1:0] chain_tag_q[CHAIN_DEPTH];
   logic [EJ_CODE_W-1:0] chain_code_q[CHAIN_DEPTH];
@@ -248,8 +250,8 @@ module ej_jobq_prop #(
 
   assign prep_ctx_ready_i = chain_take_i && (chain_count_q < CHAIN_DEPTH);
   assign spec_ctx_valid_i = chain_give_i && (chain_count_q != 0);
-  assign chain_code = (chain_abort_i && chain_code_q[0] == EJ_CODE_OK) ? EJ_CODE_ABORTED :
-      chain_code_q[0];
+  assign chain_code = (chain_code_q[0] != EJ_CODE_OK) ? chain_code_q[0] :
+      chain_store_error_i ? EJ_CODE_STORE_ERROR : chain_abort_i ? EJ_CODE_ABORTED : EJ_CODE_OK;
 
   always_comb begin
     spec_ctx_i = chain_result_i;
@@ -555,6 +557,7 @@ module ej_jobq_prop #(
       cover (in_flight == FLIGHT_MAX);
       cover (rec_take && rec_code == EJ_CODE_DESC_ERROR && write_seq_q == 3'd2);
       cover (rec_take && rec_code == EJ_CODE_ABORTED && write_seq_q == 3'd1);
+      cover (rec_take && rec_code == EJ_CODE_STORE_ERROR && jobq_abort_o);
       cover (rec_take && rec_code == EJ_CODE_OK && write_seq_q == 3'd3);
     end
   end

@@ -34,7 +34,8 @@ module ej_mstore_map_chk (
     input logic [7:0] bank_rd_en,
     input logic [8*5-1:0] bank_rd_addr,
     input logic [7:0] bank_wr_en,
-    input logic [8*5-1:0] bank_wr_addr
+    input logic [8*5-1:0] bank_wr_addr,
+    input logic [8*32-1:0] flip_count
 );
 
   localparam BANKS = 8;
@@ -105,6 +106,26 @@ module ej_mstore_map_chk (
       bank_rd_en, bank_rd_addr, bank_wr_en, bank_wr_addr
   ));
 
+  // The macro model counts the bits that the testbench flips but names neither
+  // the word nor the bit, so a flip drops every element of its bank from the
+  // check until the element is written again.
+  logic [ 8*32-1:0] flip_count_q;
+  logic [BANKS-1:0] flipped;
+
+  always_ff @(posedge clk) begin
+    flip_count_q <= flip_count;
+  end
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) flipped[b] = flip_count[32*b+:32] != flip_count_q[32*b+:32];
+  end
+
+  function automatic logic in_flipped(logic [7:0] index);
+    logic [2:0] bank;
+    bank = index[6:4] + index[2:0];
+    return flipped[bank];
+  endfunction
+
   // shadow matrices
   logic [A_W-1:0] a_value_q [16][16];
   logic [V_W-1:0] v_value_q [16][16];
@@ -122,6 +143,12 @@ module ej_mstore_map_chk (
       a_known_q <= '0;
       v_known_q <= '0;
     end else begin
+      for (int e = 0; e < 256; e++) begin
+        if (in_flipped(8'(e))) begin
+          a_known_q[e] <= 1'b0;
+          v_known_q[e] <= 1'b0;
+        end
+      end
       for (int t = 0; t < BANKS; t++) begin
         if (ms_a_wr_en_i && ms_a_wr_mask_i[t]) begin
           a_known_q[element(ms_a_wr_col_i, ms_a_wr_line_i, ms_a_wr_half_i, t)] <= 1'b1;
@@ -172,8 +199,8 @@ module ej_mstore_map_chk (
       logic [7:0] v_index;
       a_index = element(ms_a_rd_col_i, ms_a_rd_line_i, ms_a_rd_half_i, t);
       v_index = element(ms_v_rd_col_i, ms_v_rd_line_i, ms_v_rd_half_i, t);
-      a_expect_known_q[t] <= a_known_q[a_index];
-      v_expect_known_q[t] <= v_known_q[v_index];
+      a_expect_known_q[t] <= a_known_q[a_index] && !in_flipped(a_index);
+      v_expect_known_q[t] <= v_known_q[v_index] && !in_flipped(v_index);
       a_expect_q[A_W*t+:A_W] <= a_value_q[a_index[7:4]][a_index[3:0]];
       v_expect_q[V_W*t+:V_W] <= v_value_q[v_index[7:4]][v_index[3:0]];
     end
@@ -329,5 +356,20 @@ bind ej_mstore ej_mstore_map_chk u_mstore_map_chk (
       g_bank[2].wr_addr,
       g_bank[1].wr_addr,
       g_bank[0].wr_addr
+    }),
+`ifdef EJ_RAM_MACRO
+    .flip_count({
+      g_bank[7].u_ram.g_small.u_rf.flip_count,
+      g_bank[6].u_ram.g_small.u_rf.flip_count,
+      g_bank[5].u_ram.g_small.u_rf.flip_count,
+      g_bank[4].u_ram.g_small.u_rf.flip_count,
+      g_bank[3].u_ram.g_small.u_rf.flip_count,
+      g_bank[2].u_ram.g_small.u_rf.flip_count,
+      g_bank[1].u_ram.g_small.u_rf.flip_count,
+      g_bank[0].u_ram.g_small.u_rf.flip_count
     })
+`else
+    // the flip-flop arrays have no fault hook
+    .flip_count('0)
+`endif
 );

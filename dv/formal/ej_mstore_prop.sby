@@ -11,8 +11,8 @@ prove: mode prove
 prove: depth 5
 cover: mode cover
 cover: depth 6
-# the harness windows make the store rule inductive, so k-induction closes
-# at depth 3
+# the harness windows and written flags make the store rules inductive, so
+# k-induction closes at depth 3
 sched4: mode prove
 sched4: depth 3
 sched5: mode prove
@@ -20,7 +20,8 @@ sched5: depth 3
 sched6: mode prove
 sched6: depth 3
 sched_cover: mode cover
-sched_cover: depth 80
+# the last cover, a V row read at M = 6, is reached at step 80
+sched_cover: depth 84
 
 [engines]
 prove: smtbmc yices

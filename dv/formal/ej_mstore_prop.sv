@@ -22,7 +22,12 @@ module ej_mstore_prop (
     input logic [3:0] ms_v_wr_line_i,
     input logic ms_v_wr_half_i,
     input logic [7:0] ms_v_wr_mask_i,
-    input logic [8*21-1:0] ms_v_wr_data_i
+    input logic [8*21-1:0] ms_v_wr_data_i,
+    input logic [7:0] ms_a_rd_keep_i,
+    input logic ms_a_rd_off_i,
+    input logic [7:0] ms_v_rd_keep_i,
+    input logic ms_a_wr_inject_i,
+    input logic ms_v_wr_inject_i
 );
 
   `include "ej_defs.vh"
@@ -33,30 +38,40 @@ module ej_mstore_prop (
   logic [EJ_BANKS*EJ_V_W-1:0] ms_v_rd_data_o;
 
   ej_mstore u_mstore (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ms_a_rd_en_i  (ms_a_rd_en_i),
-      .ms_a_rd_col_i (ms_a_rd_col_i),
-      .ms_a_rd_line_i(ms_a_rd_line_i),
-      .ms_a_rd_half_i(ms_a_rd_half_i),
-      .ms_a_rd_data_o(ms_a_rd_data_o),
-      .ms_a_wr_en_i  (ms_a_wr_en_i),
-      .ms_a_wr_col_i (ms_a_wr_col_i),
-      .ms_a_wr_line_i(ms_a_wr_line_i),
-      .ms_a_wr_half_i(ms_a_wr_half_i),
-      .ms_a_wr_mask_i(ms_a_wr_mask_i),
-      .ms_a_wr_data_i(ms_a_wr_data_i),
-      .ms_v_rd_en_i  (ms_v_rd_en_i),
-      .ms_v_rd_col_i (ms_v_rd_col_i),
-      .ms_v_rd_line_i(ms_v_rd_line_i),
-      .ms_v_rd_half_i(ms_v_rd_half_i),
-      .ms_v_rd_data_o(ms_v_rd_data_o),
-      .ms_v_wr_en_i  (ms_v_wr_en_i),
-      .ms_v_wr_col_i (ms_v_wr_col_i),
-      .ms_v_wr_line_i(ms_v_wr_line_i),
-      .ms_v_wr_half_i(ms_v_wr_half_i),
-      .ms_v_wr_mask_i(ms_v_wr_mask_i),
-      .ms_v_wr_data_i(ms_v_wr_data_i)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ms_a_rd_en_i    (ms_a_rd_en_i),
+      .ms_a_rd_col_i   (ms_a_rd_col_i),
+      .ms_a_rd_line_i  (ms_a_rd_line_i),
+      .ms_a_rd_half_i  (ms_a_rd_half_i),
+      .ms_a_rd_data_o  (ms_a_rd_data_o),
+      .ms_a_wr_en_i    (ms_a_wr_en_i),
+      .ms_a_wr_col_i   (ms_a_wr_col_i),
+      .ms_a_wr_line_i  (ms_a_wr_line_i),
+      .ms_a_wr_half_i  (ms_a_wr_half_i),
+      .ms_a_wr_mask_i  (ms_a_wr_mask_i),
+      .ms_a_wr_data_i  (ms_a_wr_data_i),
+      .ms_v_rd_en_i    (ms_v_rd_en_i),
+      .ms_v_rd_col_i   (ms_v_rd_col_i),
+      .ms_v_rd_line_i  (ms_v_rd_line_i),
+      .ms_v_rd_half_i  (ms_v_rd_half_i),
+      .ms_v_rd_data_o  (ms_v_rd_data_o),
+      .ms_v_wr_en_i    (ms_v_wr_en_i),
+      .ms_v_wr_col_i   (ms_v_wr_col_i),
+      .ms_v_wr_line_i  (ms_v_wr_line_i),
+      .ms_v_wr_half_i  (ms_v_wr_half_i),
+      .ms_v_wr_mask_i  (ms_v_wr_mask_i),
+      .ms_v_wr_data_i  (ms_v_wr_data_i),
+      .ms_a_rd_keep_i  (ms_a_rd_keep_i),
+      .ms_a_rd_off_i   (ms_a_rd_off_i),
+      .ms_v_rd_keep_i  (ms_v_rd_keep_i),
+      .ms_a_wr_inject_i(ms_a_wr_inject_i),
+      .ms_v_wr_inject_i(ms_v_wr_inject_i),
+      .ms_perr_valid_o (),
+      .ms_perr_field_o (),
+      .ms_perr_bank_o  (),
+      .ms_perr_word_o  (),
+      .ms_perr_phase_o ()
   );
 
   // reset first, then at any time

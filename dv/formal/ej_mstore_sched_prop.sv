@@ -18,7 +18,22 @@ module ej_mstore_sched_prop #(
     input logic [23:0] cor_x_i,
     input logic [23:0] cor_y_i,
     input logic [23:0] cor_z_i,
-    input logic [5:0] cor_shift_i
+    input logic [5:0] cor_shift_i,
+    input logic ms_perr_valid_i,
+    input logic cov_start_i,
+    input logic cov_a_wr_en_i,
+    input logic cov_a_wr_col_i,
+    input logic [3:0] cov_a_wr_line_i,
+    input logic cov_a_wr_half_i,
+    input logic [7:0] cov_a_wr_mask_i,
+    input logic [8*24-1:0] cov_a_wr_data_i,
+    input logic cov_v_wr_en_i,
+    input logic [3:0] cov_v_wr_line_i,
+    input logic cov_v_wr_half_i,
+    input logic [7:0] cov_v_wr_mask_i,
+    input logic [8*21-1:0] cov_v_wr_data_i,
+    input logic cov_a_wr_inject_i,
+    input logic cov_v_wr_inject_i
 );
 
   `include "ej_defs.vh"
@@ -27,6 +42,9 @@ module ej_mstore_sched_prop #(
   localparam ELEM_W = 3;
 
   logic [EJ_CTX_W-1:0] ctx;
+  logic cov_own_q;
+  logic cov_ctx_valid;
+  logic jac_ctx_ready;
   logic jac_own;
   logic jac_rot_valid;
   logic [EJ_ROT_TAG_W-1:0] jac_rot_tag;
@@ -48,20 +66,23 @@ module ej_mstore_sched_prop #(
   logic [EJ_BANKS*EJ_V_W-1:0] jac_ms_v_wr_data;
   logic [EJ_BANKS*EJ_A_W-1:0] ms_a_rd_data;
   logic [EJ_BANKS*EJ_V_W-1:0] ms_v_rd_data;
+  logic [EJ_BANKS-1:0] jac_ms_a_rd_keep;
+  logic jac_ms_a_rd_off;
+  logic [EJ_BANKS-1:0] jac_ms_v_rd_keep;
 
   logic [EJ_ROT_LAT-1:0] lane_valid_q;
   logic [EJ_ROT_TAG_W-1:0] lane_tag_q[EJ_ROT_LAT];
 
   assign ctx = cov_ctx_i[EJ_CTX_W-1:0];
 
-  // The Jacobi unit is the only user of the store. The script cuts its angle
-  // done flag and its convergence test, so angles arrive at any time and any
-  // sweep may be the last.
+  // The Jacobi unit is the only reader of the store. The script cuts its
+  // angle done flag and its convergence test, so angles arrive at any time
+  // and any sweep may be the last, and a parity error may end any job.
   ej_jac u_jac (
       .clk               (clk),
       .rst_n             (rst_n),
-      .cov_ctx_valid_i   (cov_ctx_valid_i),
-      .jac_ctx_ready_o   (),
+      .cov_ctx_valid_i   (cov_ctx_valid),
+      .jac_ctx_ready_o   (jac_ctx_ready),
       .cov_ctx_i         (ctx),
       .jac_ctx_valid_o   (),
       .mdl_ctx_ready_i   (mdl_ctx_ready_i),
@@ -118,7 +139,11 @@ module ej_mstore_sched_prop #(
       .jac_ms_v_wr_line_o(jac_ms_v_wr_line),
       .jac_ms_v_wr_half_o(jac_ms_v_wr_half),
       .jac_ms_v_wr_mask_o(jac_ms_v_wr_mask),
-      .jac_ms_v_wr_data_o(jac_ms_v_wr_data)
+      .jac_ms_v_wr_data_o(jac_ms_v_wr_data),
+      .jac_ms_a_rd_keep_o(jac_ms_a_rd_keep),
+      .jac_ms_a_rd_off_o (jac_ms_a_rd_off),
+      .jac_ms_v_rd_keep_o(jac_ms_v_rd_keep),
+      .ms_perr_valid_i   (ms_perr_valid_i)
   );
 
   // lanes: tags return after the lane latency, results are free
@@ -136,32 +161,107 @@ module ej_mstore_sched_prop #(
     for (int s = 1; s < EJ_ROT_LAT; s++) lane_tag_q[s] <= lane_tag_q[s-1];
   end
 
-  // owner gating as at the top level
+  // The covariance pass takes the store while ej_jac is idle, writes any
+  // elements and hands the job on. An OK job that is not ZERO_SIGNAL reaches
+  // ej_jac only once every element below M of A and V has been written, as
+  // the interface specification says of that pass.
+  logic cov_take;
+  logic cov_hand;
+
+  assign cov_take = rst_n && !cov_own_q && !jac_own && cov_start_i;
+  assign cov_ctx_valid = cov_own_q && cov_ctx_valid_i;
+  assign cov_hand = cov_ctx_valid && jac_ctx_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_own_q <= 1'b0;
+    end else if (cov_take) begin
+      cov_own_q <= 1'b1;
+    end else if (cov_hand) begin
+      cov_own_q <= 1'b0;
+    end
+  end
+
+  // store ports, owner multiplexers as at the top level
+  logic ms_a_rd_en;
+  logic [EJ_IDX_W-1:0] ms_a_rd_line;
+  logic ms_a_rd_half;
+  logic [EJ_BANKS-1:0] ms_a_rd_keep;
+  logic ms_a_wr_en;
+  logic ms_a_wr_col;
+  logic [EJ_IDX_W-1:0] ms_a_wr_line;
+  logic ms_a_wr_half;
+  logic [EJ_BANKS-1:0] ms_a_wr_mask;
+  logic [EJ_BANKS*EJ_A_W-1:0] ms_a_wr_data;
+  logic ms_v_rd_en;
+  logic [EJ_IDX_W-1:0] ms_v_rd_line;
+  logic ms_v_rd_half;
+  logic [EJ_BANKS-1:0] ms_v_rd_keep;
+  logic ms_v_wr_en;
+  logic [EJ_IDX_W-1:0] ms_v_wr_line;
+  logic ms_v_wr_half;
+  logic [EJ_BANKS-1:0] ms_v_wr_mask;
+  logic [EJ_BANKS*EJ_V_W-1:0] ms_v_wr_data;
+
+  assign ms_a_rd_en = jac_own & jac_ms_a_rd_en;
+  assign ms_a_rd_line = {EJ_IDX_W{jac_own}} & jac_ms_a_rd_line;
+  assign ms_a_rd_half = jac_own & jac_ms_a_rd_half;
+  assign ms_a_rd_keep = {EJ_BANKS{jac_own}} & jac_ms_a_rd_keep;
+  assign ms_a_wr_en = (cov_own_q & cov_a_wr_en_i) | (jac_own & jac_ms_a_wr_en);
+  assign ms_a_wr_col = cov_own_q & cov_a_wr_col_i;
+  assign ms_a_wr_line = ({EJ_IDX_W{cov_own_q}} & cov_a_wr_line_i) |
+      ({EJ_IDX_W{jac_own}} & jac_ms_a_wr_line);
+  assign ms_a_wr_half = (cov_own_q & cov_a_wr_half_i) | (jac_own & jac_ms_a_wr_half);
+  assign ms_a_wr_mask = ({EJ_BANKS{cov_own_q}} & cov_a_wr_mask_i) |
+      ({EJ_BANKS{jac_own}} & jac_ms_a_wr_mask);
+  assign ms_a_wr_data = cov_own_q ? cov_a_wr_data_i : jac_ms_a_wr_data;
+  assign ms_v_rd_en = jac_own & jac_ms_v_rd_en;
+  assign ms_v_rd_line = {EJ_IDX_W{jac_own}} & jac_ms_v_rd_line;
+  assign ms_v_rd_half = jac_own & jac_ms_v_rd_half;
+  assign ms_v_rd_keep = {EJ_BANKS{jac_own}} & jac_ms_v_rd_keep;
+  assign ms_v_wr_en = (cov_own_q & cov_v_wr_en_i) | (jac_own & jac_ms_v_wr_en);
+  assign ms_v_wr_line = ({EJ_IDX_W{cov_own_q}} & cov_v_wr_line_i) |
+      ({EJ_IDX_W{jac_own}} & jac_ms_v_wr_line);
+  assign ms_v_wr_half = (cov_own_q & cov_v_wr_half_i) | (jac_own & jac_ms_v_wr_half);
+  assign ms_v_wr_mask = ({EJ_BANKS{cov_own_q}} & cov_v_wr_mask_i) |
+      ({EJ_BANKS{jac_own}} & jac_ms_v_wr_mask);
+  assign ms_v_wr_data = cov_own_q ? cov_v_wr_data_i : jac_ms_v_wr_data;
+
   ej_mstore u_mstore (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ms_a_rd_en_i  (jac_own & jac_ms_a_rd_en),
-      .ms_a_rd_col_i (1'b0),
-      .ms_a_rd_line_i({EJ_IDX_W{jac_own}} & jac_ms_a_rd_line),
-      .ms_a_rd_half_i(jac_own & jac_ms_a_rd_half),
-      .ms_a_rd_data_o(ms_a_rd_data),
-      .ms_a_wr_en_i  (jac_own & jac_ms_a_wr_en),
-      .ms_a_wr_col_i (1'b0),
-      .ms_a_wr_line_i({EJ_IDX_W{jac_own}} & jac_ms_a_wr_line),
-      .ms_a_wr_half_i(jac_own & jac_ms_a_wr_half),
-      .ms_a_wr_mask_i({EJ_BANKS{jac_own}} & jac_ms_a_wr_mask),
-      .ms_a_wr_data_i(jac_ms_a_wr_data),
-      .ms_v_rd_en_i  (jac_own & jac_ms_v_rd_en),
-      .ms_v_rd_col_i (1'b0),
-      .ms_v_rd_line_i({EJ_IDX_W{jac_own}} & jac_ms_v_rd_line),
-      .ms_v_rd_half_i(jac_own & jac_ms_v_rd_half),
-      .ms_v_rd_data_o(ms_v_rd_data),
-      .ms_v_wr_en_i  (jac_own & jac_ms_v_wr_en),
-      .ms_v_wr_col_i (1'b0),
-      .ms_v_wr_line_i({EJ_IDX_W{jac_own}} & jac_ms_v_wr_line),
-      .ms_v_wr_half_i(jac_own & jac_ms_v_wr_half),
-      .ms_v_wr_mask_i({EJ_BANKS{jac_own}} & jac_ms_v_wr_mask),
-      .ms_v_wr_data_i(jac_ms_v_wr_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ms_a_rd_en_i    (ms_a_rd_en),
+      .ms_a_rd_col_i   (1'b0),
+      .ms_a_rd_line_i  (ms_a_rd_line),
+      .ms_a_rd_half_i  (ms_a_rd_half),
+      .ms_a_rd_data_o  (ms_a_rd_data),
+      .ms_a_wr_en_i    (ms_a_wr_en),
+      .ms_a_wr_col_i   (ms_a_wr_col),
+      .ms_a_wr_line_i  (ms_a_wr_line),
+      .ms_a_wr_half_i  (ms_a_wr_half),
+      .ms_a_wr_mask_i  (ms_a_wr_mask),
+      .ms_a_wr_data_i  (ms_a_wr_data),
+      .ms_v_rd_en_i    (ms_v_rd_en),
+      .ms_v_rd_col_i   (1'b0),
+      .ms_v_rd_line_i  (ms_v_rd_line),
+      .ms_v_rd_half_i  (ms_v_rd_half),
+      .ms_v_rd_data_o  (ms_v_rd_data),
+      .ms_v_wr_en_i    (ms_v_wr_en),
+      .ms_v_wr_col_i   (1'b0),
+      .ms_v_wr_line_i  (ms_v_wr_line),
+      .ms_v_wr_half_i  (ms_v_wr_half),
+      .ms_v_wr_mask_i  (ms_v_wr_mask),
+      .ms_v_wr_data_i  (ms_v_wr_data),
+      .ms_a_rd_keep_i  (ms_a_rd_keep),
+      .ms_a_rd_off_i   (jac_own & jac_ms_a_rd_off),
+      .ms_v_rd_keep_i  (ms_v_rd_keep),
+      .ms_a_wr_inject_i(cov_own_q & cov_a_wr_inject_i),
+      .ms_v_wr_inject_i(cov_own_q & cov_v_wr_inject_i),
+      .ms_perr_valid_o (),
+      .ms_perr_field_o (),
+      .ms_perr_bank_o  (),
+      .ms_perr_word_o  (),
+      .ms_perr_phase_o ()
   );
 
   // reset first, then at any time
@@ -174,6 +274,10 @@ module ej_mstore_sched_prop #(
   always_comb begin
     if (first_q) assume (!rst_n);
     assume (ctx[EJ_X_M_LSB+:EJ_M_W] >= M_LOW && ctx[EJ_X_M_LSB+:EJ_M_W] <= M_HIGH);
+
+    // an A write and a V write of the covariance pass in one cycle name one word
+    assume (!(cov_a_wr_en_i && cov_v_wr_en_i) || (!cov_a_wr_col_i &&
+        cov_a_wr_line_i == cov_v_wr_line_i && cov_a_wr_half_i == cov_v_wr_half_i));
   end
 
   // bank ports of the store
@@ -365,13 +469,15 @@ module ej_mstore_sched_prop #(
       end else begin
         step_age_q <= (ap_active || vp_active) ? step_age_q + 1'b1 : '0;
         off_age_q <= (state == S_OFF_WAIT) ? off_age_q + 1'b1 : '0;
-        step_go_q <= state == S_STEP && !ap_active && !vp_active && u_jac.ang_done && !jobq_abort_i;
+        step_go_q <= state == S_STEP && !ap_active && !vp_active && u_jac.ang_done &&
+            !jobq_abort_i && !u_jac.jac_perr_q;
       end
     end
 
     always_comb begin
       if (rst_n) begin
-        // a step starts once its angles are ready
+        // a step starts once its angles are ready, unless a parity error
+        // ends the job
         if (step_go_q) assert (state == S_APASS && ap_active && ap_count == 0);
 
         // passes end within their length
@@ -392,7 +498,102 @@ module ej_mstore_sched_prop #(
     end
   end
 
-  // non-vacuity: A rows written and V rows read at the largest size
+  // Elements written in the job. Up to M = 8 a job uses rows and columns 0
+  // to 7 only, so only they are tracked and any other element counts as never
+  // written.
+  localparam SIDE_W = (M_HIGH <= 8) ? 3 : 4;
+  localparam SIDE = 1 << SIDE_W;
+  localparam FLAGS = SIDE * SIDE;
+
+  // element (i, j) of an access as {i, j}
+  function automatic logic [7:0] element(logic col, logic [EJ_IDX_W-1:0] line, logic half, int t);
+    logic [EJ_IDX_W-1:0] along;
+    along = {half, t[ELEM_W-1:0]};
+    return col ? {along, line} : {line, along};
+  endfunction
+
+  function automatic logic tracked(logic [7:0] elem);
+    return elem[7:4] < SIDE && elem[3:0] < SIDE;
+  endfunction
+
+  function automatic logic [2*SIDE_W-1:0] flag(logic [7:0] elem);
+    return {elem[4+:SIDE_W], elem[0+:SIDE_W]};
+  endfunction
+
+  logic [FLAGS-1:0] a_written_q;
+  logic [FLAGS-1:0] v_written_q;
+  logic [FLAGS-1:0] a_written;
+  logic [FLAGS-1:0] v_written;
+
+  always_comb begin
+    logic [7:0] a_elem;
+    logic [7:0] v_elem;
+    a_written = cov_take ? '0 : a_written_q;
+    v_written = cov_take ? '0 : v_written_q;
+    for (int t = 0; t < EJ_BANKS; t++) begin
+      a_elem = element(ms_a_wr_col, ms_a_wr_line, ms_a_wr_half, t);
+      v_elem = element(1'b0, ms_v_wr_line, ms_v_wr_half, t);
+      if (ms_a_wr_en && ms_a_wr_mask[t] && tracked(a_elem)) a_written[flag(a_elem)] = 1'b1;
+      if (ms_v_wr_en && ms_v_wr_mask[t] && tracked(v_elem)) v_written[flag(v_elem)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_written_q <= '0;
+      v_written_q <= '0;
+    end else begin
+      a_written_q <= a_written;
+      v_written_q <= v_written;
+    end
+  end
+
+  function automatic logic was_written(logic [FLAGS-1:0] written, logic [7:0] elem);
+    return tracked(elem) && written[flag(elem)];
+  endfunction
+
+  // every element used by the job
+  function automatic logic job_written(logic [FLAGS-1:0] written, logic [EJ_M_W-1:0] size);
+    job_written = 1'b1;
+    for (int i = 0; i < SIDE; i++) begin
+      for (int j = 0; j < SIDE; j++) begin
+        if (i < size && j < size && !written[SIDE*i+j]) job_written = 1'b0;
+      end
+    end
+  endfunction
+
+  always_comb begin
+    if (rst_n && cov_hand && ctx[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK &&
+        !ctx[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL]) begin
+      assume (job_written(a_written_q, ctx[EJ_X_M_LSB+:EJ_M_W]));
+      assume (job_written(v_written_q, ctx[EJ_X_M_LSB+:EJ_M_W]));
+    end
+  end
+
+  // A kept element of a read was written in the job before the read. The
+  // store belongs to the covariance pass or to ej_jac, never both, and the
+  // written flags hold while ej_jac runs a job, which makes the rule
+  // inductive.
+  always_comb begin
+    if (rst_n) begin
+      for (int t = 0; t < EJ_BANKS; t++) begin
+        if (ms_a_rd_en && ms_a_rd_keep[t]) begin
+          assert (was_written(a_written_q, element(1'b0, ms_a_rd_line, ms_a_rd_half, t)));
+        end
+        if (ms_v_rd_en && ms_v_rd_keep[t]) begin
+          assert (was_written(v_written_q, element(1'b0, ms_v_rd_line, ms_v_rd_half, t)));
+        end
+      end
+      assert (!(cov_own_q && jac_own));
+      if (jac_own && u_jac.jac_state_q != S_OUT) begin
+        assert (job_written(a_written_q, u_jac.jac_m_q));
+        assert (job_written(v_written_q, u_jac.jac_m_q));
+      end
+    end
+  end
+
+  // non-vacuity: A rows written, V rows read and element M - 1 checked at
+  // the largest size
   logic [EJ_M_W-1:0] size_q;
 
   always_ff @(posedge clk) begin
@@ -403,6 +604,9 @@ module ej_mstore_sched_prop #(
     if (rst_n) begin
       cover (jac_own && jac_ms_a_wr_en && size_q == M_HIGH);
       cover (jac_own && jac_ms_v_rd_en && size_q == M_HIGH);
+      cover (ms_a_rd_en && ms_a_rd_line == M_HIGH - 1 && ms_a_rd_keep[M_HIGH-1] &&
+          size_q == M_HIGH);
+      cover (ms_v_rd_en && ms_v_rd_keep[M_HIGH-1] && size_q == M_HIGH);
     end
   end
 

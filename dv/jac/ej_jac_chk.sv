@@ -19,10 +19,16 @@ module ej_jac_chk (
     input logic [3:0] jac_last_step_q,
     input logic [31:0] nxt_p,
     input logic [31:0] nxt_q,
-    input logic [7:0] nxt_valid
+    input logic [7:0] nxt_valid,
+    input logic ap_active_q,
+    input logic vp_active_q,
+    input logic jac_perr_q,
+    input logic ms_perr_valid_i
 );
 
+  localparam logic [3:0] S_OFF = 4'd6;
   localparam logic [3:0] S_STEP = 4'd8;
+  localparam logic [3:0] S_DRAIN = 4'd9;
 
   ctx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -48,7 +54,7 @@ module ej_jac_chk (
   logic sweep_ok_q;
   logic advance;
 
-  assign advance = jac_state_q == S_STEP && step_ready && !jobq_abort_i;
+  assign advance = jac_state_q == S_STEP && step_ready && !jobq_abort_i && !jac_perr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,6 +95,32 @@ module ej_jac_chk (
   every_pair_once_per_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_done_q |-> sweep_ok_q);
 
+  // A read's parity report reaches the mark three cycles after the request, so
+  // no read of the last two cycles may be pending when a boundary decides.
+  logic decide;
+  logic [1:0] reads_q;
+  logic reading;
+
+  assign reading = jac_ms_a_rd_en_o || jac_ms_v_rd_en_o;
+  assign decide = ((jac_state_q == S_STEP || jac_state_q == S_DRAIN) && step_ready) ||
+      (jac_state_q == S_OFF && !ap_active_q && !vp_active_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q <= '0;
+    end else begin
+      reads_q <= {reads_q[0], reading};
+    end
+  end
+
+  report_before_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> !reading && reads_q == '0);
+
+  // a report never arrives once the job has been decided
+  no_late_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jac_own_o && jac_state_q > S_DRAIN |-> !ms_perr_valid_i);
+
   // nothing is owned while idle
   always @(posedge clk) begin
     if (rst_n && jac_state_q == 4'd0 && jac_own_o) $error("own while idle");
@@ -117,5 +149,9 @@ bind ej_jac ej_jac_chk u_jac_chk (
     .jac_last_step_q (jac_last_step_q),
     .nxt_p           (nxt_p),
     .nxt_q           (nxt_q),
-    .nxt_valid       (nxt_valid)
+    .nxt_valid       (nxt_valid),
+    .ap_active_q     (ap_active_q),
+    .vp_active_q     (vp_active_q),
+    .jac_perr_q      (jac_perr_q),
+    .ms_perr_valid_i (ms_perr_valid_i)
 );

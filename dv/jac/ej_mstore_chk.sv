@@ -32,7 +32,18 @@ module ej_mstore_chk (
     input logic [8*5-1:0] a_wr_addr,
     input logic [8*5-1:0] v_wr_addr,
     input logic [7:0] a_wr_hit,
-    input logic [7:0] v_wr_hit
+    input logic [7:0] v_wr_hit,
+    input logic [7:0] ms_a_rd_keep_i,
+    input logic ms_a_rd_off_i,
+    input logic [7:0] ms_v_rd_keep_i,
+    input logic ms_a_wr_inject_i,
+    input logic ms_v_wr_inject_i,
+    input logic ms_perr_valid_o,
+    input logic ms_perr_field_o,
+    input logic [2:0] ms_perr_bank_o,
+    input logic [4:0] ms_perr_word_o,
+    input logic [1:0] ms_perr_phase_o,
+    input logic [8*32-1:0] flip_count
 );
 
   // A and V share one macro word per element, so a bank port taken by both
@@ -75,6 +86,20 @@ module ej_mstore_chk (
   v_wr_banks :
   assert property (@(posedge clk) disable iff (!rst_n) ms_v_wr_en_i |-> hits(v_wr_elem) == 8'hFF);
 
+  // Bits flipped by the testbench in a bank macro since the last clock. The
+  // model tells neither the word nor the bit, so every element of that bank is
+  // forgotten until it is written again.
+  logic [8*32-1:0] flip_count_q;
+  logic [7:0] flipped;
+
+  always @(posedge clk) begin
+    flip_count_q <= flip_count;
+  end
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) flipped[b] = flip_count[32*b+:32] != flip_count_q[32*b+:32];
+  end
+
   // shadow matrices at element level
   logic [23:0] shadow_a[16][16];
   logic [20:0] shadow_v[16][16];
@@ -97,6 +122,10 @@ module ej_mstore_chk (
     return col ? int'(line) : 8 * half + t;
   endfunction
 
+  function automatic logic in_flipped(logic col, logic [3:0] line, logic half, int t);
+    return flipped[(row_of(col, line, half, t)+col_of(col, line, half, t))%8];
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < 16; i++) begin
@@ -110,6 +139,14 @@ module ej_mstore_chk (
     end else begin
       a_pending <= ms_a_rd_en_i;
       v_pending <= ms_v_rd_en_i;
+      for (int i = 0; i < 16; i++) begin
+        for (int j = 0; j < 16; j++) begin
+          if (flipped[(i+j)%8]) begin
+            known_a[i][j] <= 1'b0;
+            known_v[i][j] <= 1'b0;
+          end
+        end
+      end
       for (int t = 0; t < 8; t++) begin
         a_expect[24*t+:24] <= shadow_a[row_of(
             ms_a_rd_col_i, ms_a_rd_line_i, ms_a_rd_half_i, t
@@ -120,7 +157,9 @@ module ej_mstore_chk (
             ms_a_rd_col_i, ms_a_rd_line_i, ms_a_rd_half_i, t
         )][col_of(
             ms_a_rd_col_i, ms_a_rd_line_i, ms_a_rd_half_i, t
-        )];
+        )] && !in_flipped(
+            ms_a_rd_col_i, ms_a_rd_line_i, ms_a_rd_half_i, t
+        );
         v_expect[21*t+:21] <= shadow_v[row_of(
             ms_v_rd_col_i, ms_v_rd_line_i, ms_v_rd_half_i, t
         )][col_of(
@@ -130,7 +169,9 @@ module ej_mstore_chk (
             ms_v_rd_col_i, ms_v_rd_line_i, ms_v_rd_half_i, t
         )][col_of(
             ms_v_rd_col_i, ms_v_rd_line_i, ms_v_rd_half_i, t
-        )];
+        )] && !in_flipped(
+            ms_v_rd_col_i, ms_v_rd_line_i, ms_v_rd_half_i, t
+        );
         if (ms_a_wr_en_i && ms_a_wr_mask_i[t]) begin
           shadow_a[row_of(
               ms_a_wr_col_i, ms_a_wr_line_i, ms_a_wr_half_i, t
@@ -172,6 +213,105 @@ module ej_mstore_chk (
   assert property (@(posedge clk) disable iff (!rst_n) a_pending |-> !a_mismatch);
   v_read_data :
   assert property (@(posedge clk) disable iff (!rst_n) v_pending |-> !v_mismatch);
+
+  // parity reports
+  localparam REPORT_LAG = 2;
+  localparam logic [1:0] PHASE_APASS = 2'd0;
+  localparam logic [1:0] PHASE_VPASS = 2'd1;
+  localparam logic [1:0] PHASE_OFF = 2'd2;
+  localparam logic [1:0] PHASE_SPEC = 2'd3;
+
+  logic inject_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_seen_q <= 1'b0;
+    end else if ((ms_a_wr_en_i && ms_a_wr_inject_i) || (ms_v_wr_en_i && ms_v_wr_inject_i)) begin
+      inject_seen_q <= 1'b1;
+    end
+  end
+
+  // no error without a corrupted word: every word checked was written with
+  // its parity, so only a flipped bit or an injected write can fail
+  no_false_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_perr_valid_o |-> flip_count != '0 || inject_seen_q)
+  else $error("ej_mstore: parity error reported with no flipped bit and no injected write");
+
+  // the reported bank held a kept element of a read of that field, at the reported word
+  logic [7:0] a_kept;
+  logic [7:0] v_kept;
+  logic [7:0] a_kept_q[REPORT_LAG];
+  logic [7:0] v_kept_q[REPORT_LAG];
+  logic [8*5-1:0] a_addr_q[REPORT_LAG];
+  logic [8*5-1:0] v_addr_q[REPORT_LAG];
+  logic a_off_q[REPORT_LAG];
+  logic v_col_q[REPORT_LAG];
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) begin
+      a_kept[b] = ms_a_rd_en_i && ms_a_rd_keep_i[a_rd_elem[3*b+:3]];
+      v_kept[b] = ms_v_rd_en_i && ms_v_rd_keep_i[v_rd_elem[3*b+:3]];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int d = 0; d < REPORT_LAG; d++) begin
+        a_kept_q[d] <= '0;
+        v_kept_q[d] <= '0;
+      end
+    end else begin
+      a_kept_q[0] <= a_kept;
+      v_kept_q[0] <= v_kept;
+      for (int d = 1; d < REPORT_LAG; d++) begin
+        a_kept_q[d] <= a_kept_q[d-1];
+        v_kept_q[d] <= v_kept_q[d-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    a_addr_q[0] <= a_rd_addr;
+    v_addr_q[0] <= v_rd_addr;
+    a_off_q[0]  <= ms_a_rd_off_i;
+    v_col_q[0]  <= ms_v_rd_col_i;
+    for (int d = 1; d < REPORT_LAG; d++) begin
+      a_addr_q[d] <= a_addr_q[d-1];
+      v_addr_q[d] <= v_addr_q[d-1];
+      a_off_q[d]  <= a_off_q[d-1];
+      v_col_q[d]  <= v_col_q[d-1];
+    end
+  end
+
+  report_after_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_perr_valid_o && !ms_perr_field_o |->
+      a_kept_q[REPORT_LAG-1][ms_perr_bank_o] &&
+      a_addr_q[REPORT_LAG-1][5*ms_perr_bank_o+:5] == ms_perr_word_o &&
+      ms_perr_phase_o == (a_off_q[REPORT_LAG-1] ? PHASE_OFF : PHASE_APASS))
+  else $error("ej_mstore: A parity report without a kept A read of bank %0d", ms_perr_bank_o);
+
+  report_after_kept_v :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_perr_valid_o && ms_perr_field_o |->
+      v_kept_q[REPORT_LAG-1][ms_perr_bank_o] &&
+      v_addr_q[REPORT_LAG-1][5*ms_perr_bank_o+:5] == ms_perr_word_o &&
+      ms_perr_phase_o == (v_col_q[REPORT_LAG-1] ? PHASE_SPEC : PHASE_VPASS))
+  else $error("ej_mstore: V parity report without a kept V read of bank %0d", ms_perr_bank_o);
+
+  perr_a_apass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ms_perr_valid_o && !ms_perr_field_o && ms_perr_phase_o == PHASE_APASS);
+  perr_a_off :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ms_perr_valid_o && !ms_perr_field_o && ms_perr_phase_o == PHASE_OFF);
+  perr_v_vpass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ms_perr_valid_o && ms_perr_field_o && ms_perr_phase_o == PHASE_VPASS);
+  perr_v_spec :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ms_perr_valid_o && ms_perr_field_o && ms_perr_phase_o == PHASE_SPEC);
 
 endmodule
 
@@ -276,5 +416,20 @@ bind ej_mstore ej_mstore_chk u_mstore_chk (
       g_bank[2].v_wr_hit,
       g_bank[1].v_wr_hit,
       g_bank[0].v_wr_hit
+    }),
+`ifdef EJ_RAM_MACRO
+    .flip_count({
+      g_bank[7].u_ram.g_small.u_rf.flip_count,
+      g_bank[6].u_ram.g_small.u_rf.flip_count,
+      g_bank[5].u_ram.g_small.u_rf.flip_count,
+      g_bank[4].u_ram.g_small.u_rf.flip_count,
+      g_bank[3].u_ram.g_small.u_rf.flip_count,
+      g_bank[2].u_ram.g_small.u_rf.flip_count,
+      g_bank[1].u_ram.g_small.u_rf.flip_count,
+      g_bank[0].u_ram.g_small.u_rf.flip_count
     })
+`else
+    // the flip-flop arrays have no fault hook
+    .flip_count('0)
+`endif
 );

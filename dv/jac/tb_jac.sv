@@ -22,6 +22,7 @@ module tb_jac;
     output int flags
   );
 
+  localparam int S_OFF = 6;
   localparam int S_STEP = 8;
   localparam int S_DRAIN = 9;
   localparam int S_SORT = 10;
@@ -99,6 +100,14 @@ module tb_jac;
   logic [EJ_BANKS*EJ_V_W-1:0] jac_ms_v_wr_data;
   logic [EJ_BANKS*EJ_A_W-1:0] ms_a_rd_data;
   logic [EJ_BANKS*EJ_V_W-1:0] ms_v_rd_data;
+  logic [EJ_BANKS-1:0] jac_ms_a_rd_keep;
+  logic jac_ms_a_rd_off;
+  logic [EJ_BANKS-1:0] jac_ms_v_rd_keep;
+  logic ms_perr_valid;
+  logic ms_perr_field;
+  logic [2:0] ms_perr_bank;
+  logic [EJ_BANK_ADDR_W-1:0] ms_perr_word;
+  logic [EJ_MS_PHASE_W-1:0] ms_perr_phase;
 
   logic ld_col = 1'b0;
   logic [EJ_BANKS-1:0] ld_mask = '1;
@@ -113,6 +122,9 @@ module tb_jac;
   logic [EJ_IDX_W-1:0] ld_v_wr_line = '0;
   logic ld_v_wr_half = 1'b0;
   logic [EJ_BANKS*EJ_V_W-1:0] ld_v_wr_data = '0;
+  logic [EJ_BANKS-1:0] ld_keep = '1;
+  logic ld_a_inject = 1'b0;
+  logic ld_v_inject = 1'b0;
 
   ej_jac #(
       .M_MAX(M_MAX)
@@ -177,7 +189,11 @@ module tb_jac;
       .jac_ms_v_wr_line_o(jac_ms_v_wr_line),
       .jac_ms_v_wr_half_o(jac_ms_v_wr_half),
       .jac_ms_v_wr_mask_o(jac_ms_v_wr_mask),
-      .jac_ms_v_wr_data_o(jac_ms_v_wr_data)
+      .jac_ms_v_wr_data_o(jac_ms_v_wr_data),
+      .jac_ms_a_rd_keep_o(jac_ms_a_rd_keep),
+      .jac_ms_a_rd_off_o (jac_ms_a_rd_off),
+      .jac_ms_v_rd_keep_o(jac_ms_v_rd_keep),
+      .ms_perr_valid_i   (ms_perr_valid)
   );
 
   // owner gating as at the top level
@@ -224,30 +240,40 @@ module tb_jac;
   );
 
   ej_mstore u_ms (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ms_a_rd_en_i  (jac_own ? jac_ms_a_rd_en : ld_rd_en),
-      .ms_a_rd_col_i (jac_own ? 1'b0 : ld_col),
-      .ms_a_rd_line_i(jac_own ? jac_ms_a_rd_line : ld_rd_line),
-      .ms_a_rd_half_i(jac_own ? jac_ms_a_rd_half : ld_rd_half),
-      .ms_a_rd_data_o(ms_a_rd_data),
-      .ms_a_wr_en_i  (jac_own ? jac_ms_a_wr_en : ld_a_wr_en),
-      .ms_a_wr_col_i (jac_own ? 1'b0 : ld_col),
-      .ms_a_wr_line_i(jac_own ? jac_ms_a_wr_line : ld_a_wr_line),
-      .ms_a_wr_half_i(jac_own ? jac_ms_a_wr_half : ld_a_wr_half),
-      .ms_a_wr_mask_i(jac_own ? jac_ms_a_wr_mask : ld_mask),
-      .ms_a_wr_data_i(jac_own ? jac_ms_a_wr_data : ld_a_wr_data),
-      .ms_v_rd_en_i  (jac_own ? jac_ms_v_rd_en : ld_rd_en),
-      .ms_v_rd_col_i (jac_own ? 1'b0 : ld_col),
-      .ms_v_rd_line_i(jac_own ? jac_ms_v_rd_line : ld_rd_line),
-      .ms_v_rd_half_i(jac_own ? jac_ms_v_rd_half : ld_rd_half),
-      .ms_v_rd_data_o(ms_v_rd_data),
-      .ms_v_wr_en_i  (jac_own ? jac_ms_v_wr_en : ld_v_wr_en),
-      .ms_v_wr_col_i (1'b0),
-      .ms_v_wr_line_i(jac_own ? jac_ms_v_wr_line : ld_v_wr_line),
-      .ms_v_wr_half_i(jac_own ? jac_ms_v_wr_half : ld_v_wr_half),
-      .ms_v_wr_mask_i(jac_own ? jac_ms_v_wr_mask : ld_mask),
-      .ms_v_wr_data_i(jac_own ? jac_ms_v_wr_data : ld_v_wr_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ms_a_rd_en_i    (jac_own ? jac_ms_a_rd_en : ld_rd_en),
+      .ms_a_rd_col_i   (jac_own ? 1'b0 : ld_col),
+      .ms_a_rd_line_i  (jac_own ? jac_ms_a_rd_line : ld_rd_line),
+      .ms_a_rd_half_i  (jac_own ? jac_ms_a_rd_half : ld_rd_half),
+      .ms_a_rd_data_o  (ms_a_rd_data),
+      .ms_a_wr_en_i    (jac_own ? jac_ms_a_wr_en : ld_a_wr_en),
+      .ms_a_wr_col_i   (jac_own ? 1'b0 : ld_col),
+      .ms_a_wr_line_i  (jac_own ? jac_ms_a_wr_line : ld_a_wr_line),
+      .ms_a_wr_half_i  (jac_own ? jac_ms_a_wr_half : ld_a_wr_half),
+      .ms_a_wr_mask_i  (jac_own ? jac_ms_a_wr_mask : ld_mask),
+      .ms_a_wr_data_i  (jac_own ? jac_ms_a_wr_data : ld_a_wr_data),
+      .ms_v_rd_en_i    (jac_own ? jac_ms_v_rd_en : ld_rd_en),
+      .ms_v_rd_col_i   (jac_own ? 1'b0 : ld_col),
+      .ms_v_rd_line_i  (jac_own ? jac_ms_v_rd_line : ld_rd_line),
+      .ms_v_rd_half_i  (jac_own ? jac_ms_v_rd_half : ld_rd_half),
+      .ms_v_rd_data_o  (ms_v_rd_data),
+      .ms_v_wr_en_i    (jac_own ? jac_ms_v_wr_en : ld_v_wr_en),
+      .ms_v_wr_col_i   (1'b0),
+      .ms_v_wr_line_i  (jac_own ? jac_ms_v_wr_line : ld_v_wr_line),
+      .ms_v_wr_half_i  (jac_own ? jac_ms_v_wr_half : ld_v_wr_half),
+      .ms_v_wr_mask_i  (jac_own ? jac_ms_v_wr_mask : ld_mask),
+      .ms_v_wr_data_i  (jac_own ? jac_ms_v_wr_data : ld_v_wr_data),
+      .ms_a_rd_keep_i  (jac_own ? jac_ms_a_rd_keep : ld_keep),
+      .ms_a_rd_off_i   (jac_own & jac_ms_a_rd_off),
+      .ms_v_rd_keep_i  (jac_own ? jac_ms_v_rd_keep : ld_keep),
+      .ms_a_wr_inject_i(!jac_own & ld_a_inject),
+      .ms_v_wr_inject_i(!jac_own & ld_v_inject),
+      .ms_perr_valid_o (ms_perr_valid),
+      .ms_perr_field_o (ms_perr_field),
+      .ms_perr_bank_o  (ms_perr_bank),
+      .ms_perr_word_o  (ms_perr_word),
+      .ms_perr_phase_o (ms_perr_phase)
   );
 
   // bank images, element (i, j) in bank (i + j) mod 8 at 2 i + j / 8
@@ -290,10 +316,63 @@ module tb_jac;
     $display("FAIL: %s", what);
   endtask
 
-  // loader, as the covariance phase leaves the store
-  task automatic load(input mat_t a, input int m);
+  // jobs of the store tests are left out of the step and sweep figures
+  bit untimed = 1'b0;
+
+  // parity reports, the first of a job kept
+  int perr_count = 0;
+  logic perr_first_field;
+  logic [2:0] perr_first_bank;
+  logic [EJ_BANK_ADDR_W-1:0] perr_first_word;
+  logic [EJ_MS_PHASE_W-1:0] perr_first_phase;
+  longint perr_first_time;
+
+  always @(negedge clk) begin
+    if (rst_n && ms_perr_valid) begin
+      if (perr_count == 0) begin
+        perr_first_field = ms_perr_field;
+        perr_first_bank  = ms_perr_bank;
+        perr_first_word  = ms_perr_word;
+        perr_first_phase = ms_perr_phase;
+        perr_first_time  = $time;
+      end
+      perr_count++;
+    end
+  end
+
+  // fault hook of the bank macro models: element (i, j) is in bank (i + j) mod 8 at
+  // word 2 i + j / 8, A in bits 23:0, V in bits 44:24 and A's parity bit in bit 45
+  task automatic flip(input int i, input int j, input int bit_index);
+    logic [4:0] word;
+    logic [5:0] position;
+    word = 5'(2 * i + j / 8);
+    position = 6'(bit_index);
+`ifdef EJ_RAM_MACRO
+    case ((i + j) % 8)
+      0: u_ms.g_bank[0].u_ram.g_small.u_rf.flip_bit(word, position);
+      1: u_ms.g_bank[1].u_ram.g_small.u_rf.flip_bit(word, position);
+      2: u_ms.g_bank[2].u_ram.g_small.u_rf.flip_bit(word, position);
+      3: u_ms.g_bank[3].u_ram.g_small.u_rf.flip_bit(word, position);
+      4: u_ms.g_bank[4].u_ram.g_small.u_rf.flip_bit(word, position);
+      5: u_ms.g_bank[5].u_ram.g_small.u_rf.flip_bit(word, position);
+      6: u_ms.g_bank[6].u_ram.g_small.u_rf.flip_bit(word, position);
+      default: u_ms.g_bank[7].u_ram.g_small.u_rf.flip_bit(word, position);
+    endcase
+`else
+    $fatal(1, "the flip-flop arrays have no fault hook");
+`endif
+  endtask
+
+  // Loader, as the covariance phase leaves the store. It writes every row, and
+  // random values outside the matrix, unless only the matrix is asked for, as
+  // the covariance pass writes it.
+  task automatic load(input mat_t a, input int m, input bit matrix_only = 1'b0,
+                      input bit inject_a = 1'b0, input bit inject_v = 1'b0);
+    ld_a_inject = inject_a;
+    ld_v_inject = inject_v;
     for (int i = 0; i < EJ_M_MAX; i++) begin
       for (int h = 0; h < 2; h++) begin
+        if (matrix_only && (i >= m || 8 * h >= m)) continue;
         @(negedge clk);
         ld_a_wr_en   = 1'b1;
         ld_a_wr_line = i[EJ_IDX_W-1:0];
@@ -302,6 +381,7 @@ module tb_jac;
         ld_v_wr_line = i[EJ_IDX_W-1:0];
         ld_v_wr_half = h[0];
         for (int t = 0; t < 8; t++) begin
+          ld_mask[t] = !matrix_only || 8 * h + t < m;
           ld_a_wr_data[t*EJ_A_W+:EJ_A_W] = (i < m && 8 * h + t < m) ? a[i][8*h+t][EJ_A_W-1:0] :
               $urandom();
           ld_v_wr_data[t*EJ_V_W+:EJ_V_W] = (i == 8 * h + t && i < m) ? (1 << 20) - 1 :
@@ -312,6 +392,9 @@ module tb_jac;
     @(negedge clk);
     ld_a_wr_en = 1'b0;
     ld_v_wr_en = 1'b0;
+    ld_mask = '1;
+    ld_a_inject = 1'b0;
+    ld_v_inject = 1'b0;
   endtask
 
   // matrices
@@ -340,12 +423,16 @@ module tb_jac;
   endfunction
 
   // one job through the cluster
-  int step_cycles [$];
+  int step_cycles[$];
   int sweep_cycles[$];
+
+  // bits flipped between the load and the start of the next job, {i, j, bit} each
+  int flips_after_load[$];
 
   task automatic run_job(input string name, input mat_t a_in, input int m, input int e,
                          input bit zero_signal = 1'b0, input int code = 0,
-                         input int abort_at_step = -1, input bit never_converge = 1'b0);
+                         input int abort_at_step = -1, input bit never_converge = 1'b0,
+                         input bit matrix_only = 1'b0);
     jac_ref ref_model;
     mat_t snaps_a[$];
     mat_t snaps_v[$];
@@ -412,7 +499,17 @@ module tb_jac;
     end
     ref_model.sort(ref_eig, ref_idx);
 
-    load(a_in, m);
+    load(a_in, m, matrix_only);
+    while (flips_after_load.size() >= 3) begin
+      int i;
+      int j;
+      int bit_index;
+      i = flips_after_load.pop_front();
+      j = flips_after_load.pop_front();
+      bit_index = flips_after_load.pop_front();
+      flip(i, j, bit_index);
+    end
+    perr_count = 0;
     if (never_converge) force u_jac.jac_converged = 1'b0;
 
     ctx = '0;
@@ -479,8 +576,9 @@ module tb_jac;
           end
         end
         snap_count++;
-        if (m == M_MAX && advances > 1) step_cycles.push_back(int'(($time - last_advance) / 2));
-        if (m == M_MAX && snap_count % ref_model.steps == 0) begin
+        if (m == M_MAX && advances > 1 && !untimed)
+          step_cycles.push_back(int'(($time - last_advance) / 2));
+        if (m == M_MAX && snap_count % ref_model.steps == 0 && !untimed) begin
           if (sweep_start != 0) sweep_cycles.push_back(int'(($time - sweep_start) / 2));
           sweep_start = $time;
         end
@@ -493,6 +591,15 @@ module tb_jac;
 
     // context and results, once the unit has handed the job on
     while (jac_own) @(negedge clk);
+    checks++;
+    if (perr_count != 0)
+      fail($sformatf(
+           "%s: %0d parity reports, first in bank %0d word %0d",
+           name,
+           perr_count,
+           perr_first_bank,
+           perr_first_word
+           ));
     checks++;
     if (jac_ctx[EJ_X_TAG_LSB+:32] != ctx[EJ_X_TAG_LSB+:32] ||
         jac_ctx[EJ_X_EXP_LSB+:EJ_EXP_W] != ctx[EJ_X_EXP_LSB+:EJ_EXP_W])
@@ -605,6 +712,191 @@ module tb_jac;
     end
   endtask
 
+  // A job with a corrupted store word. The bit is flipped just before the pass
+  // that reads it first, or the matrix is written with inverted parity, and the
+  // job must end STORE_ERROR with the report of that word.
+  typedef enum {
+    FAULT_PRIME,
+    FAULT_STEP_A,
+    FAULT_STEP_V,
+    FAULT_OFF,
+    FAULT_INJECT
+  } fault_t;
+
+  localparam int OFF_LAST_SWEEP = 0;
+
+  task automatic run_fault_job(
+      input string name, input mat_t a_in, input int m, input int e, input fault_t kind,
+      input int row = 0, input int col = 0, input int bit_index = 0, input int off_sweep = 1,
+      input bit inject_a = 1'b0, input bit inject_v = 1'b0, input bit abort_too = 1'b0);
+    jac_ref ref_model;
+    longint trace;
+    int ref_sweeps;
+    int target;
+    int advances;
+    int sweeps_seen;
+    bit flipped;
+    bit in_off;
+    logic [EJ_CTX_W-1:0] ctx;
+    bit want_field;
+    int want_bank;
+    int want_word;
+    int want_phase;
+    int want_count;
+    int ended;
+    bit passed_boundary;
+
+    if (only != "" && only != name) return;
+    if (m > M_MAX) begin
+      jobs_above++;
+      return;
+    end
+    jobs++;
+    trace = 0;
+    for (int i = 0; i < m; i++) trace += a_in[i][i];
+
+    // the sweep whose norm pass reads the flipped word, the last one if asked
+    target = off_sweep;
+    if (kind == FAULT_OFF && off_sweep == OFF_LAST_SWEEP) begin
+      ref_model   = new(m);
+      ref_model.a = a_in;
+      for (int i = 0; i < N; i++)
+      for (int j = 0; j < N; j++) ref_model.v[i][j] = (i == j) ? (1 << 20) - 1 : 0;
+      ref_sweeps = EJ_SWEEP_MAX;
+      for (int sweep = 1; sweep <= EJ_SWEEP_MAX; sweep++) begin
+        for (int s = 0; s < ref_model.steps; s++) ref_model.step(s);
+        if (ref_model.off_norm() <= ref_model.threshold(trace, e)) begin
+          ref_sweeps = sweep;
+          break;
+        end
+      end
+      target = ref_sweeps;
+    end
+
+    // expected report
+    if (kind == FAULT_INJECT) begin
+      want_field = inject_a ? EJ_MS_FIELD_A : EJ_MS_FIELD_V;
+      want_bank  = 0;
+      want_word  = 0;
+      want_phase = inject_a ? EJ_MS_PHASE_APASS : EJ_MS_PHASE_VPASS;
+      want_count = (m > EJ_BANKS) ? 2 * m : m;
+    end else begin
+      want_field = (bit_index >= EJ_A_W && bit_index < EJ_MS_APAR_BIT) ? EJ_MS_FIELD_V :
+          EJ_MS_FIELD_A;
+      want_bank = (row + col) % EJ_BANKS;
+      want_word = 2 * row + col / 8;
+      want_phase = (kind == FAULT_STEP_V) ? EJ_MS_PHASE_VPASS :
+          ((kind == FAULT_OFF) ? EJ_MS_PHASE_OFF : EJ_MS_PHASE_APASS);
+      want_count = 1;
+    end
+
+    load(a_in, m, 1'b0, inject_a, inject_v);
+    if (kind == FAULT_PRIME) flip(row, col, bit_index);
+    perr_count = 0;
+
+    ctx = '0;
+    ctx[EJ_X_TAG_LSB+:32] = $urandom();
+    ctx[EJ_X_M_LSB+:EJ_M_W] = m[EJ_M_W-1:0];
+    ctx[EJ_X_TRACE_LSB+:EJ_X_TRACE_W] = trace[EJ_X_TRACE_W-1:0];
+    ctx[EJ_X_EXP_LSB+:EJ_EXP_W] = 8'h5A;
+    @(negedge clk);
+    reg_thresh = e[EJ_THRESH_W-1:0];
+    cov_ctx = ctx;
+    cov_ctx_valid = 1'b1;
+    do @(posedge clk); while (!jac_ctx_ready);
+    @(negedge clk);
+    cov_ctx_valid = 1'b0;
+    cov_ctx = '0;
+
+    // A flips go before the second step's A pass, V flips before the V pass of
+    // the last step of the first sweep, and norm flips before the norm pass of
+    // the chosen sweep, once the last A row of that sweep is written.
+    advances = 0;
+    sweeps_seen = 0;
+    flipped = kind == FAULT_PRIME || kind == FAULT_INJECT;
+    in_off = 1'b0;
+    passed_boundary = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (jac_ctx_valid) break;
+      if (abort_too && perr_count != 0) jobq_abort = 1'b1;
+      // the job must end at the first boundary after the error, so no A pass
+      // or norm pass may start once it has been reported
+      if (perr_count != 0 && (u_jac.ap_start || u_jac.op_start)) passed_boundary = 1'b1;
+      if (u_jac.jac_state_q == S_OFF && !in_off) begin
+        sweeps_seen++;
+        if (kind == FAULT_OFF && sweeps_seen == target && !flipped) begin
+          flip(row, col, bit_index);
+          flipped = 1'b1;
+        end
+      end
+      in_off = u_jac.jac_state_q == S_OFF;
+      if (u_jac.jac_state_q == S_STEP && u_jac.step_ready) begin
+        if (!flipped && ((kind == FAULT_STEP_A && advances == 1) ||
+                         (kind == FAULT_STEP_V && advances == u_jac.jac_last_step_q))) begin
+          flip(row, col, bit_index);
+          flipped = 1'b1;
+        end
+        advances++;
+      end
+    end
+    ended = int'(($time - perr_first_time) / 2);
+    jobq_abort = 1'b0;
+    while (jac_own) @(negedge clk);
+
+    checks++;
+    if (!flipped) fail($sformatf("%s: the job ended before the bit was flipped", name));
+    checks++;
+    if (passed_boundary) fail($sformatf("%s: a pass started after the error was reported", name));
+    checks++;
+    if (jac_ctx[EJ_X_CODE_LSB+:EJ_CODE_W] != EJ_CODE_STORE_ERROR ||
+        jac_ctx[EJ_X_TAG_LSB+:32] != ctx[EJ_X_TAG_LSB+:32] ||
+        jac_ctx[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W] != 0 || jac_ctx[EJ_X_FLAG_LSB+EJ_FLAG_SWEEP_CAP])
+      fail($sformatf(
+           "%s: code %0d sweeps %0d cap %0d, expected STORE_ERROR with only the tag",
+           name,
+           jac_ctx[EJ_X_CODE_LSB+:EJ_CODE_W],
+           jac_ctx[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W],
+           jac_ctx[EJ_X_FLAG_LSB+EJ_FLAG_SWEEP_CAP]
+           ));
+    for (int r = 0; r < M_MAX; r++) begin
+      checks++;
+      if (jac_eig[r*EJ_A_W+:EJ_A_W] != 0 || jac_eig_idx[r*EJ_IDX_W+:EJ_IDX_W] != 0)
+        fail($sformatf("%s: eigenvalue output not cleared", name));
+    end
+    checks++;
+    if (perr_count != want_count || perr_first_field != want_field ||
+        perr_first_bank != want_bank || perr_first_word != want_word ||
+        perr_first_phase != want_phase)
+      fail($sformatf(
+           "%s: %0d reports, first field %0d bank %0d word %0d phase %0d, expected %0d, %0d %0d %0d %0d",
+           name,
+           perr_count,
+           perr_first_field,
+           perr_first_bank,
+           perr_first_word,
+           perr_first_phase,
+           want_count,
+           want_field,
+           want_bank,
+           want_word,
+           want_phase
+           ));
+    $display(
+        "%s: M=%0d STORE_ERROR %0d cycles after the first of %0d reports, field %0d bank %0d word %0d phase %0d",
+        name, m, ended, perr_count, perr_first_field, perr_first_bank, perr_first_word,
+        perr_first_phase);
+  endtask
+
+  // the first and the last element of a job's words: (0, 0), and the element of
+  // the last word of row M - 1 in the highest bank
+  function automatic int last_col(int m);
+    int best;
+    best = 8 * ((m - 1) / 8);
+    for (int j = best; j < m; j++) if ((m - 1 + j) % 8 > (m - 1 + best) % 8) best = j;
+    return best;
+  endfunction
+
   bit trace_on;
 
   always @(negedge clk) begin
@@ -664,6 +956,7 @@ module tb_jac;
     int j;
     if (only != "" && only != "store") return;
     jobs++;
+    perr_count = 0;
     for (int pass = 0; pass < 4; pass++) begin
       // writes: rows on even passes, A columns on odd ones, random masks after the first two
       for (int line = 0; line < 16; line++) begin
@@ -724,6 +1017,8 @@ module tb_jac;
       end
       ld_col = 1'b0;
     end
+    checks++;
+    if (perr_count != 0) fail($sformatf("store: %0d parity reports", perr_count));
   endtask
 
   // reset while the unit owns a job; it must let go of everything at once
@@ -756,6 +1051,130 @@ module tb_jac;
     repeat (30) @(negedge clk);
   endtask
 
+  // Flips that no read may report: elements at index M and above, whose words
+  // are left from before a reset so that no checker knows them, and words
+  // rewritten by the next load.
+  task automatic unchecked_flips();
+    mat_t a;
+    int   outside_sizes[2] = '{5, 12};
+    if (only != "" && only != "unchecked_flips") return;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    foreach (outside_sizes[k]) begin
+      int m;
+      m = outside_sizes[k];
+      a = random_psd(m, m);
+      flips_after_load = {
+        0,
+        m,
+        2,
+        0,
+        m,
+        EJ_A_W + 6,
+        m - 1,
+        m,
+        EJ_MS_APAR_BIT,
+        m,
+        0,
+        7,
+        m,
+        m - 1,
+        EJ_A_W + 16,
+        m,
+        m,
+        EJ_MS_APAR_BIT
+      };
+      run_job($sformatf("outside_m%0d", m), a, m, 12, 1'b0, 0, -1, 1'b0, 1'b1);
+    end
+    foreach (outside_sizes[k]) begin
+      int m;
+      m = outside_sizes[k];
+      a = random_psd(m, m);
+      flip(0, 0, 3);
+      flip(m - 1, last_col(m), EJ_MS_APAR_BIT);
+      flip(m - 1, 0, EJ_A_W + 9);
+      run_job($sformatf("rewritten_m%0d", m), a, m, 12);
+    end
+  endtask
+
+  // every fault kind at M = 4, 5 and 16 in the first and last word of the
+  // job, an abort after a found error, then the injection, each followed by a
+  // job that must be correct
+  task automatic parity_faults();
+    mat_t a;
+    int sizes[3] = '{4, 5, 16};
+    int inject_sizes[4] = '{4, 5, 12, 16};
+    int flip_bits[8] = '{
+        3,
+        EJ_MS_APAR_BIT,
+        EJ_A_W - 1,
+        EJ_MS_APAR_BIT,
+        EJ_A_W + 5,
+        EJ_MS_APAR_BIT - 1,
+        0,
+        EJ_MS_APAR_BIT
+    };
+    fault_t kinds[4] = '{FAULT_PRIME, FAULT_STEP_A, FAULT_STEP_V, FAULT_OFF};
+    string kind_names[4] = '{"prime", "step_a", "step_v", "off"};
+    int cases;
+    cases = 8 * $size(sizes) + 1 + 3 * $size(inject_sizes);
+    for (int c = 0; c < cases; c++) begin
+      string name;
+      int m;
+      int row;
+      int col;
+      int bit_index;
+      int off_sweep;
+      int kind;
+      bit last;
+      bit inject_a;
+      bit inject_v;
+      bit abort_too;
+      fault_t fault;
+      row = 0;
+      col = 0;
+      bit_index = 0;
+      off_sweep = 1;
+      inject_a = 1'b0;
+      inject_v = 1'b0;
+      abort_too = 1'b0;
+      if (c < 8 * $size(sizes)) begin
+        m = sizes[c/8];
+        kind = (c % 8) / 2;
+        last = c[0];
+        fault = kinds[kind];
+        row = last ? m - 1 : 0;
+        col = last ? last_col(m) : 0;
+        bit_index = flip_bits[c%8];
+        off_sweep = last ? OFF_LAST_SWEEP : 1;
+        name = $sformatf("flip_%s_m%0d_%0d", kind_names[kind], m, last);
+      end else if (c == 8 * $size(sizes)) begin
+        m = 9;
+        fault = FAULT_STEP_A;
+        row = 3;
+        col = 7;
+        bit_index = 11;
+        abort_too = 1'b1;
+        name = "flip_and_abort";
+      end else begin
+        kind = c - 8 * $size(sizes) - 1;
+        m = inject_sizes[kind/3];
+        fault = FAULT_INJECT;
+        inject_a = (kind % 3) != 1;
+        inject_v = (kind % 3) != 0;
+        name = $sformatf("inject_%0d%0d_m%0d", inject_a, inject_v, m);
+      end
+      a = random_psd(m, m);
+      run_fault_job(name, a, m, 12, fault, row, col, bit_index, off_sweep, inject_a, inject_v,
+                    abort_too);
+      a = random_psd(m, m);
+      run_job({name, "_next"}, a, m, 12);
+    end
+  endtask
+
   // mdl side takes the context after a random wait
   always @(posedge clk) begin
     mdl_ctx_ready <= jac_ctx_valid && !mdl_ctx_ready && ($urandom_range(0, 2) == 0);
@@ -763,6 +1182,34 @@ module tb_jac;
 
   bit model_ready;
   string only;
+
+  task automatic summary();
+    if (step_cycles.size() > 0) begin
+      int total;
+      int worst;
+      total = 0;
+      worst = 0;
+      foreach (step_cycles[i]) begin
+        total += step_cycles[i];
+        if (step_cycles[i] > worst) worst = step_cycles[i];
+      end
+      $display("M=%0d: %0d steps, mean %0.1f cycles per step, worst %0d", M_MAX,
+               step_cycles.size(), real'(total) / step_cycles.size(), worst);
+    end
+    if (sweep_cycles.size() > 0) begin
+      int total;
+      total = 0;
+      foreach (sweep_cycles[i]) total += sweep_cycles[i];
+      $display("M=%0d: %0d sweeps, mean %0.1f cycles per sweep", M_MAX, sweep_cycles.size(),
+               real'(total) / sweep_cycles.size());
+    end
+    if (jobs_above != 0) $display("%0d jobs above M = %0d not run", jobs_above, M_MAX);
+    $display("%s: %0d jobs, %0d checks, %0d failures%s", fails == 0 ? "PASS" : "FAIL", jobs,
+             checks, fails, model_ready ? "" : " (reference model comparison not run)");
+    foreach (fail_log[i]) $display("  %s", fail_log[i]);
+    if (fails != 0) $fatal(1, "test-jac failed");
+    $finish;
+  endtask
 
   initial begin
     mat_t a;
@@ -781,6 +1228,23 @@ module tb_jac;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
+
+    // The parity faults run on their own. Every size also runs on its own from
+    // the random state of power-up, with only the matrix written, so that no
+    // parity bit outside it was ever written.
+    if ($test$plusargs("parity")) begin
+      untimed = 1'b1;
+      parity_faults();
+      summary();
+    end
+    if ($test$plusargs("power_up")) begin
+      untimed = 1'b1;
+      for (int m = 4; m <= 16; m++) begin
+        a = random_psd(m, m);
+        run_job($sformatf("power_up_m%0d", m), a, m, 12, 1'b0, 0, -1, 1'b0, 1'b1);
+      end
+      summary();
+    end
 
     store_test();
 
@@ -860,31 +1324,11 @@ module tb_jac;
     a = random_psd(13, 13);
     run_job("after_reset", a, 13, 12);
 
-    if (step_cycles.size() > 0) begin
-      int total;
-      int worst;
-      total = 0;
-      worst = 0;
-      foreach (step_cycles[i]) begin
-        total += step_cycles[i];
-        if (step_cycles[i] > worst) worst = step_cycles[i];
-      end
-      $display("M=%0d: %0d steps, mean %0.1f cycles per step, worst %0d", M_MAX,
-               step_cycles.size(), real'(total) / step_cycles.size(), worst);
-    end
-    if (sweep_cycles.size() > 0) begin
-      int total;
-      total = 0;
-      foreach (sweep_cycles[i]) total += sweep_cycles[i];
-      $display("M=%0d: %0d sweeps, mean %0.1f cycles per sweep", M_MAX, sweep_cycles.size(),
-               real'(total) / sweep_cycles.size());
-    end
-    if (jobs_above != 0) $display("%0d jobs above M = %0d not run", jobs_above, M_MAX);
-    $display("%s: %0d jobs, %0d checks, %0d failures%s", fails == 0 ? "PASS" : "FAIL", jobs,
-             checks, fails, model_ready ? "" : " (reference model comparison not run)");
-    foreach (fail_log[i]) $display("  %s", fail_log[i]);
-    if (fails != 0) $fatal(1, "test-jac failed");
-    $finish;
+    untimed = 1'b1;
+    unchecked_flips();
+    untimed = 1'b0;
+
+    summary();
   end
 
   initial begin

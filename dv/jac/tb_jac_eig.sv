@@ -100,6 +100,10 @@ module tb_jac_eig;
   logic [EJ_BANKS*EJ_V_W-1:0] jac_ms_v_wr_data;
   logic [EJ_BANKS*EJ_A_W-1:0] ms_a_rd_data;
   logic [EJ_BANKS*EJ_V_W-1:0] ms_v_rd_data;
+  logic [EJ_BANKS-1:0] jac_ms_a_rd_keep;
+  logic jac_ms_a_rd_off;
+  logic [EJ_BANKS-1:0] jac_ms_v_rd_keep;
+  logic ms_perr_valid;
 
   // matrix store requests of the testbench, whole rows of A and V together
   logic tb_rd_en = 1'b0;
@@ -172,7 +176,11 @@ module tb_jac_eig;
       .jac_ms_v_wr_line_o(jac_ms_v_wr_line),
       .jac_ms_v_wr_half_o(jac_ms_v_wr_half),
       .jac_ms_v_wr_mask_o(jac_ms_v_wr_mask),
-      .jac_ms_v_wr_data_o(jac_ms_v_wr_data)
+      .jac_ms_v_wr_data_o(jac_ms_v_wr_data),
+      .jac_ms_a_rd_keep_o(jac_ms_a_rd_keep),
+      .jac_ms_a_rd_off_o (jac_ms_a_rd_off),
+      .jac_ms_v_rd_keep_o(jac_ms_v_rd_keep),
+      .ms_perr_valid_i   (ms_perr_valid)
   );
 
   // owner gating as at the top level
@@ -220,30 +228,40 @@ module tb_jac_eig;
 
   // the unit drives the store while it owns the job, the testbench otherwise
   ej_mstore u_ms (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ms_a_rd_en_i  (jac_own ? jac_ms_a_rd_en : tb_rd_en),
-      .ms_a_rd_col_i (jac_own ? jac_ms_a_rd_col : 1'b0),
-      .ms_a_rd_line_i(jac_own ? jac_ms_a_rd_line : tb_rd_line),
-      .ms_a_rd_half_i(jac_own ? jac_ms_a_rd_half : tb_rd_half),
-      .ms_a_rd_data_o(ms_a_rd_data),
-      .ms_a_wr_en_i  (jac_own ? jac_ms_a_wr_en : tb_wr_en),
-      .ms_a_wr_col_i (jac_own ? jac_ms_a_wr_col : 1'b0),
-      .ms_a_wr_line_i(jac_own ? jac_ms_a_wr_line : tb_wr_line),
-      .ms_a_wr_half_i(jac_own ? jac_ms_a_wr_half : tb_wr_half),
-      .ms_a_wr_mask_i(jac_own ? jac_ms_a_wr_mask : '1),
-      .ms_a_wr_data_i(jac_own ? jac_ms_a_wr_data : tb_a_wr_data),
-      .ms_v_rd_en_i  (jac_own ? jac_ms_v_rd_en : tb_rd_en),
-      .ms_v_rd_col_i (jac_own ? jac_ms_v_rd_col : 1'b0),
-      .ms_v_rd_line_i(jac_own ? jac_ms_v_rd_line : tb_rd_line),
-      .ms_v_rd_half_i(jac_own ? jac_ms_v_rd_half : tb_rd_half),
-      .ms_v_rd_data_o(ms_v_rd_data),
-      .ms_v_wr_en_i  (jac_own ? jac_ms_v_wr_en : tb_wr_en),
-      .ms_v_wr_col_i (jac_own ? jac_ms_v_wr_col : 1'b0),
-      .ms_v_wr_line_i(jac_own ? jac_ms_v_wr_line : tb_wr_line),
-      .ms_v_wr_half_i(jac_own ? jac_ms_v_wr_half : tb_wr_half),
-      .ms_v_wr_mask_i(jac_own ? jac_ms_v_wr_mask : '1),
-      .ms_v_wr_data_i(jac_own ? jac_ms_v_wr_data : tb_v_wr_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ms_a_rd_en_i    (jac_own ? jac_ms_a_rd_en : tb_rd_en),
+      .ms_a_rd_col_i   (jac_own ? jac_ms_a_rd_col : 1'b0),
+      .ms_a_rd_line_i  (jac_own ? jac_ms_a_rd_line : tb_rd_line),
+      .ms_a_rd_half_i  (jac_own ? jac_ms_a_rd_half : tb_rd_half),
+      .ms_a_rd_data_o  (ms_a_rd_data),
+      .ms_a_wr_en_i    (jac_own ? jac_ms_a_wr_en : tb_wr_en),
+      .ms_a_wr_col_i   (jac_own ? jac_ms_a_wr_col : 1'b0),
+      .ms_a_wr_line_i  (jac_own ? jac_ms_a_wr_line : tb_wr_line),
+      .ms_a_wr_half_i  (jac_own ? jac_ms_a_wr_half : tb_wr_half),
+      .ms_a_wr_mask_i  (jac_own ? jac_ms_a_wr_mask : '1),
+      .ms_a_wr_data_i  (jac_own ? jac_ms_a_wr_data : tb_a_wr_data),
+      .ms_v_rd_en_i    (jac_own ? jac_ms_v_rd_en : tb_rd_en),
+      .ms_v_rd_col_i   (jac_own ? jac_ms_v_rd_col : 1'b0),
+      .ms_v_rd_line_i  (jac_own ? jac_ms_v_rd_line : tb_rd_line),
+      .ms_v_rd_half_i  (jac_own ? jac_ms_v_rd_half : tb_rd_half),
+      .ms_v_rd_data_o  (ms_v_rd_data),
+      .ms_v_wr_en_i    (jac_own ? jac_ms_v_wr_en : tb_wr_en),
+      .ms_v_wr_col_i   (jac_own ? jac_ms_v_wr_col : 1'b0),
+      .ms_v_wr_line_i  (jac_own ? jac_ms_v_wr_line : tb_wr_line),
+      .ms_v_wr_half_i  (jac_own ? jac_ms_v_wr_half : tb_wr_half),
+      .ms_v_wr_mask_i  (jac_own ? jac_ms_v_wr_mask : '1),
+      .ms_v_wr_data_i  (jac_own ? jac_ms_v_wr_data : tb_v_wr_data),
+      .ms_a_rd_keep_i  (jac_own ? jac_ms_a_rd_keep : '1),
+      .ms_a_rd_off_i   (jac_own & jac_ms_a_rd_off),
+      .ms_v_rd_keep_i  (jac_own ? jac_ms_v_rd_keep : '1),
+      .ms_a_wr_inject_i(1'b0),
+      .ms_v_wr_inject_i(1'b0),
+      .ms_perr_valid_o (ms_perr_valid),
+      .ms_perr_field_o (),
+      .ms_perr_bank_o  (),
+      .ms_perr_word_o  (),
+      .ms_perr_phase_o ()
   );
 
   // one half row of A and V at line, elements 8 half .. 8 half + 7
