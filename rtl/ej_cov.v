@@ -893,10 +893,25 @@ module ej_cov (
   assign cov_ctx_o = cov_ctx_q;
   assign cov_own_o = cov_state_q != ST_IDLE;
 
-  // store parity, not yet used
-  assign cov_ms_a_wr_inject_o = 1'b0;
-  assign cov_ms_v_wr_inject_o = 1'b0;
-  assign cov_inject_done_o = 1'b0;
-  wire ej_cov_unused_reg_inject_i = |reg_inject_i;
+  // parity injection, taken once by a job that starts the pass
+  reg cov_inject_job_q;
+  reg [EJ_INJ_W-1:0] cov_inject_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_inject_job_q <= 1'b0;
+      cov_inject_q <= {EJ_INJ_W{1'b0}};
+    end else if (cov_accept) begin
+      cov_inject_job_q <= cov_in_ok & ~jobq_abort_i;
+      cov_inject_q <= {EJ_INJ_W{cov_in_ok & ~jobq_abort_i}} & reg_inject_i;
+    end else if (cov_handoff) begin
+      cov_inject_job_q <= 1'b0;
+      cov_inject_q <= {EJ_INJ_W{1'b0}};
+    end
+  end
+
+  assign cov_ms_a_wr_inject_o = cov_inject_q[EJ_INJ_A];
+  assign cov_ms_v_wr_inject_o = cov_inject_q[EJ_INJ_V];
+  assign cov_inject_done_o = cov_inject_job_q & cov_handoff;
 
 endmodule

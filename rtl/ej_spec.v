@@ -167,6 +167,7 @@ module ej_spec (
   reg [EJ_CODE_W-1:0] spec_code_q;
   reg spec_abort_q;
   reg spec_worked_q;
+  reg spec_perr_q;
   reg [EJ_SAT_W-1:0] spec_sat_q;
 
   // job fields
@@ -410,6 +411,7 @@ module ej_spec (
   wire spec_rd_en;
   wire [EJ_IDX_W-1:0] spec_rd_line;
   wire spec_rd_half;
+  wire [EJ_BANKS-1:0] spec_rd_keep;
 
   ej_spec_vbuf u_vbuf (
       .clk(clk),
@@ -417,6 +419,7 @@ module ej_spec (
       .vbuf_clear_i(spec_accept),
       .vbuf_load_i(spec_state_q == SPEC_LOAD),
       .vbuf_k_i(spec_k),
+      .vbuf_m_i(spec_m),
       .vbuf_eigidx_i(spec_ctx_q[EJ_X_EIGIDX_LSB+:EJ_K_MAX*EJ_IDX_W]),
       .vbuf_half_i(spec_half_q),
       .vbuf_odd_i(spec_odd_q),
@@ -424,6 +427,7 @@ module ej_spec (
       .vbuf_rd_en_o(spec_rd_en),
       .vbuf_rd_line_o(spec_rd_line),
       .vbuf_rd_half_o(spec_rd_half),
+      .vbuf_rd_keep_o(spec_rd_keep),
       .ms_v_rd_data_i(ms_v_rd_data_i),
       .vbuf_loaded_o(spec_loaded),
       .vbuf_cos_o(spec_w_cos),
@@ -744,9 +748,24 @@ module ej_spec (
   // control
   wire spec_item_back;
   wire spec_phase_done;
+  wire [EJ_CODE_W-1:0] spec_stop_code;
 
   assign spec_item_back  = spec_rcp_back || spec_dlt_back || spec_vtx_back || spec_peak_back;
   assign spec_phase_done = (spec_item_q == spec_found) && (spec_back_q == spec_found);
+  assign spec_stop_code  = spec_perr_q ? EJ_CODE_STORE_ERROR : EJ_CODE_ABORTED;
+
+  // A parity error of a column read marks the job, and the next boundary ends
+  // it as an abort would. The report of the last read arrives in the cycle in
+  // which the load ends, so that read is caught at the end of the first bin.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_perr_q <= 1'b0;
+    end else if (spec_accept) begin
+      spec_perr_q <= 1'b0;
+    end else if (ms_perr_valid_i && spec_own_q) begin
+      spec_perr_q <= 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -784,13 +803,16 @@ module ej_spec (
           end
         end
         SPEC_LOAD: begin
-          if (spec_loaded) begin
+          if (spec_loaded && spec_perr_q) begin
+            spec_abort_q <= 1'b1;
+            spec_state_q <= SPEC_DRAIN;
+          end else if (spec_loaded) begin
             spec_state_q <= SPEC_SCAN;
           end
         end
         SPEC_SCAN: begin
-          if (spec_bin_end && (spec_last_bin || jobq_abort_i)) begin
-            spec_abort_q <= !spec_last_bin;
+          if (spec_bin_end && (spec_last_bin || jobq_abort_i || spec_perr_q)) begin
+            spec_abort_q <= !spec_last_bin || spec_perr_q;
             spec_state_q <= SPEC_DRAIN;
           end
         end
@@ -843,12 +865,12 @@ module ej_spec (
       end
     end
     if ((spec_state_q == SPEC_DRAIN) && spec_abort_q && !spec_scan_busy) begin
-      spec_code_q <= EJ_CODE_ABORTED;
+      spec_code_q <= spec_stop_code;
     end
 
     // an abort that arrives after the last bin ends the job at the peaks
-    if ((spec_state_q == SPEC_PEAK) && spec_phase_done && jobq_abort_i) begin
-      spec_code_q <= EJ_CODE_ABORTED;
+    if ((spec_state_q == SPEC_PEAK) && spec_phase_done && (jobq_abort_i || spec_perr_q)) begin
+      spec_code_q <= spec_stop_code;
     end
     if (((spec_state_q != SPEC_OUT) && (spec_state_q != SPEC_IDLE)) || spec_accept) begin
       spec_sat_q <= rot_sat_count_i;
@@ -915,9 +937,6 @@ module ej_spec (
   assign spec_ms_v_rd_col_o = spec_rd_en;
   assign spec_ms_v_rd_line_o = spec_rd_line;
   assign spec_ms_v_rd_half_o = spec_rd_half;
-
-  // store parity, not yet used
-  assign spec_ms_v_rd_keep_o = {EJ_BANKS{1'b0}};
-  wire ej_spec_unused_ms_perr_valid_i = |ms_perr_valid_i;
+  assign spec_ms_v_rd_keep_o = spec_rd_keep;
 
 endmodule

@@ -4,6 +4,7 @@ module ej_spec_vbuf (
     vbuf_clear_i,
     vbuf_load_i,
     vbuf_k_i,
+    vbuf_m_i,
     vbuf_eigidx_i,
     vbuf_half_i,
     vbuf_odd_i,
@@ -11,6 +12,7 @@ module ej_spec_vbuf (
     vbuf_rd_en_o,
     vbuf_rd_line_o,
     vbuf_rd_half_o,
+    vbuf_rd_keep_o,
     ms_v_rd_data_i,
     vbuf_loaded_o,
     vbuf_cos_o,
@@ -29,6 +31,7 @@ module ej_spec_vbuf (
   input wire vbuf_clear_i;
   input wire vbuf_load_i;
   input wire [EJ_K_W-1:0] vbuf_k_i;
+  input wire [EJ_M_W-1:0] vbuf_m_i;
   input wire [EJ_K_MAX*EJ_IDX_W-1:0] vbuf_eigidx_i;
   input wire [ELEM_W-1:0] vbuf_half_i;
   input wire vbuf_odd_i;
@@ -36,6 +39,7 @@ module ej_spec_vbuf (
   output wire vbuf_rd_en_o;
   output wire [EJ_IDX_W-1:0] vbuf_rd_line_o;
   output wire vbuf_rd_half_o;
+  output wire [EJ_BANKS-1:0] vbuf_rd_keep_o;
   input wire [EJ_BANKS*EJ_V_W-1:0] ms_v_rd_data_i;
   output wire vbuf_loaded_o;
   output wire [EJ_K_MAX*EJ_LANE_B_W-1:0] vbuf_cos_o;
@@ -49,6 +53,7 @@ module ej_spec_vbuf (
   integer half;
   integer word;
   integer pair;
+  integer elem;
 
   // q1.20 to q1.17, rounded, with the top code kept in range
   function automatic [EJ_LANE_B_W-1:0] round_v;
@@ -70,6 +75,8 @@ module ej_spec_vbuf (
   reg vbuf_rd_en_q;
   reg [EJ_IDX_W-1:0] vbuf_rd_line_q;
   reg vbuf_rd_half_q;
+  reg [EJ_BANKS-1:0] vbuf_rd_keep_q;
+  reg [EJ_BANKS-1:0] vbuf_load_keep;
   reg [EJ_MS_LAT:0] vbuf_rd_pipe_q;
   reg [(EJ_MS_LAT+1)*LOAD_W-1:0] vbuf_rd_slot_q;
   reg [EJ_IDX_W-1:0] vbuf_load_line;
@@ -92,11 +99,20 @@ module ej_spec_vbuf (
     end
   end
 
+  // elements of the column half below M, the only ones the store checks
+  always @(*) begin
+    vbuf_load_keep = {EJ_BANKS{1'b0}};
+    for (elem = 0; elem < EJ_BANKS; elem = elem + 1) begin
+      vbuf_load_keep[elem] = {1'b0, vbuf_load_q[0], elem[ELEM_W-1:0]} < vbuf_m_i;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vbuf_load_q <= {LOAD_W{1'b0}};
       vbuf_loaded_q <= {LOAD_W{1'b0}};
       vbuf_rd_en_q <= 1'b0;
+      vbuf_rd_keep_q <= {EJ_BANKS{1'b0}};
       vbuf_rd_pipe_q <= {(EJ_MS_LAT + 1) {1'b0}};
     end else begin
       if (vbuf_clear_i) begin
@@ -111,6 +127,7 @@ module ej_spec_vbuf (
         end
       end
       vbuf_rd_en_q   <= vbuf_rd_issue;
+      vbuf_rd_keep_q <= {EJ_BANKS{vbuf_rd_issue}} & vbuf_load_keep;
       vbuf_rd_pipe_q <= {vbuf_rd_pipe_q[EJ_MS_LAT-1:0], vbuf_rd_issue};
     end
   end
@@ -170,6 +187,7 @@ module ej_spec_vbuf (
   assign vbuf_rd_en_o = vbuf_rd_en_q;
   assign vbuf_rd_line_o = vbuf_rd_line_q;
   assign vbuf_rd_half_o = vbuf_rd_half_q;
+  assign vbuf_rd_keep_o = vbuf_rd_keep_q;
   assign vbuf_loaded_o = (vbuf_loaded_q == vbuf_load_total);
   assign vbuf_cos_o = vbuf_cos;
   assign vbuf_sin_o = vbuf_sin;

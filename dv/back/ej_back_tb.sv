@@ -109,6 +109,24 @@ module ej_back_tb;
   logic [EJ_IDX_W-1:0] tb_v_wr_line = '0;
   logic tb_v_wr_half = 1'b0;
   logic [EJ_BANKS*EJ_V_W-1:0] tb_v_wr_data = '0;
+  logic [EJ_BANKS-1:0] spec_ms_v_rd_keep;
+  logic ms_perr_valid;
+  logic ms_perr_field;
+  logic [2:0] ms_perr_bank;
+  logic [EJ_BANK_ADDR_W-1:0] ms_perr_word;
+  logic [EJ_MS_PHASE_W-1:0] ms_perr_phase;
+
+  // result unit, with the write of each record completing in the next cycle
+  logic res_ready;
+  logic [EJ_RING_IDX_W-1:0] res_prod;
+  logic res_rec_valid;
+  logic [EJ_ADDR_W-1:0] res_rec_addr;
+  logic [EJ_REC_W-1:0] res_rec_data;
+  logic res_rec_done;
+  logic res_wr_err;
+  logic [EJ_RING_IDX_W-1:0] res_wr_err_index;
+  logic rec_done_q = 1'b0;
+  logic [EJ_REC_W-1:0] record;
 
   ej_mdl u_mdl (
       .clk(clk),
@@ -149,7 +167,7 @@ module ej_back_tb;
       .spec_ctx_ready_o(spec_ctx_ready),
       .mdl_ctx_i(mdl_ctx),
       .spec_ctx_valid_o(spec_ctx_valid),
-      .res_ctx_ready_i(res_ctx_ready),
+      .res_ctx_ready_i(res_ctx_ready & res_ready),
       .spec_ctx_o(spec_ctx),
       .spec_own_o(spec_own),
       .jobq_abort_i(jobq_abort),
@@ -188,8 +206,37 @@ module ej_back_tb;
       .spec_ms_v_rd_col_o(spec_ms_v_rd_col),
       .spec_ms_v_rd_line_o(spec_ms_v_rd_line),
       .spec_ms_v_rd_half_o(spec_ms_v_rd_half),
-      .ms_v_rd_data_i(ms_v_rd_data)
+      .ms_v_rd_data_i(ms_v_rd_data),
+      .spec_ms_v_rd_keep_o(spec_ms_v_rd_keep),
+      .ms_perr_valid_i(ms_perr_valid)
   );
+
+  ej_res u_res (
+      .clk(clk),
+      .rst_n(rst_n),
+      .spec_ctx_valid_i(spec_ctx_valid & res_ctx_ready),
+      .res_ctx_ready_o(res_ready),
+      .spec_ctx_i(spec_ctx),
+      .reg_res_base_i(40'h00_0001_0000),
+      .reg_res_size_i(11'd16),
+      .reg_res_cons_i(res_prod),
+      .reg_ring_clear_i(1'b0),
+      .res_prod_o(res_prod),
+      .res_rec_valid_o(res_rec_valid),
+      .dma_rec_ready_i(1'b1),
+      .res_rec_addr_o(res_rec_addr),
+      .res_rec_data_o(res_rec_data),
+      .dma_rec_done_valid_i(rec_done_q),
+      .dma_rec_done_err_i(1'b0),
+      .res_rec_done_o(res_rec_done),
+      .res_wr_err_o(res_wr_err),
+      .res_wr_err_index_o(res_wr_err_index)
+  );
+
+  always @(posedge clk) begin
+    rec_done_q <= res_rec_valid;
+    if (res_rec_valid) record <= res_rec_data;
+  end
 
   // owner multiplexers, as at the top level
   ej_rot u_rot (
@@ -266,8 +313,62 @@ module ej_back_tb;
       .ms_v_wr_line_i(tb_v_wr_line),
       .ms_v_wr_half_i(tb_v_wr_half),
       .ms_v_wr_mask_i({EJ_BANKS{1'b1}}),
-      .ms_v_wr_data_i(tb_v_wr_data)
+      .ms_v_wr_data_i(tb_v_wr_data),
+      .ms_a_rd_keep_i({EJ_BANKS{1'b0}}),
+      .ms_a_rd_off_i(1'b0),
+      .ms_v_rd_keep_i({EJ_BANKS{spec_own}} & spec_ms_v_rd_keep),
+      .ms_a_wr_inject_i(1'b0),
+      .ms_v_wr_inject_i(1'b0),
+      .ms_perr_valid_o(ms_perr_valid),
+      .ms_perr_field_o(ms_perr_field),
+      .ms_perr_bank_o(ms_perr_bank),
+      .ms_perr_word_o(ms_perr_word),
+      .ms_perr_phase_o(ms_perr_phase)
   );
+
+  // V elements whose stored word the testbench has corrupted since V was last written
+  bit v_flipped[16][16];
+
+  // Spec decides on a report EJ_MS_LAT + 1 cycles after its read, so every report
+  // of the store is compared with the one expected from the corrupted elements.
+  logic [EJ_MS_LAT:0] perr_want_q = '0;
+  int perr_reads = 0;
+  int perr_mismatches = 0;
+
+  always @(posedge clk) begin
+    logic hit;
+    hit = 1'b0;
+    if (spec_own && spec_ms_v_rd_en) begin
+      for (int t = 0; t < EJ_BANKS; t++) begin
+        if (spec_ms_v_rd_keep[t] && v_flipped[8*spec_ms_v_rd_half+t][spec_ms_v_rd_line]) hit = 1'b1;
+      end
+    end
+    perr_want_q <= {perr_want_q[EJ_MS_LAT-1:0], hit};
+    if (rst_n && ms_perr_valid) perr_reads++;
+    if (rst_n && ms_perr_valid != perr_want_q[EJ_MS_LAT]) perr_mismatches++;
+  end
+
+  // Inverts one stored bit of V element (row, col) in its bank macro. The map
+  // checker expects every read to return the last write, so its V rule is off
+  // until V is written again.
+  task automatic flip_v(input int row, input int col, input int bit_index);
+    logic [4:0] word;
+    logic [5:0] where;
+    $assertoff(0, ej_back_tb.u_mstore.u_mstore_map_chk.v_read_returns_write);
+    word = 5'(2 * row + col / 8);
+    where = 6'(EJ_A_W + bit_index);
+    case ((row + col) % EJ_BANKS)
+      0: u_mstore.g_bank[0].u_ram.g_small.u_rf.flip_bit(word, where);
+      1: u_mstore.g_bank[1].u_ram.g_small.u_rf.flip_bit(word, where);
+      2: u_mstore.g_bank[2].u_ram.g_small.u_rf.flip_bit(word, where);
+      3: u_mstore.g_bank[3].u_ram.g_small.u_rf.flip_bit(word, where);
+      4: u_mstore.g_bank[4].u_ram.g_small.u_rf.flip_bit(word, where);
+      5: u_mstore.g_bank[5].u_ram.g_small.u_rf.flip_bit(word, where);
+      6: u_mstore.g_bank[6].u_ram.g_small.u_rf.flip_bit(word, where);
+      default: u_mstore.g_bank[7].u_ram.g_small.u_rf.flip_bit(word, where);
+    endcase
+    v_flipped[row][col] = 1'b1;
+  endtask
 
   // job image
   string name;
@@ -322,6 +423,8 @@ module ej_back_tb;
     end
     @(negedge clk);
     tb_v_wr_en = 1'b0;
+    foreach (v_flipped[r, c]) v_flipped[r][c] = 1'b0;
+    $asserton(0, ej_back_tb.u_mstore.u_mstore_map_chk.v_read_returns_write);
   endtask
 
   function automatic logic [EJ_CTX_W-1:0] make_ctx(input int tag, input int code);
@@ -376,7 +479,7 @@ module ej_back_tb;
       if (spec_seen && (abort_at > 0) && (cycles - spec_start == abort_at)) begin
         jobq_abort = 1'b1;
       end
-      if (spec_ctx_valid && res_ctx_ready) begin
+      if (spec_ctx_valid && res_ctx_ready && res_ready) begin
         ctx_out = spec_ctx;
         spec_cycles = cycles - spec_start;
         done = 1'b1;
@@ -426,6 +529,37 @@ module ej_back_tb;
     other[EJ_X_FLAG_LSB+:EJ_FLAG_W] = '0;
     other_in[EJ_X_FLAG_LSB+:EJ_FLAG_W] = '0;
     check("pass-through fields", longint'(other != other_in), 0);
+  endtask
+
+  // a record whose code is not OK holds the tag and the code and nothing else
+  task automatic check_bare_record(input string what, input int tag, input int code);
+    logic [EJ_REC_W-1:0] want;
+    want = '0;
+    want[EJ_R_TAG_LSB+:32] = tag;
+    want[EJ_R_STATUS_LSB+EJ_ST_CODE_LSB+:EJ_CODE_W] = code[EJ_CODE_W-1:0];
+    check({what, " record code"}, record[EJ_R_STATUS_LSB+EJ_ST_CODE_LSB+:EJ_CODE_W], code);
+    check({what, " record holds only tag and code"}, longint'(record != want), 0);
+  endtask
+
+  // corrupts one V element before spec loads its column, then expects STORE_ERROR or a normal job
+  task automatic store_error_job(input string what, input logic [EJ_CTX_W-1:0] ctx_in, input int row,
+                                 input int col, input int bit_index, input bit error);
+    logic [EJ_CTX_W-1:0] ctx_out;
+    int reads;
+    write_v();
+    flip_v(row, col, bit_index);
+    reads = perr_reads;
+    run_job(ctx_in, 0, 1'b0, ctx_out);
+    $display("INFO %s, element (%0d, %0d): code %0d, %0d parity reports, spec %0d cycles", what, row,
+             col, ctx_out[EJ_X_CODE_LSB+:EJ_CODE_W], perr_reads - reads, spec_cycles);
+    check({what, ": parity reports"}, longint'(perr_reads != reads), longint'(error));
+    if (error) begin
+      check({what, ": code"}, ctx_out[EJ_X_CODE_LSB+:EJ_CODE_W], EJ_CODE_STORE_ERROR);
+      check({what, ": job ends within the first bin"}, longint'(spec_cycles < 100), 1);
+      check_bare_record(what, int'(ctx_in[EJ_X_TAG_LSB+:32]), EJ_CODE_STORE_ERROR);
+    end else begin
+      check_fields(ctx_out, ctx_in);
+    end
   endtask
 
   task automatic show(input logic [EJ_CTX_W-1:0] ctx);
@@ -498,8 +632,15 @@ module ej_back_tb;
     logic [EJ_CTX_W-1:0] ctx_in;
     logic [EJ_CTX_W-1:0] ctx_out;
     string cases;
+    bit parity_done;
+    bit unkept_done;
+    int unread_col;
+    bit signal_col;
 
     cases = "cases.txt";
+    parity_done = 1'b0;
+    unkept_done = 1'b0;
+    unread_col = -1;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cases=%s", cases));
     void'($value$plusargs("backpressure=%d", backpressure));
@@ -542,6 +683,8 @@ module ej_back_tb;
       show(ctx_out);
       check_fields(ctx_out, ctx_in);
       check_directed(ctx_out);
+      check("record code", record[EJ_R_STATUS_LSB+EJ_ST_CODE_LSB+:EJ_CODE_W], EJ_CODE_OK);
+      check("record tag", record[EJ_R_TAG_LSB+:32], j);
       jobs_run++;
 
       // the first job is also run aborted in mdl, in spec, and with an error code
@@ -550,6 +693,7 @@ module ej_back_tb;
         check("abort in mdl code", ctx_out[EJ_X_CODE_LSB+:EJ_CODE_W], EJ_CODE_ABORTED);
         check("abort in mdl k", ctx_out[EJ_X_K_LSB+:EJ_K_W], 0);
         check("abort in mdl angle", ctx_out[EJ_X_ANGLE_LSB+:EJ_Q15_W], 0);
+        check_bare_record("abort in mdl", j, EJ_CODE_ABORTED);
         run_job(ctx_in, 200, 1'b0, ctx_out);
         check("abort in spec code", ctx_out[EJ_X_CODE_LSB+:EJ_CODE_W], EJ_CODE_ABORTED);
         check("abort in spec k", ctx_out[EJ_X_K_LSB+:EJ_K_W], exp_k);
@@ -557,6 +701,7 @@ module ej_back_tb;
         check("abort in spec peak", ctx_out[EJ_X_PEAKM_LSB+:4*EJ_PEAK_W], 0);
         check("abort in spec flag", ctx_out[EJ_X_FLAG_LSB+:EJ_FLAG_W], job_flag);
         check("abort latency", longint'(spec_cycles < 200 + 80), 1);
+        check_bare_record("abort in spec", j, EJ_CODE_ABORTED);
         run_job(ctx_in, -1, 1'b0, ctx_out);
         check("abort at spec entry code", ctx_out[EJ_X_CODE_LSB+:EJ_CODE_W], EJ_CODE_ABORTED);
         check("abort at spec entry k", ctx_out[EJ_X_K_LSB+:EJ_K_W], exp_k);
@@ -566,9 +711,54 @@ module ej_back_tb;
         ctx_in = make_ctx(j, EJ_CODE_SNAP_ERROR);
         run_job(ctx_in, 0, 1'b0, ctx_out);
         check("error pass-through", longint'(ctx_out != ctx_in), 0);
+        check_bare_record("error pass-through", j, EJ_CODE_SNAP_ERROR);
+        ctx_in = make_ctx(j, EJ_CODE_STORE_ERROR);
+        run_job(ctx_in, 0, 1'b0, ctx_out);
+        check("store error pass-through", longint'(ctx_out != ctx_in), 0);
+        check_bare_record("store error pass-through", j, EJ_CODE_STORE_ERROR);
+      end
+
+      // parity errors on the signal columns, on the first job with M = 16 and a source
+      if (!parity_done && exp_k > 0 && job_m == 16) begin
+        parity_done = 1'b1;
+        ctx_in = make_ctx(j, EJ_CODE_OK);
+        store_error_job("first column read", ctx_in, 0, exp_eigidx[0], 0, 1'b1);
+        store_error_job("last column read", ctx_in, 15, exp_eigidx[exp_k-1], 20, 1'b1);
+        for (int c = 15; c >= 0; c--) begin
+          signal_col = 1'b0;
+          for (int s = 0; s < exp_k; s++) if (exp_eigidx[s] == c) signal_col = 1'b1;
+          if (!signal_col) unread_col = c;
+        end
+        store_error_job("unread column", ctx_in, 3, unread_col, 7, 1'b0);
+        // the abort rises during the column load and stays up, so it meets the error at the
+        // boundary that ends the job
+        for (int row = 0; row < 16; row += 15) begin
+          write_v();
+          flip_v(row, exp_eigidx[row == 0 ? 0 : exp_k-1], 2);
+          run_job(ctx_in, 3, 1'b0, ctx_out);
+          check($sformatf("store error and abort, row %0d: code", row),
+                ctx_out[EJ_X_CODE_LSB+:EJ_CODE_W], EJ_CODE_STORE_ERROR);
+          check_bare_record("store error and abort", j, EJ_CODE_STORE_ERROR);
+        end
+        write_v();
+        run_job(ctx_in, 0, 1'b0, ctx_out);
+        check_fields(ctx_out, ctx_in);
+        check("record after a store error", record[EJ_R_STATUS_LSB+EJ_ST_CODE_LSB+:EJ_CODE_W],
+              EJ_CODE_OK);
+      end
+
+      // an element at or beyond M is read with its column but never checked
+      if (!unkept_done && exp_k > 0 && job_m <= 12) begin
+        unkept_done = 1'b1;
+        ctx_in = make_ctx(j, EJ_CODE_OK);
+        store_error_job("element beyond M", ctx_in, job_m, exp_eigidx[0], 20, 1'b0);
+        store_error_job("last element below M", ctx_in, job_m - 1, exp_eigidx[exp_k-1], 20, 1'b1);
+        write_v();
       end
     end
     $fclose(fd);
+    check("store parity reports as expected", perr_mismatches, 0);
+    check("parity tests run", longint'(parity_done && unkept_done), 1);
 
     if (failures == 0) begin
       $display("PASS ej_back_tb: %0d jobs, %0d checks", jobs_run, checks);

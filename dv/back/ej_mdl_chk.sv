@@ -1,5 +1,9 @@
 module ej_mdl_chk #(
-    parameter int CTX_W = 463
+    parameter int CTX_W = 463,
+    parameter int CODE_LSB = 107,
+    parameter int CODE_W = 3,
+    parameter int CODE_OK = 0,
+    parameter int CODE_ABORTED = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -7,6 +11,7 @@ module ej_mdl_chk #(
     input logic ctx_valid,
     input logic ctx_ready,
     input logic [CTX_W-1:0] ctx,
+    input logic [CTX_W-1:0] in_ctx,
     input logic in_valid,
     input logic in_ready,
     input logic rot_valid,
@@ -33,6 +38,21 @@ module ej_mdl_chk #(
   ))
   else $error("mdl context changed while waiting");
 
+  // a code other than OK passes unchanged, and an OK job leaves OK or ABORTED
+  logic [CODE_W-1:0] in_code_q;
+  logic [CODE_W-1:0] out_code;
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) in_code_q <= in_ctx[CODE_LSB+:CODE_W];
+  end
+
+  assign out_code = ctx[CODE_LSB+:CODE_W];
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ctx_valid |-> out_code == in_code_q ||
+                   (in_code_q == CODE_W'(CODE_OK) && out_code == CODE_W'(CODE_ABORTED)))
+  else $error("mdl turns code %0d into %0d", in_code_q, out_code);
+
   // every lane result is taken before the hand-off
   assert property (@(posedge clk) disable iff (!rst_n) ctx_valid |-> !rot_back)
   else $error("mdl lane result after its context was offered");
@@ -40,7 +60,11 @@ module ej_mdl_chk #(
 endmodule
 
 bind ej_mdl ej_mdl_chk #(
-    .CTX_W(EJ_CTX_W)
+    .CTX_W(EJ_CTX_W),
+    .CODE_LSB(EJ_X_CODE_LSB),
+    .CODE_W(EJ_CODE_W),
+    .CODE_OK(int'(EJ_CODE_OK)),
+    .CODE_ABORTED(int'(EJ_CODE_ABORTED))
 ) u_mdl_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -48,6 +72,7 @@ bind ej_mdl ej_mdl_chk #(
     .ctx_valid(mdl_ctx_valid_o),
     .ctx_ready(spec_ctx_ready_i),
     .ctx(mdl_ctx_o),
+    .in_ctx(jac_ctx_i),
     .in_valid(jac_ctx_valid_i),
     .in_ready(mdl_ctx_ready_o),
     .rot_valid(mdl_rot_valid_o),

@@ -3,7 +3,12 @@ module ej_spec_chk #(
     parameter int PEND_W = 6,
     parameter int K_W = 3,
     parameter int SLOTS = 4,
-    parameter int KEY_W = 32
+    parameter int KEY_W = 32,
+    parameter int CODE_LSB = 107,
+    parameter int CODE_W = 3,
+    parameter int CODE_STORE_ERROR = 5,
+    parameter int M_W = 5,
+    parameter int BANKS = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +27,13 @@ module ej_spec_chk #(
     input logic [K_W-1:0] k,
     input logic [SLOTS-1:0] min_used,
     input logic [SLOTS*KEY_W-1:0] min_key,
-    input logic [SLOTS-1:0] out_used
+    input logic [SLOTS-1:0] out_used,
+    input logic rd_half,
+    input logic [BANKS-1:0] rd_keep,
+    input logic [M_W-1:0] m,
+    input logic [CODE_W-1:0] held_code,
+    input logic perr_mark,
+    input logic worked
 );
 
   // ownership
@@ -53,6 +64,26 @@ module ej_spec_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) own |-> found <= k)
   else $error("more minima kept than sources");
 
+  // parity check of column reads: the elements below M, read or not
+  for (genvar t = 0; t < BANKS; t++) begin : g_keep
+    a_keep :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rd_keep[t] == (rd_en && (BANKS * int'(rd_half) + t < int'(m))))
+    else $error("spec keep bit %0d wrong for half %0d at M = %0d", t, rd_half, m);
+  end
+
+  // STORE_ERROR comes only from a parity report on the job, and a reported job never ends OK
+  a_store_error_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ctx_valid && ctx[CODE_LSB+:CODE_W] == CODE_W'(CODE_STORE_ERROR) |->
+                   perr_mark || held_code == CODE_W'(CODE_STORE_ERROR))
+  else $error("spec ends a job STORE_ERROR without a parity report");
+
+  a_reported_not_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ctx_valid && perr_mark && worked |-> ctx[CODE_LSB+:CODE_W] == CODE_W'(CODE_STORE_ERROR))
+  else $error("spec ends a job with code %0d after a parity report", ctx[CODE_LSB+:CODE_W]);
+
   for (genvar s = 1; s < SLOTS; s++) begin : g_order
     assert property (@(posedge clk) disable iff (!rst_n)
                      min_used[s] |-> min_used[s-1] &&
@@ -69,7 +100,12 @@ bind ej_spec ej_spec_chk #(
     .PEND_W(SPEC_PEND_W),
     .K_W(EJ_K_W),
     .SLOTS(EJ_K_MAX),
-    .KEY_W(SPEC_D_W + EJ_BIN_W)
+    .KEY_W(SPEC_D_W + EJ_BIN_W),
+    .CODE_LSB(EJ_X_CODE_LSB),
+    .CODE_W(EJ_CODE_W),
+    .CODE_STORE_ERROR(int'(EJ_CODE_STORE_ERROR)),
+    .M_W(EJ_M_W),
+    .BANKS(EJ_BANKS)
 ) u_spec_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -97,5 +133,11 @@ bind ej_spec ej_spec_chk #(
       u_min.min_d0_q[0*22+:22],
       u_min.min_bin_q[0*10+:10]
     }),
-    .out_used(u_rank.rank_used_q)
+    .out_used(u_rank.rank_used_q),
+    .rd_half(spec_ms_v_rd_half_o),
+    .rd_keep(spec_ms_v_rd_keep_o),
+    .m(spec_m),
+    .held_code(spec_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W]),
+    .perr_mark(spec_perr_q),
+    .worked(spec_worked_q)
 );

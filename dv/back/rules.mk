@@ -1,8 +1,9 @@
 BACK_OUT := $(BUILD)/back
 BACK_RTL := rtl/ej_ram_1r1w.v rtl/ej_mstore.v rtl/ej_rot.v rtl/ej_cordic.v rtl/ej_spec_min.v \
   rtl/ej_spec_vbuf.v rtl/ej_spec_rank.v \
-  rtl/ej_spec.v rtl/ej_mdl.v
-BACK_TB := dv/formal/ej_cordic_tag_chk.sv dv/formal/ej_mstore_map_chk.sv dv/back/ej_mdl_chk.sv dv/back/ej_spec_chk.sv dv/back/ej_back_tb.sv
+  rtl/ej_spec.v rtl/ej_mdl.v rtl/ej_res.v
+BACK_TB := dv/formal/ej_cordic_tag_chk.sv dv/formal/ej_mstore_map_chk.sv dv/jac/ej_mstore_chk.sv dv/back/ej_mdl_chk.sv dv/back/ej_spec_chk.sv \
+  dv/dma/ej_res_chk.sv dv/back/ej_back_tb.sv
 BACK_MODEL_SRC ?= $(filter-out dv/model/ej_model_cli.c dv/model/ej_model_selftest.c,\
   $(wildcard dv/model/*.c))
 BACK_SEEDS ?= 1 2

@@ -7,6 +7,8 @@ module ej_chain_chk #(
     parameter int CODE_LSB = 107,
     parameter int CODE_W = 3,
     parameter int CODE_OK = 0,
+    parameter int CODE_ABORTED = 4,
+    parameter int CODE_STORE_ERROR = 5,
     parameter int REC_W = 512,
     parameter int ADDR_W = 40
 ) (
@@ -156,6 +158,17 @@ module ej_chain_chk #(
     a_error_job_idle :
     assert property (own[u] && code_q != CODE_W'(CODE_OK) |-> !unit_req[u])
     else $error("ej_chain_chk: unit %0d uses a shared resource for a job with code %0d", u, code_q);
+
+    // A code other than OK passes unchanged. An OK job leaves OK or ABORTED, or
+    // STORE_ERROR from the two units that read the matrix store.
+    logic [CODE_W-1:0] code_out;
+    assign code_out = hop_ctx[u+1][CODE_LSB+:CODE_W];
+
+    a_code_outcome :
+    assert property (hop_take[u+1] |-> code_out == code_q || code_q == CODE_W'(CODE_OK) &&
+        (code_out == CODE_W'(CODE_ABORTED) ||
+         code_out == CODE_W'(CODE_STORE_ERROR) && (u == OwnJac || u == OwnSpec)))
+    else $error("ej_chain_chk: unit %0d turns code %0d into %0d", u, code_q, code_out);
   end
 
   for (genvar h = 0; h <= Units; h++) begin : g_hop
@@ -309,6 +322,8 @@ bind ej_top ej_chain_chk #(
     .CODE_LSB(EJ_X_CODE_LSB),
     .CODE_W(EJ_CODE_W),
     .CODE_OK(int'(EJ_CODE_OK)),
+    .CODE_ABORTED(int'(EJ_CODE_ABORTED)),
+    .CODE_STORE_ERROR(int'(EJ_CODE_STORE_ERROR)),
     .REC_W(EJ_REC_W),
     .ADDR_W(EJ_ADDR_W)
 ) u_chain_chk (

@@ -19,6 +19,7 @@ module ej_chain_chk_tb;
   localparam int FaultStrayDone = 7;
   localparam int FaultErrorJobWorks = 8;
   localparam int FaultCtxChanged = 9;
+  localparam int FaultCodeForged = 10;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -129,6 +130,15 @@ module ej_chain_chk_tb;
         if (hop_take[u]) begin
           own_q[u] <= 1'b1;
           ctx_q[u] <= hop_ctx[u];
+          // an OK job may end ABORTED anywhere and STORE_ERROR in jac or spec
+          if (hop_ctx[u][CodeLsb+:3] == 3'd0) begin
+            case ($urandom % 16)
+              0: ctx_q[u][CodeLsb+:3] <= 3'd4;
+              1: if (u == 2 || u == 4) ctx_q[u][CodeLsb+:3] <= 3'd5;
+              2: if (fault == FaultCodeForged && u == 1 && job_count > fault_at) ctx_q[u][CodeLsb+:3] <= 3'd5;
+              default: ;
+            endcase
+          end
           work_q[u] <= 1 + $urandom % 12;
           out_valid_q[u] <= 1'b0;
         end else if (hop_take[u+1]) begin
@@ -200,6 +210,8 @@ module ej_chain_chk_tb;
       .CODE_LSB(CodeLsb),
       .CODE_W(3),
       .CODE_OK(0),
+      .CODE_ABORTED(4),
+      .CODE_STORE_ERROR(5),
       .REC_W(512),
       .ADDR_W(40)
   ) u_chk (
@@ -270,6 +282,8 @@ module ej_chain_chk_tb;
         $finish;
       end
     join_any
+    // the last record write takes up to 43 cycles to complete
+    wait (!res_busy_q && !res_rec_done_q);
     repeat (20) @(negedge clk);
     $display("PASS ej_chain_chk_tb fault %0d", fault);
     $finish;

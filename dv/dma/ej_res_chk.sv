@@ -16,7 +16,8 @@ module ej_res_chk (
     input logic dma_rec_done_err_i,
     input logic res_rec_done_o,
     input logic res_wr_err_o,
-    input logic [9:0] res_wr_err_index_o
+    input logic [9:0] res_wr_err_index_o,
+    input logic [2:0] ctx_code
 );
 
   default clocking cb @(posedge clk);
@@ -78,6 +79,16 @@ module ej_res_chk (
   ))
   else $error("ej_res_chk: write error not reported with its slot");
 
+  // any code but OK (0) leaves the tag word and the code, bits 34:32, and nothing else
+  localparam logic [511:0] BareFields = {477'd0, 3'b111, 32'hffff_ffff};
+
+  a_error_record_bare :
+  assert property (disable iff (!rst_n) spec_ctx_valid_i && res_ctx_ready_o && ctx_code != 3'd0 |=>
+      (res_rec_data_o & ~BareFields) == '0 && res_rec_data_o[34:32] == $past(
+      ctx_code
+  ))
+  else $error("ej_res_chk: record of code %0d holds more than its tag and code", $past(ctx_code));
+
   a_err_only_on_error :
   assert property (disable iff (!rst_n) res_wr_err_o |-> $past(
       dma_rec_done_valid_i && dma_rec_done_err_i
@@ -103,5 +114,6 @@ bind ej_res ej_res_chk u_res_chk (
     .dma_rec_done_err_i(dma_rec_done_err_i),
     .res_rec_done_o(res_rec_done_o),
     .res_wr_err_o(res_wr_err_o),
-    .res_wr_err_index_o(res_wr_err_index_o)
+    .res_wr_err_index_o(res_wr_err_index_o),
+    .ctx_code(ctx_code)
 );

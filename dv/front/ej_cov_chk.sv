@@ -41,7 +41,15 @@ module ej_cov_chk (
     input logic cov_req_valid_q,
     input logic cov_exp_valid,
     input logic cov_zero,
-    input logic [4:0] cov_sh
+    input logic [4:0] cov_sh,
+    input logic cov_accept,
+    input logic cov_handoff,
+    input logic cov_in_ok,
+    input logic jobq_abort_i,
+    input logic [1:0] reg_inject_i,
+    input logic cov_ms_a_wr_inject_o,
+    input logic cov_ms_v_wr_inject_o,
+    input logic cov_inject_done_o
 );
 
   localparam logic [3:0] FifoDepth = 4'd8;
@@ -131,6 +139,30 @@ module ej_cov_chk (
   // A and V of an element share one write port in the matrix store
   a_v_apart_from_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(cov_ms_a_wr_en_o && cov_ms_v_wr_en_o));
+
+  // parity injection belongs to a job that entered the pass with code OK
+  logic took_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) took_ok_q <= 1'b0;
+    else if (cov_accept) took_ok_q <= cov_in_ok && !jobq_abort_i;
+  end
+
+  a_inject_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_ms_a_wr_inject_o || cov_ms_v_wr_inject_o |-> cov_own_o && took_ok_q);
+
+  a_inject_a_from_register :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_ms_a_wr_inject_o |-> reg_inject_i[0]);
+
+  a_inject_v_from_register :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_ms_v_wr_inject_o |-> reg_inject_i[1]);
+
+  a_inject_done_at_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_inject_done_o |-> cov_handoff);
+
+  a_inject_done_every_ok_job :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_handoff |-> cov_inject_done_o == took_ok_q);
 
   a_shift_range :
   assert property (@(posedge clk) disable iff (!rst_n)

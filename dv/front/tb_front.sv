@@ -40,6 +40,8 @@ module tb_front;
     int buf_id;
     bit abort_at_start;
     int abort_after;
+    int set_inject;
+    int want_inject;
     int map[32];
     int cal[4][32];
     int snap_re[32];
@@ -78,6 +80,7 @@ module tb_front;
   end
   logic [EJ_CH_MAX*EJ_CH_W-1:0] reg_chmap;
   logic [EJ_LOAD_W-1:0] reg_load;
+  logic [EJ_INJ_W-1:0] reg_inject;
 
   wire prep_ctx_ready;
   wire prep_ctx_valid;
@@ -143,13 +146,23 @@ module tb_front;
   wire cov_ms_v_wr_half;
   wire [EJ_BANKS-1:0] cov_ms_v_wr_mask;
   wire [EJ_BANKS*EJ_V_W-1:0] cov_ms_v_wr_data;
+  wire cov_ms_a_wr_inject;
+  wire cov_ms_v_wr_inject;
+  wire cov_inject_done;
 
   logic tb_rd_en;
   logic tb_rd_col;
   logic [EJ_IDX_W-1:0] tb_rd_line;
   logic tb_rd_half;
+  logic [EJ_BANKS-1:0] tb_rd_keep_a;
+  logic [EJ_BANKS-1:0] tb_rd_keep_v;
   wire [EJ_BANKS*EJ_A_W-1:0] ms_a_rd_data;
   wire [EJ_BANKS*EJ_V_W-1:0] ms_v_rd_data;
+  wire ms_perr_valid;
+  wire ms_perr_field;
+  wire [2:0] ms_perr_bank;
+  wire [EJ_BANK_ADDR_W-1:0] ms_perr_word;
+  wire [EJ_MS_PHASE_W-1:0] ms_perr_phase;
 
   // snapshot buffers and calibration table
   logic [EJ_AXI_DATA_W-1:0] snap_buf[2][EJ_SNAP_BEATS_MAX];
@@ -186,6 +199,8 @@ module tb_front;
 
   wire ms_a_wr_en = own[EJ_OWN_COV] & cov_ms_a_wr_en;
   wire ms_v_wr_en = own[EJ_OWN_COV] & cov_ms_v_wr_en;
+  wire ms_a_wr_inject = own[EJ_OWN_COV] & cov_ms_a_wr_inject;
+  wire ms_v_wr_inject = own[EJ_OWN_COV] & cov_ms_v_wr_inject;
 
   ej_prep u_prep (
       .clk(clk),
@@ -270,7 +285,11 @@ module tb_front;
       .cov_ms_v_wr_line_o(cov_ms_v_wr_line),
       .cov_ms_v_wr_half_o(cov_ms_v_wr_half),
       .cov_ms_v_wr_mask_o(cov_ms_v_wr_mask),
-      .cov_ms_v_wr_data_o(cov_ms_v_wr_data)
+      .cov_ms_v_wr_data_o(cov_ms_v_wr_data),
+      .reg_inject_i(reg_inject),
+      .cov_ms_a_wr_inject_o(cov_ms_a_wr_inject),
+      .cov_ms_v_wr_inject_o(cov_ms_v_wr_inject),
+      .cov_inject_done_o(cov_inject_done)
   );
 
   ej_rot u_rot (
@@ -321,7 +340,17 @@ module tb_front;
       .ms_v_wr_line_i(cov_ms_v_wr_line),
       .ms_v_wr_half_i(cov_ms_v_wr_half),
       .ms_v_wr_mask_i(cov_ms_v_wr_mask),
-      .ms_v_wr_data_i(cov_ms_v_wr_data)
+      .ms_v_wr_data_i(cov_ms_v_wr_data),
+      .ms_a_rd_keep_i(tb_rd_keep_a),
+      .ms_a_rd_off_i(1'b0),
+      .ms_v_rd_keep_i(tb_rd_keep_v),
+      .ms_a_wr_inject_i(ms_a_wr_inject),
+      .ms_v_wr_inject_i(ms_v_wr_inject),
+      .ms_perr_valid_o(ms_perr_valid),
+      .ms_perr_field_o(ms_perr_field),
+      .ms_perr_bank_o(ms_perr_bank),
+      .ms_perr_word_o(ms_perr_word),
+      .ms_perr_phase_o(ms_perr_phase)
   );
 
 
@@ -535,6 +564,8 @@ module tb_front;
     job.calset = $urandom_range(3);
     job.abort_at_start = 1'b0;
     job.abort_after = -1;
+    job.set_inject = -1;
+    job.want_inject = 0;
     job.have_model = 1'b0;
     for (int set = 0; set < 4; set++) for (int ch = 0; ch < 32; ch++) job.cal[set][ch] = CalUnity;
     for (int ch = 0; ch < 32; ch++) begin
@@ -561,6 +592,11 @@ module tb_front;
     while (prep_own || prep_ctx_valid) @(negedge clk);
     // an abort must not reach the job ahead of this one
     if (job.abort_at_start) while (cov_own || jac_own) @(negedge clk);
+    // STORE_INJECT is configuration, written with no job in the chain
+    if (job.set_inject >= 0) begin
+      while (cov_own || jac_own || cov_ctx_valid) @(negedge clk);
+      reg_inject = job.set_inject[EJ_INJ_W-1:0];
+    end
     for (int m = 0; m < 32; m++) reg_chmap[m*EJ_CH_W+:EJ_CH_W] = job.map[m][EJ_CH_W-1:0];
     for (int set = 0; set < 4; set++)
       for (int ch = 0; ch < 32; ch++) cal_table[set][ch] = job.cal[set][ch];
@@ -598,6 +634,81 @@ module tb_front;
     end
   endtask
 
+  // parity injection seen on the store writes of each job, logged at the handoff
+  typedef struct {
+    bit taken;
+    logic [EJ_INJ_W-1:0] want;
+    int a_writes;
+    int a_marked;
+    int v_writes;
+    int v_marked;
+    int done;
+    int stray;
+  } inject_t;
+
+  inject_t inject_now;
+  inject_t inject_log[$];
+  int unsigned perr_seen = 0;
+
+  // ej_reg clears STORE_INJECT on the done pulse
+  always @(posedge clk) begin
+    if (rst_n && cov_inject_done) reg_inject <= '0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_now = '{default: 0};
+      inject_log.delete();
+    end else begin
+      // a job reaching cov with code OK and no abort takes the pending injection
+      if (prep_ctx_valid && cov_ctx_ready) begin
+        inject_now = '{default: 0};
+        inject_now.taken = prep_ctx[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK && !jobq_abort;
+        inject_now.want = inject_now.taken ? reg_inject : '0;
+      end
+      if (ms_a_wr_en) begin
+        inject_now.a_writes++;
+        if (cov_ms_a_wr_inject) inject_now.a_marked++;
+      end
+      if (ms_v_wr_en) begin
+        inject_now.v_writes++;
+        if (cov_ms_v_wr_inject) inject_now.v_marked++;
+      end
+      if (cov_inject_done) begin
+        inject_now.done++;
+        if (!(cov_ctx_valid && jac_ctx_ready)) inject_now.stray++;
+      end
+      if (!cov_own && (cov_ms_a_wr_inject || cov_ms_v_wr_inject)) inject_now.stray++;
+      if (cov_ctx_valid && jac_ctx_ready) inject_log.push_back(inject_now);
+      if (ms_perr_valid) perr_seen++;
+    end
+  end
+
+  task automatic check_inject(input job_t job, input bit completed,
+                              output logic [EJ_INJ_W-1:0] taken);
+    inject_t seen;
+    checks++;
+    taken = '0;
+    if (inject_log.size() == 0) begin
+      fail($sformatf("%s: no injection record at the handoff", job.name));
+      return;
+    end
+    seen = inject_log.pop_front();
+    taken = seen.want;
+    expect_eq($sformatf("%s inject done pulses", job.name), seen.done, seen.taken);
+    expect_eq($sformatf("%s inject outside the handoff or ownership", job.name), seen.stray, 0);
+    expect_eq($sformatf("%s A writes with inverted parity", job.name), seen.a_marked,
+              seen.want[EJ_INJ_A] ? seen.a_writes : 0);
+    expect_eq($sformatf("%s V writes with inverted parity", job.name), seen.v_marked,
+              seen.want[EJ_INJ_V] ? seen.v_writes : 0);
+    if (completed) begin
+      checks++;
+      if (seen.a_writes == 0 || seen.v_writes == 0)
+        fail($sformatf("%s: %0d A and %0d V writes", job.name, seen.a_writes, seen.v_writes));
+    end
+    expect_eq($sformatf("%s injection taken", job.name), seen.want, job.want_inject);
+  endtask
+
   // the job leaves cov: take it as jac would, then read A and V back
   task automatic receive();
     job_t job;
@@ -609,6 +720,8 @@ module tb_front;
     int exp_field;
     int flags;
     int halves;
+    int unsigned perr_base;
+    logic [EJ_INJ_W-1:0] injected;
     while (!cov_ctx_valid) @(negedge clk);
     repeat ($urandom_range(3)) @(negedge clk);
     ctx = cov_ctx;
@@ -617,6 +730,9 @@ module tb_front;
     jac_ctx_ready = 1'b0;
     job = pending.pop_front();
     code = int'(ctx[EJ_X_CODE_LSB+:EJ_CODE_W]);
+    check_inject(job, code == EJ_CODE_OK, injected);
+    if (job.abort_after >= 0 && job.want_inject != 0)
+      expect_eq($sformatf("%s aborted in its pass", job.name), code, EJ_CODE_ABORTED);
     trace = int'(ctx[EJ_X_TRACE_LSB+:EJ_X_TRACE_W]);
     exp_field = int'($signed(ctx[EJ_X_EXP_LSB+:EJ_EXP_W]));
     flags = int'(ctx[EJ_X_FLAG_LSB+:EJ_FLAG_W]);
@@ -644,16 +760,21 @@ module tb_front;
     end
     expect_eq($sformatf("%s code", job.name), code, EJ_CODE_OK);
 
-    // read back every row of A and V
+    // read back every row of A and V, with the parity check of jac unless the job was injected
     halves = job.m > 8 ? 2 : 1;
+    perr_base = perr_seen;
     for (int i = 0; i < job.m; i++)
       for (int hv = 0; hv < halves; hv++) begin
         tb_rd_en   = 1'b1;
         tb_rd_col  = 1'b0;
         tb_rd_line = i[EJ_IDX_W-1:0];
         tb_rd_half = hv[0];
+        for (int t = 0; t < 8; t++) tb_rd_keep_a[t] = (8 * hv + t < job.m) && injected == '0;
+        tb_rd_keep_v = tb_rd_keep_a;
         @(negedge clk);
         tb_rd_en = 1'b0;
+        tb_rd_keep_a = '0;
+        tb_rd_keep_v = '0;
         for (int t = 0; t < 8; t++) begin
           if (8 * hv + t < 16) begin
             a_rd[i][8*hv+t] = ms_a_rd_data[t*EJ_A_W+:EJ_A_W];
@@ -661,6 +782,33 @@ module tb_front;
           end
         end
       end
+    repeat (EJ_MS_LAT + 1) @(negedge clk);
+    expect_eq($sformatf("%s parity errors on the readback", job.name), perr_seen - perr_base, 0);
+
+    // An injected field fails at every element that the job uses, also where a
+    // diagonal block was written twice. Each element is checked alone.
+    if (injected != '0) begin
+      for (int i = 0; i < job.m; i++)
+      for (int j = 0; j < job.m; j++)
+      for (int field = 0; field < EJ_INJ_W; field++) begin
+        tb_rd_en   = 1'b1;
+        tb_rd_col  = 1'b0;
+        tb_rd_line = i[EJ_IDX_W-1:0];
+        tb_rd_half = j >= 8;
+        if (field == EJ_INJ_A) tb_rd_keep_a[j%8] = 1'b1;
+        else tb_rd_keep_v[j%8] = 1'b1;
+        @(negedge clk);
+        tb_rd_en = 1'b0;
+        tb_rd_keep_a = '0;
+        tb_rd_keep_v = '0;
+        repeat (EJ_MS_LAT) @(negedge clk);
+        expect_eq($sformatf("%s parity error of %s(%0d,%0d)", job.name,
+                            field == EJ_INJ_A ? "A" : "V", i, j), ms_perr_valid, injected[field]);
+        if (ms_perr_valid)
+          expect_eq($sformatf("%s reported field of (%0d,%0d)", job.name, i, j), ms_perr_field,
+                    field == EJ_INJ_A ? EJ_MS_FIELD_A : EJ_MS_FIELD_V);
+      end
+    end
     jac_drop = 1'b1;
     @(negedge clk);
     jac_drop = 1'b0;
@@ -731,7 +879,7 @@ module tb_front;
     if (rst_n && prep_sat_clear) sat_clears++;
   end
 
-  // cycles each unit owns a job
+  // cycles each unit owns a job, without the cycles cov waits for the testbench to take it
   int unsigned own_prep_cycles = 0;
   int unsigned own_cov_cycles = 0;
   always @(posedge clk) begin
@@ -743,8 +891,9 @@ module tb_front;
       cycles_prep.push_back(own_prep_cycles);
       own_prep_cycles = 0;
     end
-    if (rst_n && cov_own) own_cov_cycles++;
-    else if (rst_n && own_cov_cycles != 0) begin
+    if (rst_n && cov_own) begin
+      if (!cov_ctx_valid || jac_ctx_ready) own_cov_cycles++;
+    end else if (rst_n && own_cov_cycles != 0) begin
       cycles_cov.push_back(own_cov_cycles);
       own_cov_cycles = 0;
     end
@@ -765,6 +914,7 @@ module tb_front;
   function automatic void build_plan(int random_jobs);
     job_t job;
     int   loads[3] = '{0, 1, 4};
+    int   inject_m[4] = '{4, 5, 12, 16};
     // directed corners
     foreach (loads[k]) begin
       job = new_job($sformatf("zero_load%0d", loads[k]), 32, 16, loads[k]);
@@ -841,6 +991,47 @@ module tb_front;
     job.abort_at_start = 1'b1;
     random_snapshot(job, 0);
     add(job);
+    // parity injection: every write of the chosen field carries it, once per job
+    foreach (inject_m[k]) begin
+      for (int field = 1; field <= 3; field++) begin
+        job = new_job($sformatf("inject%0d_m%0d", field, inject_m[k]), 16 + k, inject_m[k], k);
+        random_snapshot(job, k);
+        random_map(job);
+        job.set_inject = field;
+        job.want_inject = field;
+        add(job);
+      end
+    end
+    job = new_job("inject_zero_signal", 32, 16, 0);
+    job.set_inject = 3;
+    job.want_inject = 3;
+    add(job);
+    job = new_job("inject_not_taken_by_error", 32, 16, 0);
+    job.code = int'(EJ_CODE_SNAP_ERROR);
+    job.set_inject = 2;
+    add(job);
+    job = new_job("inject_taken_after_error", 20, 12, 1);
+    random_snapshot(job, 2);
+    job.want_inject = 2;
+    add(job);
+    job = new_job("inject_not_taken_at_abort", 32, 16, 0);
+    job.abort_at_start = 1'b1;
+    job.set_inject = 1;
+    add(job);
+    job = new_job("inject_taken_after_abort", 32, 16, 0);
+    random_snapshot(job, 0);
+    job.want_inject = 1;
+    add(job);
+    // the abort reaches the job about 65 cycles into its covariance pass
+    job = new_job("inject_aborted_in_pass", 32, 16, 1);
+    random_snapshot(job, 0);
+    job.abort_after = 120;
+    job.set_inject = 3;
+    job.want_inject = 3;
+    add(job);
+    job = new_job("inject_used_up", 32, 16, 1);
+    random_snapshot(job, 0);
+    add(job);
     // random jobs
     for (int n = 0; n < random_jobs; n++) begin
       int m = $urandom_range(16, 4);
@@ -910,6 +1101,9 @@ module tb_front;
     tb_rd_col = 1'b0;
     tb_rd_line = '0;
     tb_rd_half = 1'b0;
+    tb_rd_keep_a = '0;
+    tb_rd_keep_v = '0;
+    reg_inject = '0;
     releases[0] = 0;
     releases[1] = 0;
     build_plan(random_jobs);
@@ -918,8 +1112,8 @@ module tb_front;
     repeat (2) @(negedge clk);
 
     run_plan();
-    $display("M = 16, L = 32: prep owns the job %0d cycles, cov %0d cycles until its handoff",
-             cycles_prep[plan.size()-1], cycles_cov[plan.size()-1]);
+    $display("M = 16, L = 32: prep owns the job %0d cycles, cov %0d cycles %s",
+             cycles_prep[plan.size()-1], cycles_cov[plan.size()-1], "with the handoff taken at once");
     expect_eq("buffer releases", releases[0] + releases[1], ok_in_jobs);
     expect_eq("saturation clears", sat_clears, ok_jobs);
 
@@ -939,6 +1133,9 @@ module tb_front;
       jac_ctx_ready = 1'b0;
       jac_drop = 1'b0;
       tb_rd_en = 1'b0;
+      tb_rd_keep_a = '0;
+      tb_rd_keep_v = '0;
+      reg_inject = '0;
       pending.delete();
       repeat (2) @(negedge clk);
       plan.delete();
@@ -967,6 +1164,12 @@ module tb_front;
       jac_ctx_ready = 1'b1;
       @(negedge clk);
       jac_ctx_ready = 1'b0;
+      begin
+        job_t cut_job;
+        logic [EJ_INJ_W-1:0] unused_taken;
+        cut_job = new_job($sformatf("cut%0d_malformed", n), 0, 0, 0);
+        check_inject(cut_job, 1'b0, unused_taken);
+      end
       jac_drop = 1'b1;
       @(negedge clk);
       jac_drop = 1'b0;
