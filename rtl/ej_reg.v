@@ -57,11 +57,13 @@ module ej_reg (
   `include "ej_layout.vh"
   `include "ej_regmap.vh"
 
+  localparam BANK_W = 3;
+
   input wire clk;
   input wire rst_n;
   input wire ms_perr_valid_i;
   input wire ms_perr_field_i;
-  input wire [2:0] ms_perr_bank_i;
+  input wire [BANK_W-1:0] ms_perr_bank_i;
   input wire [EJ_BANK_ADDR_W-1:0] ms_perr_word_i;
   input wire [EJ_MS_PHASE_W-1:0] ms_perr_phase_i;
   input wire cov_inject_done_i;
@@ -119,6 +121,7 @@ module ej_reg (
   localparam CAL_RAM_DEPTH = 1 << CAL_RAM_ADDR_W;
   localparam [EJ_CH_W-1:0] LAST_CHANNEL = {EJ_CH_W{1'b1}};
   localparam [EJ_COAL_TIMEOUT_W-1:0] TIMER_MAX = {EJ_COAL_TIMEOUT_W{1'b1}};
+  localparam [EJ_STORE_COUNT_W-1:0] STORE_COUNT_MAX = {EJ_STORE_COUNT_W{1'b1}};
 
   // pprot_i and paddr_i[1:0] have no meaning in this slave
   /* verilator lint_off UNUSEDSIGNAL */
@@ -141,6 +144,9 @@ module ej_reg (
   wire hit_job_cfg = apb_word == EJ_REG_JOB_CFG[EJ_APB_ADDR_W-1:2];
   wire hit_starve = apb_word == EJ_REG_STARVE_LIMIT[EJ_APB_ADDR_W-1:2];
   wire hit_axi_attr = apb_word == EJ_REG_AXI_ATTR[EJ_APB_ADDR_W-1:2];
+  wire hit_store_fault = apb_word == EJ_REG_STORE_FAULT[EJ_APB_ADDR_W-1:2];
+  wire hit_store_count = apb_word == EJ_REG_STORE_COUNT[EJ_APB_ADDR_W-1:2];
+  wire hit_store_inject = apb_word == EJ_REG_STORE_INJECT[EJ_APB_ADDR_W-1:2];
   wire hit_urg_base_lo = apb_word == EJ_REG_URG_BASE_LO[EJ_APB_ADDR_W-1:2];
   wire hit_urg_base_hi = apb_word == EJ_REG_URG_BASE_HI[EJ_APB_ADDR_W-1:2];
   wire hit_urg_size = apb_word == EJ_REG_URG_SIZE[EJ_APB_ADDR_W-1:2];
@@ -163,10 +169,11 @@ module ej_reg (
   wire hit_nrm_ring = hit_nrm_base_lo | hit_nrm_base_hi | hit_nrm_size;
   wire hit_res_ring = hit_res_base_lo | hit_res_base_hi | hit_res_size;
   wire hit_read_only = hit_id | hit_status | hit_fault | hit_urg_cons | hit_nrm_cons | hit_res_prod;
-  wire hit_config = hit_job_cfg | hit_starve | hit_axi_attr | hit_urg_ring | hit_nrm_ring |
-      hit_res_ring | hit_map | hit_cal;
+  wire hit_config = hit_job_cfg | hit_starve | hit_axi_attr | hit_store_inject | hit_urg_ring |
+      hit_nrm_ring | hit_res_ring | hit_map | hit_cal;
   wire hit_any = hit_read_only | hit_config | hit_ctrl | hit_irq_status | hit_irq_enable |
-      hit_coal_count | hit_coal_timeout | hit_urg_prod | hit_nrm_prod | hit_res_cons;
+      hit_coal_count | hit_coal_timeout | hit_store_fault | hit_store_count | hit_urg_prod |
+      hit_nrm_prod | hit_res_cons;
 
   wire [CAL_ADDR_W-1:0] apb_cal_index = paddr_i[CAL_ADDR_W+1:2];
   wire [EJ_CH_W-1:0] apb_map_index = paddr_i[EJ_CH_W+1:2];
@@ -526,20 +533,79 @@ module ej_reg (
     end
   end
 
+  // matrix-store faults
+  reg store_valid_q;
+  reg store_field_q;
+  reg [BANK_W-1:0] store_bank_q;
+  reg [EJ_BANK_ADDR_W-1:0] store_word_q;
+  reg [EJ_MS_PHASE_W-1:0] store_phase_q;
+  reg [EJ_STORE_COUNT_W-1:0] store_count_q;
+  reg [EJ_INJ_W-1:0] inject_q;
+
+  wire store_valid_clear = apb_write & hit_store_fault & wdata[EJ_STORE_FAULT_VALID];
+  wire store_latch = ms_perr_valid_i & (~store_valid_q | store_valid_clear);
+  wire write_store_count = apb_write & hit_store_count;
+  wire write_inject = apb_write & hit_store_inject;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_valid_q <= 1'b0;
+      store_field_q <= 1'b0;
+      store_bank_q <= {BANK_W{1'b0}};
+      store_word_q <= {EJ_BANK_ADDR_W{1'b0}};
+      store_phase_q <= {EJ_MS_PHASE_W{1'b0}};
+      store_count_q <= {EJ_STORE_COUNT_W{1'b0}};
+      inject_q <= {EJ_INJ_W{1'b0}};
+    end else begin
+      if (ms_perr_valid_i) begin
+        store_valid_q <= 1'b1;
+      end else if (store_valid_clear) begin
+        store_valid_q <= 1'b0;
+      end
+      if (store_latch) begin
+        store_field_q <= ms_perr_field_i;
+        store_bank_q  <= ms_perr_bank_i;
+        store_word_q  <= ms_perr_word_i;
+        store_phase_q <= ms_perr_phase_i;
+      end
+
+      // an error in the cycle of the clearing write is counted after it
+      if (write_store_count) begin
+        store_count_q <= {{(EJ_STORE_COUNT_W - 1) {1'b0}}, ms_perr_valid_i};
+      end else if (ms_perr_valid_i && (store_count_q != STORE_COUNT_MAX)) begin
+        store_count_q <= store_count_q + 1'b1;
+      end
+
+      // An accepted write wins over the end-of-pass clear, because software has
+      // been told that it took effect. Both cannot meet in the engine, since the
+      // write is refused while a job is in flight.
+      if (write_inject) begin
+        inject_q[EJ_INJ_A] <= wdata[EJ_STORE_INJECT_A];
+        inject_q[EJ_INJ_V] <= wdata[EJ_STORE_INJECT_V];
+      end else if (cov_inject_done_i) begin
+        inject_q <= {EJ_INJ_W{1'b0}};
+      end
+    end
+  end
+
   // interrupt causes
   wire error_clear = write_irq_status & wdata[EJ_IRQ_ERROR];
   wire abort_done_clear = write_irq_status & wdata[EJ_IRQ_ABORT_DONE];
+  wire store_cause_clear = write_irq_status & wdata[EJ_IRQ_STORE_FAULT];
+  reg store_cause_q;
   wire [EJ_IRQ_W-1:0] irq_cause;
 
   assign irq_cause[EJ_IRQ_DONE] = done_q;
   assign irq_cause[EJ_IRQ_ERROR] = error_q;
   assign irq_cause[EJ_IRQ_ABORT_DONE] = abort_done_q;
+  assign irq_cause[EJ_IRQ_STORE_FAULT] = store_cause_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_enable_q <= {EJ_IRQ_W{1'b0}};
       error_q <= 1'b0;
       abort_done_q <= 1'b0;
+      store_cause_q <= 1'b0;
       fault_index_q <= {EJ_RING_IDX_W{1'b0}};
       irq_q <= 1'b0;
     end else begin
@@ -560,6 +626,12 @@ module ej_reg (
         abort_done_q <= 1'b1;
       end else if (abort_done_clear) begin
         abort_done_q <= 1'b0;
+      end
+
+      if (ms_perr_valid_i) begin
+        store_cause_q <= 1'b1;
+      end else if (store_cause_clear) begin
+        store_cause_q <= 1'b0;
       end
 
       irq_q <= |(irq_cause & irq_enable_q);
@@ -610,6 +682,20 @@ module ej_reg (
     if (hit_axi_attr) begin
       read_value[EJ_AXI_ATTR_CACHE_LSB+:4] = axi_cache_q;
       read_value[EJ_AXI_ATTR_PROT_LSB+:3]  = axi_prot_q;
+    end
+    if (hit_store_fault) begin
+      read_value[EJ_STORE_FAULT_VALID] = store_valid_q;
+      read_value[EJ_STORE_FAULT_FIELD] = store_field_q;
+      read_value[EJ_STORE_FAULT_BANK_LSB+:BANK_W] = store_bank_q;
+      read_value[EJ_STORE_FAULT_WORD_LSB+:EJ_BANK_ADDR_W] = store_word_q;
+      read_value[EJ_STORE_FAULT_PHASE_LSB+:EJ_MS_PHASE_W] = store_phase_q;
+    end
+    if (hit_store_count) begin
+      read_value[EJ_STORE_COUNT_W-1:0] = store_count_q;
+    end
+    if (hit_store_inject) begin
+      read_value[EJ_STORE_INJECT_A] = inject_q[EJ_INJ_A];
+      read_value[EJ_STORE_INJECT_V] = inject_q[EJ_INJ_V];
     end
     if (hit_urg_base_lo) begin
       read_value[31:ALIGN_DESC] = urg_base_q[31:ALIGN_DESC];
@@ -699,14 +785,6 @@ module ej_reg (
   assign reg_chmap_o = map_q;
   assign reg_chmap_pmax_o = pmax_q;
   assign reg_cal_rd_data_o = cal_word;
-
-  // store parity, not yet used
-  assign reg_inject_o = {EJ_INJ_W{1'b0}};
-  wire ej_reg_unused_ms_perr_valid_i = |ms_perr_valid_i;
-  wire ej_reg_unused_ms_perr_field_i = |ms_perr_field_i;
-  wire ej_reg_unused_ms_perr_bank_i = |ms_perr_bank_i;
-  wire ej_reg_unused_ms_perr_word_i = |ms_perr_word_i;
-  wire ej_reg_unused_ms_perr_phase_i = |ms_perr_phase_i;
-  wire ej_reg_unused_cov_inject_done_i = |cov_inject_done_i;
+  assign reg_inject_o = inject_q;
 
 endmodule

@@ -104,6 +104,13 @@ module ej_jobq_tb;
   logic res_wr_err;
   logic [EJ_RING_IDX_W-1:0] res_wr_err_index;
   logic [EJ_RING_IDX_W-1:0] res_prod;
+  logic ms_perr_valid = 1'b0;
+  logic ms_perr_field = 1'b0;
+  logic [2:0] ms_perr_bank = '0;
+  logic [EJ_BANK_ADDR_W-1:0] ms_perr_word = '0;
+  logic [EJ_MS_PHASE_W-1:0] ms_perr_phase = '0;
+  logic cov_inject_done = 1'b0;
+  logic [EJ_INJ_W-1:0] reg_inject;
 
   ej_rst_sync u_rst_sync (
       .clk(clk),
@@ -157,7 +164,14 @@ module ej_jobq_tb;
       .jobq_stopped_i(jobq_stopped),
       .res_prod_i(res_prod),
       .res_wr_err_i(res_wr_err),
-      .res_wr_err_index_i(res_wr_err_index)
+      .res_wr_err_index_i(res_wr_err_index),
+      .ms_perr_valid_i(ms_perr_valid),
+      .ms_perr_field_i(ms_perr_field),
+      .ms_perr_bank_i(ms_perr_bank),
+      .ms_perr_word_i(ms_perr_word),
+      .ms_perr_phase_i(ms_perr_phase),
+      .cov_inject_done_i(cov_inject_done),
+      .reg_inject_o(reg_inject)
   );
 
   ej_jobq u_jobq (
@@ -528,17 +542,186 @@ module ej_jobq_tb;
 
   // the setup phase is driven from the falling edge after the synchronized reset rises,
   // so the read returns the registers as they are in the first cycle out of reset
-  task automatic rd_first_cycle(input logic [11:0] addr, input logic [31:0] expect_value);
+  task automatic rd_first_cycle(input logic [11:0] addr, input logic [31:0] expect_value,
+                                input bit errors_in_reset = 0);
     logic [31:0] data;
     logic err;
-    rst_n = 1'b0;
-    idle(2);
-    rst_n = 1'b1;
-    @(posedge rst_n_sync);
+    reset_pulse(errors_in_reset);
     u_apb.read(addr, 3'b000, data, err);
     if (err) fail($sformatf("read %h in the first cycle after reset: PSLVERR", addr));
     if (data !== expect_value)
       fail($sformatf("read %h in the first cycle after reset = %h, expected %h", addr, data, expect_value));
+  endtask
+
+  // matrix-store fault inputs, as {field, bank, word, phase}
+  localparam int ReportW = 1 + 3 + EJ_BANK_ADDR_W + EJ_MS_PHASE_W;
+  typedef logic [ReportW-1:0] report_t;
+  logic [11:0] store_regs[3] = '{EJ_REG_STORE_FAULT, EJ_REG_STORE_COUNT, EJ_REG_STORE_INJECT};
+  int store_noise_pct = 0;
+  int inject_noise_pct = 0;
+
+  function automatic report_t report(input bit field, input int bank, input int word,
+                                     input int phase);
+    return {field, 3'(bank), EJ_BANK_ADDR_W'(word), EJ_MS_PHASE_W'(phase)};
+  endfunction
+
+  function automatic report_t random_report();
+    return ReportW'($urandom);
+  endfunction
+
+  // STORE_FAULT: VALID 0, FIELD 1, BANK 4:2, WORD 9:5, PHASE 13:12
+  function automatic logic [31:0] fault_value(input bit valid, input report_t r);
+    logic [31:0] value;
+    value = 32'(valid);
+    value[1] = r[ReportW-1];
+    value[4:2] = r[ReportW-2-:3];
+    value[9:5] = r[EJ_MS_PHASE_W+:EJ_BANK_ADDR_W];
+    value[13:12] = r[EJ_MS_PHASE_W-1:0];
+    return value;
+  endfunction
+
+  // the fields are random whenever the error flag is low
+  task automatic perr_set(input bit valid, input report_t r);
+    ms_perr_valid = valid;
+    {ms_perr_field, ms_perr_bank, ms_perr_word, ms_perr_phase} = valid ? r : random_report();
+  endtask
+
+  task automatic perr_burst(input int cycles, input report_t r);
+    repeat (cycles) begin
+      @(negedge clk);
+      perr_set(1'b1, r);
+    end
+    @(negedge clk);
+    perr_set(1'b0, '0);
+  endtask
+
+  task automatic inject_done_pulse();
+    @(negedge clk);
+    cov_inject_done = 1'b1;
+    @(negedge clk);
+    cov_inject_done = 1'b0;
+  endtask
+
+  always @(negedge clk) begin
+    if (store_noise_pct != 0) perr_set($urandom_range(99) < store_noise_pct, random_report());
+    if (inject_noise_pct != 0) cov_inject_done = $urandom_range(99) < inject_noise_pct;
+  end
+
+  // A write issued now has its setup phase sampled on the second rising edge and
+  // completes on the third. The event (an error, or the end-of-pass pulse with
+  // inject_event) is placed in the setup cycle for offset -1, in the completing
+  // cycle for 0 and in the cycle after for +1.
+  task automatic write_at_event(input logic [11:0] addr, input logic [31:0] data, input int offset,
+                                input bit inject_event, input report_t r, input bit expect_err = 0);
+    fork
+      wr(addr, data, expect_err);
+      begin
+        @(posedge clk);
+        repeat (offset + 2) @(negedge clk);
+        if (inject_event) cov_inject_done = 1'b1;
+        else perr_set(1'b1, r);
+        @(posedge clk);
+        if (offset < 0 && !(psel && !penable && paddr == addr))
+          fail("event missed the setup cycle");
+        if (offset == 0 && !(psel && penable && pready && paddr == addr))
+          fail("event missed the completing cycle");
+        if (offset > 0 && psel && penable) fail("event missed the cycle after the write");
+        @(negedge clk);
+        cov_inject_done = 1'b0;
+        perr_set(1'b0, '0);
+      end
+    join
+  endtask
+
+  // store registers as the specification gives them, for reads under random timing
+  logic model_valid;
+  report_t model_report;
+  int model_count;
+  logic model_cause;
+  logic [1:0] model_inject;
+  logic [31:0] model_read;
+
+  function automatic logic [31:0] model_value(input logic [11:0] addr);
+    case ({
+      addr[11:2], 2'b00
+    })
+      EJ_REG_STORE_FAULT: return fault_value(model_valid, model_report);
+      EJ_REG_STORE_COUNT: return 32'(model_count);
+      EJ_REG_STORE_INJECT: return 32'(model_inject);
+      EJ_REG_IRQ_STATUS: return 32'(model_cause) << 3;
+      default: return '0;
+    endcase
+  endfunction
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      model_valid  = 1'b0;
+      model_report = '0;
+      model_count  = 0;
+      model_cause  = 1'b0;
+      model_inject = '0;
+    end else begin
+      logic [11:0] word;
+      bit write_done;
+      word = {paddr[11:2], 2'b00};
+      write_done = psel && penable && pready && pwrite && !pslverr;
+      if (psel && !penable) model_read = model_value(paddr);
+
+      if (ms_perr_valid &&
+          (!model_valid || (write_done && word == EJ_REG_STORE_FAULT && pwdata[0])))
+        model_report = {ms_perr_field, ms_perr_bank, ms_perr_word, ms_perr_phase};
+      if (ms_perr_valid) model_valid = 1'b1;
+      else if (write_done && word == EJ_REG_STORE_FAULT && pwdata[0]) model_valid = 1'b0;
+
+      if (write_done && word == EJ_REG_STORE_COUNT) model_count = 0;
+      if (ms_perr_valid && model_count < 255) model_count++;
+
+      if (ms_perr_valid) model_cause = 1'b1;
+      else if (write_done && word == EJ_REG_IRQ_STATUS && pwdata[3]) model_cause = 1'b0;
+
+      if (write_done && word == EJ_REG_STORE_INJECT) model_inject = pwdata[1:0];
+      else if (cov_inject_done) model_inject = '0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n_sync && reg_inject !== model_inject)
+      fail($sformatf("inject bits %b, expected %b", reg_inject, model_inject));
+  end
+
+  task automatic rd_store(input logic [11:0] addr);
+    logic [31:0] data;
+    logic [31:0] mask;
+    rd(addr, data);
+    mask = (addr == EJ_REG_IRQ_STATUS) ? 32'h8 : 32'hFFFF_FFFF;
+    if ((data & mask) !== (model_read & mask))
+      fail($sformatf("read %h = %h, expected %h", addr, data & mask, model_read & mask));
+  endtask
+
+  // Store errors and end-of-pass pulses driven through a reset stop on the edge
+  // that ends it, so that the first active edge sees none.
+  task automatic reset_pulse(input bit errors_in_reset);
+    if (errors_in_reset) begin
+      @(negedge clk);
+      ms_perr_valid = 1'b1;
+      {ms_perr_field, ms_perr_bank, ms_perr_word, ms_perr_phase} = 11'h7FF;
+      cov_inject_done = 1'b1;
+    end
+    rst_n = 1'b0;
+    idle(2);
+    if (irq || reg_inject != 0) fail("interrupt or inject bits active in reset");
+    rst_n = 1'b1;
+    @(posedge rst_n_sync);
+    ms_perr_valid   = 1'b0;
+    cov_inject_done = 1'b0;
+  endtask
+
+  task automatic wr_first_cycle(input logic [11:0] addr, input logic [31:0] data,
+                                input bit errors_in_reset = 0);
+    logic err;
+    reset_pulse(errors_in_reset);
+    u_apb.write(addr, data, 4'hF, 3'b000, err);
+    if (err) fail($sformatf("write %h in the first cycle after reset: PSLVERR", addr));
   endtask
 
   // reset values
@@ -554,6 +737,10 @@ module ej_jobq_tb;
     rd_check(EJ_REG_JOB_CFG, 32'd16);
     rd_check(EJ_REG_STARVE_LIMIT, 0);
     rd_check(EJ_REG_AXI_ATTR, 0);
+    rd_check(EJ_REG_STORE_FAULT, 0);
+    rd_check(EJ_REG_STORE_COUNT, 0);
+    rd_check(EJ_REG_STORE_INJECT, 0);
+    if (reg_inject != 0) fail("inject bits set after reset");
     for (int r = 0; r < 3; r++) for (int o = 0; o < 5; o++) rd_check(12'(64 + 32 * r + 4 * o), 0);
     for (int m = 0; m < 32; m++) rd_check(EJ_REG_CHMAP + 12'(4 * m), m);
     for (int w = 0; w < 128; w++) rd_check(EJ_REG_CAL + 12'(4 * w), EJ_CAL_UNITY);
@@ -563,11 +750,19 @@ module ej_jobq_tb;
   task automatic t_access_rules();
     logic [31:0] data;
     logic err;
-    rd(12'h02C, data, 1);
+    rd(12'h038, data, 1);
+    rd(12'h03C, data, 1);
     rd(12'h180, data, 1);
     rd(12'h400, data, 1);
     rd(12'hFFC, data, 1);
     wr(12'h054, 1, 1);
+    wr(12'h038, 1, 1);
+    wr(12'h03C, 1, 1);
+    foreach (store_regs[i]) begin
+      u_apb.write(store_regs[i], 32'hFFFF_FFFF, 4'h7, 3'b000, err);
+      if (!err) fail($sformatf("partial write of %h accepted", store_regs[i]));
+    end
+    rd_check(EJ_REG_STORE_INJECT, 0);
     wr(EJ_REG_ID, 1, 1);
     wr(EJ_REG_STATUS, 1, 1);
     wr(EJ_REG_FAULT, 1, 1);
@@ -630,9 +825,13 @@ module ej_jobq_tb;
     wr(EJ_REG_RES_BASE_HI, 1, 1);
     wr(EJ_REG_CHMAP + 12'd8, 0, 1);
     wr(EJ_REG_CAL + 12'd8, 0, 1);
+    wr(EJ_REG_STORE_INJECT, 3, 1);
     wr(EJ_REG_COAL_COUNT, 3);
     wr(EJ_REG_IRQ_ENABLE, 7);
+    wr(EJ_REG_STORE_FAULT, 1);
+    wr(EJ_REG_STORE_COUNT, 0);
     wr(EJ_REG_CTRL, 0);
+    rd_check(EJ_REG_STORE_INJECT, 0);
     rd_check(EJ_REG_JOB_CFG, 16);
     rd_check(EJ_REG_NRM_SIZE, 0);
     rd_check(EJ_REG_CHMAP + 12'd8, 2);
@@ -1119,6 +1318,364 @@ module ej_jobq_tb;
     recorded_total = 0;
   endtask
 
+  // matrix-store faults
+  task automatic store_noise(input int error_pct, input int inject_pct);
+    store_noise_pct  = error_pct;
+    inject_noise_pct = inject_pct;
+    if (error_pct == 0 && inject_pct == 0) begin
+      @(negedge clk);
+      perr_set(1'b0, '0);
+      cov_inject_done = 1'b0;
+    end
+  endtask
+
+  task automatic store_clear();
+    wr(EJ_REG_STORE_FAULT, 1);
+    wr(EJ_REG_STORE_COUNT, 0);
+    wr(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_STORE_FAULT));
+  endtask
+
+  task automatic t_store_fault();
+    report_t first, later, other;
+    logic err;
+    first = report(1'b1, 5, 17, 2);
+    later = report(1'b0, 2, 30, 1);
+    other = report(1'b1, 7, 31, 3);
+    rd_check(EJ_REG_STORE_FAULT, 0);
+    rd_check(EJ_REG_IRQ_STATUS, 0);
+
+    // the first error is latched and later ones only counted
+    perr_burst(1, first);
+    rd_check(EJ_REG_STORE_FAULT, 32'h0000_2237);
+    rd_check(EJ_REG_STORE_COUNT, 1);
+    perr_burst(1, later);
+    idle(3);
+    perr_burst(1, other);
+    rd_check(EJ_REG_STORE_FAULT, fault_value(1'b1, first));
+    rd_check(EJ_REG_STORE_COUNT, 3);
+
+    // only bit 0 written as 1 clears VALID, and the fields hold
+    wr(EJ_REG_STORE_FAULT, 32'hFFFF_FFFE);
+    wr(EJ_REG_STORE_FAULT, 0);
+    u_apb.write(EJ_REG_STORE_FAULT, 1, 4'hE, 3'b000, err);
+    if (!err) fail("partial write of STORE_FAULT accepted");
+    rd_check(EJ_REG_STORE_FAULT, fault_value(1'b1, first));
+    wr(EJ_REG_STORE_FAULT, 32'hFFFF_FFFF);
+    rd_check(EJ_REG_STORE_FAULT, fault_value(1'b0, first));
+    rd_check(EJ_REG_STORE_COUNT, 3);
+    rd_check(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_STORE_FAULT));
+
+    // every field takes its whole range
+    for (int n = 0; n < 24; n++) begin
+      report_t r;
+      r = (n < 2) ? {ReportW{n[0]}} : random_report();
+      perr_burst(1, r);
+      rd_check(EJ_REG_STORE_FAULT, fault_value(1'b1, r));
+      wr(EJ_REG_STORE_FAULT, 1);
+      rd_check(EJ_REG_STORE_FAULT, fault_value(1'b0, r));
+    end
+
+    // two errors in a row with VALID clear keep the first
+    perr_burst(1, first);
+    perr_burst(1, later);
+    wr(EJ_REG_STORE_FAULT, 1);
+    @(negedge clk);
+    perr_set(1'b1, other);
+    @(negedge clk);
+    perr_set(1'b1, first);
+    @(negedge clk);
+    perr_set(1'b0, '0);
+    rd_check(EJ_REG_STORE_FAULT, fault_value(1'b1, other));
+
+    // an error and the clearing write in one cycle, and one cycle apart
+    write_at_event(EJ_REG_STORE_FAULT, 1, 0, 1'b0, later);
+    rd_check(EJ_REG_STORE_FAULT, fault_value(1'b1, later));
+    write_at_event(EJ_REG_STORE_FAULT, 1, -1, 1'b0, first);
+    rd_check(EJ_REG_STORE_FAULT, fault_value(1'b0, later));
+    write_at_event(EJ_REG_STORE_FAULT, 1, 0, 1'b0, first);
+    rd_check(EJ_REG_STORE_FAULT, fault_value(1'b1, first));
+    write_at_event(EJ_REG_STORE_FAULT, 1, 1, 1'b0, other);
+    rd_check(EJ_REG_STORE_FAULT, fault_value(1'b1, other));
+
+    // a write of 1 with VALID already clear meets an error
+    wr(EJ_REG_STORE_FAULT, 1);
+    write_at_event(EJ_REG_STORE_FAULT, 1, 0, 1'b0, later);
+    rd_check(EJ_REG_STORE_FAULT, fault_value(1'b1, later));
+
+    // the register shows an error in the cycle after it
+    wr(EJ_REG_STORE_FAULT, 1);
+    @(negedge clk);
+    perr_set(1'b1, other);
+    @(posedge clk);
+    fork
+      begin
+        logic [31:0] data;
+        u_apb.read(EJ_REG_STORE_FAULT, 3'b000, data, err);
+        if (err || data != fault_value(1'b1, other))
+          fail($sformatf("STORE_FAULT one cycle after the error = %h", data));
+      end
+      begin
+        @(negedge clk);
+        perr_set(1'b0, '0);
+      end
+    join
+    store_clear();
+  endtask
+
+  task automatic t_store_count();
+    logic err;
+    report_t r;
+    r = report(1'b0, 3, 9, 0);
+    rd_check(EJ_REG_STORE_COUNT, 0);
+    perr_burst(1, r);
+    rd_check(EJ_REG_STORE_COUNT, 1);
+
+    // any write clears, whatever the data, and only full writes are taken
+    u_apb.write(EJ_REG_STORE_COUNT, 0, 4'h0, 3'b000, err);
+    if (!err) fail("write of STORE_COUNT without strobes accepted");
+    rd_check(EJ_REG_STORE_COUNT, 1);
+    wr(EJ_REG_STORE_COUNT, 32'hFFFF_FFFF);
+    rd_check(EJ_REG_STORE_COUNT, 0);
+    perr_burst(2, r);
+    wr(EJ_REG_STORE_COUNT, 0);
+    rd_check(EJ_REG_STORE_COUNT, 0);
+    wr(EJ_REG_STORE_COUNT, 0);
+    rd_check(EJ_REG_STORE_COUNT, 0);
+
+    // one per cycle with an error, saturating at 255
+    perr_burst(254, r);
+    rd_check(EJ_REG_STORE_COUNT, 254);
+    perr_burst(1, r);
+    rd_check(EJ_REG_STORE_COUNT, 255);
+    perr_burst(1, r);
+    rd_check(EJ_REG_STORE_COUNT, 255);
+    perr_burst(300, r);
+    rd_check(EJ_REG_STORE_COUNT, 255);
+    rd_check(EJ_REG_STORE_FAULT, fault_value(1'b1, r));
+
+    // an error in the cycle of the write is counted after the clear
+    write_at_event(EJ_REG_STORE_COUNT, 32'h55, 0, 1'b0, r);
+    rd_check(EJ_REG_STORE_COUNT, 1);
+    perr_burst(5, r);
+    write_at_event(EJ_REG_STORE_COUNT, 0, -1, 1'b0, r);
+    rd_check(EJ_REG_STORE_COUNT, 0);
+    write_at_event(EJ_REG_STORE_COUNT, 0, 1, 1'b0, r);
+    rd_check(EJ_REG_STORE_COUNT, 1);
+    perr_burst(300, r);
+    write_at_event(EJ_REG_STORE_COUNT, 0, 0, 1'b0, r);
+    rd_check(EJ_REG_STORE_COUNT, 1);
+    store_clear();
+  endtask
+
+  task automatic t_store_irq();
+    report_t r;
+    r = report(1'b1, 1, 2, 3);
+    wr(EJ_REG_IRQ_ENABLE, 32'(1 << EJ_IRQ_STORE_FAULT));
+
+    // irq rises one cycle after the cause
+    @(negedge clk);
+    perr_set(1'b1, r);
+    @(posedge clk);
+    @(negedge clk);
+    perr_set(1'b0, '0);
+    if (irq) fail("irq in the cycle in which STORE_FAULT is set");
+    @(negedge clk);
+    if (!irq) fail("irq not raised one cycle after STORE_FAULT");
+    rd_check(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_STORE_FAULT));
+
+    // other bits leave it set, a new error keeps it set
+    wr(EJ_REG_IRQ_STATUS, 32'hFFFF_FFF7);
+    perr_burst(1, r);
+    rd_check(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_STORE_FAULT));
+    if (!irq) fail("irq lost without a clear");
+
+    // writing 1 clears it, and irq falls one cycle later
+    wr(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_STORE_FAULT));
+    @(negedge clk);
+    if (!irq) fail("irq fell in the cycle in which STORE_FAULT was cleared");
+    @(negedge clk);
+    if (irq) fail("irq stays one cycle after STORE_FAULT was cleared");
+    rd_check(EJ_REG_IRQ_STATUS, 0);
+
+    // an error in the cycle of the clear keeps it
+    perr_burst(1, r);
+    write_at_event(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_STORE_FAULT), 0, 1'b0, r);
+    rd_check(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_STORE_FAULT));
+    idle(2);
+    if (!irq) fail("irq lost when an error met the clear");
+    write_at_event(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_STORE_FAULT), -1, 1'b0, r);
+    rd_check(EJ_REG_IRQ_STATUS, 0);
+    write_at_event(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_STORE_FAULT), 1, 1'b0, r);
+    rd_check(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_STORE_FAULT));
+
+    // the cause shows without its enable, and only its own enable raises irq
+    wr(EJ_REG_IRQ_ENABLE, 7);
+    idle(2);
+    if (irq) fail("irq from STORE_FAULT with its enable clear");
+    rd_check(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_STORE_FAULT));
+    rd_check(EJ_REG_IRQ_ENABLE, 7);
+    wr(EJ_REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+    rd_check(EJ_REG_IRQ_ENABLE, 32'hF);
+    if (!irq) fail("no irq after enabling STORE_FAULT");
+    wr(EJ_REG_IRQ_ENABLE, 0);
+    idle(2);
+    if (irq) fail("irq stays after disabling STORE_FAULT");
+    store_clear();
+    rd_check(EJ_REG_IRQ_STATUS, 0);
+  endtask
+
+  task automatic t_store_inject();
+    logic [31:0] status;
+    logic err;
+    rd_check(EJ_REG_STORE_INJECT, 0);
+
+    // configuration, written while disabled and idle
+    wr(EJ_REG_STORE_INJECT, 3);
+    rd_check(EJ_REG_STORE_INJECT, 3);
+    wr(EJ_REG_STORE_INJECT, 32'hFFFF_FFFC);
+    rd_check(EJ_REG_STORE_INJECT, 0);
+    wr(EJ_REG_STORE_INJECT, 1);
+    rd_check(EJ_REG_STORE_INJECT, 1);
+    wr(EJ_REG_STORE_INJECT, 2);
+    rd_check(EJ_REG_STORE_INJECT, 2);
+    u_apb.write(EJ_REG_STORE_INJECT, 1, 4'hB, 3'b000, err);
+    if (!err) fail("partial write of STORE_INJECT accepted");
+    rd_check(EJ_REG_STORE_INJECT, 2);
+
+    // cleared only by the end of the covariance pass
+    perr_burst(3, random_report());
+    wr(EJ_REG_STORE_FAULT, 1);
+    wr(EJ_REG_STORE_COUNT, 0);
+    rd_check(EJ_REG_STORE_INJECT, 2);
+    inject_done_pulse();
+    if (reg_inject != 0) fail("inject bits stay after the end of the pass");
+    rd_check(EJ_REG_STORE_INJECT, 0);
+    inject_done_pulse();
+    rd_check(EJ_REG_STORE_INJECT, 0);
+
+    // a write in the cycle of the pulse is kept
+    wr(EJ_REG_STORE_INJECT, 3);
+    write_at_event(EJ_REG_STORE_INJECT, 1, 0, 1'b1, '0);
+    rd_check(EJ_REG_STORE_INJECT, 1);
+    write_at_event(EJ_REG_STORE_INJECT, 2, -1, 1'b1, '0);
+    rd_check(EJ_REG_STORE_INJECT, 2);
+    write_at_event(EJ_REG_STORE_INJECT, 3, 1, 1'b1, '0);
+    rd_check(EJ_REG_STORE_INJECT, 0);
+
+    // refused while enabled
+    setup_rings(8, 8, 4);
+    posted[0] = 0;
+    posted[1] = 0;
+    wr(EJ_REG_STORE_INJECT, 3);
+    wr(EJ_REG_CTRL, 1);
+    wr(EJ_REG_STORE_INJECT, 0, 1);
+    wr(EJ_REG_STORE_INJECT, 1, 1);
+    rd_check(EJ_REG_STORE_INJECT, 3);
+    wr(EJ_REG_CTRL, 0);
+    rd_check(EJ_REG_STORE_INJECT, 3);
+
+    // refused while busy after disabling
+    chain_max = 300;
+    wr(EJ_REG_CTRL, 1);
+    post(0, 3, 0, 0);
+    while (!jobq_busy) @(posedge clk);
+    wr(EJ_REG_CTRL, 0);
+    wr(EJ_REG_STORE_INJECT, 0, 1);
+    rd(EJ_REG_STATUS, status);
+    if (!status[EJ_STATUS_BUSY]) fail("engine idle before the refused STORE_INJECT write");
+    rd_check(EJ_REG_STORE_INJECT, 3);
+
+    // the pass ends while busy
+    inject_done_pulse();
+    rd_check(EJ_REG_STORE_INJECT, 0);
+    wr(EJ_REG_STORE_INJECT, 2, 1);
+    rd_check(EJ_REG_STORE_INJECT, 0);
+    wr(EJ_REG_CTRL, 1);
+    drain(4000);
+    wr(EJ_REG_CTRL, 0);
+    chain_max = 60;
+    wr(EJ_REG_STORE_INJECT, 2);
+    rd_check(EJ_REG_STORE_INJECT, 2);
+    wr(EJ_REG_STORE_INJECT, 0);
+  endtask
+
+  // random store events against random register traffic, checked against the model
+  task automatic t_store_random(input int ops);
+    int levels[4] = '{3, 20, 60, 95};
+    for (int phase = 0; phase < 4; phase++) begin
+      store_noise(levels[phase], levels[phase] / 8 + 1);
+      for (int n = 0; n < ops; n++) begin
+        logic [11:0] addr;
+        logic err;
+        case ($urandom_range(
+            9
+        ))
+          0, 1: rd_store(EJ_REG_STORE_FAULT);
+          2, 3: rd_store(EJ_REG_STORE_COUNT);
+          4: rd_store(EJ_REG_STORE_INJECT);
+          5: rd_store(EJ_REG_IRQ_STATUS);
+          6: wr(EJ_REG_STORE_FAULT, $urandom);
+          7: wr(EJ_REG_STORE_COUNT, ($urandom_range(3) == 0) ? $urandom : 0);
+          8: wr(($urandom_range(1) == 0) ? EJ_REG_IRQ_STATUS : EJ_REG_STORE_INJECT, $urandom);
+          default: begin
+            addr = store_regs[$urandom_range(2)];
+            u_apb.write(addr, $urandom, 4'($urandom_range(14)), 3'b000, err);
+            if (!err) fail($sformatf("partial write of %h accepted", addr));
+          end
+        endcase
+        idle($urandom_range(3));
+      end
+    end
+    store_noise(0, 0);
+    wr(EJ_REG_STORE_INJECT, 0);
+    store_clear();
+  endtask
+
+  // reset while the store registers hold an error, then an access in the first cycle
+  task automatic store_load();
+    perr_burst(4, report(1'b1, 6, 21, 3));
+    wr(EJ_REG_STORE_INJECT, 3);
+    wr(EJ_REG_IRQ_ENABLE, 32'(1 << EJ_IRQ_STORE_FAULT));
+    idle(2);
+    if (!irq) fail("no irq before the reset");
+  endtask
+
+  task automatic t_store_reset();
+    store_load();
+    rd_first_cycle(EJ_REG_STORE_FAULT, 0, 1);
+    rd_check(EJ_REG_STORE_COUNT, 0);
+    store_load();
+    rd_first_cycle(EJ_REG_STORE_COUNT, 0, 1);
+    store_load();
+    rd_first_cycle(EJ_REG_STORE_INJECT, 0, 1);
+    store_load();
+    rd_first_cycle(EJ_REG_IRQ_STATUS, 0, 1);
+    store_load();
+    rd_first_cycle(EJ_REG_IRQ_ENABLE, 0);
+    if (irq) fail("irq after the reset");
+
+    // writes in the first cycle after reset
+    store_load();
+    wr_first_cycle(EJ_REG_STORE_INJECT, 2, 1);
+    rd_check(EJ_REG_STORE_INJECT, 2);
+    rd_check(EJ_REG_STORE_FAULT, 0);
+    rd_check(EJ_REG_STORE_COUNT, 0);
+    rd_check(EJ_REG_IRQ_STATUS, 0);
+    store_load();
+    wr_first_cycle(EJ_REG_STORE_COUNT, 0, 1);
+    rd_check(EJ_REG_STORE_COUNT, 0);
+    rd_check(EJ_REG_STORE_INJECT, 0);
+    perr_burst(1, report(1'b0, 4, 8, 1));
+    rd_check(EJ_REG_STORE_FAULT, fault_value(1'b1, report(1'b0, 4, 8, 1)));
+    rd_check(EJ_REG_STORE_COUNT, 1);
+    rd_first_cycle(EJ_REG_STORE_FAULT, 0, 1);
+
+    for (int i = 0; i < 32; i++) map_model[i] = EJ_CH_W'(i);
+    accepted_q.delete();
+    accepted_total = 0;
+    recorded_total = 0;
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1130,6 +1687,11 @@ module ej_jobq_tb;
     t_access_rules();
     t_calibration();
     t_map();
+    t_store_fault();
+    t_store_count();
+    t_store_irq();
+    t_store_inject();
+    t_store_random(150);
 
     setup_rings(8, 5, 4);
     posted[0] = 0;
@@ -1149,7 +1711,11 @@ module ej_jobq_tb;
     posted[1] = 0;
     lat_max = 30;
     ready_pct = 40;
+    store_noise(2, 1);
     t_traffic(120, 40, 15);
+    store_noise(0, 0);
+    wr(EJ_REG_STORE_INJECT, 0);
+    store_clear();
     lat_max = 12;
     ready_pct = 70;
 
@@ -1165,6 +1731,7 @@ module ej_jobq_tb;
     t_write_error();
     t_coalesce();
     t_reset_traffic();
+    t_store_reset();
     t_reset_values();
 
     $display("codes ok %0d malformed %0d desc %0d snap %0d aborted %0d", code_count[0],

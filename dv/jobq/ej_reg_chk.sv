@@ -1,10 +1,14 @@
 module ej_reg_chk #(
     parameter int ADDR_W = 40,
-    parameter int IDX_W  = 10,
+    parameter int IDX_W = 10,
     parameter int SIZE_W = 11,
     parameter int CH_MAX = 32,
-    parameter int CH_W   = 5,
-    parameter int CFG_W  = 5 + 6 + 8 + 4 + 3
+    parameter int CH_W = 5,
+    parameter int CFG_W = 5 + 6 + 8 + 4 + 3,
+    parameter int IRQ_W = 4,
+    parameter int COUNT_W = 8,
+    parameter int REPORT_W = 1 + 3 + 5 + 2,
+    parameter int INJ_W = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,7 +44,17 @@ module ej_reg_chk #(
 
     input logic jobq_busy_i,
     input logic jobq_abort_i,
-    input logic jobq_abort_done_i
+    input logic jobq_abort_done_i,
+
+    input logic [IRQ_W-1:0] irq_cause,
+    input logic [IRQ_W-1:0] irq_enable,
+    input logic ms_perr_valid_i,
+    input logic [REPORT_W-1:0] perr_report,
+    input logic store_valid,
+    input logic [REPORT_W-1:0] fault_report,
+    input logic [COUNT_W-1:0] store_count,
+    input logic cov_inject_done_i,
+    input logic [INJ_W-1:0] reg_inject_o
 );
 
   default clocking cb @(posedge clk);
@@ -49,7 +63,7 @@ module ej_reg_chk #(
   default disable iff (!rst_n);
 
   wire apb_done = psel_i & penable_i & pready_o;
-  wire config_addr = (paddr_i >= 12'h020 && paddr_i < 12'h02C) ||
+  wire config_addr = (paddr_i >= 12'h020 && paddr_i < 12'h02C) || paddr_i[11:2] == 10'h00D ||
       (paddr_i >= 12'h040 && paddr_i < 12'h04C) || (paddr_i >= 12'h060 && paddr_i < 12'h06C) ||
       (paddr_i >= 12'h080 && paddr_i < 12'h08C) || (paddr_i >= 12'h100 && paddr_i < 12'h180) ||
       (paddr_i >= 12'h200 && paddr_i < 12'h400);
@@ -76,7 +90,8 @@ module ej_reg_chk #(
     in_reset_q <= !rst_n;
     if (!rst_n && in_reset_q) begin
       a_reset_quiet :
-      assert (!pready_o && !pslverr_o && !irq_o && prdata_o == '0 && !reg_enable_o && !reg_abort_o)
+      assert (!pready_o && !pslverr_o && !irq_o && prdata_o == '0 && !reg_enable_o && !reg_abort_o &&
+              reg_inject_o == '0)
       else $error("ej_reg_chk: an output is active in reset");
     end
   end
@@ -172,22 +187,123 @@ module ej_reg_chk #(
   assert property (walk_q && reg_enable_o |=> !walk_q)
   else $error("ej_reg_chk: engine enabled before the last step of the map walk");
 
+  // interrupt causes
+  wire write_done = apb_done && pwrite_i && !pslverr_o;
+  wire store_cause_clear = write_done && paddr_i[11:2] == 10'h003 && pwdata_i[3];
+
+  a_irq_follows_causes :
+  assert property (1'b1 |=> irq_o == |$past(irq_cause & irq_enable))
+  else $error("ej_reg_chk: irq is not the enabled causes of the cycle before");
+
+  a_store_cause_set :
+  assert property (ms_perr_valid_i |=> irq_cause[3])
+  else $error("ej_reg_chk: parity error without the STORE_FAULT cause");
+
+  a_store_cause_cleared :
+  assert property (store_cause_clear && !ms_perr_valid_i |=> !irq_cause[3])
+  else $error("ej_reg_chk: STORE_FAULT cause not cleared by writing 1");
+
+  a_store_cause_holds :
+  assert property (!ms_perr_valid_i && !store_cause_clear |=> irq_cause[3] == $past(irq_cause[3]))
+  else $error("ej_reg_chk: STORE_FAULT cause changed without an error or a clear");
+
+  // STORE_FAULT keeps the first error since VALID was cleared
+  wire store_valid_clear = write_done && paddr_i[11:2] == 10'h00B && pwdata_i[0];
+  wire store_latch = ms_perr_valid_i && (!store_valid || store_valid_clear);
+
+  a_store_valid_set :
+  assert property (ms_perr_valid_i |=> store_valid)
+  else $error("ej_reg_chk: parity error left STORE_FAULT.VALID clear");
+
+  a_store_valid_cleared :
+  assert property (store_valid_clear && !ms_perr_valid_i |=> !store_valid)
+  else $error("ej_reg_chk: STORE_FAULT.VALID not cleared by writing 1");
+
+  a_store_valid_holds :
+  assert property (!ms_perr_valid_i && !store_valid_clear |=> store_valid == $past(store_valid))
+  else $error("ej_reg_chk: STORE_FAULT.VALID changed without an error or a clear");
+
+  a_store_first_error :
+  assert property (store_latch |=> fault_report == $past(perr_report))
+  else $error("ej_reg_chk: STORE_FAULT did not take the first error");
+
+  a_store_report_holds :
+  assert property (!store_latch |=> $stable(fault_report))
+  else $error("ej_reg_chk: STORE_FAULT fields changed after the first error");
+
+  // saturating count, cleared by any write
+  wire store_count_write = write_done && paddr_i[11:2] == 10'h00C;
+
+  a_store_count_cleared :
+  assert property (store_count_write |=> store_count == COUNT_W'($past(ms_perr_valid_i)))
+  else $error("ej_reg_chk: STORE_COUNT is %0d after its write", store_count);
+
+  a_store_count_step :
+  assert property (!store_count_write && ms_perr_valid_i |=> store_count == ($past(
+      store_count
+  ) == '1 ? '1 : $past(
+      store_count
+  ) + 1'b1))
+  else
+    $error(
+        "ej_reg_chk: STORE_COUNT went from %0d to %0d on an error", $past(store_count), store_count
+    );
+
+  a_store_count_holds :
+  assert property (!store_count_write && !ms_perr_valid_i |=> $stable(store_count))
+  else $error("ej_reg_chk: STORE_COUNT changed without an error or a write");
+
+  // inject bits change only by an accepted write, the end of the pass or reset
+  wire inject_write = write_done && paddr_i[11:2] == 10'h00D;
+
+  a_inject_written :
+  assert property (inject_write |=> reg_inject_o == $past(pwdata_i[INJ_W-1:0]))
+  else $error("ej_reg_chk: STORE_INJECT write not taken");
+
+  a_inject_cleared :
+  assert property (cov_inject_done_i && !inject_write |=> reg_inject_o == '0)
+  else $error("ej_reg_chk: STORE_INJECT not cleared at the end of the covariance pass");
+
+  a_inject_holds :
+  assert property (!inject_write && !cov_inject_done_i |=> $stable(reg_inject_o))
+  else $error("ej_reg_chk: STORE_INJECT changed without a write or the end of a pass");
+
+  a_inject_idle_only :
+  assert property (inject_write |-> !reg_enable_o && !jobq_busy_i)
+  else $error("ej_reg_chk: STORE_INJECT written while the engine runs");
+
   c_config_refused :
   cover property (apb_done && pwrite_i && config_addr && pslverr_o);
   c_enable_refused :
   cover property (apb_done && pwrite_i && paddr_i == 12'h004 && pwdata_i[0] && reg_res_size_o == 0);
   c_table_wait :
   cover property (psel_i && penable_i && !pready_o && $past(rst_n));
+  c_store_clear_race :
+  cover property (store_valid_clear && ms_perr_valid_i);
+  c_store_count_race :
+  cover property (store_count_write && ms_perr_valid_i);
+  c_store_count_saturated :
+  cover property (ms_perr_valid_i && store_count == '1);
+  c_store_cause_race :
+  cover property (store_cause_clear && ms_perr_valid_i);
+  c_inject_refused :
+  cover property (apb_done && pwrite_i && paddr_i[11:2] == 10'h00D && pslverr_o);
+  c_inject_cleared :
+  cover property (cov_inject_done_i && reg_inject_o != '0);
 
 endmodule
 
 bind ej_reg ej_reg_chk #(
     .ADDR_W(EJ_ADDR_W),
-    .IDX_W (EJ_RING_IDX_W),
+    .IDX_W(EJ_RING_IDX_W),
     .SIZE_W(EJ_RING_SIZE_W),
     .CH_MAX(EJ_CH_MAX),
-    .CH_W  (EJ_CH_W),
-    .CFG_W (EJ_THRESH_W + EJ_LOAD_W + EJ_STARVE_W + 4 + 3)
+    .CH_W(EJ_CH_W),
+    .CFG_W(EJ_THRESH_W + EJ_LOAD_W + EJ_STARVE_W + 4 + 3),
+    .IRQ_W(EJ_IRQ_W),
+    .COUNT_W(EJ_STORE_COUNT_W),
+    .REPORT_W(1 + BANK_W + EJ_BANK_ADDR_W + EJ_MS_PHASE_W),
+    .INJ_W(EJ_INJ_W)
 ) u_reg_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -220,5 +336,14 @@ bind ej_reg ej_reg_chk #(
     .walk_q(walk_q),
     .jobq_busy_i(jobq_busy_i),
     .jobq_abort_i(jobq_abort_i),
-    .jobq_abort_done_i(jobq_abort_done_i)
+    .jobq_abort_done_i(jobq_abort_done_i),
+    .irq_cause(irq_cause),
+    .irq_enable(irq_enable_q),
+    .ms_perr_valid_i(ms_perr_valid_i),
+    .perr_report({ms_perr_field_i, ms_perr_bank_i, ms_perr_word_i, ms_perr_phase_i}),
+    .store_valid(store_valid_q),
+    .fault_report({store_field_q, store_bank_q, store_word_q, store_phase_q}),
+    .store_count(store_count_q),
+    .cov_inject_done_i(cov_inject_done_i),
+    .reg_inject_o(reg_inject_o)
 );
