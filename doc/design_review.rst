@@ -4,8 +4,9 @@ Design review
 Each row below is a failing case found in the plan before design work, with
 the fix taken into the plan or the specification and the test or run that
 covers it. Rows 1 to 13 were found by working cases through the requirements
-and the plan, rows 14 and 15 in a second reading, and rows 16 to 19 when the
-arrays moved into register-file macros.
+and the plan, rows 14 and 15 in a second reading, rows 16 to 19 when the
+arrays moved into register-file macros, and rows 21 and 22 in the review of
+matrix-store parity.
 
 .. list-table::
    :header-rows: 1
@@ -181,6 +182,36 @@ arrays moved into register-file macros.
        ej_spec time their passes on the lane and store latencies. Wires
        between units are not timed after placement.
      - ``make synth`` (whole-netlist setup slack at the slow corner) and ``make pnr`` per unit with the split budgets
+   * - 21
+     - M = 12. A row read takes the whole line, so elements 12 to 15 of words
+       2i + 1 are read although no pass writes them, and at odd M the
+       phantom's row is never written. Their parity bits are random after
+       power-up, so the first M = 12 job would end STORE_ERROR and the
+       no-false-error assertion would fire in every random-initial-state run.
+     - serious
+     - Each read carries a keep mask from its reader, and a bank checks its
+       element only when the element's row and column are both below M.
+     - ``make test-top-store_power_up`` (every M from 4 to 16 from random
+       store contents, no error), ``make test-jac`` (the same in the cluster,
+       and flips at index M and above), the no-false-error assertion of
+       ``ej_mstore_chk`` in every simulation, and ``make formal`` (every
+       checked element of A and V was written in the job before it is read,
+       at M = 4, 5 and 6)
+   * - 22
+     - Inject A. The first A write of a job, at row 0 and columns 0 and 1, is
+       written again in the next cycle by the column segment, and (0, 1) once
+       more by row 1, each time with fresh parity, so the injected job ends
+       OK and STORE_FAULT never sets. Every diagonal 2x2 block is written
+       twice, at every M.
+     - serious
+     - Every write of the chosen field in the covariance pass of the job that
+       takes the injection stores the inverted parity bit, and the field
+       clears when that job leaves the pass. A ZERO_SIGNAL job and a job
+       aborted in the pass use the injection up.
+     - ``make test-top-store_inject`` (A, V and both at M = 4, 5, 12 and 16,
+       after a ZERO_SIGNAL job and after a MALFORMED job, and an abort in the
+       covariance pass), ``make test-front`` (every write of the field carries
+       the inversion) and ``make test-jac``
 
 Departures from the plan
 ------------------------

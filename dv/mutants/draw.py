@@ -7,6 +7,10 @@ Rows already in the table are kept, and a new draw only adds rows. A row whose
 status is "removed" (it does not build, or its line is gone) gets one new row
 from the same unit and class, drawn the same way from lines that are not yet in
 the table and whose text occurs once in their file.
+
+With --added REV, the draw takes --count lines only from those added to the RTL
+since the revision REV, alternating control and datapath lines, starting with
+control, so that a later feature gets mutants on its own lines.
 """
 import argparse
 import csv
@@ -107,10 +111,56 @@ def draw_row(rows, rng, seed, unit, paths, test, kind, note=""):
     return row
 
 
+def added_lines(revision):
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], capture_output=True,
+                          text=True, check=True).stdout
+    added = {}
+    path = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            start, _, length = re.search(r"\+(\d+)(,(\d+))?", line).groups()
+            first = int(start)
+            added.setdefault(path, set()).update(range(first, first + int(length or 1)))
+    return added
+
+
+def draw_added(rows, rng, seed, revision, count):
+    added = added_lines(revision)
+    taken = {(row["file"], row["old"]) for row in rows}
+    pool = []
+    for unit, paths, _, test in UNITS:
+        for path in paths:
+            texts = [line.strip() for line in open(path).read().splitlines()]
+            pool += [(unit, test, path) + item for item in candidates(path)
+                     if item[0] in added.get(path, ())
+                     and (path, item[2].strip()) not in taken
+                     and texts.count(item[2].strip()) == 1]
+    pool = shuffled(pool, seed + len(rows) + 1)
+    want_control = True
+    for _ in range(count):
+        kind = "control" if want_control else "data"
+        pick = next((c for c in pool if c[4] == kind), pool[0] if pool else None)
+        if pick is None:
+            break
+        pool.remove(pick)
+        unit, test, path, number, kind, text = pick
+        choices = [(p, r) for p, r in OPERATORS if re.search(p, text)]
+        pattern, replacement = rng.choice(choices)
+        new = re.sub(pattern, replacement, text, count=1)
+        rows.append(dict(id=f"m{len(rows) + 1:02d}", unit=unit, file=path, line=number,
+                         **{"class": kind}, old=text.strip(), new=new.strip(), test=test,
+                         status="drawn", note=f"added since {revision}"))
+        want_control = not want_control
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--added", metavar="REV")
+    parser.add_argument("--count", type=int, default=2)
     args = parser.parse_args()
 
     rows = []
@@ -121,6 +171,8 @@ def main():
         row["note"] = row.get("note") or ""
     drawn = {row["unit"] for row in rows}
     rng = random.Random(args.seed)
+    if args.added:
+        draw_added(rows, rng, args.seed, args.added, args.count)
     next_id = len(rows) + 1
     want_control = True
     for unit, paths, count, test in UNITS:
