@@ -393,7 +393,7 @@ arrays stay in flip-flops.
      - target
      - measured by
    * - standard-cell area, macros excluded
-     - 31,274 µm²
+     - 31,908 µm²
      - at most 35,000 µm²
      - ``make synth``
    * - macros
@@ -402,7 +402,7 @@ arrays stay in flip-flops.
      -
      - ``make synth``
    * - cells
-     - 246,892 standard cells and 19 macros
+     - 251,734 standard cells and 19 macros
      -
      - ``make synth``
    * - multipliers
@@ -414,7 +414,7 @@ arrays stay in flip-flops.
      - 0
      - ``make synth``
    * - worst setup slack, WC, 2,778 ps, data pins
-     - +351 ps
+     - +429 ps
      - at least 0
      - ``make synth``
    * - failing setup endpoints, WC
@@ -443,60 +443,60 @@ without the macros (``make synth``, ``synth_stat.txt``).
      - area (µm²)
      - macros
    * - ``ej_jac``
-     - 63,693
-     - 8,288
+     - 62,680
+     - 8,202
      -
    * - ``ej_rot``
-     - 65,328
-     - 7,704
+     - 66,195
+     - 7,815
      -
    * - ``ej_cov``
-     - 29,860
-     - 3,652
+     - 30,697
+     - 3,734
      - 5 x 64x64
    * - ``ej_spec``
-     - 23,334
-     - 3,212
+     - 23,786
+     - 3,250
      -
    * - ``ej_cordic``
-     - 23,861
-     - 3,120
+     - 23,910
+     - 3,119
      -
    * - ``ej_prep``
-     - 9,472
-     - 1,377
+     - 9,433
+     - 1,380
      - 3 x 64x64
    * - ``ej_reg``
-     - 7,352
-     - 905
+     - 7,399
+     - 924
      - 1 x 64x64
    * - ``ej_mdl``
-     - 6,456
+     - 6,449
      - 850
      -
    * - ``ej_mstore``
-     - 7,350
-     - 736
+     - 10,580
+     - 1,155
      - 8 x 32x46
    * - ``ej_dma``
-     - 3,155
+     - 3,150
      - 454
      - 2 x 64x64
    * - ``ej_jobq``
-     - 3,311
-     - 401
+     - 3,340
+     - 411
      -
    * - ``ej_top`` glue, ``ej_res`` and ``ej_rst_sync``
-     - 3,720
-     - 571
+     - 4,112
+     - 611
      -
    * - total
-     - 246,892
-     - 31,272
+     - 251,731
+     - 31,905
      - 19
 
-The units add up to 3 µm² less than the total that ``make synth`` prints
-(31,274 µm²). The difference was not traced.
+The units add up to 3 µm² and 3 cells less than the totals that ``make synth``
+prints (31,908 µm², 251,734 cells). The difference was not traced.
 
 Worst paths
 ~~~~~~~~~~~
@@ -512,58 +512,58 @@ point. Paths from an input port start 833 ps into the cycle.
      - levels
      - start point
      - end point
-   * - 646
-     - 15
+   * - 602
+     - 23
+     - ``u_jac/jac_state_q[1]``
+     - ``u_mstore/g_bank[3].u_ram`` (macro)
+   * - 688
+     - 13
      - ``paddr[2]``
-     - ``u_reg/reg_chmap_o[140]``
-   * - 798
-     - 37
-     - ``u_rot/g_lane[0].acc0_q[0]``
-     - ``u_rot/g_lane[0].acc0_q[14]``
-   * - 932
-     - 39
-     - ``u_cov/cov_ctx_o[38]``
-     - ``u_cov/u_scale/scale_high_s1[39]``
-   * - 1,091
-     - 14
-     - ``u_jac/jac_state_q[0]``
-     - ``u_mstore/g_bank[4].u_ram`` (macro)
-   * - 1,269
-     - 31
+     - ``u_reg/reg_chmap_o[88]``
+   * - 860
+     - 42
+     - ``u_cov/cov_ctx_o[41]``
+     - ``u_cov/u_scale/scale_low_s1[39]``
+   * - 886
+     - 38
+     - ``u_rot/g_lane[3].mb0_s1[6]``
+     - ``u_rot/g_lane[3].m0_s2[41]``
+   * - 1,146
+     - 33
      - ``u_cordic/cor_mb_s14[3]``
-     - ``u_cordic/cor_prod_y_s15[39]``
-   * - 1,373
-     - 27
+     - ``u_cordic/cor_prod_y_s15[41]``
+   * - 1,304
+     - 29
      - ``u_jac/jac_wide_q``
-     - ``u_jac/u_rows/row_rot_a1_o[56]``
-   * - 1,450
-     - 27
-     - ``u_mdl/mdl_index_q[1]``
+     - ``u_jac/u_rows/row_rot_a1_o[69]``
+   * - 1,434
+     - 24
+     - ``u_mdl/mdl_index_q[2]``
      - ``u_mdl/mdl_noise_sum_q[26]``
-   * - 1,537
-     - 11
-     - ``rvalid``
-     - ``u_dma/u_trk_ram.rd_data_o[4]``
-   * - 1,739
-     - 17
-     - ``u_rot/rot_tag_o[1]``
-     - ``u_spec/spec_proj_q[88]``
-   * - 1,931
-     - 15
-     - ``u_reg/reg_urg_prod_o[9]``
-     - ``u_jobq/jobq_desc_req_addr_o[37]``
-   * - 2,058
-     - 14
-     - ``u_reg/reg_res_size_o[7]``
-     - ``u_res.res_rec_addr_o[29]``
-   * - 2,116
-     - 12
-     - ``u_prep/prep_state_q[2]``
-     - ``u_prep/prep_sat_clear_o``
-   * - 2,280
+   * - 1,549
      - 8
-     - ``u_jac/jac_state_q[0]``
-     - ``cor_req_valid_q`` (``ej_top``)
+     - ``rvalid``
+     - ``u_dma/u_trk_ram.rd_data_o[3]``
+   * - 1,664
+     - 19
+     - ``u_rot/g_lane[1].acc0_q[11]``
+     - ``u_spec/spec_proj_q[123]``
+   * - 1,921
+     - 17
+     - ``u_reg/reg_urg_prod_o[0]``
+     - ``u_jobq/jobq_desc_req_addr_o[19]``
+   * - 1,931
+     - 16
+     - ``u_reg/reg_res_size_o[4]``
+     - ``u_res.res_rec_data_o[100]``
+   * - 2,079
+     - 13
+     - ``u_jac/jac_state_q[1]``
+     - ``u_prep/prep_snap_o[144]``
+   * - 2,153
+     - 10
+     - ``u_jac/jac_state_q[1]``
+     - ``cor_req_op_q[0]`` (``ej_top``)
    * - 2,625
      - 1
      - ``u_rst_sync.sync_q[0]``
@@ -572,7 +572,9 @@ point. Paths from an input port start 833 ps into the cycle.
 The CORDIC request is registered in ``ej_top`` after its owner multiplexer, so
 the path from the Jacobi sequencer into the CORDIC input fold, 1,734 ps over
 34 levels before that register was added, now ends at the register with
-2,280 ps of slack.
+2,153 ps of slack. The parity trees on the write data of the matrix store add
+nine levels to the path from the Jacobi sequencer into the store macros,
+which keeps 602 ps of slack.
 
 Layout
 ------
