@@ -187,9 +187,14 @@ Random traffic
 1 to 4. A run is twelve epochs. Each epoch starts with the engine disabled and
 idle, draws a new configuration, enables the engine and posts 8 to 24 jobs,
 while software consumes records, clears and sets ``ENABLE``, aborts and
-restarts after record write errors at random times. Two epochs of each run end
-in a reset in mid-traffic, the others drain the rings and disable the engine.
-``+epochs=`` and ``+jobs=`` change the length of a run.
+restarts after record write errors at random times. In every epoch whose
+``STARVE_LIMIT`` is 1 to 4, and in one of two others, urgent and normal
+descriptors are posted and rung before ``ENABLE`` is set, so the first ring
+choices find both rings waiting. There are one or two urgent descriptors more
+than the limit (two to five with another limit) and one or two normal ones,
+as many as the rings hold. Two epochs of each run end in a reset in
+mid-traffic, the others drain the rings and disable the engine. ``+epochs=``
+and ``+jobs=`` change the length of a run.
 
 .. list-table::
    :header-rows: 1
@@ -235,6 +240,14 @@ in a reset in mid-traffic, the others drain the rings and disable the engine.
    * - Control
      - ``ENABLE`` cleared and set again, one or two aborts per epoch, resets
        asserted at a random point within a cycle and held 2 to 5 cycles.
+   * - Parity injection
+     - ``STORE_INJECT`` written with A, V or both on two enable cycles of
+       five that find the engine disabled and idle and every earlier
+       injection checked, and rewritten or cleared on three of twenty while
+       still pending. All-zero snapshots are drawn more often while an
+       injection waits, and the epoch's aborts are taken in one control step
+       of three while a job holds it. A write of ``STORE_INJECT`` in one
+       control step of sixteen while enabled.
 
 A monitor on the ports follows the rings from the doorbell writes and the
 descriptor reads. Each descriptor read must be the next slot of its ring and
@@ -247,6 +260,24 @@ when the abort was written, may end ABORTED with its tag instead, unless the
 model gives DESC_ERROR. Records written before a reset are compared, and jobs
 still in flight are dropped. The descriptor checks are also computed by the
 test, and the model must agree with them.
+
+The monitor also follows ``STORE_INJECT``. The first job accepted after the
+write whose model code is OK, so neither MALFORMED, DESC_ERROR nor
+SNAP_ERROR, takes the injection, and the model gives its record, its
+``STORE_FAULT`` value and its ``STORE_COUNT`` increment. Once software has
+read a STORE_ERROR record, it checks ``STORE_FAULT``, ``STORE_COUNT`` and
+``IRQ_STATUS.STORE_FAULT``, clears ``VALID`` and the cause, and clears the
+count in one case of four. A job that an abort met may end ABORTED instead,
+and then leaves the three registers unchanged. ``STORE_INJECT`` is read after
+every abort, before every injection and at the end of each epoch, always with
+the engine idle. If the injection is still pending after an abort, the job
+held to take it must have ended ABORTED, and the next computed job takes it.
+At the end of each epoch no parity error may have been reported outside the
+injected jobs. A write of ``STORE_INJECT`` while enabled must complete with
+``pslverr`` and leave the register as it was. ``+store_inject=0`` turns the
+injection and its checks off. The injection draws from a random generator of
+its own, so the rest of the traffic is then that of a run without the
+feature.
 
 The run also checks the following:
 
@@ -320,11 +351,13 @@ never met the fetch.
 A run fails when 400,000 cycles pass without a descriptor read, a record write
 or a record taken by software while work is outstanding. It also fails when
 it saw no reset, abort, error of each transfer, malformed descriptor of each
-kind, normal job taken by the starvation rule or urgent job taken while the
-normal ring was waiting. Its summary lists the jobs, the records checked,
-lost and dropped, the aborts and resets, the errors per transfer and
-response, the malformed kinds, the M and L ranges of the computed records,
-the ring choices, and the cycles with the result ring full.
+kind, normal job taken by the starvation rule, urgent job taken while the
+normal ring was waiting, injected job ending STORE_ERROR or refused write of
+``STORE_INJECT``. Its summary lists the jobs, the records checked, lost and
+dropped, the aborts and resets, the errors per transfer and response, the
+malformed kinds, the M and L ranges of the computed records, the ring
+choices, the cycles with the result ring full, and the injections with the
+outcome of each.
 
 ``test-top-sequence`` runs jobs back to back without waits, errors or aborts,
 with the identity map, unity calibration, ``THRESH`` 16 and ``LOAD`` 0. M
@@ -429,6 +462,36 @@ is a top-level one is not covered until that test passes.
    * - Every M from 4 to 16
      - ``test-top-every_m``, ``test-jac``
      - ``cg_record_ok.m``, ``cg_jac.m``
+   * - Matrix-store parity errors found by the A pass, the V pass, the
+       off-norm pass and the spectrum, the STORE_ERROR record, an error and
+       an abort in one job, and the saturated error count
+     - ``test-top-store_flip_m4``, ``test-top-store_flip_m5``,
+       ``test-top-store_flip_m16``, ``test-top-store_abort``,
+       ``test-top-store_rules``, ``test-top-random-1`` to
+       ``test-top-random-4``
+     - ``cp_ms_perr_a_apass``, ``cp_ms_perr_v_vpass``,
+       ``cp_ms_perr_a_off``, ``cp_ms_perr_v_spec``, ``cg_record.code``,
+       ``cp_top_store_error_abort``, ``cp_top_store_count_saturated``
+   * - Parity injection of A, of V and of both, taken by a ZERO_SIGNAL job
+       and passed over by a MALFORMED one
+     - ``test-top-store_inject``, ``test-top-random-1`` to
+       ``test-top-random-4``
+     - ``cp_ms_inject_a``, ``cp_ms_inject_v``, ``cp_ms_inject_both``,
+       ``cp_top_inject_zero_signal``, ``cp_top_inject_malformed``
+   * - No parity error from a word that no read checks: elements at index M
+       or above, words rewritten before their next read, words corrupted
+       after the last off-norm pass, and random words in every bank at
+       power-up
+     - ``test-top-store_unread``, ``test-top-store_power_up``
+     - None
+   * - Reset while ``STORE_FAULT`` holds an error, and reads of the parity
+       registers in the first cycle after it
+     - ``test-top-store_reset``
+     - None
+   * - A parity error in the cycle of a clearing write of ``STORE_FAULT``,
+       ``STORE_COUNT`` or ``IRQ_STATUS``
+     - ``test-top-store_race``
+     - None
 
 Corner cases
 ------------
@@ -614,6 +677,70 @@ abort latency.
        AW of a record. A write that completes on or before the edge of the
        record's write response must be refused, and the sweep must see both
        outcomes. Every record must match the model.
+   * - ``test-top-store_flip_m4``, ``test-top-store_flip_m5``,
+       ``test-top-store_flip_m16``
+     - Each case runs a job with every store access logged from the bank
+       macros' ports, then the same job with one bit inverted through the
+       macro model right after the last write of its field before the read
+       aimed at. The reads are an A bit in the first A pass, in the A pass of
+       step 1 of the last sweep and in the off-norm pass of sweep 0, and a V
+       bit in the V pass of step 0 and in the spectrum's load of a signal
+       column, each in the first and in the last bank and word that the job
+       uses. The logged reads of the word must follow the schedule of the
+       interface, given the model's sweeps and signal columns. The record
+       must hold only the tag and STORE_ERROR and be written within 512
+       cycles of ``IRQ_STATUS.STORE_FAULT``, ``STORE_FAULT`` must give the
+       field, bank, word and phase of the flip, ``STORE_COUNT`` must be 1
+       and ``irq`` high with its enable. The next job must match the model.
+   * - ``test-top-store_unread``
+     - Bits inverted between a read and the write of the same step, before
+       the covariance pass, in elements at index M or above (M = 4, 5 and
+       12, the phantom's row included), and after the last off-norm pass
+       (A of a signal column, V of it after the spectrum's load, and V of a
+       column that is not loaded). Each record must match the model and the
+       parity registers must stay zero.
+   * - ``test-top-store_inject``
+     - ``STORE_INJECT`` A and V alone at M = 4, 5, 12 and 16, and both at
+       M = 5 and 16. The job ends STORE_ERROR, ``STORE_FAULT`` gives bank 0,
+       word 0 and the A pass (the V pass for V alone), ``STORE_COUNT`` rises
+       by M up to M = 8 and by 2M above, ``STORE_INJECT`` reads 0 and the
+       next job matches the model. A ZERO_SIGNAL job takes the injection
+       with its normal record. MALFORMED and SNAP_ERROR jobs leave it
+       pending for the next computed job. An abort landed in cov uses it up
+       with an ABORTED record. Writes while enabled and while busy are
+       refused with PSLVERR.
+   * - ``test-top-store_power_up``
+     - The banks must not be all zero after power-up. Verilator gives every
+       word of one macro the same random value, so every word is then
+       overwritten with its own random data of wrong A parity. Jobs at every
+       M from 4 to 16, and again at odd M, must match the model with
+       ``STORE_FAULT``, ``STORE_COUNT`` and the cause at zero.
+   * - ``test-top-store_rules``
+     - Two errors in a row keep the first report and count 2. Writes of 0
+       leave ``VALID`` and the cause set, a written 1 clears them while the
+       other fields hold, and any write of ``STORE_COUNT`` clears it. Errors
+       in banks 2 and 6 of one read report bank 2. Nine injected jobs at
+       M = 16 saturate the count at 255.
+   * - ``test-top-store_abort``
+     - ABORT written after the first read of an injected job's first A pass,
+       and after the first A read of step 1 before, and after, the read of a
+       flipped A bit in that step. Each record must be STORE_ERROR, written
+       within 512 cycles of the cause, with ``ABORT_DONE`` and ``ENABLE``
+       as after any abort.
+   * - ``test-top-store_reset``
+     - A reset while ``STORE_FAULT``, ``STORE_COUNT``, the cause and
+       ``STORE_INJECT`` are set. Each of the first three is read with its
+       setup phase in the first cycle after reset, followed by the others,
+       and every read must return 0 without wait states.
+   * - ``test-top-store_race``
+     - An injected M = 4 job finds an error in each of its four row reads.
+       ``STORE_COUNT``, ``STORE_FAULT.VALID`` and the cause are each written
+       clear at every cycle from the first read to past the last error, one
+       job per write. The count must fall by at most one a cycle, to zero,
+       and at every delay the three registers must agree: with n errors
+       counted, ``STORE_FAULT`` must hold the report of the n-th error from
+       the end and the cause must be set, and with none counted ``VALID``
+       and the cause must be clear.
 
 Resolution
 ----------
@@ -703,3 +830,10 @@ The numbers are those of the design review table.
    * - 15
      - ``test-back``
      - ``cp_min_wrap``
+   * - 21
+     - ``test-top-store_power_up``, ``test-top-store_unread``
+     - None
+   * - 22
+     - ``test-top-store_inject``
+     - ``cp_ms_inject_a``, ``cp_ms_inject_v``, ``cp_top_inject_zero_signal``,
+       ``cp_top_inject_malformed``

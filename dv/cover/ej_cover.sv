@@ -16,21 +16,50 @@ module ej_cover_top (
     input logic [4:0] own,
     input logic busy,
     input logic rec_done,
-    input logic rec_err
+    input logic rec_err,
+    input logic [11:0] paddr,
+    input logic penable,
+    input logic pwrite,
+    input logic pready,
+    input logic pslverr,
+    input logic perr_valid,
+    input logic inject_write,
+    input logic [1:0] inject_pending
 );
 
   `include "ej_defs.vh"
+  `include "ej_regmap.vh"
 
   logic record_ok;
   logic abort_start;
   logic abort_before;
+  logic inject_taken;
+  logic count_write;
+  logic [EJ_STORE_COUNT_W-1:0] store_count;
 
   assign record_ok = record && code == EJ_CODE_OK;
   assign abort_start = abort_req && !abort_before;
+  assign count_write = psel && penable && pready && pwrite && !pslverr &&
+      paddr[EJ_APB_ADDR_W-1:2] == EJ_REG_STORE_COUNT[EJ_APB_ADDR_W-1:2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) abort_before <= 1'b0;
     else abort_before <= abort_req;
+  end
+
+  // the chain holds one job, so the next record after an inverted-parity
+  // write is that of the job that took the injection
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) inject_taken <= 1'b0;
+    else if (inject_write) inject_taken <= 1'b1;
+    else if (record) inject_taken <= 1'b0;
+  end
+
+  // STORE_COUNT as the interface gives it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) store_count <= '0;
+    else if (count_write) store_count <= {{(EJ_STORE_COUNT_W - 1) {1'b0}}, perr_valid};
+    else if (perr_valid && store_count != {EJ_STORE_COUNT_W{1'b1}}) store_count <= store_count + 1'b1;
   end
 
   covergroup cg_record;
@@ -40,6 +69,7 @@ module ej_cover_top (
       bins desc_error = {EJ_CODE_DESC_ERROR};
       bins snap_error = {EJ_CODE_SNAP_ERROR};
       bins aborted = {EJ_CODE_ABORTED};
+      bins store_error = {EJ_CODE_STORE_ERROR};
     }
   endgroup
 
@@ -100,6 +130,70 @@ module ej_cover_top (
   cp_top_reset_busy : cover property (@(posedge clk) rst_n && busy ##1 !rst_n);
   cp_top_apb_in_reset : cover property (@(posedge clk) psel && !rst_n_sync);
   cp_top_apb_after_reset : cover property (@(posedge clk) !rst_n_sync ##1 rst_n_sync && psel);
+
+  // matrix-store parity
+  cp_top_inject_zero_signal : cover property (@(posedge clk)
+      record_ok && flag[EJ_FLAG_ZERO_SIGNAL] && inject_taken);
+  cp_top_inject_malformed : cover property (@(posedge clk)
+      record && code == EJ_CODE_MALFORMED && inject_pending != 0);
+  cp_top_store_error_abort : cover property (@(posedge clk)
+      record && code == EJ_CODE_STORE_ERROR && abort_req);
+  cp_top_store_count_saturated : cover property (@(posedge clk)
+      perr_valid && store_count == {EJ_STORE_COUNT_W{1'b1}});
+
+endmodule
+
+// matrix-store parity errors by phase, and the inverted-parity writes of one job
+module ej_cover_mstore (
+    input logic clk,
+    input logic rst_n,
+    input logic perr_valid,
+    input logic perr_field,
+    input logic [1:0] perr_phase,
+    input logic a_read,
+    input logic v_read,
+    input logic a_write,
+    input logic a_inject,
+    input logic v_write,
+    input logic v_inject
+);
+
+  `include "ej_defs.vh"
+
+  logic inject_a;
+  logic inject_v;
+  logic inject_end;
+
+  // the writes of one job end at its first read, or at a write of an
+  // injected field without the inversion, which belongs to a later job
+  assign inject_end = (inject_a || inject_v) &&
+      (a_read || v_read || (a_write && !a_inject && inject_a) || (v_write && !v_inject && inject_v));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_a <= 1'b0;
+      inject_v <= 1'b0;
+    end else begin
+      inject_a <= (inject_a && !inject_end) || (a_write && a_inject);
+      inject_v <= (inject_v && !inject_end) || (v_write && v_inject);
+    end
+  end
+
+  cp_ms_perr_a_apass : cover property (@(posedge clk) disable iff (!rst_n)
+      perr_valid && perr_field == EJ_MS_FIELD_A && perr_phase == EJ_MS_PHASE_APASS);
+  cp_ms_perr_v_vpass : cover property (@(posedge clk) disable iff (!rst_n)
+      perr_valid && perr_field == EJ_MS_FIELD_V && perr_phase == EJ_MS_PHASE_VPASS);
+  cp_ms_perr_a_off : cover property (@(posedge clk) disable iff (!rst_n)
+      perr_valid && perr_field == EJ_MS_FIELD_A && perr_phase == EJ_MS_PHASE_OFF);
+  cp_ms_perr_v_spec : cover property (@(posedge clk) disable iff (!rst_n)
+      perr_valid && perr_field == EJ_MS_FIELD_V && perr_phase == EJ_MS_PHASE_SPEC);
+
+  cp_ms_inject_a : cover property (@(posedge clk) disable iff (!rst_n)
+      inject_end && inject_a && !inject_v);
+  cp_ms_inject_v : cover property (@(posedge clk) disable iff (!rst_n)
+      inject_end && !inject_a && inject_v);
+  cp_ms_inject_both : cover property (@(posedge clk) disable iff (!rst_n)
+      inject_end && inject_a && inject_v);
 
 endmodule
 
@@ -532,7 +626,30 @@ bind ej_top ej_cover_top u_cover (
     .own(own),
     .busy(jobq_busy),
     .rec_done(dma_rec_done_valid),
-    .rec_err(dma_rec_done_err)
+    .rec_err(dma_rec_done_err),
+    .paddr(paddr),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pready(pready),
+    .pslverr(pslverr),
+    .perr_valid(u_mstore.ms_perr_valid_o),
+    .inject_write((u_mstore.ms_a_wr_en_i && u_mstore.ms_a_wr_inject_i) ||
+                  (u_mstore.ms_v_wr_en_i && u_mstore.ms_v_wr_inject_i)),
+    .inject_pending(u_reg.reg_inject_o)
+);
+
+bind ej_mstore ej_cover_mstore u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .perr_valid(ms_perr_valid_o),
+    .perr_field(ms_perr_field_o),
+    .perr_phase(ms_perr_phase_o),
+    .a_read(ms_a_rd_en_i),
+    .v_read(ms_v_rd_en_i),
+    .a_write(ms_a_wr_en_i),
+    .a_inject(ms_a_wr_inject_i),
+    .v_write(ms_v_wr_en_i),
+    .v_inject(ms_v_wr_inject_i)
 );
 
 bind ej_reg ej_cover_reg u_cover (

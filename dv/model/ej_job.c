@@ -48,6 +48,18 @@ void ej_model_job(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, 
   ej_rec_pack(&last_job, rec);
 }
 
+void ej_model_job_inject(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index,
+                         int desc_err, int snap_err, int inject, uint8_t *rec, int *taken, uint32_t *fault,
+                         int *count)
+{
+  ej_job_run(&last_job, cfg, desc, snap, ring, index, desc_err, snap_err);
+  ej_store_inject(&last_job, inject);
+  ej_rec_pack(&last_job, rec);
+  *taken = last_job.inject_taken;
+  *fault = last_job.store_fault;
+  *count = last_job.store_count;
+}
+
 void ej_model_job_trace(int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out, int32_t *eig,
                         int32_t *idx, int *trace, int *blk_exp, int *sweeps)
 {

@@ -28,6 +28,12 @@ void ej_model_jac_run(int m, int thresh, int trace, const int32_t *a_in, int32_t
 void ej_model_job(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index,
                   int desc_err, int snap_err, uint8_t *rec);
 
+/* inject holds the STORE_INJECT bits (A bit 0, V bit 1) pending when the job was accepted; fault is the
+   STORE_FAULT value that the job leaves (0 for none) and count its STORE_COUNT increment */
+void ej_model_job_inject(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index,
+                         int desc_err, int snap_err, int inject, uint8_t *rec, int *taken, uint32_t *fault,
+                         int *count);
+
 void ej_model_job_trace(int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out, int32_t *eig,
                         int32_t *idx, int *trace, int *blk_exp, int *sweeps);
 

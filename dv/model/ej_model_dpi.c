@@ -33,6 +33,14 @@ void ej_dpi_job(const int *cfg, const unsigned char *desc, const unsigned char *
   ej_model_job(cfg, desc, snap, ring, index, desc_err, snap_err, rec);
 }
 
+void ej_dpi_job_inject(const int *cfg, const unsigned char *desc, const unsigned char *snap, int ring, int index,
+                       int desc_err, int snap_err, int inject, unsigned char *rec, int *taken, int *fault, int *count)
+{
+  uint32_t word;
+  ej_model_job_inject(cfg, desc, snap, ring, index, desc_err, snap_err, inject, rec, taken, &word, count);
+  *fault = (int)word;
+}
+
 void ej_dpi_job_trace(int *snap_prep, int *a_in, int *a_out, int *v_out, int *eig, int *idx, int *trace,
                       int *blk_exp, int *sweeps)
 {

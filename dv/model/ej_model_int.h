@@ -58,6 +58,7 @@
 #define EJ_CODE_DESC_ERROR 2
 #define EJ_CODE_SNAP_ERROR 3
 #define EJ_CODE_ABORTED 4
+#define EJ_CODE_STORE_ERROR 5
 
 #define EJ_FLAG_SWEEP_CAP 0
 #define EJ_FLAG_FEWER_PEAKS 1
@@ -87,6 +88,22 @@
 #define EJ_R_PEAKM 24
 #define EJ_R_PEAKE 32
 #define EJ_R_EIG 40
+
+/* matrix store, its parity report and the values of rtl/include/ej_regmap.vh */
+#define EJ_BANKS 8
+#define EJ_MS_PHASE_APASS 0
+#define EJ_MS_PHASE_VPASS 1
+#define EJ_MS_PHASE_OFF 2
+#define EJ_MS_PHASE_SPEC 3
+#define EJ_MS_FIELD_A 0
+#define EJ_MS_FIELD_V 1
+#define EJ_INJ_A 0
+#define EJ_INJ_V 1
+#define EJ_STORE_FAULT_VALID 0
+#define EJ_STORE_FAULT_FIELD 1
+#define EJ_STORE_FAULT_BANK_LSB 2
+#define EJ_STORE_FAULT_WORD_LSB 5
+#define EJ_STORE_FAULT_PHASE_LSB 12
 
 #define EJ_ST_CODE_LSB 0
 #define EJ_ST_FLAG_LSB 4
@@ -150,6 +167,11 @@ struct ej_job {
   int32_t peak_e[EJ_K_MAX];
 
   uint32_t sat;
+
+  /* injection taken from STORE_INJECT */
+  int inject_taken;
+  uint32_t store_fault;
+  int store_count;
 };
 
 /* bit helpers */
@@ -184,6 +206,8 @@ void ej_jac(int m, int thresh, int trace, const int32_t *a_in, int32_t *a, int32
 int32_t ej_mdl_lg(int64_t value);
 void ej_mdl(struct ej_job *job);
 void ej_spec(struct ej_job *job);
+uint32_t ej_store_fault_word(int field, int row, int col, int phase);
+void ej_store_inject(struct ej_job *job, int inject);
 
 void ej_job_run(struct ej_job *job, const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index,
                 int desc_err, int snap_err);

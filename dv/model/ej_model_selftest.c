@@ -1261,6 +1261,119 @@ static void test_desc(void)
   check(rec_tag(rec) == 0x3ff, "desc error index is ten bits");
 }
 
+/* parity injection at the job level, and no change to a job without one */
+static void store_job(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int desc_err, int snap_err,
+                      int inject, uint8_t *rec, int *taken, uint32_t *fault, int *count)
+{
+  ej_model_job_inject(cfg, desc, snap, 1, 9, desc_err, snap_err, inject, rec, taken, fault, count);
+}
+
+static int bare_store_error(const uint8_t *rec, uint32_t tag)
+{
+  int n;
+  if (rec_tag(rec) != tag || rec[EJ_R_STATUS] != EJ_CODE_STORE_ERROR)
+    return 0;
+  for (n = 5; n < 64; n++)
+    if (rec[n] != 0)
+      return 0;
+  return 1;
+}
+
+static void test_store(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[128];
+  uint8_t plain[64];
+  uint8_t rec[64];
+  uint32_t fault_a = (1u << EJ_STORE_FAULT_VALID) | (EJ_MS_PHASE_APASS << EJ_STORE_FAULT_PHASE_LSB);
+  uint32_t fault_v =
+      (1u << EJ_STORE_FAULT_VALID) | (1u << EJ_STORE_FAULT_FIELD) | (EJ_MS_PHASE_VPASS << EJ_STORE_FAULT_PHASE_LSB);
+  uint32_t fault;
+  int count;
+  int taken;
+  int m;
+  int n;
+  int inject;
+  int ok;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_THRESH] = 16;
+
+  /* fault register fields of the interface */
+  check(ej_store_fault_word(EJ_MS_FIELD_A, 0, 0, EJ_MS_PHASE_APASS) == 0x0001, "store fault a at row 0");
+  check(ej_store_fault_word(EJ_MS_FIELD_V, 0, 0, EJ_MS_PHASE_VPASS) == 0x1003, "store fault v at row 0");
+  check(ej_store_fault_word(EJ_MS_FIELD_V, 15, 15, EJ_MS_PHASE_SPEC) == 0x33fb, "store fault v at (15, 15)");
+  check(ej_store_fault_word(EJ_MS_FIELD_A, 5, 9, EJ_MS_PHASE_OFF) == 0x2179, "store fault a at (5, 9)");
+
+  for (m = EJ_M_MIN; m <= EJ_M_MAX; m++) {
+    struct scenario sc;
+    int reads = m <= 8 ? m : 2 * m;
+    memset(&sc, 0, sizeof(sc));
+    sc.m = m;
+    sc.l = m + (int)(rng() % (33 - m));
+    sc.sources = 1;
+    sc.sine[0] = -0.5 + (rng() / 4294967296.0);
+    sc.snr_db = 20.0;
+    make_snapshot(&sc, snap);
+    make_desc(desc, sc.l, m, m > 4 ? 2 : 1, -32768, 256, 256, 0x5100 + (uint32_t)m);
+    ej_model_job(cfg, desc, snap, 1, 9, 0, 0, plain);
+    check(rec_code(plain) == EJ_CODE_OK, "store job computed");
+
+    store_job(cfg, desc, snap, 0, 0, 0, rec, &taken, &fault, &count);
+    check(memcmp(rec, plain, 64) == 0 && !taken && fault == 0 && count == 0, "no injection, record unchanged");
+
+    for (inject = 1; inject <= 3; inject++) {
+      store_job(cfg, desc, snap, 0, 0, inject, rec, &taken, &fault, &count);
+      check(taken && bare_store_error(rec, 0x5100 + (uint32_t)m), "injected job ends store error");
+      check(fault == (inject & 1 ? fault_a : fault_v), "injected fault report, a before v");
+      check(count == reads, "count of one pass over every row");
+    }
+
+    /* the model keeps no state from an injected job */
+    ej_model_job(cfg, desc, snap, 1, 9, 0, 0, rec);
+    check(memcmp(rec, plain, 64) == 0, "record after an injected job unchanged");
+
+    /* jobs that are not computed leave the injection pending */
+    store_job(cfg, desc, snap, 0, 1, 3, rec, &taken, &fault, &count);
+    check(!taken && rec_code(rec) == EJ_CODE_SNAP_ERROR && fault == 0 && count == 0, "snapshot error not taken");
+    store_job(cfg, desc, snap, 1, 0, 3, rec, &taken, &fault, &count);
+    check(!taken && rec_code(rec) == EJ_CODE_DESC_ERROR && rec_tag(rec) == 0x80000009u && fault == 0 && count == 0,
+          "descriptor error not taken");
+    desc[EJ_D_K] = 5;
+    ej_model_job(cfg, desc, snap, 1, 9, 0, 0, plain);
+    store_job(cfg, desc, snap, 0, 0, 3, rec, &taken, &fault, &count);
+    check(!taken && rec_code(rec) == EJ_CODE_MALFORMED && memcmp(rec, plain, 64) == 0 && fault == 0 && count == 0,
+          "malformed not taken");
+  }
+
+  /* a zero-signal job takes the injection and keeps its record */
+  memset(snap, 0, sizeof(snap));
+  make_desc(desc, 20, 12, 2, -32768, 256, 256, 0x5200);
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, plain);
+  for (inject = 1; inject <= 3; inject++) {
+    store_job(cfg, desc, snap, 0, 0, inject, rec, &taken, &fault, &count);
+    ok = taken && memcmp(rec, plain, 64) == 0 && fault == 0 && count == 0;
+    ok = ok && rec[EJ_R_STATUS] == (1 << (EJ_ST_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL));
+    check(ok, "zero-signal job takes the injection with its normal record");
+  }
+
+  /* random jobs without an injection match the plain model byte for byte */
+  ok = 1;
+  for (n = 0; n < 200; n++) {
+    int ch;
+    m = EJ_M_MIN + (int)(rng() % (EJ_M_MAX - EJ_M_MIN + 1));
+    for (ch = 0; ch < 64; ch++)
+      put16(snap + 2 * ch, (int)(int16_t)rng() >> (rng() % 8));
+    make_desc(desc, m + (int)(rng() % (33 - m)), m, (int)(rng() % 3), (int)(int16_t)rng(), 64, 512, rng());
+    cfg[EJ_CFG_LOAD] = (int)(rng() % 9);
+    ej_model_job(cfg, desc, snap, 0, n, 0, 0, plain);
+    store_job(cfg, desc, snap, 0, 0, 0, rec, &taken, &fault, &count);
+    ok = ok && memcmp(rec, plain, 64) == 0 && !taken && fault == 0 && count == 0;
+  }
+  check(ok, "random jobs without an injection unchanged");
+}
+
 int main(void)
 {
   test_desc();
@@ -1269,6 +1382,7 @@ int main(void)
   test_jacobi();
   test_jobs();
   test_resolution();
+  test_store();
   (void)rng;
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;

@@ -11,6 +11,23 @@ package ej_tb_pkg;
     output byte unsigned rec[64]
   );
 
+  // the record of a job that was accepted with STORE_INJECT pending, the
+  // STORE_FAULT value it leaves (0 for none) and its STORE_COUNT increment
+  import "DPI-C" function void ej_dpi_job_inject(
+    input int cfg[256],
+    input byte unsigned desc[32],
+    input byte unsigned snap[128],
+    input int ring,
+    input int index,
+    input int desc_err,
+    input int snap_err,
+    input int inject,
+    output byte unsigned rec[64],
+    output int taken,
+    output int fault,
+    output int count
+  );
+
   import "DPI-C" function void ej_dpi_job_trace(
     output int snap_prep[64],
     output int a_in[256],
@@ -41,6 +58,7 @@ package ej_tb_pkg;
   localparam int CodeDescError = 2;
   localparam int CodeSnapError = 3;
   localparam int CodeAborted = 4;
+  localparam int CodeStoreError = 5;
 
   typedef struct {
     int unsigned tag;
@@ -164,11 +182,14 @@ package ej_tb_pkg;
       field_width.push_back(width);
     endfunction
 
+    // a job that ends STORE_ERROR keeps that code through an abort, and one
+    // whose injection an abort met may still end ABORTED
     function void expect_record(rec_t rec, string name, bit abort_allowed = 1'b0);
       expect_t entry;
       entry.rec = rec;
       entry.name = name;
-      entry.abort_allowed = abort_allowed && (rec_code(rec) == CodeOk);
+      entry.abort_allowed = abort_allowed &&
+          (rec_code(rec) == CodeOk || rec_code(rec) == CodeStoreError);
       entry.capped = 1'b0;
       pending.push_back(entry);
     endfunction
@@ -275,9 +296,10 @@ package ej_tb_pkg;
     function void report(string test);
       $display("scoreboard %s: %0d records checked, %0d mismatches, %0d missing", test, checked,
                mismatches, pending.size());
-      $display("  codes: ok %0d, malformed %0d, desc error %0d, snap error %0d, aborted %0d",
-               codes[CodeOk], codes[CodeMalformed], codes[CodeDescError], codes[CodeSnapError],
-               codes[CodeAborted]);
+      $display(
+          "  codes: ok %0d, malformed %0d, desc error %0d, snap error %0d, aborted %0d, store error %0d",
+          codes[CodeOk], codes[CodeMalformed], codes[CodeDescError], codes[CodeSnapError],
+          codes[CodeAborted], codes[CodeStoreError]);
     endfunction
 
   endclass

@@ -13,7 +13,9 @@ TOP_SV := dv/vip/ej_axi_mem.sv dv/vip/ej_apb_drv.sv dv/vip/ej_bus_chk.sv $(TOP_C
 TOP_NAMES := smoke_m4 smoke_m4_waits desc_checks bus_errors priority res_full coalesce \
   cfg_busy abort abort_scan_end reset rerun every_m corners sweep_cap speed speed_cap \
   sweep_cap_forced speed_cap_forced sequence apb_in_reset abort_rules map_then_enable \
-  equal_eigenvalues edge_bins res_size_zero exokay res_cons_race
+  equal_eigenvalues edge_bins res_size_zero exokay res_cons_race store_flip_m4 store_flip_m5 \
+  store_flip_m16 store_unread store_inject store_power_up store_rules store_abort store_reset \
+  store_race
 TOP_TARGETS := $(addprefix test-top-,$(TOP_NAMES))
 
 TESTS += $(TOP_TARGETS)

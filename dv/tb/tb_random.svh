@@ -10,6 +10,11 @@ typedef struct {
   job_t job;
   int unsigned seq;
   bit abort_allowed;
+  logic [1:0] inject;
+  bit inject_missed;
+  rec_t inject_rec;
+  int inject_fault;
+  int inject_count;
 } traffic_entry_t;
 
 string traffic_kind_name[TrafficKinds] = '{
@@ -88,6 +93,7 @@ int unsigned traffic_aborted_records = 0;
 int unsigned traffic_resets = 0;
 int unsigned traffic_toggles = 0;
 int unsigned traffic_restarts = 0;
+int unsigned traffic_backlogs = 0;
 int unsigned traffic_desc_errors[2];
 int unsigned traffic_snap_errors[2];
 int unsigned traffic_rec_errors[2];
@@ -106,6 +112,45 @@ int traffic_l_low = 99;
 int traffic_l_high = 0;
 int unsigned traffic_odd_m = 0;
 int unsigned traffic_even_m = 0;
+
+// matrix-store parity injection, drawn from a generator of its own so that
+// +store_inject=0 leaves the rest of the traffic as it is without the feature
+bit parity_on = 1'b1;
+int unsigned parity_rng = 1;
+logic [1:0] parity_pending = 2'b00;
+bit parity_holder = 1'b0;
+int unsigned parity_holder_seq = 0;
+logic [1:0] parity_holder_bits = 2'b00;
+int unsigned parity_unchecked = 0;
+bit parity_seen_valid = 1'b0;
+int unsigned parity_seen_seq = 0;
+bit parity_seen_took = 1'b0;
+bit parity_due = 1'b0;
+bit parity_due_either = 1'b0;
+int parity_due_fault = 0;
+int parity_due_count = 0;
+bit parity_checking = 1'b0;
+int unsigned parity_count = 0;
+logic [31:0] parity_held = '0;
+
+int unsigned parity_armed[4];
+int unsigned parity_cancelled = 0;
+int unsigned parity_errors = 0;
+int unsigned parity_zero = 0;
+int unsigned parity_aborted = 0;
+int unsigned parity_error_aborts = 0;
+int unsigned parity_repended = 0;
+int unsigned parity_passed[8];
+int unsigned parity_refused = 0;
+int unsigned parity_checks = 0;
+int unsigned parity_saturated = 0;
+
+function automatic int unsigned parity_rand();
+  parity_rng = parity_rng ^ (parity_rng << 13);
+  parity_rng = parity_rng ^ (parity_rng >> 17);
+  parity_rng = parity_rng ^ (parity_rng << 5);
+  return parity_rng;
+endfunction
 
 // port monitor
 
@@ -261,6 +306,9 @@ function automatic void traffic_on_read(longint unsigned addr);
   if (traffic_trace) $display("[%0d] accepted %s", cycle, traffic_name(entry.job));
   entry.seq = traffic_seq++;
   entry.abort_allowed = traffic_aborting;
+  entry.inject = 2'b00;
+  entry.inject_missed = 1'b0;
+  if (parity_on) parity_accept(entry);
   traffic_inflight.push_back(entry);
 endfunction
 
@@ -274,6 +322,7 @@ function automatic void traffic_on_response(logic [1:0] resp);
   entry = traffic_inflight.pop_front();
   if (traffic_trace)
     $display("[%0d] record of tag %h written, response %0d", cycle, entry.job.tag, resp);
+  if (resp[1] && entry.inject != 0) parity_lost(entry);
   if (resp[1]) begin
     traffic_write_errors++;
     traffic_rec_errors[resp[0]]++;
@@ -436,6 +485,10 @@ function automatic void traffic_fill_snap(ref job_t job);
     set_channel(job, ch, int'($signed(16'(tb_rand()))) >>> shift, int'($signed(16'(tb_rand())
                 )) >>> shift);
   end
+
+  // more zero-signal jobs while an injection waits
+  if (parity_on && parity_pending != 0 && parity_rand() % 5 == 0)
+    foreach (job.snap[i]) job.snap[i] = 8'h00;
 endfunction
 
 function automatic void traffic_draw(ref job_t job);
@@ -649,7 +702,13 @@ function automatic void traffic_check(traffic_entry_t entry, rec_t seen);
   int code = rec_code(job.expect_rec);
   rec_t expected = job.expect_rec;
   string name = traffic_name(job);
+  bit aborted = 1'b0;
 
+  if (entry.inject != 0) begin
+    expected = entry.inject_rec;
+    code = rec_code(expected);
+    name = {name, $sformatf(", STORE_INJECT %0d", entry.inject)};
+  end
   traffic_checked++;
   sb.checked++;
   sb.codes[rec_code(seen)]++;
@@ -657,6 +716,7 @@ function automatic void traffic_check(traffic_entry_t entry, rec_t seen);
     traffic_aborted_records++;
     bare_record(expected, job.tag, CodeAborted);
     name = {name, ", aborted"};
+    aborted = 1'b1;
   end
   if (code == CodeOk && rec_code(seen) != CodeAborted) begin
     if (job.m < traffic_m_low) traffic_m_low = job.m;
@@ -666,6 +726,7 @@ function automatic void traffic_check(traffic_entry_t entry, rec_t seen);
     if (job.m % 2 != 0) traffic_odd_m++;
     else traffic_even_m++;
   end
+  if (entry.inject != 0) parity_seen(entry, aborted, traffic_same(expected, seen), name);
   if (traffic_same(expected, seen)) return;
   sb.mismatches++;
   if (traffic_printed++ < TrafficPrintLimit) begin
@@ -698,8 +759,250 @@ task automatic traffic_consumer();
     take = (tb_rand() % 3 == 0) ? 1 + tb_rand() % ready : ready;
     for (int n = 0; n < take; n++) traffic_take();
     consume(res_cons, take);
+    if (parity_on) parity_check();
   end
 endtask
+
+// matrix-store parity
+
+// A job accepted with the injection pending takes it if it is computed, so
+// MALFORMED, DESC_ERROR and SNAP_ERROR jobs leave it for a later one. Whether
+// an abort met the job before its covariance pass is learnt from STORE_INJECT
+// once the engine is idle.
+function automatic void parity_accept(ref traffic_entry_t entry);
+  desc_t desc = entry.job.desc;
+  snap_t snap = entry.job.snap;
+  rec_t rec;
+  int taken;
+  int fault;
+  int count;
+  int code = rec_code(entry.job.expect_rec);
+
+  if (parity_pending == 0 || parity_holder) return;
+  if (code != CodeOk) begin
+    parity_passed[code]++;
+    return;
+  end
+  ej_dpi_job_inject(cfg, desc, snap, int'(entry.job.urgent), int'(entry.job.index), 0, 0,
+                    int'(parity_pending), rec, taken, fault, count);
+  if (taken == 0) fail($sformatf("tag %h: the model does not take the injection", entry.job.tag));
+  entry.inject = parity_pending;
+  entry.inject_rec = rec;
+  entry.inject_fault = fault;
+  entry.inject_count = count;
+  parity_holder = 1'b1;
+  parity_holder_seq = entry.seq;
+  parity_holder_bits = parity_pending;
+  parity_pending = 2'b00;
+  parity_unchecked++;
+  if (traffic_trace)
+    $display(
+        "[%0d] tag %h takes STORE_INJECT %0d, code %0d",
+        cycle,
+        entry.job.tag,
+        entry.inject,
+        rec_code(
+            rec
+        )
+    );
+endfunction
+
+function automatic void parity_expect(int fault, int count, bit either);
+  if (parity_due) fail("a parity report is expected before the last one was checked");
+  parity_due = 1'b1;
+  parity_due_fault = fault;
+  parity_due_count = count;
+  parity_due_either = either;
+endfunction
+
+function automatic void parity_seen(traffic_entry_t entry, bit aborted, bit same, string name);
+  parity_unchecked--;
+  if (entry.inject_missed && !aborted)
+    fail($sformatf(
+         "%s: STORE_INJECT still pending after the job, record code %0d",
+         name,
+         rec_code(
+             entry.inject_rec
+         )
+         ));
+  if (parity_holder && parity_holder_seq == entry.seq && !aborted) parity_holder = 1'b0;
+  parity_seen_valid = 1'b1;
+  parity_seen_seq   = entry.seq;
+  parity_seen_took  = !aborted;
+  if (aborted) parity_aborted++;
+  else if (same && entry.inject_fault != 0) parity_errors++;
+  else if (same) parity_zero++;
+  if (!aborted && same && entry.inject_fault != 0 && entry.abort_allowed) parity_error_aborts++;
+  if (!aborted && same && entry.inject_fault != 0)
+    parity_expect(entry.inject_fault, entry.inject_count, 1'b0);
+  else if (!same && entry.inject_fault != 0)
+    parity_expect(entry.inject_fault, entry.inject_count, 1'b1);
+endfunction
+
+// the record of an injected job lost to a write error
+function automatic void parity_lost(traffic_entry_t entry);
+  parity_unchecked--;
+  parity_seen_valid = 1'b1;
+  parity_seen_seq   = entry.seq;
+  parity_seen_took  = !entry.abort_allowed;
+  if (!entry.abort_allowed && parity_holder && parity_holder_seq == entry.seq) parity_holder = 1'b0;
+  if (entry.inject_fault != 0)
+    parity_expect(entry.inject_fault, entry.inject_count, entry.abort_allowed);
+endfunction
+
+// the holder's record, if software has not read it yet, must be ABORTED
+function automatic void parity_missed(int unsigned seq);
+  foreach (traffic_written[i]) begin
+    if (traffic_written[i].seq == seq) begin
+      traffic_written[i].inject_missed = 1'b1;
+      return;
+    end
+  end
+  if (parity_seen_valid && parity_seen_seq == seq && parity_seen_took)
+    fail($sformatf("STORE_INJECT still %0d after the job that took it", parity_holder_bits));
+endfunction
+
+// with the engine idle, STORE_INJECT tells whether the job held to take the
+// injection has taken it
+task automatic parity_resolve();
+  logic [31:0] value;
+  reg_read(EJ_REG_STORE_INJECT, value);
+  if (value[31:2] != 0) fail($sformatf("STORE_INJECT reads %h, reserved bits set", value));
+  if (parity_holder) begin
+    if (value[1:0] == 2'b00) begin
+      parity_holder = 1'b0;
+    end else if (value[1:0] == parity_holder_bits) begin
+      parity_repended++;
+      parity_missed(parity_holder_seq);
+      parity_holder  = 1'b0;
+      parity_pending = value[1:0];
+    end else begin
+      fail($sformatf(
+           "STORE_INJECT reads %0d after an abort, written as %0d", value[1:0], parity_holder_bits
+           ));
+      parity_holder  = 1'b0;
+      parity_pending = value[1:0];
+    end
+  end else if (value[1:0] != parity_pending) begin
+    fail($sformatf("STORE_INJECT reads %0d, expected %0d", value[1:0], parity_pending));
+    parity_pending = value[1:0];
+  end
+endtask
+
+// STORE_FAULT, STORE_COUNT and IRQ_STATUS.STORE_FAULT after the record of an
+// injected job, then cleared
+task automatic parity_check();
+  logic [31:0] fault;
+  logic [31:0] count;
+  logic [31:0] causes;
+  int unsigned total;
+  bit reported;
+  bit quiet;
+
+  if (!parity_due || parity_checking) return;
+  parity_checking = 1'b1;
+  parity_due = 1'b0;
+  parity_checks++;
+  total = parity_count + parity_due_count;
+  if (total > 255) begin
+    total = 255;
+    parity_saturated++;
+  end
+  reg_read(EJ_REG_STORE_FAULT, fault);
+  reg_read(EJ_REG_STORE_COUNT, count);
+  reg_read(EJ_REG_IRQ_STATUS, causes);
+  reported = fault == 32'(parity_due_fault) && count == 32'(total) && causes[EJ_IRQ_STORE_FAULT];
+  quiet = fault == parity_held && count == 32'(parity_count) && !causes[EJ_IRQ_STORE_FAULT];
+  if (!reported && !(parity_due_either && quiet))
+    fail($sformatf(
+         "after a parity error: STORE_FAULT %h STORE_COUNT %0d IRQ_STATUS.STORE_FAULT %0d, expected %h, %0d and 1%s",
+         fault,
+         count,
+         causes[EJ_IRQ_STORE_FAULT],
+         parity_due_fault,
+         total,
+         parity_due_either ? $sformatf(
+             ", or %h, %0d and 0", parity_held, parity_count
+         ) : ""
+         ));
+
+  if (fault[EJ_STORE_FAULT_VALID]) reg_write(EJ_REG_STORE_FAULT, 32'h1 << EJ_STORE_FAULT_VALID);
+  if (causes[EJ_IRQ_STORE_FAULT]) reg_write(EJ_REG_IRQ_STATUS, 32'h1 << EJ_IRQ_STORE_FAULT);
+  parity_held  = fault & ~(32'h1 << EJ_STORE_FAULT_VALID);
+  parity_count = int'(count[7:0]);
+  if (parity_rand() % 4 == 0) begin
+    reg_write(EJ_REG_STORE_COUNT, parity_rand());
+    parity_count = 0;
+  end
+  reg_check(EJ_REG_STORE_FAULT, 32'hFFFF_FFFF, parity_held, "STORE_FAULT after clearing VALID");
+  reg_check(EJ_REG_STORE_COUNT, 32'hFFFF_FFFF, parity_count, "STORE_COUNT after a parity report");
+  reg_check(EJ_REG_IRQ_STATUS, 32'h1 << EJ_IRQ_STORE_FAULT, 0,
+            "IRQ_STATUS.STORE_FAULT after clearing");
+  parity_checking = 1'b0;
+endtask
+
+// no parity error outside the injected jobs
+task automatic parity_quiet(input string when);
+  parity_check();
+  reg_check(EJ_REG_STORE_FAULT, 32'hFFFF_FFFF, parity_held, {"STORE_FAULT ", when});
+  reg_check(EJ_REG_STORE_COUNT, 32'hFFFF_FFFF, parity_count, {"STORE_COUNT ", when});
+  reg_check(EJ_REG_IRQ_STATUS, 32'h1 << EJ_IRQ_STORE_FAULT, 0, {"IRQ_STATUS.STORE_FAULT ", when});
+  if (parity_unchecked != 0)
+    fail($sformatf("%0d injected jobs without a record %s", parity_unchecked, when));
+endtask
+
+// STORE_INJECT is configuration, so it is written only with the engine
+// disabled and idle, and only once every earlier injection has been checked
+task automatic parity_arm();
+  int unsigned pick;
+  logic [1:0] bits;
+  parity_resolve();
+  parity_check();
+  if (parity_holder || parity_unchecked != 0 || parity_due || parity_checking) return;
+  pick = parity_rand() % 100;
+  if (parity_pending != 0 ? pick >= 15 : pick >= 40) return;
+  bits = 2'(1 + parity_rand() % 3);
+  if (parity_pending != 0 && parity_rand() % 2 == 0) bits = 2'b00;
+  reg_write(EJ_REG_STORE_INJECT, 32'(bits));
+  reg_check(EJ_REG_STORE_INJECT, 32'hFFFF_FFFF, 32'(bits), "STORE_INJECT written while idle");
+  if (parity_pending != 0) parity_cancelled++;
+  parity_armed[bits]++;
+  parity_pending = bits;
+endtask
+
+task automatic parity_arm_idle();
+  logic [31:0] value;
+  if (traffic_inflight.size() != 0) return;
+  reg_read(EJ_REG_STATUS, value);
+  if (value[EJ_STATUS_BUSY] || value[EJ_STATUS_ABORTING]) return;
+  parity_arm();
+endtask
+
+// a write while enabled is refused and changes nothing
+task automatic parity_refuse();
+  logic [31:0] value;
+  logic [ 1:0] bits = 2'(1 + parity_rand() % 3);
+  reg_write_expect(EJ_REG_STORE_INJECT, 32'(bits), 1'b1);
+  reg_read(EJ_REG_STORE_INJECT, value);
+  if (parity_holder ? (value != 0 && value != 32'(parity_holder_bits)) : value != 32'(parity_pending))
+    fail($sformatf(
+         "STORE_INJECT reads %h after a refused write of %0d, expected %0d",
+         value,
+         bits,
+         parity_holder ? parity_holder_bits : parity_pending
+         ));
+  parity_refused++;
+endtask
+
+function automatic void parity_reset();
+  parity_pending = 2'b00;
+  parity_holder = 1'b0;
+  parity_unchecked = 0;
+  parity_seen_valid = 1'b0;
+  parity_due = 1'b0;
+  parity_count = 0;
+  parity_held = '0;
+endfunction
 
 // software control
 
@@ -717,6 +1020,10 @@ task automatic traffic_abort();
   reg_check(EJ_REG_CTRL, 32'h3, 0, "CTRL after an abort");
   reg_check(EJ_REG_STATUS, 32'h3, 0, "STATUS after an abort");
   reg_write(EJ_REG_IRQ_STATUS, 32'h1 << EJ_IRQ_ABORT_DONE);
+  if (parity_on) begin
+    parity_resolve();
+    parity_check();
+  end
 endtask
 
 task automatic traffic_recover();
@@ -750,13 +1057,24 @@ task automatic traffic_control(input int unsigned abort_budget, input int unsign
     int unsigned pick;
     traffic_wait(100 + tb_rand() % 5000, 1'b1);
     if (traffic_quiesce) break;
+    if (parity_on) parity_check();
     if (traffic_write_errors != traffic_write_errors_handled) begin
       traffic_recover();
       continue;
     end
     if (traffic_drained()) break;
     if (!traffic_enabled) begin
+      if (parity_on) parity_arm_idle();
       reg_write(EJ_REG_CTRL, 32'h1 << EJ_CTRL_ENABLE);
+      continue;
+    end
+    if (parity_on && parity_rand() % 16 == 0) parity_refuse();
+
+    // aborts are drawn more often while a job holds the injection, so that
+    // some of them meet it
+    if (parity_on && parity_holder && abort_budget != 0 && parity_rand() % 3 == 0) begin
+      abort_budget--;
+      traffic_abort();
       continue;
     end
     pick = tb_rand() % 100;
@@ -881,6 +1199,10 @@ task automatic traffic_settle();
   reg_read(EJ_REG_NRM_CONS, value);
   if (value[9:0] != nrm_prod) fail($sformatf("NRM_CONS %0d, NRM_PROD %0d", value[9:0], nrm_prod));
   reg_check(EJ_REG_RES_PROD, 32'h3FF, traffic_res_prod, "RES_PROD at the end of an epoch");
+  if (parity_on) begin
+    parity_resolve();
+    parity_quiet("at the end of an epoch");
+  end
 endtask
 
 // reset in mid-traffic, then an access in the first cycle out of reset
@@ -903,6 +1225,7 @@ task automatic traffic_reset();
 
   // records written before the reset are still in the ring
   while (traffic_written.size() != 0) traffic_take();
+  parity_reset();
   traffic_dropped += traffic_inflight.size();
   traffic_inflight.delete();
   traffic_r_desc.delete();
@@ -967,14 +1290,41 @@ task automatic traffic_reset();
          ));
 endtask
 
+// descriptors on both rings before ENABLE, so that the first ring choices of
+// the epoch find both rings waiting, with one urgent descriptor more than a
+// STARVE_LIMIT of 1 to 4 where the ring holds them
+task automatic traffic_backlog(input int unsigned count, output int unsigned posted);
+  int urgent = 2 + int'(tb_rand() % 4);
+  int normal = traffic_min(int'(ring_size[RingNrm]) - 1, 1 + int'(tb_rand() % 2));
+  if (traffic_limit >= 1 && traffic_limit <= 4)
+    urgent = int'(traffic_limit) + 1 + int'(tb_rand() % 2);
+  urgent = traffic_min(int'(ring_size[RingUrg]) - 1, urgent);
+  posted = 0;
+  for (int n = 0; n < urgent && posted < count; n++) begin
+    traffic_post(RingUrg);
+    posted++;
+  end
+  for (int n = 0; n < normal && posted < count; n++) begin
+    traffic_post(RingNrm);
+    posted++;
+  end
+  traffic_ring(RingUrg);
+  traffic_ring(RingNrm);
+  traffic_backlogs++;
+endtask
+
 task automatic traffic_epoch(input int unsigned count, input bit with_reset);
+  int unsigned posted = 0;
   traffic_configure();
   traffic_quiesce = 1'b0;
   traffic_producer_done = 1'b0;
   traffic_progress = cycle;
+  if (parity_on) parity_arm();
+  if ((traffic_limit >= 1 && traffic_limit <= 4) || tb_rand() % 2 == 0)
+    traffic_backlog(count, posted);
   reg_write(EJ_REG_CTRL, 32'h1 << EJ_CTRL_ENABLE);
   fork
-    traffic_producer(count);
+    traffic_producer(count - posted);
     traffic_consumer();
     traffic_control(1 + tb_rand() % 2, tb_rand() % 3);
     traffic_watchdog();
@@ -998,8 +1348,9 @@ task automatic traffic_summary();
       traffic_posted[RingNrm], traffic_accepted_total, traffic_checked, traffic_lost,
       traffic_dropped);
   $display(
-      "  aborts %0d (%0d records ABORTED), resets %0d, ENABLE toggles %0d, restarts after a write error %0d",
-      traffic_aborts, traffic_aborted_records, traffic_resets, traffic_toggles, traffic_restarts);
+      "  aborts %0d (%0d records ABORTED), resets %0d, ENABLE toggles %0d, restarts after a write error %0d, epochs started with a backlog %0d",
+      traffic_aborts, traffic_aborted_records, traffic_resets, traffic_toggles, traffic_restarts,
+      traffic_backlogs);
   $display(
       "  errors: descriptor read SLVERR %0d DECERR %0d, snapshot read SLVERR %0d DECERR %0d, record write SLVERR %0d DECERR %0d",
       traffic_desc_errors[0], traffic_desc_errors[1], traffic_snap_errors[0],
@@ -1011,6 +1362,25 @@ task automatic traffic_summary();
       "  ring choices: %0d checked, %0d with one ring allowed, %0d normal jobs by the starvation rule, %0d urgent jobs with the normal ring waiting",
       traffic_choices, traffic_choices_exact, traffic_starved, traffic_urgent_first);
   $display("  result ring full for %0d of %0d cycles", traffic_full_cycles, cycle);
+  if (parity_on)
+    $display(
+        "  parity injection: A %0d, V %0d, both %0d, %0d rewritten while pending; taken with STORE_ERROR %0d (%0d of them in an abort), with ZERO_SIGNAL %0d; ABORTED %0d (%0d still pending after it); passed over by MALFORMED %0d, DESC_ERROR %0d, SNAP_ERROR %0d; %0d register checks, %0d at the saturated count, %0d refused writes",
+        parity_armed[1],
+        parity_armed[2],
+        parity_armed[3],
+        parity_cancelled,
+        parity_errors,
+        parity_error_aborts,
+        parity_zero,
+        parity_aborted,
+        parity_repended,
+        parity_passed[CodeMalformed],
+        parity_passed[CodeDescError],
+        parity_passed[CodeSnapError],
+        parity_checks,
+        parity_saturated,
+        parity_refused
+    );
 endtask
 
 // a channel map write delays the first fetch by 32 to 34 cycles, so clearing
@@ -1072,6 +1442,9 @@ task automatic test_random();
   void'($value$plusargs("epochs=%d", epochs));
   void'($value$plusargs("jobs=%d", jobs));
   if ($value$plusargs("traffic_trace=%d", flag)) traffic_trace = flag != 0;
+  if ($value$plusargs("store_inject=%d", flag)) parity_on = flag != 0;
+  parity_rng = rng ^ 32'h5A3C_96E1;
+  if (parity_rng == 0) parity_rng = 1;
   first_reset  = 1 + tb_rand() % (epochs / 2);
   second_reset = epochs / 2 + tb_rand() % (epochs - epochs / 2);
   load_cases("every_m.hex");
@@ -1101,4 +1474,6 @@ task automatic test_random();
   if (traffic_checked == 0) fail("no record checked");
   if (traffic_starved == 0) fail("no normal job taken by the starvation rule");
   if (traffic_urgent_first == 0) fail("no urgent job taken with the normal ring waiting");
+  if (parity_on && parity_errors == 0) fail("no injected job ended STORE_ERROR");
+  if (parity_on && parity_refused == 0) fail("no STORE_INJECT write while enabled");
 endtask

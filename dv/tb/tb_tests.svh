@@ -544,7 +544,7 @@ task automatic test_cfg_busy();
   logic err;
   int unsigned taken;
   longint unsigned start;
-  logic [11:0] unmapped[5] = '{12'h02C, 12'h0FC, 12'h180, 12'h400, 12'hFFC};
+  logic [11:0] unmapped[5] = '{12'h038, 12'h0FC, 12'h180, 12'h400, 12'hFFC};
 
   start_env("cfg_default.hex", 16, 64, 64);
   load_cases("every_m.hex");
@@ -1757,6 +1757,16 @@ task automatic run_test(input string name);
     "res_size_zero": test_res_size_zero();
     "exokay": test_exokay();
     "res_cons_race": test_res_cons_race();
+    "store_flip_m4": test_store_flip(4);
+    "store_flip_m5": test_store_flip(5);
+    "store_flip_m16": test_store_flip(16);
+    "store_unread": test_store_unread();
+    "store_inject": test_store_inject();
+    "store_power_up": test_store_power_up();
+    "store_rules": test_store_rules();
+    "store_abort": test_store_abort();
+    "store_reset": test_store_reset();
+    "store_race": test_store_race();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

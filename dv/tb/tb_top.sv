@@ -857,6 +857,7 @@ module tb_top;
   `include "tb_seq.svh"
   `include "tb_tests.svh"
   `include "tb_rules.svh"
+  `include "tb_store.svh"
 
   initial begin
     int unsigned seed;
