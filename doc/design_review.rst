@@ -241,7 +241,7 @@ Departures from the plan
        eigenvectors and the squares are exact.
    * - Prep in about 40 cycles, covariance in 17 groups
      - Prep takes 55 cycles at L = 32 because the calibration table gives one
-       word a cycle. The covariance takes 18 groups (336 cycles at
+       word a cycle. The covariance takes 18 groups (335 cycles at
        M = 16, L = 32) because column pairs are aligned, which keeps the
        operand multiplexers at 8 to 1. The job budget still holds.
    * - The sweep cap reached by hard matrices

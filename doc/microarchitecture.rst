@@ -471,7 +471,7 @@ ABORTED, and ``ej_reg`` clears ``STORE_INJECT`` on it. A job taken with
 another code, or in a cycle with ``jobq_abort_i`` high, writes nothing, gives
 no pulse and leaves the injection pending.
 
-A job with M = 16 and L = 32 holds cov for 336 cycles, in 18 groups of 17
+A job with M = 16 and L = 32 holds cov for 335 cycles, in 18 groups of 17
 subarrays.
 
 .. list-table:: Checks bound into ej_cov

@@ -5,7 +5,10 @@ The mutants are deliberate test bugs. Each one changes a single line of the
 RTL in a copy of the tree under ``build/mutants``, and is never applied to the
 product. ``dv/mutants/draw.py`` drew the 30 lines with ``shuf`` from a fixed
 seed across the units, half of them in control logic, and took each fault
-from a fixed list of operators. The table in ``dv/mutants/mutants.tsv`` keeps
+from a fixed list of operators. Matrix-store parity added two more rows,
+m35 and m36, drawn by ``draw.py --added`` from the RTL lines added since
+release 1.0, one of them in control logic, so 32 rows are live. The table
+in ``dv/mutants/mutants.tsv`` keeps
 every row with its old text, new text, the test that must catch it, its status
 and a note.
 
@@ -20,7 +23,7 @@ Table rules
   that has none yet, from the same unit and class, drawn with ``shuf`` in the
   same way from the lines that are not in the table and whose text occurs
   once in their file. The note of the new row names the row it replaces, so
-  30 rows stay live.
+  the number of live rows stays the same.
 * A survivor gets a new check or test, or is proved equivalent. At most two
   live rows are waived, each with a reason.
 
@@ -320,6 +323,20 @@ table and was run on the RTL of its draw.
      - ``vbuf_load_q <= vbuf_load_q - {{(LOAD_W - 1) {1'b0}}, 1'b1};``
      - ``test-back``
      - Killed
+   * - m35
+     - spec
+     - control
+     - ``vbuf_rd_keep_q <= {EJ_BANKS{vbuf_rd_issue}} & vbuf_load_keep;``
+     - ``vbuf_rd_keep_q <= {EJ_BANKS{vbuf_rd_issue}} | vbuf_load_keep;``
+     - ``test-back``
+     - Killed
+   * - m36
+     - mstore
+     - data
+     - ``ms_chk_half_q <= 1'b0;``
+     - ``ms_chk_half_q <= 1'b1;``
+     - ``test-jac``
+     - Waived, see below
 
 Removed rows
 ------------
@@ -383,6 +400,12 @@ The others cannot be seen at the unit's ports, or only as timing:
   which holds for both copies. A job starts in ``ej_cov`` only once the
   abort has completed, so the stale sums, which drain within five cycles,
   never reach it.
+* m36 is waived. It sets the half bit of the store's error report during
+  reset. The bit is loaded on every clock after reset, so it only changes
+  ``ms_perr_word_o`` in the second cycle after reset, while
+  ``ms_perr_valid_o`` is low, and ``ej_reg`` takes the word only with the
+  valid. No port of the engine shows it. A miter proof over ``ej_mstore``,
+  like that of m14, was not written.
 * m14 sets ``cov_req_first_q`` during reset. The flag reaches only
   ``cov_rot_op_o``, which is forced to zero whenever ``cov_req_valid_q`` is
   low, and it is rewritten on the first clock after reset, before the valid

@@ -10,10 +10,12 @@ pseudo-spectrum and writes one 64-byte record per job. The block runs on one
 clock (360 MHz in the reference flow) with an APB4 register port and a 128-bit
 AXI4 master.
 
-This is release 1.0 of the block, and its ID register reads 0x454A0100
-(block 0x454A, version 1.0). Every feature of the requirements is built. The
-known issues at the end list every target that is not met and every check
-that fails.
+Release 1.0 of the block (tag v1.0) has every feature of the requirements,
+and its ID register reads 0x454A0100 (block 0x454A, version 1.0). The tree
+since then adds parity on the matrix store with fault reporting, which is not
+yet part of a release, so the ID register still reads 0x454A0100. The known
+issues at the end list every target that is not met and every check that
+fails.
 
 ```
             APB4 slave                                   AXI4 master (128-bit)
@@ -58,6 +60,12 @@ that fails.
   full-circle grid.
 - Bus errors turned into record status, abort with drain, result ring full
   stall, write-error stop, interrupt coalescing by count and timeout.
+- Even parity on every element of A and V in the matrix store, checked on
+  the elements that each Jacobi and spectrum read uses. A parity error ends
+  its job with status STORE_ERROR at the next step boundary and is reported
+  in `STORE_FAULT` (field, bank, word and phase of the first error),
+  `STORE_COUNT` and the interrupt cause `STORE_FAULT`. `STORE_INJECT` stores
+  A or V of the next computed job with inverted parity to test the path.
 - 19 multipliers: 16 in the lanes and 3 in the CORDIC tail.
 - Storage arrays (matrix store, calibration table, snapshot buffers,
   covariance group buffer, prep's normalized words) in 19 ASAP7
@@ -121,19 +129,20 @@ RTL with the macro models unless it says model.
 | the same with automatic K | both found in 100 %, 1.002 times float64 MUSIC | | `make resolution-auto` |
 | MDL picks the true K, 20 dB, M = 16, L = 32, 200 trials each on the model | 1 source 82.5 %, 2 76.0 %, 3 72.5 %, 4 100 % | figure only | `make mdl-rate` |
 | abort latency at zero wait with ring space, landings in every phase | worst 149 cycles (a Jacobi step at the forced sweep cap) | at most 512 | `make test-top-abort` |
+| matrix-store parity: one flipped bit in every phase that reads the store at M = 4, 5 and 16, injection of A and V at M = 4, 5, 12 and 16, every M from random store contents | every record, `STORE_FAULT` field, `STORE_COUNT` and interrupt as specified, no error without a fault | | `make test-top-store_flip_m4` (and `_m5`, `_m16`, `store_inject`, `store_power_up`, `store_unread`, `store_rules`, `store_abort`, `store_reset`, `store_race`), `make test-jac` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
-| line and branch coverage | 99.9 % of lines and 99.5 % of branches, 137 of 137 plan cover points | at least 90 %, every plan point | `make coverage` |
-| formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6, Jacobi ordering at M = 4, 5, 6 and 16, job path with bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles a record is reported at least every 25 cycles and an abort completes within 20 | proved | `make formal` |
-| mutants, 30 live (`doc/mutants.rst`) | 26 killed, 3 proved equivalent (m08, m14, m33), 1 waived (m13) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14`, `make mutant-eqy-m33` |
-| standard-cell area, ASAP7, after synthesis, macros excluded | 31,274 um^2 | at most 35,000 um^2 | `make synth` |
+| line and branch coverage | 99.8 % of lines and 99.4 % of branches, 149 of 149 plan cover points | at least 90 %, every plan point | `make coverage` |
+| formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, Jacobi ordering at M = 4, 5, 6 and 16, job path with bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles a record is reported at least every 25 cycles and an abort completes within 20 | proved | `make formal` |
+| mutants, 32 live (`doc/mutants.rst`) | 27 killed, 3 proved equivalent (m08, m14, m33), 2 waived (m13, m36); m35 and m36 were run with `dv/mutants/run.sh` after the CI run below, the others in it | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14`, `make mutant-eqy-m33` |
+| standard-cell area, ASAP7, after synthesis, macros excluded | 31,908 um^2 | at most 35,000 um^2 | `make synth` |
 | register-file macros | 19 (8 of 32x46, 11 of 64x64), 3,179 um^2 | | `make synth` |
-| cells | 246,892 standard cells and 19 macros | | `make synth` |
+| cells | 251,734 standard cells and 19 macros | | `make synth` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
-| worst setup slack at 2,778 ps, WC corner, before placement | +351 ps, no failing endpoint | at least 0 | `make synth` |
+| worst setup slack at 2,778 ps, WC corner, before placement | +429 ps, no failing endpoint | at least 0 | `make synth` |
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level M = 4 job from unknown state, RTL with macro models in Icarus | record equal to the model | | `make gls-rtl` |
 | gate-level M = 4 job from unknown state, synthesized netlist | every control output known from 4 cycles after reset, record equal to the model, written in cycle 782 as on the RTL | record equal to the model | `make gls` |
-| `make ci` wall-clock time, 8 cores, clean clone | 1,678 s (28 minutes), ending "134 passed, 0 failed", while two unit layouts ran on the same machine | about 30 minutes (aim) | `.ci/run` |
+| `make ci` wall-clock time, 8 cores, clean clone | 1,676 s (28 minutes), ending "154 passed, 0 failed", while other simulations ran on the same machine | about 30 minutes (aim) | `.ci/run` |
 
 ### Place and route
 
@@ -162,7 +171,9 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 | `ej_res` | full | 2,799 | 343 | 24 % | +87 / +195 | +22 / +19 | 0 | yes | pass |
 
 Every unit passes, `ej_jac` and `ej_rot` at reduced size and the others at
-full size.
+full size. The table is that of release 1.0. Matrix-store parity changed
+`ej_mstore`, `ej_jac`, `ej_cov`, `ej_spec` and `ej_reg`, and those units
+have not been laid out again since.
 
 ## Known issues
 
@@ -202,14 +213,27 @@ that they run in CI without failing it.
   subarrays as independent observations. With L = M + 1 the criterion picks
   K = 2 for one source in about 1 of 20 noise draws.
 - A Jacobi step at M = 16 takes up to 162 cycles, and the prep and cov phases
-  take 55 and 336 cycles at M = 16, L = 32, above the plan's budgets of 127,
-  about 40 and about 320. The job targets hold.
+  take 55 and 335 cycles at M = 16, L = 32 (`make test-jac`,
+  `make test-front`), above the plan's budgets of 127, about 40 and about
+  320. The job targets hold.
 - The random test checks each ring choice against every reading of the
   doorbells that the interface allows, because the ports do not show when the
   engine saw a doorbell. Only one ring is allowed in 156 of 169 choices on
   seed 1, and in 151 of 164, 158 of 178 and 137 of 147 on seeds 2 to 4
   (`make test-top-random-1` to `-4`). The other choices pass if the ring taken
   is allowed by some reading.
+- `ej_mstore`, `ej_jac`, `ej_cov`, `ej_spec` and `ej_reg` changed for
+  matrix-store parity and have not been laid out again. The parity trees add
+  nine logic levels to the path from `ej_jac` into the store macros, which
+  keeps 602 ps of setup slack in `make synth`.
+- Parity covers the matrix store only. The calibration table, the snapshot
+  buffers, the covariance group buffer and prep's normalized words have no
+  check.
+- `ej_reg` holds about 680 lines of logic with the parity registers, past the
+  split at about 600 lines that the coding rules set.
+- Mutant m36 is waived: it changes only the report word of the matrix store
+  in the second cycle after reset, while the report's valid is low, which no
+  port shows, and no miter proof of it was written (`doc/mutants.rst`).
 - Mutant m13 is waived and m08, m14 and m33 are proved equivalent
   (`doc/mutants.rst`). The proof of m33 starts both copies with their
   registers without reset at zero, not at any equal value.
