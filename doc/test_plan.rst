@@ -245,9 +245,9 @@ and ``+jobs=`` change the length of a run.
        five that find the engine disabled and idle and every earlier
        injection checked, and rewritten or cleared on three of twenty while
        still pending. All-zero snapshots are drawn more often while an
-       injection waits, and the epoch's aborts are taken in one control step
-       of three while a job holds it. A write of ``STORE_INJECT`` in one
-       control step of sixteen while enabled.
+       injection waits. Each epoch has one more abort, in one control step
+       of two while an accepted job holds the injection. A write of
+       ``STORE_INJECT`` in one control step of sixteen while enabled.
 
 A monitor on the ports follows the rings from the doorbell writes and the
 descriptor reads. Each descriptor read must be the next slot of its ring and

@@ -1052,6 +1052,7 @@ task automatic traffic_recover();
 endtask
 
 task automatic traffic_control(input int unsigned abort_budget, input int unsigned error_budget);
+  bit parity_abort = 1'b1;
   while (!traffic_quiesce &&
          (!traffic_drained() || traffic_write_errors != traffic_write_errors_handled)) begin
     int unsigned pick;
@@ -1070,10 +1071,9 @@ task automatic traffic_control(input int unsigned abort_budget, input int unsign
     end
     if (parity_on && parity_rand() % 16 == 0) parity_refuse();
 
-    // aborts are drawn more often while a job holds the injection, so that
-    // some of them meet it
-    if (parity_on && parity_holder && abort_budget != 0 && parity_rand() % 3 == 0) begin
-      abort_budget--;
+    // one more abort in each epoch, while a job holds the injection
+    if (parity_on && parity_holder && parity_abort && parity_rand() % 2 == 0) begin
+      parity_abort = 1'b0;
       traffic_abort();
       continue;
     end

@@ -83,13 +83,13 @@ endtask
 
 function automatic int store_flip_total();
   return u_dut.u_mstore.g_bank[0].u_ram.g_small.u_rf.flip_count +
-  u_dut.u_mstore.g_bank[1].u_ram.g_small.u_rf.flip_count +
-  u_dut.u_mstore.g_bank[2].u_ram.g_small.u_rf.flip_count +
-  u_dut.u_mstore.g_bank[3].u_ram.g_small.u_rf.flip_count +
-  u_dut.u_mstore.g_bank[4].u_ram.g_small.u_rf.flip_count +
-  u_dut.u_mstore.g_bank[5].u_ram.g_small.u_rf.flip_count +
-  u_dut.u_mstore.g_bank[6].u_ram.g_small.u_rf.flip_count +
-  u_dut.u_mstore.g_bank[7].u_ram.g_small.u_rf.flip_count;
+    u_dut.u_mstore.g_bank[1].u_ram.g_small.u_rf.flip_count +
+    u_dut.u_mstore.g_bank[2].u_ram.g_small.u_rf.flip_count +
+    u_dut.u_mstore.g_bank[3].u_ram.g_small.u_rf.flip_count +
+    u_dut.u_mstore.g_bank[4].u_ram.g_small.u_rf.flip_count +
+    u_dut.u_mstore.g_bank[5].u_ram.g_small.u_rf.flip_count +
+    u_dut.u_mstore.g_bank[6].u_ram.g_small.u_rf.flip_count +
+    u_dut.u_mstore.g_bank[7].u_ram.g_small.u_rf.flip_count;
 endfunction
 
 task automatic store_poke(input int bank, input int word, input logic [EJ_MS_WORD_W-1:0] value);
@@ -132,14 +132,14 @@ task automatic store_watch(
   foreach (store_flips[n]) begin
     int index = store_flips[n].bank * EJ_BANK_DEPTH + store_flips[n].word;
     if (!store_flips[n].done && store_flips[n].bank == bank &&
-    store_log[index].size() >= store_flips[n].after) begin
+      store_log[index].size() >= store_flips[n].after) begin
       store_flip(bank, store_flips[n].word, store_flips[n].bit_index);
       store_flips[n].done = 1'b1;
       store_flips[n].at   = cycle;
     end
   end
   if (store_trigger_armed && store_trigger_bank == bank &&
-  store_log[bank*EJ_BANK_DEPTH+store_trigger_word].size() >= store_trigger_after) begin
+    store_log[bank*EJ_BANK_DEPTH+store_trigger_word].size() >= store_trigger_after) begin
     store_trigger_armed = 1'b0;
     store_trigger_go = 1'b1;
     store_trigger_at = cycle;
@@ -322,7 +322,7 @@ function automatic store_elem_t store_pick(int m, int at, bit last, int k, int i
   for (int s = 0; s < k; s++) begin
     elem = store_elem(last ? m - 1 : 0, idx[s]);
     if (!found || (last && 8 * elem.word + elem.bank > 8 * best.word + best.bank) ||
-    (!last && 8 * elem.word + elem.bank < 8 * best.word + best.bank))
+      (!last && 8 * elem.word + elem.bank < 8 * best.word + best.bank))
       best = elem;
     found = 1'b1;
   end
@@ -340,8 +340,8 @@ endfunction
 
 function automatic logic [31:0] store_fault_value(bit field_v, int bank, int word, int phase);
   return 32'h1 << EJ_STORE_FAULT_VALID | 32'(field_v) << EJ_STORE_FAULT_FIELD |
-  32'(bank) << EJ_STORE_FAULT_BANK_LSB | 32'(word) << EJ_STORE_FAULT_WORD_LSB |
-  32'(phase) << EJ_STORE_FAULT_PHASE_LSB;
+    32'(bank) << EJ_STORE_FAULT_BANK_LSB | 32'(word) << EJ_STORE_FAULT_WORD_LSB |
+    32'(phase) << EJ_STORE_FAULT_PHASE_LSB;
 endfunction
 
 // the first error since VALID was cleared is kept, and the count saturates
@@ -546,6 +546,9 @@ task automatic store_flip_case(input int m, input int at, input bit last, input 
   bare_record(bare, job.tag, EJ_CODE_STORE_ERROR);
   sb.expect_record(bare, $sformatf("%s, tag %h", what, job.tag));
   bit_index = store_random_bit(field_v);
+
+  // the parity bit alone, with the data intact, once for every M
+  if (at == AtOffNorm && last) bit_index = EJ_MS_APAR_BIT;
   reg_read(EJ_REG_IRQ_STATUS, status);
   cause_before = status[EJ_IRQ_STORE_FAULT];
   store_log_clear();
@@ -604,7 +607,7 @@ endtask
 function automatic int store_flip_before_rewrite(int index, int read, int kind, string what);
   int pos = store_read_pos(index, read);
   if (pos < 0 || pos + 1 >= store_log[index].size() ||
-  (store_log[index][pos+1].kind & kind) == 0) begin
+    (store_log[index][pos+1].kind & kind) == 0) begin
     fail($sformatf(
          "%s: read %0d is not followed by a write of the field (log %s)",
          what,
@@ -1303,7 +1306,7 @@ task automatic test_store_race();
     string what = $sformatf("clearing write at +%0d", outcomes[RaceCount][d].write_at);
     count = outcomes[RaceCount][d].count;
     if (outcomes[RaceValid][d].write_at != outcomes[RaceCount][d].write_at ||
-    outcomes[RaceCause][d].write_at != outcomes[RaceCount][d].write_at) begin
+      outcomes[RaceCause][d].write_at != outcomes[RaceCount][d].write_at) begin
       fail($sformatf("%s: the writes of one delay completed in different cycles", what));
       continue;
     end
@@ -1314,7 +1317,7 @@ task automatic test_store_race();
            outcomes[RaceCount][d].write_at - outcomes[RaceCount][d-1].write_at
            ));
     if (count > errors || (d > 0 && (count > outcomes[RaceCount][d-1].count ||
-                                 count + 1 < outcomes[RaceCount][d-1].count))) begin
+                                   count + 1 < outcomes[RaceCount][d-1].count))) begin
       fail($sformatf(
            "%s: STORE_COUNT %0d after %0d one cycle earlier",
            what,
