@@ -23,4 +23,4 @@ formal-mstore:
 
 $(FORMAL_SCHED): formal-mstore-%:
 	@mkdir -p $(FORMAL_OUT)
-	$(SBY) -f -j 1 --prefix $(FORMAL_OUT)/mstore dv/formal/ej_mstore_prop.sby $*
+	$(SBY) -f -j 1 --prefix $(FORMAL_OUT)/mstore-$* dv/formal/ej_mstore_prop.sby $*
