@@ -504,9 +504,10 @@ the final sum and rounding. The results are valid only while
 Preparation and covariance
 ==========================
 
-``ej_prep`` maps and calibrates the virtual channels and normalizes them into
-a block-floating snapshot of 16-bit parts. ``ej_cov`` forms the real
-covariance of the unitary model from that snapshot, adds the diagonal loading,
+``ej_prep`` maps and calibrates the virtual channels of every snapshot of the
+job and normalizes them into block-floating snapshots of 16-bit parts with
+one exponent for the job. ``ej_cov`` forms the real covariance of the unitary
+model summed over those snapshots, adds the diagonal loading,
 scales the result into 24-bit A codes with a shared exponent, and sets V to
 the identity. Every product runs on the lanes, so the lane section fixes each
 rounding. All sums are exact integers, so the order in which the hardware
@@ -525,9 +526,11 @@ with ties away from zero, the rounding of the lane section:
    rnd(x, s) = (x + 2^(s-1) - (x < 0 ? 1 : 0)) >> s        for s >= 1
 
 ``clamp(x, lo, hi)`` limits x to the closed range. ``Re v`` and ``Im v`` are
-the two parts of a complex integer v. L, M and the calibration set are the
-descriptor's, ``map`` is the channel map and ``LOAD`` the loading field of
-``JOB_CFG``.
+the two parts of a complex integer v. L, M, ``NX`` and the calibration set
+are the descriptor's, ``map`` is the channel map and ``LOAD`` the loading
+field of ``JOB_CFG``. A job has the snapshots n = 0 .. ``NX``, and a
+superscript (n) marks a value of snapshot n. With ``NX`` = 0 every formula
+below is that of a single snapshot.
 
 Preparation (ej_prep)
 ---------------------
@@ -535,8 +538,9 @@ Preparation (ej_prep)
 Calibration
 ~~~~~~~~~~~
 
-For each virtual channel m = 0 .. L - 1, let X be snapshot channel map[m]
-(real and imaginary int16 as they sit in memory) and G be calibration word
+For each snapshot n and virtual channel m = 0 .. L - 1, let X be channel
+map[m] of snapshot n (real and imaginary int16 as they sit in memory), z the
+result z^(n)[m] below, and G be calibration word
 m of the selected set (real part in bits 15:0, imaginary part in bits 31:16,
 each a signed Q2.14 value). The complex product is exact:
 
@@ -555,13 +559,13 @@ Block exponent
 ~~~~~~~~~~~~~~
 
 The normalization shift comes from the redundant sign bits of every part of z
-over the first L channels:
+over the first L channels of every snapshot, so one shift serves the job:
 
 .. code-block:: text
 
    u(v) = v            for v >= 0
    u(v) = -v - 1       for v < 0
-   U    = OR over m < L of (u(z_r[m]) | u(z_i[m]))
+   U    = OR over n <= NX, m < L of (u(z_r^(n)[m]) | u(z_i^(n)[m]))
    n    = 0 if U = 0, else floor(log2 U) + 1          (0 .. 23)
    s    = n - 15                                      (-15 .. 8)
 
@@ -570,7 +574,8 @@ Every part of z then lies in -2^n .. 2^n - 1.
 Normalization
 ~~~~~~~~~~~~~
 
-The prepared snapshot x has 32 channels of 16-bit signed parts:
+Each prepared snapshot x = x^(n) has 32 channels of 16-bit signed parts,
+formed from z = z^(n) with the shift s of the job:
 
 .. code-block:: text
 
@@ -580,13 +585,15 @@ The prepared snapshot x has 32 channels of 16-bit signed parts:
 
 A left shift is exact and cannot overflow. The clamp acts only on a positive
 part that rounds up to 2^15, so -32768 is kept. Unless the snapshot is zero,
-the largest part magnitude of x lies in 2^14 .. 2^15. Every input at -32768
+the largest part magnitude over the prepared snapshots lies in 2^14 .. 2^15.
+Every input at -32768
 with unity gain gives z = -2^20, s = 5 and x = -32768 on every part, and every
 input at +32767 gives x = 32767. An all-zero snapshot (or all-zero gains) gives
-U = 0, s = -15 and x = 0.
+U = 0, s = -15 and x = 0. A snapshot of a job with several snapshots can be
+quieter than the others and then keeps fewer significant bits.
 
 The calibrated sample in input LSBs, X G / 2^14, is approximately
-x[m] 2^(s - 5). Prep writes its share of the block exponent into the EXP field
+x^(n)[m] 2^(s - 5). Prep writes its share of the block exponent into the EXP field
 of the context:
 
 .. code-block:: text
@@ -596,8 +603,9 @@ of the context:
 Lane operands
 ~~~~~~~~~~~~~
 
-Calibration and normalization are two CMUL passes. The second pass applies
-the shift on the lanes, so z is rounded twice, exactly as written above.
+Calibration is one CMUL pass on the lanes, with the operands below. The
+normalization is formed in ``ej_prep`` without the lanes, as written above, so
+z is rounded twice.
 
 .. list-table::
    :header-rows: 1
@@ -614,14 +622,8 @@ the shift on the lanes, so z is rounded twice, exactly as written above.
      - 0
      - 9
      - z_r, z_i
-   * - normalization
-     - z_r, z_i
-     - 2^max(0, -s), 0
-     - 0
-     - max(0, s)
-     - x_r, x_i before the clamp
 
-Neither pass can saturate the 24-bit lane outputs, so prep adds nothing to the
+The pass cannot saturate the 24-bit lane outputs, so prep adds nothing to the
 saturation count.
 
 Covariance (ej_cov)
@@ -631,8 +633,9 @@ Unitary transform
 ~~~~~~~~~~~~~~~~~
 
 The covariance is smoothed over the P = L - M + 1 subarrays of M consecutive
-channels. With h = floor(M / 2), subarray p = 0 .. P - 1 forms the real
-vectors Re y and Im y of length M from channels p .. p + M - 1 of x. For each
+channels of every snapshot. With h = floor(M / 2), subarray p = 0 .. P - 1
+of snapshot n forms the real vectors Re y and Im y (y^(n,p)) of length M from
+channels p .. p + M - 1 of x = x^(n). For each
 pair i = 0 .. h - 1, with lo = p + i and hi = p + M - 1 - i:
 
 .. code-block:: text
@@ -685,13 +688,15 @@ Accumulation
 
 .. code-block:: text
 
-   C[j][k] = sum over p of (Re y[j] Re y[k] + Im y[j] Im y[k])     j, k < M
+   C[j][k] = sum over n <= NX and p < P of
+             (Re y^(n,p)[j] Re y^(n,p)[k] + Im y^(n,p)[j] Im y^(n,p)[k])    j, k < M
 
 This is the real part of the sum of y y^H, which equals the unitary form of
 the forward-backward averaged covariance, so no separate averaging pass
 exists. Every part of y is at most 2^16 in magnitude, so one subarray adds at
-most 2^33 to an entry and C[j][k] is below 29 × 2^33 < 2^38 in magnitude. The
-sum is exact in the 40-bit lane accumulators, which never saturate here.
+most 2^33 to an entry. The sum of one snapshot is below 29 × 2^33 < 2^38 in
+magnitude and exact in the 40-bit lane accumulators, which never saturate
+here. The sum over eight snapshots is below 2^41 and exact in 43 bits.
 
 Each lane request is a DOT (first subarray) or DOTACC (the others) with:
 
@@ -707,12 +712,13 @@ Each lane request is a DOT (first subarray) or DOTACC (the others) with:
    * - b2, b3
      - Re y[k + 1], Im y[k + 1]
 
-so acc0 ends at C[j][k] and acc1 at C[j][k + 1], where k is even.
+so acc0 ends at the sum of one snapshot for C[j][k] and acc1 for
+C[j][k + 1], where k is even. The sums of the snapshots are added in 43 bits.
 
 Trace and loading
 ~~~~~~~~~~~~~~~~~
 
-The trace and the loaded values are unsigned and carried in 44 bits.
+The trace and the loaded values are unsigned and carried in 47 bits.
 
 .. code-block:: text
 
@@ -724,10 +730,12 @@ The trace and the loaded values are unsigned and carried in 44 bits.
    T_L   = T + M delta
 
 T is the unloaded trace, and delta is T shifted right with rounding to
-nearest, ties up (T is never negative). delta is 0 for LOAD of 42 or more.
-Per subarray the diagonal sums to twice the squared norm of x_p, plus a little for the rounded
-center, so T is below 272 × 2^32 + 2^18 < 2^40.1. With LOAD = 1 and M = 16,
-T_L is below 9 T + 8 < 2^43.3, which is why 44 bits are needed.
+nearest, ties up (T is never negative). delta is 0 for LOAD of 45 or more.
+Per subarray the diagonal sums to twice the squared norm of x_p, plus a little
+for the rounded center, so the trace of one snapshot is below
+272 × 2^32 + 2^18 < 2^40.1 and T is below 2^43.1 with eight snapshots. With
+LOAD = 1 and M = 16, T_L is below 9 T + 8 < 2^46.3, which is why 47 bits are
+needed.
 
 Exponent and A codes
 ~~~~~~~~~~~~~~~~~~~~
@@ -736,13 +744,14 @@ If T_L is 0 the job is a zero signal (below). Otherwise:
 
 .. code-block:: text
 
-   e  = floor(log2 T_L)                    (28 .. 43)
-   sh = e - 21                             (7 .. 22)
+   e  = floor(log2 T_L)                    (28 .. 46)
+   sh = e - 21                             (7 .. 25)
    A[j][k] = rnd(C'[j][k], sh)             j, k < M
 
 so T_L / 2^sh lies in [2^21, 2^22), which is [1/4, 1/2) in Q1.23. e is at
-least 28 because a non-zero prepared snapshot has a part of magnitude 2^14 or
-more in some channel below L, and that part alone adds at least 2^29 to T.
+least 28 because, unless every snapshot is zero, some prepared snapshot has a
+part of magnitude 2^14 or more in a channel below L, and that part alone adds
+at least 2^29 to T.
 Every C'[j][k] is at most T_L in magnitude, so every code is at most 2^22 in magnitude and
 no clamp is applied. A[j][k] and A[k][j] are written from one computed value,
 so A is exactly symmetric. Elements outside the leading M × M block are not
@@ -759,13 +768,14 @@ Context fields
    * - TRACE
      - sum over j < M of A[j][j], unsigned, in A LSBs
    * - EXP
-     - E_prep + sh = 2 s + 12 + sh, signed 8-bit (-9 .. 50)
+     - E_prep + sh = 2 s + 12 + sh, signed 8-bit (-9 .. 53)
    * - FLAG ZERO_SIGNAL
      - 0
 
 An A code a stands for the real number a 2^(EXP - 23) in squared input LSBs,
-the (j, k) element of the sum over p of Re(Q^H w_p w_p^H Q) plus the loading
-on the diagonal, where w_p is the calibrated subarray vector X G / 2^14. The
+the (j, k) element of the sum over n and p of Re(Q^H w_p w_p^H Q) plus the
+loading on the diagonal, where w_p is the calibrated subarray vector
+X G / 2^14 of snapshot n. The
 identity follows from x = w 2^(5 - s) and y = sqrt 2 Q^H x, which give
 C = 2^(11 - 2s) times that sum.
 
@@ -775,7 +785,7 @@ the largest 21-bit code, and V[j][k] = 0 for j != k.
 Zero signal
 ~~~~~~~~~~~
 
-T_L is 0 exactly when the first L channels of the prepared snapshot are all
+T_L is 0 exactly when the first L channels of every prepared snapshot are
 zero, whatever LOAD is. Every C'[j][k] is then 0 and A is written as zeros
 (sh is taken as 0). ej_cov sets the ZERO_SIGNAL flag, TRACE = 0 and EXP = 0,
 and V is still set to the identity. Downstream units skip the eigensolver and
@@ -792,7 +802,9 @@ The remaining slots follow row by row, columns ascending. The group results
 wait in a small buffer until the loaded trace, and so sh, is known. Each slot
 is then written as a row segment (row j) and a column segment (column j) of
 the matrix store, which places C'[j][k] at (j, k) and (k, j). For M = 16 and
-L = 32 there are 18 groups of 17 requests.
+L = 32 there are 18 groups of 17 requests for each snapshot. The groups of a
+snapshot all run before those of the next, and each group's sums are added to
+those of the earlier snapshots.
 
 Model entry point
 -----------------
@@ -805,8 +817,10 @@ A covariance-only entry point avoids running the eigensolver in unit tests:
                         const unsigned char *snap, int *snap_prep,
                         int *a_in, int *trace, int *blk_exp, int *flags);
 
-The arguments follow ``ej_dpi_job`` and ``ej_dpi_job_trace``: ``snap_prep``
-has 64 entries (real and imaginary part of each channel), ``a_in`` has 256
+The arguments follow ``ej_dpi_job`` and ``ej_dpi_job_trace``: ``snap`` has
+1,024 bytes with snapshot n from byte 128 n, ``snap_prep`` has 512 entries
+with prepared snapshot n from entry 64 n (real and imaginary part of each
+channel), ``a_in`` has 256
 entries at a row stride of 16 with zeros outside the leading M × M block,
 ``trace`` and ``blk_exp`` are the TRACE and EXP fields, and ``flags`` holds
 the status flags set so far (only ZERO_SIGNAL can be set). The job is taken as
@@ -1119,7 +1133,8 @@ Entry r of ``jac_eig_i`` is the r-th largest diagonal element of A after
 Jacobi (24-bit signed code), and entry r of ``jac_eig_idx_i`` is its column in
 V. M and L are taken from the context. With
 
-* N = 2(L - M + 1), the number of real snapshot vectors,
+* N = 2(L - M + 1)(``NX`` + 1), the number of real snapshot vectors, at
+  most 464,
 * r = min(M, N), the number of eigenvalues that can carry power,
 * kmax = min(4, r - 1),
 
@@ -1130,8 +1145,9 @@ The matrix has rank at most N, so when N < M the M - N smallest eigenvalues
 are rounding residue, mostly clamped to 1. Counting them as
 noise makes a very quiet noise floor, and the criterion then reports noise
 eigenvalues as sources. The criterion therefore runs on the r largest
-eigenvalues only. For M = L = 16 (N = 2) it can report K = 0 or 1, and for
-L = M + 1 (N = 4) at most K = 3.
+eigenvalues only. For one snapshot with M = L = 16 (N = 2) it can report
+K = 0 or 1, and for L = M + 1 (N = 4) at most K = 3. Extra snapshots raise N,
+so that M = L = 16 with eight snapshots (N = 16) can report up to K = 4.
 
 Logarithm
 ~~~~~~~~~
@@ -1241,8 +1257,8 @@ requests, X_k on lane 0 and W_k on lane 1, one of each per k:
      - P_k
 
 Every operand is inside its lane width (``|X_k|`` < 2^21, lg(S_k) < 2^17,
-C[n_k] + G_k < 2^21, 2N <= 116, P_k <= 112), and W_k is exact in the 40-bit
-accumulator.
+C[n_k] + G_k < 2^21, 2N <= 928, lg(N) < 2^16, P_k <= 112), and W_k is exact
+in the 40-bit accumulator.
 
 A non-zero KREQ in the context overrides the estimate, K = KREQ, and no MDL
 requests are made. The descriptor checks keep KREQ at or below min(4, M - 1),

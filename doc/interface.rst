@@ -3,8 +3,10 @@ Interface
 
 Esja-DOA reads job descriptors from two rings in system memory, an urgent
 ring and a normal ring, over an AXI4 master. Each descriptor points at one
-snapshot of up to 32 virtual channels. The engine runs unitary MUSIC on the
-snapshot and writes one 64-byte record per job to a result ring, in the order
+snapshot of up to 32 virtual channels, or at up to eight snapshots of the
+same range cell in neighbouring Doppler bins, whose covariances are summed.
+The engine runs unitary MUSIC on the covariance and writes one 64-byte record
+per job to a result ring, in the order
 in which the descriptors were accepted. Software programs the engine through
 an APB4 slave and is told about finished records by one level interrupt.
 
@@ -962,14 +964,31 @@ A descriptor is 32 bytes, little-endian, at a 32-byte aligned slot.
      - ``COUNT``
      - unsigned 16-bit
      - Number of bins, 1 to 512
-   * - 22 to 31
+   * - 22
+     - ``NX``
+     - unsigned 8-bit
+     - Number of extra snapshots, 0 to 7
+   * - 23
+     - reserved
+     -
+     - Must be zero
+   * - 24 to 27
+     - ``STRIDE``
+     - signed 32-bit
+     - Bytes from one snapshot to the next, a multiple of 16
+   * - 28 to 31
      - reserved
      -
      - Must be zero
 
-The snapshot is L complex samples, 4 bytes each, from ``ADDR`` upwards.
+A job has N = ``NX`` + 1 snapshots. Snapshot n, for n = 0 to ``NX``, is L
+complex samples, 4 bytes each, from ``ADDR`` + n × ``STRIDE`` upwards.
 Channel c holds its real part (int16) in bytes 4c and 4c + 1 and its
-imaginary part in bytes 4c + 2 and 4c + 3.
+imaginary part in bytes 4c + 2 and 4c + 3. The snapshots are normally the
+same range cell in neighbouring Doppler bins. All of them share L, the
+channel map and the calibration set. ``STRIDE`` may be negative, and it is
+not used when ``NX`` is 0. A descriptor with ``NX`` and ``STRIDE`` zero is a
+job of one snapshot.
 
 A descriptor is malformed, and its job ends with code MALFORMED and no
 snapshot read, if any of the following holds:
@@ -983,7 +1002,18 @@ snapshot read, if any of the following holds:
   sine),
 * a reserved byte is not zero,
 * ``ADDR`` bits 3:0 or 63:40 are not zero,
-* one of channel map entries 0 to ``L`` - 1 is ``L`` or more.
+* one of channel map entries 0 to ``L`` - 1 is ``L`` or more,
+* ``NX`` is above 7,
+* ``STRIDE`` bits 3:0 are not zero,
+* ``STRIDE`` is zero and ``NX`` is not zero,
+* for some snapshot n, its first byte ``ADDR`` + n × ``STRIDE`` is below 0 or
+  its last byte ``ADDR`` + n × ``STRIDE`` + 4L - 1 is above 2^40 - 1.
+
+A zero stride with extra snapshots would count one snapshot N times, and the
+model order would then take the repeated noise for sources. The address
+check is made for the first and the last snapshot, which bound the others. It
+also applies to a job of one snapshot, so a snapshot that would run past the
+top of the 40-bit address space is malformed.
 
 Record
 ------
@@ -1070,7 +1100,7 @@ are zero, and so are the angle and peak entries of peaks that were not found.
      - The descriptor read ended with SLVERR or DECERR
    * - 3
      - ``SNAP_ERROR``
-     - A beat of the snapshot read ended with SLVERR or DECERR
+     - A beat of a snapshot read ended with SLVERR or DECERR
    * - 4
      - ``ABORTED``
      - The job was ended by an abort
@@ -1121,7 +1151,7 @@ descriptor when its read completes, including a read that ended with an
 error.
 
 The engine fetches one job ahead of the job being computed. It reads the
-descriptor, checks it, and reads the snapshot of a well-formed descriptor
+descriptor, checks it, and reads the snapshots of a well-formed descriptor
 into a free snapshot buffer. It accepts the next descriptor only when the
 job fetched ahead has started its computation. A job that failed its checks
 or a read is not computed, but it takes its turn in the result ring.
@@ -1161,8 +1191,8 @@ exclusive access, is taken as OKAY on read data and on write responses.
      - The record has code DESC_ERROR with the ring and index in place of
        the tag. No snapshot is read.
    * - Any beat of a snapshot read
-     - Every beat of the read is still received. The record has code
-       SNAP_ERROR and the descriptor's tag.
+     - Every beat of every snapshot read of the job is still received. The
+       record has code SNAP_ERROR and the descriptor's tag.
    * - Record write
      - The record is lost and ``RES_PROD`` does not move, so the next record
        goes to the same slot. ``IRQ_STATUS.ERROR`` is set, ``FAULT.INDEX``
@@ -1182,6 +1212,8 @@ Writing ``CTRL.ABORT`` as 1 starts an abort, and the following takes place:
 #. The read of a descriptor already accepted is completed, and its data is
    used.
 #. Snapshot reads already issued are completed, and their data is discarded.
+   No further snapshot read is issued, also for a job with snapshots still
+   to be read.
 #. Every accepted job whose record is not yet being written ends with code
    ABORTED, unless its code is already MALFORMED, DESC_ERROR or SNAP_ERROR,
    or it ends STORE_ERROR (see Matrix-store faults).
@@ -1395,8 +1427,9 @@ data returns in order because one ID is used.
    * - Descriptor read
      - One read of 2 beats (ARLEN 1) at the descriptor slot
    * - Snapshot read
-     - ceil(L / 4) beats from ``ADDR``, as one burst, or as two bursts if the
-       snapshot crosses a 4 KB boundary
+     - For each snapshot n in turn, ceil(L / 4) beats from
+       ``ADDR`` + n × ``STRIDE``, as one burst, or as two bursts in address
+       order if the snapshot crosses a 4 KB boundary
    * - Record write
      - One write of 4 beats (AWLEN 3) at the record slot, every strobe set,
        WLAST on the fourth beat

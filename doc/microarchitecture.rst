@@ -44,7 +44,7 @@ and is stable while valid is high. A unit copies every field it does not own.
    * - Field
      - Written by
      - Meaning
-   * - TAG, L, M, KREQ, START, STEP, COUNT, CALSET, RING, INDEX, BUF
+   * - TAG, L, M, KREQ, START, STEP, COUNT, CALSET, NX, RING, INDEX, BUF
      - ej_jobq
      - Descriptor fields, ring of origin and index, snapshot buffer number
    * - CODE

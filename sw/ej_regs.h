@@ -143,8 +143,10 @@
 #define EJ_DESC_START 16u
 #define EJ_DESC_STEP 18u
 #define EJ_DESC_COUNT 20u
-#define EJ_DESC_RSVD 22u
-#define EJ_DESC_RSVD_BYTES 10u
+#define EJ_DESC_NX 22u
+#define EJ_DESC_STRIDE 24u
+#define EJ_NX_MAX 7u
+#define EJ_STRIDE_ALIGN 16
 
 struct ej_desc {
   uint64_t addr;
@@ -156,7 +158,10 @@ struct ej_desc {
   int16_t start;
   uint16_t step;
   uint16_t count;
-  uint8_t reserved[EJ_DESC_RSVD_BYTES];
+  uint8_t nx;
+  uint8_t reserved0;
+  int32_t stride;
+  uint8_t reserved1[4];
 };
 
 /* record, 64 bytes, little-endian */
