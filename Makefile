@@ -15,7 +15,8 @@ VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-UNUSEDPARAM \
 VRUN := +verilator+rand+reset+2
 
 # every simulation builds the arrays from the register-file macro models
-MACRO_MODELS := dv/macros/fakeregfile_32x46.v dv/macros/fakeregfile_64x64.v
+MACRO_MODELS := dv/macros/fakeregfile_32x46.v dv/macros/fakeregfile_64x64.v \
+  dv/macros/fakeregfile_128x64.v
 VFLAGS += +define+EJ_RAM_MACRO $(MACRO_MODELS) dv/macros/ej_ram_chk.sv
 
 TESTS :=
@@ -61,7 +62,8 @@ CI_BUILDS = build-jac build-front build-back build-dma build-jobq model-lib \
 CI_BUILT = $(TOP_OUT)/Vtb_top $(JAC_OUT)/Vtb_jac $(FRONT_DIR)/Vtb_front $(BACK_OUT)/Vej_back_tb \
   $(DMA_OUT)/Vej_dma_tb $(JOBQ_OUT)/Vej_jobq_tb $(BUILD)/model/libejmodel.so
 CI_CHECKS = $(MUTANTS) $(COVER_RUN_TARGETS) $(TESTS) lint elab
-CI_TOP_LONGEST = cover-run-test-top-speed test-top-resolution test-top-speed
+CI_TOP_LONGEST = cover-run-test-top-speed test-top-resolution test-top-speed test-top-speed_n8 \
+  test-top-doppler_abort
 CI_TOP_CHECKS = $(filter $(CI_TOP_LONGEST),$(CI_CHECKS)) \
   $(filter-out $(CI_TOP_LONGEST),$(filter test-top-% cover-run-test-top-%,$(CI_CHECKS)))
 

@@ -10,6 +10,8 @@ module ej_cov (
     cov_own_o,
     jobq_abort_i,
     prep_snap_i,
+    prep_snap_valid_i,
+    cov_snap_next_o,
     reg_load_i,
     cov_rot_valid_o,
     cov_rot_op_o,
@@ -64,6 +66,8 @@ module ej_cov (
   output wire cov_own_o;
   input wire jobq_abort_i;
   input wire [EJ_CH_MAX*EJ_CPLX_W-1:0] prep_snap_i;
+  input wire prep_snap_valid_i;
+  output wire cov_snap_next_o;
   input wire [EJ_LOAD_W-1:0] reg_load_i;
   output wire cov_rot_valid_o;
   output wire [EJ_ROT_OP_W-1:0] cov_rot_op_o;
@@ -109,10 +113,14 @@ module ej_cov (
   localparam YC_W = 2 * EJ_Y_W;
   localparam CEN_W = EJ_SNAP_W + 18;
   localparam GROUP_W = 5;
-  localparam FIFO_DEPTH = 8;
-  localparam FIFO_AW = 3;
-  localparam FIFO_W = 2 * EJ_LANES * EJ_ACC_W;
-  localparam FILL_W = FIFO_AW + 1;
+  // 18 words hold the groups of M = 16, and the array spans the whole address so that
+  // no read can fall outside it
+  localparam BUF_DEPTH = 32;
+  localparam BUF_AW = 5;
+  localparam SUMS_W = 2 * EJ_LANES * EJ_COV_ACC_W;
+  // padded to whole 64-bit macro slices
+  localparam BUF_W = (SUMS_W + 63) / 64 * 64;
+  localparam PEND_W = EJ_ROT_LAT - 1;
   localparam FLIGHT_W = 4;
   localparam SH_W = 5;
   localparam [EJ_V_W-1:0] V_ONE = 21'h0f_ffff;
@@ -164,28 +172,40 @@ module ej_cov (
   reg cov_seq_active_q;
   reg [SUB_W-1:0] cov_seq_sub_q;
   reg [DESC_W-1:0] cov_seq_desc_q;
-  reg [GROUP_W-1:0] cov_groups_q;
-  reg [FILL_W-1:0] cov_reserved_q;
+  reg cov_seq_end_q;
+  reg cov_seq_next_q;
   reg [FLIGHT_W-1:0] cov_flight_q;
+
+  // snapshot sequence
+  reg [EJ_SNAP_IDX_W-1:0] cov_issue_snap_q;
+  reg cov_snap_wait_q;
+  reg cov_snap_next_q;
+  wire [EJ_SNAP_IDX_W-1:0] cov_nx = cov_ctx_q[EJ_X_NX_LSB+:EJ_SNAP_IDX_W];
+  wire cov_issue_end = cov_issue_slot_q[SLOT_ST_W-1];
+  wire cov_issue_more_snaps = cov_issue_snap_q != cov_nx;
 
   wire cov_seq_last = cov_seq_sub_q == cov_sub_last;
   wire cov_seq_free = ~cov_seq_active_q | cov_seq_last;
   wire cov_more = cov_next_ready_q & cov_next_desc_q[SLOT_W-1];
-  wire cov_credit = cov_reserved_q != FIFO_DEPTH[FILL_W-1:0];
   wire cov_boundary = cov_run & cov_seq_free & cov_more;
-  wire cov_group_go = cov_boundary & cov_credit & ~cov_abort_q & ~jobq_abort_i;
+  wire cov_window = prep_snap_valid_i & ~cov_snap_wait_q;
+  wire cov_group_go = cov_boundary & cov_window & ~cov_abort_q & ~jobq_abort_i;
+  wire cov_snap_turn = cov_group_go & cov_issue_end & cov_issue_more_snaps;
   wire cov_issue_done = cov_next_ready_q & ~cov_next_desc_q[SLOT_W-1] & ~cov_seq_active_q;
 
   // operand pipeline
   reg cov_valid_q1;
   reg cov_first_q1;
   reg cov_last_q1;
+  reg cov_end_q1;
+  reg cov_next_q1;
   reg [SUB_W-1:0] cov_sub_q1;
   reg [DESC_W-1:0] cov_desc_q1;
   reg [EJ_CPLX_W-1:0] cov_cen_x_q1;
   reg cov_valid_q2;
   reg cov_first_q2;
   reg cov_last_q2;
+  reg cov_end_q2;
   reg [DESC_W-1:0] cov_desc_q2;
   reg [YC_W-1:0] cov_cen_q2;
   reg [N*EJ_CPLX_W-1:0] cov_win_q2;
@@ -194,6 +214,7 @@ module ej_cov (
   reg cov_req_valid_q;
   reg cov_req_first_q;
   reg cov_req_last_q;
+  reg cov_req_end_q;
   reg [EJ_LANES*EJ_LANE_A_W-1:0] cov_req_a0_q;
   reg [EJ_LANES*EJ_LANE_A_W-1:0] cov_req_a1_q;
   reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b0_q;
@@ -453,6 +474,8 @@ module ej_cov (
   always @(posedge clk) begin
     if (cov_group_go) begin
       cov_seq_desc_q <= cov_next_desc_q;
+      cov_seq_end_q  <= cov_issue_end;
+      cov_seq_next_q <= cov_issue_end & cov_issue_more_snaps;
     end
   end
 
@@ -460,15 +483,12 @@ module ej_cov (
     if (!rst_n) begin
       cov_seq_active_q <= 1'b0;
       cov_seq_sub_q <= {SUB_W{1'b0}};
-      cov_groups_q <= {GROUP_W{1'b0}};
     end else if (cov_start_q) begin
       cov_seq_active_q <= 1'b0;
       cov_seq_sub_q <= {SUB_W{1'b0}};
-      cov_groups_q <= {GROUP_W{1'b0}};
     end else if (cov_group_go) begin
       cov_seq_active_q <= 1'b1;
       cov_seq_sub_q <= {SUB_W{1'b0}};
-      cov_groups_q <= cov_groups_q + 1'b1;
     end else if (cov_seq_active_q) begin
       if (cov_seq_last) begin
         cov_seq_active_q <= 1'b0;
@@ -477,6 +497,29 @@ module ej_cov (
       end
     end
   end
+
+  // next window, asked for once the last subarray of the snapshot has read this one
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_issue_snap_q <= {EJ_SNAP_IDX_W{1'b0}};
+      cov_snap_wait_q  <= 1'b0;
+      cov_snap_next_q  <= 1'b0;
+    end else if (cov_start_q) begin
+      cov_issue_snap_q <= {EJ_SNAP_IDX_W{1'b0}};
+      cov_snap_wait_q  <= 1'b0;
+      cov_snap_next_q  <= 1'b0;
+    end else begin
+      cov_snap_next_q <= cov_valid_q1 & cov_last_q1 & cov_next_q1;
+      if (cov_snap_turn) begin
+        cov_issue_snap_q <= cov_issue_snap_q + 1'b1;
+        cov_snap_wait_q  <= 1'b1;
+      end else if (cov_snap_next_q) begin
+        cov_snap_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  assign cov_snap_next_o = cov_snap_next_q & ~cov_abort_q;
 
   // window, center and transform stages
   always @(posedge clk or negedge rst_n) begin
@@ -495,6 +538,12 @@ module ej_cov (
       cov_first_q2 <= cov_first_q1;
       cov_last_q2  <= cov_last_q1;
     end
+  end
+
+  always @(posedge clk) begin
+    cov_end_q1  <= cov_seq_end_q;
+    cov_next_q1 <= cov_seq_next_q;
+    cov_end_q2  <= cov_end_q1;
   end
 
   always @(posedge clk) begin
@@ -517,10 +566,12 @@ module ej_cov (
       cov_req_valid_q <= 1'b0;
       cov_req_first_q <= 1'b0;
       cov_req_last_q  <= 1'b0;
+      cov_req_end_q   <= 1'b0;
     end else begin
       cov_req_valid_q <= cov_valid_q2;
       cov_req_first_q <= cov_valid_q2 & cov_first_q2;
       cov_req_last_q  <= cov_valid_q2 & cov_last_q2;
+      cov_req_end_q   <= cov_valid_q2 & cov_last_q2 & cov_end_q2;
     end
   end
 
@@ -547,78 +598,114 @@ module ej_cov (
   assign cov_rot_b2_o = cov_req_b2_q;
   assign cov_rot_b3_o = cov_req_b3_q;
 
-  // results of a group wait in the buffer until the exponent is known
+  // group buffer, one word of sums for each group
   wire cov_res = rot_valid_i & cov_own_o;
   wire cov_capture = cov_res & rot_tag_i[0];
-  reg [FIFO_AW-1:0] cov_fifo_wptr_q;
-  reg [FIFO_AW-1:0] cov_fifo_rptr_q;
-  reg [FILL_W-1:0] cov_fifo_cnt_q;
-  reg [GROUP_W-1:0] cov_captured_q;
-  wire cov_pop;
-  wire [FIFO_W-1:0] cov_fifo_rd_data;
+  reg [PEND_W-1:0] cov_pend_last_q;
+  reg [PEND_W-1:0] cov_pend_end_q;
+  reg [GROUP_W-1:0] cov_pre_word_q;
+  reg [EJ_SNAP_IDX_W-1:0] cov_pre_snap_q;
+  reg cov_cap_first_q;
+  reg cov_cap_final_q;
+  reg [GROUP_W-1:0] cov_cap_word_q;
+  reg [GROUP_W-1:0] cov_final_q;
+  reg [GROUP_W-1:0] cov_pop_word_q;
+  reg [GROUP_W-1:0] cov_wr_word_q;
+  reg cov_wr_read_q;
+  reg [SUMS_W-1:0] cov_buf_sum;
+  wire [2*EJ_LANES*EJ_ACC_W-1:0] cov_lane_sums = {rot_acc1_i, rot_acc0_i};
+  wire [BUF_W-1:0] cov_buf_rd_data;
+  wire [SUMS_W-1:0] cov_buf_vals = cov_buf_rd_data[SUMS_W-1:0];
   reg cov_v_done_q;
 
+  // the word is read one cycle before the last result of its group arrives, so that the sums
+  // are added and written in the result cycle straight from the lane outputs
+  wire cov_pre = cov_pend_last_q[PEND_W-1];
+  wire cov_pre_end = cov_pend_end_q[PEND_W-1];
+  wire cov_cap_rd = cov_pre & (cov_pre_snap_q != {EJ_SNAP_IDX_W{1'b0}});
+
+  wire cov_pop;
   wire cov_hold;
-  wire cov_release;
-  wire cov_buf_rd_en = cov_pop | cov_hold;
-  wire [FIFO_AW-1:0] cov_buf_rd_addr = cov_fifo_rptr_q - {{(FIFO_AW - 1) {1'b0}}, cov_hold};
+  wire cov_buf_rd_en = cov_cap_rd | cov_pop | cov_hold;
+  wire [BUF_AW-1:0] cov_buf_rd_addr = cov_cap_rd ? cov_pre_word_q : cov_pop ? cov_pop_word_q :
+      cov_wr_word_q;
+
+  always @* begin
+    for (i = 0; i < 2 * EJ_LANES; i = i + 1) begin
+      cov_buf_sum[i*EJ_COV_ACC_W+:EJ_COV_ACC_W] = {
+        {(EJ_COV_ACC_W - EJ_ACC_W) {cov_lane_sums[i*EJ_ACC_W+EJ_ACC_W-1]}},
+        cov_lane_sums[i*EJ_ACC_W+:EJ_ACC_W]
+      } + (cov_cap_first_q ? {EJ_COV_ACC_W{1'b0}} : cov_buf_vals[i*EJ_COV_ACC_W+:EJ_COV_ACC_W]);
+    end
+  end
 
   ej_ram_1r1w #(
-      .DEPTH (FIFO_DEPTH),
-      .WIDTH (FIFO_W),
-      .ADDR_W(FIFO_AW)
+      .DEPTH (BUF_DEPTH),
+      .WIDTH (BUF_W),
+      .ADDR_W(BUF_AW)
   ) u_group_buf (
       .clk(clk),
       .rd_en_i(cov_buf_rd_en),
       .rd_addr_i(cov_buf_rd_addr),
-      .rd_data_o(cov_fifo_rd_data),
+      .rd_data_o(cov_buf_rd_data),
       .wr_en_i(cov_capture),
-      .wr_addr_i(cov_fifo_wptr_q),
-      .wr_mask_i({(FIFO_W) {1'b1}}),
-      .wr_data_i({rot_acc1_i, rot_acc0_i})
+      .wr_addr_i(cov_cap_word_q),
+      .wr_mask_i({{(BUF_W - SUMS_W) {1'b0}}, {SUMS_W{1'b1}}}),
+      .wr_data_i({{(BUF_W - SUMS_W) {1'b0}}, cov_buf_sum})
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cov_fifo_wptr_q <= {FIFO_AW{1'b0}};
-      cov_fifo_rptr_q <= {FIFO_AW{1'b0}};
-      cov_fifo_cnt_q  <= {FILL_W{1'b0}};
-      cov_reserved_q  <= {FILL_W{1'b0}};
-      cov_captured_q  <= {GROUP_W{1'b0}};
+      cov_pend_last_q <= {PEND_W{1'b0}};
+      cov_pend_end_q  <= {PEND_W{1'b0}};
+      cov_pre_word_q  <= {GROUP_W{1'b0}};
+      cov_pre_snap_q  <= {EJ_SNAP_IDX_W{1'b0}};
+      cov_final_q     <= {GROUP_W{1'b0}};
+      cov_pop_word_q  <= {GROUP_W{1'b0}};
       cov_flight_q    <= {FLIGHT_W{1'b0}};
     end else if (cov_start_q) begin
-      cov_fifo_wptr_q <= {FIFO_AW{1'b0}};
-      cov_fifo_rptr_q <= {FIFO_AW{1'b0}};
-      cov_fifo_cnt_q  <= {FILL_W{1'b0}};
-      cov_reserved_q  <= {FILL_W{1'b0}};
-      cov_captured_q  <= {GROUP_W{1'b0}};
+      cov_pend_last_q <= {PEND_W{1'b0}};
+      cov_pend_end_q  <= {PEND_W{1'b0}};
+      cov_pre_word_q  <= {GROUP_W{1'b0}};
+      cov_pre_snap_q  <= {EJ_SNAP_IDX_W{1'b0}};
+      cov_final_q     <= {GROUP_W{1'b0}};
+      cov_pop_word_q  <= {GROUP_W{1'b0}};
       cov_flight_q    <= {FLIGHT_W{1'b0}};
     end else begin
       cov_flight_q <= cov_flight_q + {{(FLIGHT_W - 1) {1'b0}}, cov_req_valid_q} -
           {{(FLIGHT_W - 1) {1'b0}}, cov_res};
-      cov_fifo_cnt_q <= cov_fifo_cnt_q + {{(FILL_W - 1) {1'b0}}, cov_capture} -
-          {{(FILL_W - 1) {1'b0}}, cov_pop};
-      cov_reserved_q <= cov_reserved_q + {{(FILL_W - 1) {1'b0}}, cov_group_go} -
-          {{(FILL_W - 1) {1'b0}}, cov_release};
-      if (cov_capture) begin
-        cov_fifo_wptr_q <= cov_fifo_wptr_q + 1'b1;
-        cov_captured_q  <= cov_captured_q + 1'b1;
+      cov_pend_last_q <= {cov_pend_last_q[PEND_W-2:0], cov_req_last_q};
+      cov_pend_end_q <= {cov_pend_end_q[PEND_W-2:0], cov_req_end_q};
+      if (cov_pre && cov_pre_end) begin
+        cov_pre_word_q <= {GROUP_W{1'b0}};
+        cov_pre_snap_q <= cov_pre_snap_q + 1'b1;
+      end else if (cov_pre) begin
+        cov_pre_word_q <= cov_pre_word_q + 1'b1;
+      end
+      if (cov_capture && cov_cap_final_q) begin
+        cov_final_q <= cov_final_q + 1'b1;
       end
       if (cov_pop) begin
-        cov_fifo_rptr_q <= cov_fifo_rptr_q + 1'b1;
+        cov_pop_word_q <= cov_pop_word_q + 1'b1;
       end
     end
   end
 
-  // diagonal entries of the first groups, for the trace
+  always @(posedge clk) begin
+    cov_cap_word_q  <= cov_pre_word_q;
+    cov_cap_first_q <= cov_pre_snap_q == {EJ_SNAP_IDX_W{1'b0}};
+    cov_cap_final_q <= cov_pre_snap_q == cov_nx;
+  end
+
+  // diagonal entries of every snapshot, for the trace
   reg [EJ_LANES*EJ_ACC_W-1:0] cov_diag_vals;
-  wire cov_cap_diag = cov_capture & (cov_captured_q < cov_diag_groups);
-  wire cov_cap_diag_last = cov_captured_q == cov_diag_groups - 1'b1;
+  wire cov_cap_diag = cov_capture & (cov_cap_word_q < cov_diag_groups);
+  wire cov_cap_diag_last = cov_cap_final_q & (cov_cap_word_q == cov_diag_groups - 1'b1);
 
   always @* begin
     cov_diag_vals = {EJ_LANES * EJ_ACC_W{1'b0}};
     for (i = 0; i < EJ_LANES; i = i + 1) begin
-      if ({cov_captured_q, i[1:0]} < {2'b00, cov_m}) begin
+      if ({cov_cap_word_q, i[1:0]} < {2'b00, cov_m}) begin
         cov_diag_vals[i*EJ_ACC_W+:EJ_ACC_W] = i[0] ? rot_acc1_i[i*EJ_ACC_W+:EJ_ACC_W] :
             rot_acc0_i[i*EJ_ACC_W+:EJ_ACC_W];
       end
@@ -639,22 +726,22 @@ module ej_cov (
   reg [2:0] cov_wr_idx_q;
   reg [GROUP_W-1:0] cov_written_q;
   reg [SLOT_ST_W-1:0] cov_write_slot_q;
-  reg [EJ_ACC_W-1:0] cov_wr_pick;
+  reg [EJ_COV_ACC_W-1:0] cov_wr_pick;
 
-  wire cov_wr_last = cov_wr_active_q & (cov_wr_idx_q == 3'd7);
+  // the macro gives unknown data after a cycle without a read enable, so the word is read again
+  // in every cycle that takes one of its values; a capture read takes the port for a cycle and
+  // the writer then waits for its word
+  wire cov_wr_take = cov_wr_active_q & cov_wr_read_q;
+  wire cov_wr_last = cov_wr_take & (cov_wr_idx_q == 3'd7);
   wire cov_wr_free = ~cov_wr_active_q | cov_wr_last;
-  wire cov_wr_step = cov_wr_active_q & cov_wr_idx_q[0];
+  wire cov_wr_step = cov_wr_take & cov_wr_idx_q[0];
   wire [EJ_IDX_W-1:0] cov_wr_col = {cov_wr_slot_pair, cov_wr_idx_q[0]};
 
-  // the macro gives unknown data after a cycle without a read enable, so the
-  // word is read again in every cycle that takes one of its values, and its
-  // slot is given back to the issue side only after the last of them
-  assign cov_hold = cov_wr_active_q & ~cov_wr_last;
-  assign cov_release = cov_wr_last;
+  assign cov_hold = cov_wr_active_q & ~cov_wr_last & ~cov_cap_rd;
 
   // V and A share the write port of a bank, so no A word leaves before the identity is written
   assign cov_pop = cov_run & cov_exp_valid & cov_v_done_q & ~cov_abort_q & cov_wr_free &
-      (cov_fifo_cnt_q != {FILL_W{1'b0}});
+      ~cov_cap_rd & (cov_pop_word_q < cov_final_q);
   assign cov_wr_slot_valid = ~cov_write_slot_q[SLOT_ST_W-1];
   assign cov_wr_slot_diag = cov_write_slot_q[SLOT_ST_W-2];
   assign cov_wr_slot_row = cov_write_slot_q[PAIR_W+:EJ_IDX_W];
@@ -669,7 +756,9 @@ module ej_cov (
       cov_issue_slot_q <= SLOT_FIRST;
       cov_write_slot_q <= SLOT_FIRST;
     end else begin
-      if (cov_next_fill) begin
+      if (cov_snap_turn) begin
+        cov_issue_slot_q <= SLOT_FIRST;
+      end else if (cov_next_fill) begin
         cov_issue_slot_q <= slot_next(cov_issue_slot_q, cov_m);
       end
       if (cov_wr_step) begin
@@ -679,31 +768,40 @@ module ej_cov (
   end
 
   always @* begin
-    cov_wr_pick = {EJ_ACC_W{1'b0}};
+    cov_wr_pick = {EJ_COV_ACC_W{1'b0}};
     for (i = 0; i < 2 * EJ_LANES; i = i + 1) begin
       if ({cov_wr_idx_q[0], cov_wr_idx_q[2:1]} == i[2:0]) begin
-        cov_wr_pick = cov_fifo_rd_data[i*EJ_ACC_W+:EJ_ACC_W];
+        cov_wr_pick = cov_buf_vals[i*EJ_COV_ACC_W+:EJ_COV_ACC_W];
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cov_pop) begin
+      cov_wr_word_q <= cov_pop_word_q;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cov_wr_active_q <= 1'b0;
+      cov_wr_read_q <= 1'b0;
       cov_wr_idx_q <= 3'd0;
       cov_written_q <= {GROUP_W{1'b0}};
     end else if (cov_start_q) begin
       cov_wr_active_q <= 1'b0;
+      cov_wr_read_q <= 1'b0;
       cov_wr_idx_q <= 3'd0;
       cov_written_q <= {GROUP_W{1'b0}};
     end else begin
+      cov_wr_read_q <= cov_pop | cov_hold;
       if (cov_wr_last) begin
         cov_written_q <= cov_written_q + 1'b1;
       end
       if (cov_pop) begin
         cov_wr_active_q <= 1'b1;
         cov_wr_idx_q <= 3'd0;
-      end else if (cov_wr_active_q) begin
+      end else if (cov_wr_take) begin
         cov_wr_active_q <= cov_wr_idx_q != 3'd7;
         cov_wr_idx_q <= cov_wr_idx_q + 1'b1;
       end
@@ -722,7 +820,7 @@ module ej_cov (
       .cov_diag_valid_i(cov_cap_diag),
       .cov_diag_last_i(cov_cap_diag_last),
       .cov_diag_i(cov_diag_vals),
-      .cov_val_valid_i(cov_wr_active_q),
+      .cov_val_valid_i(cov_wr_take),
       .cov_val_odd_i(cov_wr_idx_q[0]),
       .cov_val_diag_i(cov_wr_diag),
       .cov_val_live_i(cov_wr_live),
@@ -815,7 +913,8 @@ module ej_cov (
     cov_cen_re[CEN_W-1],
     cov_cen_re[15:0],
     cov_cen_im[CEN_W-1],
-    cov_cen_im[15:0]
+    cov_cen_im[15:0],
+    cov_buf_rd_data[BUF_W-1:SUMS_W]
   };
 
   // completion
@@ -824,7 +923,7 @@ module ej_cov (
   wire cov_wr_busy = cov_wr_active_q | cov_scale_busy;
   wire cov_quiet = ~cov_start_q & ~cov_seq_active_q & ~cov_pipe_busy & ~cov_wr_busy;
   wire cov_finish = cov_run & cov_quiet & cov_issue_done & cov_v_done_q & cov_exp_valid &
-      (cov_fifo_cnt_q == {FILL_W{1'b0}}) & (cov_written_q == cov_groups_q);
+      (cov_pop_word_q == cov_final_q) & (cov_written_q == cov_final_q);
   wire cov_stop = cov_run & cov_quiet & cov_abort_q;
   wire [EJ_EXP_W-1:0] cov_exp = cov_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] +
       {{(EJ_EXP_W - SH_W) {1'b0}}, cov_sh};

@@ -51,7 +51,7 @@ module ej_cov_scale (
   input wire cov_val_slot_i;
   input wire [EJ_IDX_W-1:0] cov_val_row_i;
   input wire [PAIR_W-1:0] cov_val_pair_i;
-  input wire [EJ_ACC_W-1:0] cov_val_i;
+  input wire [EJ_COV_ACC_W-1:0] cov_val_i;
   output wire scale_exp_valid_o;
   output wire [SH_W-1:0] scale_sh_o;
   output wire scale_zero_o;
@@ -65,13 +65,13 @@ module ej_cov_scale (
   output wire [EJ_BANKS*EJ_A_W-1:0] scale_ms_a_wr_data_o;
 
   localparam [LOG_W-1:0] A_TOP = 6'd21;
-  localparam [EJ_LOAD_W-1:0] LOAD_MAX = 6'd43;
-  localparam [EJ_TRACE_W-1:0] ONE = {{(EJ_TRACE_W - 1) {1'b0}}, 1'b1};
-  localparam [EJ_TRACE_W-1:0] NONE = {EJ_TRACE_W{1'b0}};
+  localparam [EJ_LOAD_W-1:0] LOAD_MAX = 6'd46;
+  localparam [EJ_COV_TRACE_W-1:0] ONE = {{(EJ_COV_TRACE_W - 1) {1'b0}}, 1'b1};
+  localparam [EJ_COV_TRACE_W-1:0] NONE = {EJ_COV_TRACE_W{1'b0}};
 
   integer i;
 
-  // trace of the diagonal groups
+  // trace of the diagonal groups of every snapshot
   reg [EJ_ACC_W:0] scale_low_s1;
   reg [EJ_ACC_W:0] scale_high_s1;
   reg scale_valid_s1;
@@ -79,7 +79,7 @@ module ej_cov_scale (
   reg [EJ_ACC_W+1:0] scale_sum_s2;
   reg scale_valid_s2;
   reg scale_last_s2;
-  reg [EJ_TRACE_W-1:0] scale_trace_q;
+  reg [EJ_COV_TRACE_W-1:0] scale_trace_q;
   reg scale_trace_done_q;
 
   always @(posedge clk) begin
@@ -90,7 +90,7 @@ module ej_cov_scale (
     if (cov_start_i) begin
       scale_trace_q <= NONE;
     end else if (scale_valid_s2) begin
-      scale_trace_q <= scale_trace_q + {{(EJ_TRACE_W - EJ_ACC_W - 2) {1'b0}}, scale_sum_s2};
+      scale_trace_q <= scale_trace_q + {{(EJ_COV_TRACE_W - EJ_ACC_W - 2) {1'b0}}, scale_sum_s2};
     end
   end
 
@@ -112,8 +112,8 @@ module ej_cov_scale (
 
   // loading and exponent
   reg [EXP_STAGES-1:0] scale_stage_q;
-  reg [EJ_TRACE_W-1:0] scale_delta_q;
-  reg [EJ_TRACE_W-1:0] scale_loaded_q;
+  reg [EJ_COV_TRACE_W-1:0] scale_delta_q;
+  reg [EJ_COV_TRACE_W-1:0] scale_loaded_q;
   reg [SH_W-1:0] scale_sh_q;
   reg scale_zero_q;
   reg scale_exp_valid_q;
@@ -122,45 +122,45 @@ module ej_cov_scale (
   wire scale_load_on = cov_load_i != {EJ_LOAD_W{1'b0}} && cov_load_i <= LOAD_MAX;
   wire [EJ_LOAD_W-1:0] scale_load_half = cov_load_i - 1'b1;
   wire [LOG_W-1:0] scale_sh_wide = scale_lead - A_TOP;
-  wire [EJ_TRACE_W-1:0] scale_round = scale_trace_q + (ONE << scale_load_half);
-  wire [EJ_TRACE_W-1:0] scale_bias = scale_sh_q == {SH_W{1'b0}} ? NONE : ONE << (scale_sh_q - 1'b1);
+  wire [EJ_COV_TRACE_W-1:0] scale_round = scale_trace_q + (ONE << scale_load_half);
+  wire [EJ_COV_TRACE_W-1:0] scale_bias = scale_sh_q == {SH_W{1'b0}} ? NONE : ONE << (scale_sh_q - 1'b1);
 
-  function [EJ_TRACE_W-1:0] csa_sum;
-    input [EJ_TRACE_W-1:0] a;
-    input [EJ_TRACE_W-1:0] b;
-    input [EJ_TRACE_W-1:0] c;
+  function [EJ_COV_TRACE_W-1:0] csa_sum;
+    input [EJ_COV_TRACE_W-1:0] a;
+    input [EJ_COV_TRACE_W-1:0] b;
+    input [EJ_COV_TRACE_W-1:0] c;
     begin
       csa_sum = a ^ b ^ c;
     end
   endfunction
 
-  function [EJ_TRACE_W-1:0] csa_carry;
-    input [EJ_TRACE_W-1:0] a;
-    input [EJ_TRACE_W-1:0] b;
-    input [EJ_TRACE_W-1:0] c;
+  function [EJ_COV_TRACE_W-1:0] csa_carry;
+    input [EJ_COV_TRACE_W-1:0] a;
+    input [EJ_COV_TRACE_W-1:0] b;
+    input [EJ_COV_TRACE_W-1:0] c;
     begin
       csa_carry = ((a & b) | (a & c) | (b & c)) << 1;
     end
   endfunction
 
   // trace plus M times the loading, from the bits of M in a carry-save tree
-  function [EJ_TRACE_W-1:0] loaded_trace;
-    input [EJ_TRACE_W-1:0] trace;
-    input [EJ_TRACE_W-1:0] delta;
+  function [EJ_COV_TRACE_W-1:0] loaded_trace;
+    input [EJ_COV_TRACE_W-1:0] trace;
+    input [EJ_COV_TRACE_W-1:0] delta;
     input [EJ_M_W-1:0] m;
-    reg [EJ_TRACE_W-1:0] term0;
-    reg [EJ_TRACE_W-1:0] term1;
-    reg [EJ_TRACE_W-1:0] term2;
-    reg [EJ_TRACE_W-1:0] term3;
-    reg [EJ_TRACE_W-1:0] term4;
-    reg [EJ_TRACE_W-1:0] sum1;
-    reg [EJ_TRACE_W-1:0] carry1;
-    reg [EJ_TRACE_W-1:0] sum2;
-    reg [EJ_TRACE_W-1:0] carry2;
-    reg [EJ_TRACE_W-1:0] sum3;
-    reg [EJ_TRACE_W-1:0] carry3;
-    reg [EJ_TRACE_W-1:0] sum4;
-    reg [EJ_TRACE_W-1:0] carry4;
+    reg [EJ_COV_TRACE_W-1:0] term0;
+    reg [EJ_COV_TRACE_W-1:0] term1;
+    reg [EJ_COV_TRACE_W-1:0] term2;
+    reg [EJ_COV_TRACE_W-1:0] term3;
+    reg [EJ_COV_TRACE_W-1:0] term4;
+    reg [EJ_COV_TRACE_W-1:0] sum1;
+    reg [EJ_COV_TRACE_W-1:0] carry1;
+    reg [EJ_COV_TRACE_W-1:0] sum2;
+    reg [EJ_COV_TRACE_W-1:0] carry2;
+    reg [EJ_COV_TRACE_W-1:0] sum3;
+    reg [EJ_COV_TRACE_W-1:0] carry3;
+    reg [EJ_COV_TRACE_W-1:0] sum4;
+    reg [EJ_COV_TRACE_W-1:0] carry4;
     begin
       term0 = m[0] ? delta : NONE;
       term1 = m[1] ? delta << 1 : NONE;
@@ -185,7 +185,7 @@ module ej_cov_scale (
 
   always @* begin
     scale_lead = {LOG_W{1'b0}};
-    for (i = 0; i < EJ_TRACE_W; i = i + 1) begin
+    for (i = 0; i < EJ_COV_TRACE_W; i = i + 1) begin
       if (scale_loaded_q[i]) begin
         scale_lead = i[LOG_W-1:0];
       end
@@ -230,7 +230,7 @@ module ej_cov_scale (
   reg scale_wb_slot_q;
   reg [EJ_IDX_W-1:0] scale_wb_row_q;
   reg [PAIR_W-1:0] scale_wb_pair_q;
-  reg [EJ_TRACE_W-1:0] scale_wb_val_q;
+  reg [EJ_COV_TRACE_W-1:0] scale_wb_val_q;
   reg scale_wc_valid_q;
   reg scale_wc_odd_q;
   reg scale_wc_diag_q;
@@ -238,7 +238,7 @@ module ej_cov_scale (
   reg scale_wc_slot_q;
   reg [EJ_IDX_W-1:0] scale_wc_row_q;
   reg [PAIR_W-1:0] scale_wc_pair_q;
-  reg [EJ_TRACE_W-1:0] scale_wc_val_q;
+  reg [EJ_COV_TRACE_W-1:0] scale_wc_val_q;
   reg scale_wd_valid_q;
   reg scale_wd_odd_q;
   reg scale_wd_diag_q;
@@ -248,15 +248,15 @@ module ej_cov_scale (
   reg [PAIR_W-1:0] scale_wd_pair_q;
   reg [EJ_A_W-1:0] scale_wd_code_q;
 
-  wire [EJ_TRACE_W-1:0] scale_val_wide = {
-    {(EJ_TRACE_W - EJ_ACC_W) {cov_val_i[EJ_ACC_W-1]}}, cov_val_i
+  wire [EJ_COV_TRACE_W-1:0] scale_val_wide = {
+    {(EJ_COV_TRACE_W - EJ_COV_ACC_W) {cov_val_i[EJ_COV_ACC_W-1]}}, cov_val_i
   };
-  wire scale_wb_neg = scale_wb_val_q[EJ_TRACE_W-1] & (scale_sh_q != {SH_W{1'b0}});
-  wire [EJ_TRACE_W-1:0] scale_wc_shifted = $signed(scale_wc_val_q) >>> scale_sh_q;
+  wire scale_wb_neg = scale_wb_val_q[EJ_COV_TRACE_W-1] & (scale_sh_q != {SH_W{1'b0}});
+  wire [EJ_COV_TRACE_W-1:0] scale_wc_shifted = $signed(scale_wc_val_q) >>> scale_sh_q;
 
   always @(posedge clk) begin
     scale_wb_val_q  <= scale_val_wide + (cov_val_diag_i ? scale_delta_q : NONE);
-    scale_wc_val_q  <= scale_wb_val_q + scale_bias - {{(EJ_TRACE_W - 1) {1'b0}}, scale_wb_neg};
+    scale_wc_val_q  <= scale_wb_val_q + scale_bias - {{(EJ_COV_TRACE_W - 1) {1'b0}}, scale_wb_neg};
     scale_wd_code_q <= scale_wc_shifted[EJ_A_W-1:0];
     scale_wb_row_q  <= cov_val_row_i;
     scale_wb_pair_q <= cov_val_pair_i;
@@ -338,7 +338,7 @@ module ej_cov_scale (
   end
 
   // high bits are copies of the sign once the shift has placed the code
-  wire scale_unused = ^{scale_sh_wide[LOG_W-1], scale_wc_shifted[EJ_TRACE_W-1:EJ_A_W]};
+  wire scale_unused = ^{scale_sh_wide[LOG_W-1], scale_wc_shifted[EJ_COV_TRACE_W-1:EJ_A_W]};
 
   assign scale_exp_valid_o = scale_exp_valid_q;
   assign scale_sh_o = scale_sh_q;

@@ -51,6 +51,7 @@ module ej_dma (
     jobq_snap_req_addr_i,
     jobq_snap_req_beats_i,
     jobq_snap_req_buf_i,
+    jobq_snap_req_snap_i,
     dma_snap_done_valid_o,
     dma_snap_done_buf_o,
     dma_snap_done_err_o,
@@ -127,12 +128,13 @@ module ej_dma (
   input wire [EJ_ADDR_W-1:0] jobq_snap_req_addr_i;
   input wire [EJ_SNAP_WORD_W+1-1:0] jobq_snap_req_beats_i;
   input wire jobq_snap_req_buf_i;
+  input wire [EJ_SNAP_IDX_W-1:0] jobq_snap_req_snap_i;
   output wire dma_snap_done_valid_o;
   output wire dma_snap_done_buf_o;
   output wire dma_snap_done_err_o;
   input wire jobq_abort_i;
   input wire prep_snap_rd_en_i;
-  input wire [1+EJ_SNAP_WORD_W-1:0] prep_snap_rd_addr_i;
+  input wire [EJ_SNAP_BUF_ADDR_W-1:0] prep_snap_rd_addr_i;
   output wire [EJ_AXI_DATA_W-1:0] dma_snap_rd_data_o;
   input wire res_rec_valid_i;
   output wire dma_rec_ready_o;
@@ -145,15 +147,15 @@ module ej_dma (
   localparam PAGE_LSB = 12;
   localparam PAGE_BEAT_W = PAGE_LSB - BEAT_LSB;
   localparam BEATS_W = EJ_SNAP_WORD_W + 1;
-  localparam SNAP_ADDR_W = 1 + EJ_SNAP_WORD_W;
-  localparam SNAP_DEPTH = 2 * EJ_SNAP_BEATS_MAX;
+  localparam SNAP_DEPTH = 2 * EJ_SNAPS_MAX * EJ_SNAP_BEATS_MAX;
 
-  // read tracker entry
+  // read tracker entry, with the buffer word {snapshot, beat} of the burst's first beat
   localparam TRK_DESC = 0;
   localparam TRK_FINAL = 1;
   localparam TRK_BUF = 2;
-  localparam TRK_WORD_LSB = 3;
-  localparam TRK_W = TRK_WORD_LSB + EJ_SNAP_WORD_W;
+  localparam TRK_BEAT_LSB = 3;
+  localparam TRK_SNAP_LSB = TRK_BEAT_LSB + EJ_SNAP_WORD_W;
+  localparam TRK_W = TRK_SNAP_LSB + EJ_SNAP_IDX_W;
   localparam TRK_ADDR_W = 3;
   localparam TRK_PTR_W = TRK_ADDR_W + 1;
   localparam TRK_CNT_W = TRK_ADDR_W + 1;
@@ -175,7 +177,8 @@ module ej_dma (
   reg [EJ_ADDR_W-1:0] split_addr_q;
   reg [BEATS_W-1:0] split_beats_q;
   reg split_buf_q;
-  reg [EJ_SNAP_WORD_W-1:0] split_word_q;
+  reg [EJ_SNAP_IDX_W-1:0] split_snap_q;
+  reg [EJ_SNAP_WORD_W-1:0] split_beat_q;
 
   reg [TRK_PTR_W-1:0] trk_wr_ptr_q;
   reg [TRK_PTR_W-1:0] trk_rd_ptr_q;
@@ -192,7 +195,8 @@ module ej_dma (
   reg r_desc_s1;
   reg r_final_s1;
   reg r_buf_s1;
-  reg [EJ_SNAP_WORD_W-1:0] r_word_s1;
+  reg [EJ_SNAP_IDX_W-1:0] r_snap_s1;
+  reg [EJ_SNAP_WORD_W-1:0] r_beat_s1;
 
   reg [EJ_AXI_DATA_W-1:0] desc_low_q;
   reg desc_err_q;
@@ -249,15 +253,17 @@ module ej_dma (
   always @(*) begin
     ar_addr_d = jobq_snap_req_addr_i;
     ar_len_d = {{(EJ_AXI_LEN_W - BEATS_W) {1'b0}}, snap_beats - 1'b1};
-    trk_entry_d = {{EJ_SNAP_WORD_W{1'b0}}, jobq_snap_req_buf_i, ~snap_cross, 1'b0};
+    trk_entry_d = {
+      jobq_snap_req_snap_i, {EJ_SNAP_WORD_W{1'b0}}, jobq_snap_req_buf_i, ~snap_cross, 1'b0
+    };
     if (split_take) begin
       ar_addr_d = split_addr_q;
       ar_len_d = {{(EJ_AXI_LEN_W - BEATS_W) {1'b0}}, split_beats_q - 1'b1};
-      trk_entry_d = {split_word_q, split_buf_q, 1'b1, 1'b0};
+      trk_entry_d = {split_snap_q, split_beat_q, split_buf_q, 1'b1, 1'b0};
     end else if (desc_take) begin
       ar_addr_d = jobq_desc_req_addr_i;
       ar_len_d = DESC_LEN;
-      trk_entry_d = {{EJ_SNAP_WORD_W{1'b0}}, 1'b0, 1'b1, 1'b1};
+      trk_entry_d = {{(EJ_SNAP_IDX_W + EJ_SNAP_WORD_W) {1'b0}}, 1'b0, 1'b1, 1'b1};
     end
   end
 
@@ -303,7 +309,8 @@ module ej_dma (
       split_addr_q  <= {snap_next_page, {PAGE_LSB{1'b0}}};
       split_beats_q <= snap_end[BEATS_W-1:0];
       split_buf_q   <= jobq_snap_req_buf_i;
-      split_word_q  <= snap_first_beats[EJ_SNAP_WORD_W-1:0];
+      split_snap_q  <= jobq_snap_req_snap_i;
+      split_beat_q  <= snap_first_beats[EJ_SNAP_WORD_W-1:0];
     end
   end
 
@@ -383,7 +390,8 @@ module ej_dma (
       r_desc_s1  <= trk_head[TRK_DESC];
       r_final_s1 <= trk_head[TRK_FINAL];
       r_buf_s1   <= trk_head[TRK_BUF];
-      r_word_s1  <= trk_head[TRK_W-1:TRK_WORD_LSB] + r_beat_q;
+      r_snap_s1  <= trk_head[TRK_SNAP_LSB+:EJ_SNAP_IDX_W];
+      r_beat_s1  <= trk_head[TRK_BEAT_LSB+:EJ_SNAP_WORD_W] + r_beat_q;
     end
   end
 
@@ -427,14 +435,14 @@ module ej_dma (
   ej_ram_1r1w #(
       .DEPTH (SNAP_DEPTH),
       .WIDTH (EJ_AXI_DATA_W),
-      .ADDR_W(SNAP_ADDR_W)
+      .ADDR_W(EJ_SNAP_BUF_ADDR_W)
   ) u_snap_ram (
       .clk(clk),
       .rd_en_i(prep_snap_rd_en_i),
       .rd_addr_i(prep_snap_rd_addr_i),
       .rd_data_o(dma_snap_rd_data_o),
       .wr_en_i(snap_wr_en),
-      .wr_addr_i({r_buf_s1, r_word_s1}),
+      .wr_addr_i({r_buf_s1, r_snap_s1, r_beat_s1}),
       .wr_mask_i({(EJ_AXI_DATA_W) {1'b1}}),
       .wr_data_i(r_data_s1)
   );

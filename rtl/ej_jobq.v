@@ -29,6 +29,7 @@ module ej_jobq (
     jobq_snap_req_addr_o,
     jobq_snap_req_beats_o,
     jobq_snap_req_buf_o,
+    jobq_snap_req_snap_o,
     dma_snap_done_valid_i,
     dma_snap_done_buf_i,
     dma_snap_done_err_i,
@@ -74,6 +75,7 @@ module ej_jobq (
   output wire [EJ_ADDR_W-1:0] jobq_snap_req_addr_o;
   output wire [EJ_SNAP_WORD_W+1-1:0] jobq_snap_req_beats_o;
   output wire jobq_snap_req_buf_o;
+  output wire [EJ_SNAP_IDX_W-1:0] jobq_snap_req_snap_o;
   input wire dma_snap_done_valid_i;
   input wire dma_snap_done_buf_i;
   input wire dma_snap_done_err_i;
@@ -109,6 +111,18 @@ module ej_jobq (
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam SNAP_ALIGN = 4;
   localparam DESC_SHIFT = 5;
+  localparam SNAP_COUNT_W = EJ_SNAP_IDX_W + 1;
+  localparam [EJ_D_NX_W-1:0] NX_MAX = EJ_SNAPS_MAX - 1;
+
+  // snapshot reach, signed, wide enough for 2^40 + 4L + 7 x 2^31
+  localparam REACH_W = EJ_ADDR_W + 2;
+  localparam [REACH_W-1:0] REACH_TOP = {2'b01, {EJ_ADDR_W{1'b0}}};
+  localparam [CHECK_W-1:0] STEP_LEN = 0;
+  localparam [CHECK_W-1:0] STEP_END0 = 1;
+  localparam [CHECK_W-1:0] STEP_NX0 = 1;
+  localparam [CHECK_W-1:0] STEP_NX1 = 2;
+  localparam [CHECK_W-1:0] STEP_NX2 = 3;
+  localparam [CHECK_W-1:0] STEP_ENDN = 4;
 
   reg [STATE_W-1:0] state_q;
   reg aborting_q;
@@ -133,6 +147,8 @@ module ej_jobq (
   reg [EJ_D_HALF_W-1:0] step_q;
   reg [EJ_D_HALF_W-1:0] count_q;
   reg [EJ_ADDR_W-1:0] snap_addr_q;
+  reg [EJ_D_NX_W-1:0] nx_q;
+  reg [EJ_STRIDE_W-1:0] stride_q;
   reg format_bad_q;
   reg [EJ_CODE_W-1:0] code_q;
   reg buf_q;
@@ -144,6 +160,15 @@ module ej_jobq (
   reg [SPAN_N_W-1:0] span_n_q;
   reg [SPAN_W-1:0] span_addend_q;
   reg [SPAN_W-1:0] span_acc_q;
+
+  // reach check, first and last byte of snapshots 0 and NX
+  reg [REACH_W-1:0] reach_q;
+  reg reach_bad_q;
+
+  // snapshot reads of the job
+  reg [SNAP_COUNT_W-1:0] issued_q;
+  reg [SNAP_COUNT_W-1:0] landed_q;
+  reg snap_err_q;
 
   // ring state
   wire urg_ready = reg_urg_prod_i != urg_cons_q;
@@ -172,8 +197,14 @@ module ej_jobq (
   wire buf_pick = buf_busy_q[0];
   wire snap_req_valid = (state_q == ST_SNAP_REQ) & ~aborting_q & buf_held_q;
   wire snap_accept = snap_req_valid & dma_snap_req_ready_i;
-  wire snap_done = (state_q == ST_SNAP_WAIT) & dma_snap_done_valid_i &
-      (dma_snap_done_buf_i == buf_q);
+  wire snap_last_req = issued_q[EJ_SNAP_IDX_W-1:0] == nx_q[EJ_SNAP_IDX_W-1:0];
+  wire snap_stop = (state_q == ST_SNAP_REQ) & aborting_q;
+  wire snap_done = ((state_q == ST_SNAP_REQ) | (state_q == ST_SNAP_WAIT)) &
+      dma_snap_done_valid_i & (dma_snap_done_buf_i == buf_q);
+  wire [SNAP_COUNT_W-1:0] landed_next = landed_q + {{(SNAP_COUNT_W - 1) {1'b0}}, snap_done};
+  wire snap_err_next = snap_err_q | (snap_done & dma_snap_done_err_i);
+  wire snap_all_in = landed_next == issued_q;
+  wire snap_end = ((state_q == ST_SNAP_WAIT) & snap_all_in) | (snap_stop & (issued_q == 0));
   wire ctx_valid = state_q == ST_READY;
   wire ctx_accept = ctx_valid & prep_ctx_ready_i;
 
@@ -185,7 +216,8 @@ module ej_jobq (
   wire [EJ_D_ADDR_W-1:0] desc_snap_addr = desc[EJ_D_ADDR_LSB+:EJ_D_ADDR_W];
   wire desc_addr_bad = (desc_snap_addr[SNAP_ALIGN-1:0] != 0) ||
       (desc_snap_addr[EJ_D_ADDR_W-1:EJ_ADDR_W] != 0);
-  wire desc_rsvd_bad = desc[EJ_D_RSVD_LSB+:EJ_D_RSVD_W] != 0;
+  wire desc_rsvd_bad = (desc[EJ_D_RSVD0_LSB+:EJ_D_RSVD0_W] != 0) ||
+      (desc[EJ_D_RSVD1_LSB+:EJ_D_RSVD1_W] != 0);
 
   // descriptor checks
   wire [EJ_CH_W-1:0] last_channel = l_q[EJ_CH_W-1:0] - 1'b1;
@@ -199,8 +231,10 @@ module ej_jobq (
   wire count_bad = (count_q == 0) || (count_q > COUNT_MAX);
   wire span_bad = span_acc_q[SPAN_W-1:EJ_Q15_W] != 0;
   wire map_bad = {3'b000, pmax_entry} >= l_q;
+  wire nx_bad = nx_q > NX_MAX;
+  wire stride_bad = (stride_q[SNAP_ALIGN-1:0] != 0) || ((stride_q == 0) && (nx_q != 0));
   wire malformed = format_bad_q | m_bad | l_bad | k_bad | calset_bad | count_bad | span_bad |
-      map_bad;
+      map_bad | nx_bad | stride_bad | reach_bad_q;
   wire check_done = (state_q == ST_CHECK) && (check_step_q == CHECK_LAST + 1'b1);
 
   // fetch sequence
@@ -232,14 +266,14 @@ module ej_jobq (
           end
         end
         ST_SNAP_REQ: begin
-          if (snap_accept) begin
-            state_q <= ST_SNAP_WAIT;
-          end else if (aborting_q) begin
+          if (snap_end) begin
             state_q <= ST_READY;
+          end else if ((snap_accept && snap_last_req) || snap_stop) begin
+            state_q <= ST_SNAP_WAIT;
           end
         end
         ST_SNAP_WAIT: begin
-          if (snap_done) begin
+          if (snap_end) begin
             state_q <= ST_READY;
           end
         end
@@ -255,6 +289,10 @@ module ej_jobq (
     end
   end
 
+  wire [EJ_ADDR_W-1:0] stride_step = {
+    {(EJ_ADDR_W - EJ_STRIDE_W) {stride_q[EJ_STRIDE_W-1]}}, stride_q
+  };
+
   // job fields, loaded when the fetch starts
   always @(posedge clk) begin
     if (fetch_start) begin
@@ -262,6 +300,11 @@ module ej_jobq (
       normal_waiting_q <= nrm_ready;
       index_q <= pick_index;
       desc_addr_q <= pick_base + pick_offset;
+    end
+
+    // snapshot n is read from ADDR + n x STRIDE
+    if (snap_accept) begin
+      snap_addr_q <= snap_addr_q + stride_step;
     end
 
     // a failed read leaves no tag, so the record names the slot instead
@@ -275,6 +318,8 @@ module ej_jobq (
       step_q <= desc[EJ_D_STEP_LSB+:EJ_D_HALF_W];
       count_q <= desc[EJ_D_COUNT_LSB+:EJ_D_HALF_W];
       snap_addr_q <= desc_snap_addr[EJ_ADDR_W-1:0];
+      nx_q <= desc[EJ_D_NX_LSB+:EJ_D_NX_W];
+      stride_q <= desc[EJ_D_STRIDE_LSB+:EJ_STRIDE_W];
       format_bad_q <= desc_addr_bad | desc_rsvd_bad;
       if (dma_desc_rsp_err_i) begin
         tag_q <= {ring_q, {(EJ_D_TAG_W - EJ_RING_IDX_W - 1) {1'b0}}, index_q};
@@ -303,27 +348,44 @@ module ej_jobq (
       end else if (check_done && aborting_q) begin
         code_q <= EJ_CODE_ABORTED;
       end
-      if ((state_q == ST_SNAP_REQ) && !snap_accept && aborting_q) begin
-        code_q <= EJ_CODE_ABORTED;
-      end
 
-      // the buffer is picked once, so the request holds while it waits
+      // the buffer is picked once, so the requests hold while it waits
       if ((state_q == ST_SNAP_REQ) && !buf_held_q && buf_free) begin
         buf_q <= buf_pick;
         buf_held_q <= 1'b1;
       end
       if (snap_accept) begin
-        has_buf_q  <= 1'b1;
+        has_buf_q <= 1'b1;
+      end
+      if ((snap_accept && snap_last_req) || snap_stop) begin
         buf_held_q <= 1'b0;
       end
-      if ((state_q == ST_SNAP_REQ) && aborting_q) begin
-        buf_held_q <= 1'b0;
-      end
-      if (snap_done && dma_snap_done_err_i) begin
+
+      // an error on any snapshot wins over the abort
+      if (snap_end && snap_err_next) begin
         code_q <= EJ_CODE_SNAP_ERROR;
-      end else if (snap_done && aborting_q) begin
+      end else if (snap_end && aborting_q) begin
         code_q <= EJ_CODE_ABORTED;
       end
+    end
+  end
+
+  // snapshot read counts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q   <= {SNAP_COUNT_W{1'b0}};
+      landed_q   <= {SNAP_COUNT_W{1'b0}};
+      snap_err_q <= 1'b0;
+    end else if (desc_done) begin
+      issued_q   <= {SNAP_COUNT_W{1'b0}};
+      landed_q   <= {SNAP_COUNT_W{1'b0}};
+      snap_err_q <= 1'b0;
+    end else begin
+      if (snap_accept) begin
+        issued_q <= issued_q + 1'b1;
+      end
+      landed_q   <= landed_next;
+      snap_err_q <= snap_err_next;
     end
   end
 
@@ -349,6 +411,50 @@ module ej_jobq (
       span_addend_q <= span_addend_q << 1;
       if (span_n_q[0]) begin
         span_acc_q <= span_acc_q + span_addend_q;
+      end
+    end
+  end
+
+  // The sum is ADDR + 4L, then NX x STRIDE is added by shift and add. Snapshot
+  // NX starts below zero when the final sum is below 4L.
+  wire [REACH_W-1:0] reach_len = {{(REACH_W - EJ_D_BYTE_W - 2) {1'b0}}, l_q, 2'b00};
+  reg  [REACH_W-1:0] reach_addend;
+
+  always @(*) begin
+    reach_addend = {REACH_W{1'b0}};
+    case (check_step_q)
+      STEP_LEN: reach_addend = reach_len;
+      STEP_NX0: begin
+        if (nx_q[0]) reach_addend = {{(REACH_W - EJ_STRIDE_W) {stride_q[EJ_STRIDE_W-1]}}, stride_q};
+      end
+      STEP_NX1: begin
+        if (nx_q[1]) begin
+          reach_addend = {{(REACH_W - EJ_STRIDE_W - 1) {stride_q[EJ_STRIDE_W-1]}}, stride_q, 1'b0};
+        end
+      end
+      STEP_NX2: begin
+        if (nx_q[2]) begin
+          reach_addend = {{(REACH_W - EJ_STRIDE_W - 2) {stride_q[EJ_STRIDE_W-1]}}, stride_q, 2'b00};
+        end
+      end
+      default:  ;
+    endcase
+  end
+
+  wire reach_over = $signed(reach_q) > $signed(REACH_TOP);
+  wire reach_under = $signed(reach_q) < $signed(reach_len);
+
+  always @(posedge clk) begin
+    if (desc_done) begin
+      reach_q <= {2'b00, desc_snap_addr[EJ_ADDR_W-1:0]};
+      reach_bad_q <= 1'b0;
+    end else if (check_run) begin
+      reach_q <= reach_q + reach_addend;
+      if ((check_step_q == STEP_END0) && reach_over) begin
+        reach_bad_q <= 1'b1;
+      end
+      if ((check_step_q == STEP_ENDN) && (reach_over || reach_under)) begin
+        reach_bad_q <= 1'b1;
       end
     end
   end
@@ -444,6 +550,7 @@ module ej_jobq (
     ctx[EJ_X_RING_LSB] = ring_q;
     ctx[EJ_X_INDEX_LSB+:EJ_RING_IDX_W] = index_q;
     ctx[EJ_X_BUF_LSB] = buf_q;
+    ctx[EJ_X_NX_LSB+:EJ_SNAP_IDX_W] = nx_q[EJ_SNAP_IDX_W-1:0];
     ctx[EJ_X_CODE_LSB+:EJ_CODE_W] = code_q;
   end
 
@@ -462,6 +569,7 @@ module ej_jobq (
   assign jobq_snap_req_addr_o = snap_addr_q;
   assign jobq_snap_req_beats_o = snap_beats;
   assign jobq_snap_req_buf_o = buf_q;
+  assign jobq_snap_req_snap_o = issued_q[EJ_SNAP_IDX_W-1:0];
   assign jobq_ctx_valid_o = ctx_valid;
   assign jobq_ctx_o = ctx;
 

@@ -85,7 +85,9 @@ module ej_mdl (
   localparam LOG_W = LOG_EXP_W + LOG_FRAC_W;
   localparam GSUM_W = LOG_W + EJ_IDX_W;
   localparam MANT_BITS = 6;
-  localparam N_W = EJ_L_W + 1;
+  // up to 29 subarrays in each of 8 snapshots
+  localparam SPAN_W = 8;
+  localparam N_W = SPAN_W + 1;
   localparam NLOGN_W = 19;
   localparam RECIP_W = 17;
   localparam RSHIFT_W = 5;
@@ -172,39 +174,50 @@ module ej_mdl (
   assign mdl_accept   = jac_ctx_valid_i && (mdl_state_q == MDL_IDLE);
   assign mdl_hand_off = (mdl_state_q == MDL_OUT) && spec_ctx_ready_i;
 
-  // snapshot count and model size
-  wire [N_W-1:0] mdl_in_n;
-  wire [EJ_M_W-1:0] mdl_in_r;
-  wire [EJ_M_W-1:0] mdl_in_r_less;
-  wire [EJ_K_W-1:0] mdl_in_kmax;
-
+  // observation count and model size
+  wire [EJ_SNAP_IDX_W-1:0] mdl_in_nx;
   wire [EJ_L_W-1:0] mdl_in_pairs;
+  wire [SPAN_W-1:0] mdl_in_pairs_wide;
+  wire [SPAN_W-1:0] mdl_in_span;
 
+  assign mdl_in_nx = jac_ctx_i[EJ_X_NX_LSB+:EJ_SNAP_IDX_W];
   assign mdl_in_pairs = mdl_in_l - {1'b0, mdl_in_m} + {{(EJ_L_W - 1) {1'b0}}, 1'b1};
-  assign mdl_in_n = {mdl_in_pairs, 1'b0};
-  assign mdl_in_r = ({{(N_W - EJ_M_W) {1'b0}}, mdl_in_m} <= mdl_in_n) ? mdl_in_m : mdl_in_n[EJ_M_W-1:0];
-  assign mdl_in_r_less = mdl_in_r - {{(EJ_M_W - 1) {1'b0}}, 1'b1};
-  assign mdl_in_kmax = (mdl_in_r_less > EJ_K_MAX) ? EJ_K_MAX[EJ_K_W-1:0] : mdl_in_r_less[EJ_K_W-1:0];
+  assign mdl_in_pairs_wide = {{(SPAN_W - EJ_L_W) {1'b0}}, mdl_in_pairs};
+  assign mdl_in_span = mdl_in_pairs_wide
+      + ({SPAN_W{mdl_in_nx[0]}} & mdl_in_pairs_wide)
+      + ({SPAN_W{mdl_in_nx[1]}} & (mdl_in_pairs_wide << 1))
+      + ({SPAN_W{mdl_in_nx[2]}} & (mdl_in_pairs_wide << 2));
 
-  reg [EJ_M_W-1:0] mdl_r_q;
-  reg [EJ_K_W-1:0] mdl_kmax_q;
-  reg [N_W:0] mdl_n_twice_q;
-  reg [LOG_W-1:0] mdl_n_log_q;
+  reg [N_W-1:0] mdl_n_q;
   reg mdl_automatic_q;
-
-  wire [LOG_EXP_W-1:0] mdl_in_n_lead;
-  assign mdl_in_n_lead = lead_one({{(SUM_W - N_W) {1'b0}}, mdl_in_n});
 
   always @(posedge clk) begin
     if (mdl_accept) begin
-      mdl_r_q <= mdl_in_r;
-      mdl_kmax_q <= mdl_in_kmax;
-      mdl_n_twice_q <= {mdl_in_n, 1'b0};
-      mdl_n_log_q <= {
-        mdl_in_n_lead, ej_mdl_log_frac(mant_bits({{(SUM_W - N_W) {1'b0}}, mdl_in_n}, mdl_in_n_lead))
-      };
+      mdl_n_q <= {mdl_in_span, 1'b0};
       mdl_automatic_q <= (jac_ctx_i[EJ_X_KREQ_LSB+:EJ_K_W] == {EJ_K_W{1'b0}});
     end
+  end
+
+  // r, kmax and lg(N) follow a cycle after accept to keep the log table off the
+  // context input. The scan first compares against r two cycles later.
+  wire [EJ_M_W-1:0] mdl_rank;
+  wire [EJ_M_W-1:0] mdl_rank_less;
+  wire [LOG_EXP_W-1:0] mdl_n_lead;
+
+  assign mdl_rank = ({{(N_W - EJ_M_W) {1'b0}}, mdl_ctx_m} <= mdl_n_q) ? mdl_ctx_m : mdl_n_q[EJ_M_W-1:0];
+  assign mdl_rank_less = mdl_rank - {{(EJ_M_W - 1) {1'b0}}, 1'b1};
+  assign mdl_n_lead = lead_one({{(SUM_W - N_W) {1'b0}}, mdl_n_q});
+
+  reg [EJ_M_W-1:0] mdl_r_q;
+  reg [EJ_K_W-1:0] mdl_kmax_q;
+  reg [ LOG_W-1:0] mdl_n_log_q;
+
+  always @(posedge clk) begin
+    mdl_r_q <= mdl_rank;
+    mdl_kmax_q <= (mdl_rank_less > EJ_K_MAX) ? EJ_K_MAX[EJ_K_W-1:0] : mdl_rank_less[EJ_K_W-1:0];
+    mdl_n_log_q <= {
+      mdl_n_lead, ej_mdl_log_frac(mant_bits({{(SUM_W - N_W) {1'b0}}, mdl_n_q}, mdl_n_lead))
+    };
   end
 
   // eigenvalue select
@@ -479,7 +492,7 @@ module ej_mdl (
       if (mdl_p2_q) begin
         mdl_req_a0_q[EJ_LANE_A_W+:EJ_LANE_A_W] <= mdl_p2_x_q;
         mdl_req_a1_q[EJ_LANE_A_W+:EJ_LANE_A_W] <= {{(EJ_LANE_A_W - LOG_W) {1'b0}}, mdl_n_log_q};
-        mdl_req_b0_q[EJ_LANE_B_W+:EJ_LANE_B_W] <= {{(EJ_LANE_B_W - N_W - 1) {1'b0}}, mdl_n_twice_q};
+        mdl_req_b0_q[EJ_LANE_B_W+:EJ_LANE_B_W] <= {{(EJ_LANE_B_W - N_W - 1) {1'b0}}, mdl_n_q, 1'b0};
         mdl_req_b1_q[EJ_LANE_B_W+:EJ_LANE_B_W] <= {{(EJ_LANE_B_W - PEN_W) {1'b0}}, mdl_p2_pen};
       end
     end

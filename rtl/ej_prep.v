@@ -21,6 +21,8 @@ module ej_prep (
     reg_cal_rd_data_i,
     prep_sat_clear_o,
     prep_snap_o,
+    prep_snap_valid_o,
+    cov_snap_next_i,
     prep_rot_valid_o,
     prep_rot_op_o,
     prep_rot_tag_o,
@@ -55,7 +57,7 @@ module ej_prep (
   input wire jobq_abort_i;
   input wire [EJ_OWN_W-1:0] own_i;
   output wire prep_snap_rd_en_o;
-  output wire [1+EJ_SNAP_WORD_W-1:0] prep_snap_rd_addr_o;
+  output wire [EJ_SNAP_BUF_ADDR_W-1:0] prep_snap_rd_addr_o;
   input wire [EJ_AXI_DATA_W-1:0] dma_snap_rd_data_i;
   output wire prep_buf_release_o;
   output wire prep_buf_release_id_o;
@@ -65,6 +67,8 @@ module ej_prep (
   input wire [2*EJ_CAL_W-1:0] reg_cal_rd_data_i;
   output wire prep_sat_clear_o;
   output wire [EJ_CH_MAX*EJ_CPLX_W-1:0] prep_snap_o;
+  output wire prep_snap_valid_o;
+  input wire cov_snap_next_i;
   output wire prep_rot_valid_o;
   output wire [EJ_ROT_OP_W-1:0] prep_rot_op_o;
   output wire [EJ_ROT_TAG_W-1:0] prep_rot_tag_o;
@@ -89,7 +93,6 @@ module ej_prep (
   localparam [ST_W-1:0] ST_CAL_WAIT = 3'd2;
   localparam [ST_W-1:0] ST_SCALE = 3'd3;
   localparam [ST_W-1:0] ST_NORM = 3'd4;
-  localparam [ST_W-1:0] ST_NORM_WAIT = 3'd5;
   localparam [ST_W-1:0] ST_OUT = 3'd6;
 
   // calibrated part: 24-bit, at most 2^22 in magnitude
@@ -98,15 +101,21 @@ module ej_prep (
   localparam ZWORD_W = EJ_LANES * 2 * Z_W;
   localparam WORD_W = EJ_SNAP_WORD_W;
   localparam WORD_CNT_W = WORD_W + 1;
+  localparam ZADDR_W = EJ_SNAP_IDX_W + WORD_W;
+  localparam ZWORDS = EJ_SNAPS_MAX * EJ_SNAP_BEATS_MAX;
   localparam CHAN_CNT_W = EJ_L_W;
   localparam NBITS_W = 5;
   localparam SHIFT_W = 6;
+  localparam SUM_W = Z_W + 1;
+  localparam SPREAD_W = SUM_W + EJ_SNAP_W - 1;
+  localparam X_W = EJ_SNAP_W + 1;
+  localparam BIAS_W = 8;
+  localparam [NBITS_W-1:0] ROUND_FROM = 5'd16;
   localparam [EJ_ROT_SHIFT_W-1:0] CAL_SHIFT = 6'd9;
   localparam signed [SHIFT_W-1:0] NORM_TARGET = 6'sd15;
   localparam signed [EJ_EXP_W-1:0] EXP_BIAS = 8'sd12;
-  localparam TAG_PASS = 3;
-  localparam signed [EJ_SNAP_W-1:0] PART_MAX = 16'sh7fff;
-  localparam signed [EJ_SNAP_W-1:0] PART_MIN = -16'sh8000;
+  localparam signed [X_W-1:0] PART_MAX = 17'sh07fff;
+  localparam signed [X_W-1:0] PART_MIN = -17'sh08000;
 
   integer i;
 
@@ -122,65 +131,79 @@ module ej_prep (
 
   wire [EJ_L_W-1:0] prep_l = prep_ctx_q[EJ_X_L_LSB+:EJ_L_W];
   wire [WORD_CNT_W-1:0] prep_words = prep_l[EJ_L_W-1:2] + {{(WORD_CNT_W - 1) {1'b0}}, |prep_l[1:0]};
+  wire [WORD_W-1:0] prep_word_last = prep_words[WORD_W-1:0] - 1'b1;
   wire [EJ_CALSET_W-1:0] prep_calset = prep_ctx_q[EJ_X_CALSET_LSB+:EJ_CALSET_W];
+  wire [EJ_SNAP_IDX_W-1:0] prep_nx = prep_ctx_q[EJ_X_NX_LSB+:EJ_SNAP_IDX_W];
   wire prep_buf = prep_ctx_q[EJ_X_BUF_LSB];
 
-  // calibration pass: one virtual channel read per cycle
+  // calibration pass: one virtual channel read per cycle, snapshot after snapshot
   reg [CHAN_CNT_W-1:0] prep_chan_q;
+  reg [EJ_SNAP_IDX_W-1:0] prep_cal_snap_q;
   reg prep_rd_en_q;
-  reg [WORD_W:0] prep_snap_addr_q;
+  reg [EJ_SNAP_BUF_ADDR_W-1:0] prep_snap_addr_q;
   reg [EJ_CALSET_W+EJ_CH_W-1:0] prep_cal_addr_q;
   reg [1:0] prep_rd_sel_s1;
   reg [1:0] prep_rd_lane_s1;
   reg prep_rd_live_s1;
-  reg [WORD_W-1:0] prep_rd_word_s1;
+  reg [ZADDR_W-1:0] prep_rd_word_s1;
   reg prep_rd_valid_s2;
   reg [1:0] prep_rd_sel_s2;
   reg [1:0] prep_rd_lane_s2;
   reg prep_rd_live_s2;
-  reg [WORD_W-1:0] prep_rd_word_s2;
+  reg [ZADDR_W-1:0] prep_rd_word_s2;
   reg prep_rd_last_s1;
   reg prep_rd_last_s2;
 
   wire [CHAN_CNT_W-1:0] prep_chan_end = {prep_words, 2'b00};
   wire prep_chan_last = prep_chan_q == prep_chan_end - 1'b1;
   wire prep_chan_live = prep_chan_q < prep_l;
+  wire prep_cal_last = prep_chan_last && prep_cal_snap_q == prep_nx;
   reg [EJ_CH_W-1:0] prep_map_entry;
 
   // lane request
   reg prep_req_valid_q;
-  reg [EJ_ROT_TAG_W-1:0] prep_req_tag_q;
-  reg [EJ_ROT_SHIFT_W-1:0] prep_req_shift_q;
+  reg [ZADDR_W-1:0] prep_req_word_q;
   reg [EJ_LANES*EJ_LANE_A_W-1:0] prep_req_a0_q;
   reg [EJ_LANES*EJ_LANE_A_W-1:0] prep_req_a1_q;
   reg [EJ_LANES*EJ_LANE_B_W-1:0] prep_req_b0_q;
   reg [EJ_LANES*EJ_LANE_B_W-1:0] prep_req_b1_q;
 
-  // results and block exponent
-  reg [WORD_CNT_W-1:0] prep_res_cnt_q;
+  // block exponent
   reg [Z_MAG_W-1:0] prep_umax_q;
   reg signed [SHIFT_W-1:0] prep_scale_q;
-  reg [WORD_CNT_W-1:0] prep_norm_cnt_q;
+  reg [NBITS_W-1:0] prep_nbits_q;
+  reg [BIAS_W-1:0] prep_bias_q;
+  reg [BIAS_W-1:0] prep_bias_neg_q;
+
+  // window fill through the shifter
   reg prep_norm_rd_q;
-  reg [WORD_W-1:0] prep_norm_word_q;
+  reg [WORD_W-1:0] prep_norm_cnt_q;
+  reg [EJ_SNAP_IDX_W-1:0] prep_norm_snap_q;
+  reg prep_norm_v1_q;
+  reg prep_norm_last_v1_q;
+  reg [WORD_W-1:0] prep_norm_word_v1_q;
+  reg prep_norm_v2_q;
+  reg prep_norm_last_v2_q;
+  reg [WORD_W-1:0] prep_norm_word_v2_q;
+  reg [EJ_LANES*2*SUM_W-1:0] prep_norm_sum_v2_q;
+  reg prep_snap_valid_q;
   reg [EJ_CH_MAX*EJ_CPLX_W-1:0] prep_snap_q;
 
   wire prep_res = rot_valid_i & prep_own_o;
-  wire prep_res_cal = prep_res & ~rot_tag_i[TAG_PASS];
-  wire prep_res_norm = prep_res & rot_tag_i[TAG_PASS];
-  wire [WORD_W-1:0] prep_res_word = rot_tag_i[WORD_W-1:0];
+  wire [ZADDR_W-1:0] prep_res_word = rot_tag_i[ZADDR_W-1:0];
+  wire prep_res_end = prep_res && prep_res_word == {prep_nx, prep_word_last};
 
   reg [Z_MAG_W-1:0] prep_res_umax;
   reg [ZWORD_W-1:0] prep_res_zword;
-  reg [EJ_LANES*EJ_CPLX_W-1:0] prep_res_xword;
   reg [NBITS_W-1:0] prep_nbits;
+  reg [EJ_LANES*2*SUM_W-1:0] prep_norm_sum;
+  reg [EJ_LANES*EJ_CPLX_W-1:0] prep_norm_xword;
   wire [ZWORD_W-1:0] prep_zram_rd_data;
 
   wire signed [SHIFT_W-1:0] prep_scale = $signed({1'b0, prep_nbits}) - NORM_TARGET;
-  wire [EJ_ROT_SHIFT_W-1:0] prep_norm_shift = prep_scale_q[SHIFT_W-1] ? {EJ_ROT_SHIFT_W{1'b0}} :
-      prep_scale_q;
-  wire [SHIFT_W-1:0] prep_norm_left = prep_scale_q[SHIFT_W-1] ? -prep_scale_q : {SHIFT_W{1'b0}};
-  wire [EJ_LANE_B_W-1:0] prep_norm_gain = {{(EJ_LANE_B_W - 1) {1'b0}}, 1'b1} << prep_norm_left;
+  wire [NBITS_W-1:0] prep_bias_pos = prep_nbits - ROUND_FROM;
+  wire [BIAS_W-1:0] prep_bias = prep_nbits >= ROUND_FROM ?
+      {{(BIAS_W - 1) {1'b0}}, 1'b1} << prep_bias_pos : {BIAS_W{1'b0}};
   wire signed [EJ_EXP_W-1:0] prep_exp = {prep_scale_q[SHIFT_W-1], prep_scale_q, 1'b0} + EXP_BIAS;
 
   function [Z_MAG_W-1:0] redundant_sign;
@@ -190,15 +213,33 @@ module ej_prep (
     end
   endfunction
 
-  function [EJ_SNAP_W-1:0] clamp_part;
+  // z plus the rounding constant of rnd(z, s), zero for s <= 0
+  function [SUM_W-1:0] round_bias;
     input [Z_W-1:0] part;
+    input [BIAS_W-1:0] bias;
+    input [BIAS_W-1:0] bias_neg;
+    reg [BIAS_W-1:0] add;
     begin
-      if ($signed(part) > $signed({{(Z_W - EJ_SNAP_W) {1'b0}}, PART_MAX})) begin
-        clamp_part = PART_MAX;
-      end else if ($signed(part) < $signed({{(Z_W - EJ_SNAP_W) {1'b1}}, PART_MIN})) begin
-        clamp_part = PART_MIN;
+      add = part[Z_W-1] ? bias_neg : bias;
+      round_bias = {part[Z_W-1], part} + {{(SUM_W - BIAS_W) {1'b0}}, add};
+    end
+  endfunction
+
+  // the sum placed 15 bits up and shifted right by n gives z >> s and z << -s alike
+  function [EJ_SNAP_W-1:0] norm_part;
+    input [SUM_W-1:0] sum;
+    input [NBITS_W-1:0] nbits;
+    reg [SPREAD_W-1:0] spread;
+    reg [X_W-1:0] x;
+    begin
+      spread = {sum, {(EJ_SNAP_W - 1) {1'b0}}};
+      x = spread[{1'b0, nbits}+:X_W];
+      if ($signed(x) > PART_MAX) begin
+        norm_part = PART_MAX[EJ_SNAP_W-1:0];
+      end else if ($signed(x) < PART_MIN) begin
+        norm_part = PART_MIN[EJ_SNAP_W-1:0];
       end else begin
-        clamp_part = part[EJ_SNAP_W-1:0];
+        norm_part = x[EJ_SNAP_W-1:0];
       end
     end
   endfunction
@@ -207,14 +248,10 @@ module ej_prep (
   always @* begin
     prep_res_umax  = {Z_MAG_W{1'b0}};
     prep_res_zword = {ZWORD_W{1'b0}};
-    prep_res_xword = {EJ_LANES * EJ_CPLX_W{1'b0}};
     for (i = 0; i < EJ_LANES; i = i + 1) begin
       prep_res_umax = prep_res_umax | redundant_sign(rot_r0_i[i*EJ_A_W+:Z_W]) |
           redundant_sign(rot_r1_i[i*EJ_A_W+:Z_W]);
       prep_res_zword[i*2*Z_W+:2*Z_W] = {rot_r1_i[i*EJ_A_W+:Z_W], rot_r0_i[i*EJ_A_W+:Z_W]};
-      prep_res_xword[i*EJ_CPLX_W+:EJ_CPLX_W] = {
-        clamp_part(rot_r1_i[i*EJ_A_W+:Z_W]), clamp_part(rot_r0_i[i*EJ_A_W+:Z_W])
-      };
     end
   end
 
@@ -238,8 +275,6 @@ module ej_prep (
     end
   end
 
-  wire prep_norm_end = prep_res_norm && prep_res_cnt_q == prep_words - 1'b1;
-
   // context, read only while the job is held
   always @(posedge clk) begin
     if (prep_accept) begin
@@ -249,10 +284,12 @@ module ej_prep (
       end
     end else if (prep_state_q == ST_SCALE && jobq_abort_i) begin
       prep_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
-    end else if (prep_state_q == ST_NORM_WAIT && prep_norm_end) begin
+    end else if (prep_state_q == ST_NORM) begin
       prep_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] <= prep_exp;
     end
   end
+
+  wire prep_norm_done = prep_norm_v2_q & prep_norm_last_v2_q;
 
   // job control
   always @(posedge clk or negedge rst_n) begin
@@ -261,10 +298,8 @@ module ej_prep (
       prep_release_q <= 1'b0;
       prep_sat_clear_q <= 1'b0;
       prep_live_q <= 1'b0;
-      prep_norm_rd_q <= 1'b0;
     end else begin
       prep_live_q <= 1'b1;
-      prep_norm_rd_q <= prep_state_q == ST_NORM;
       prep_release_q <= prep_rd_valid_s2 & prep_rd_last_s2;
       prep_sat_clear_q <= 1'b0;
       case (prep_state_q)
@@ -280,12 +315,12 @@ module ej_prep (
           end
         end
         ST_CAL: begin
-          if (prep_chan_last) begin
+          if (prep_cal_last) begin
             prep_state_q <= ST_CAL_WAIT;
           end
         end
         ST_CAL_WAIT: begin
-          if (prep_res_cal && prep_res_cnt_q == prep_words - 1'b1) begin
+          if (prep_res_end) begin
             prep_state_q <= ST_SCALE;
           end
         end
@@ -297,12 +332,7 @@ module ej_prep (
           end
         end
         ST_NORM: begin
-          if (prep_norm_cnt_q == prep_words - 1'b1) begin
-            prep_state_q <= ST_NORM_WAIT;
-          end
-        end
-        ST_NORM_WAIT: begin
-          if (prep_norm_end) begin
+          if (prep_norm_done) begin
             prep_state_q <= ST_OUT;
           end
         end
@@ -322,28 +352,33 @@ module ej_prep (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_chan_q <= {CHAN_CNT_W{1'b0}};
+      prep_cal_snap_q <= {EJ_SNAP_IDX_W{1'b0}};
       prep_rd_en_q <= 1'b0;
       prep_rd_valid_s2 <= 1'b0;
     end else begin
       prep_rd_en_q <= prep_state_q == ST_CAL;
       prep_rd_valid_s2 <= prep_rd_en_q;
-      if (prep_state_q == ST_CAL) begin
-        prep_chan_q <= prep_chan_q + 1'b1;
-      end else begin
+      if (prep_state_q != ST_CAL) begin
         prep_chan_q <= {CHAN_CNT_W{1'b0}};
+        prep_cal_snap_q <= {EJ_SNAP_IDX_W{1'b0}};
+      end else if (prep_chan_last) begin
+        prep_chan_q <= {CHAN_CNT_W{1'b0}};
+        prep_cal_snap_q <= prep_cal_snap_q + 1'b1;
+      end else begin
+        prep_chan_q <= prep_chan_q + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (prep_state_q == ST_CAL) begin
-      prep_snap_addr_q <= {prep_buf, prep_map_entry[EJ_CH_W-1:2]};
+      prep_snap_addr_q <= {prep_buf, prep_cal_snap_q, prep_map_entry[EJ_CH_W-1:2]};
       prep_cal_addr_q  <= {prep_calset, prep_chan_q[EJ_CH_W-1:0]};
       prep_rd_sel_s1   <= prep_map_entry[1:0];
       prep_rd_lane_s1  <= prep_chan_q[1:0];
       prep_rd_live_s1  <= prep_chan_live;
-      prep_rd_word_s1  <= prep_chan_q[WORD_W+1:2];
-      prep_rd_last_s1  <= prep_chan_last;
+      prep_rd_word_s1  <= {prep_cal_snap_q, prep_chan_q[WORD_W+1:2]};
+      prep_rd_last_s1  <= prep_cal_last;
     end
     prep_rd_sel_s2  <= prep_rd_sel_s1;
     prep_rd_lane_s2 <= prep_rd_lane_s1;
@@ -383,12 +418,12 @@ module ej_prep (
     end
   end
 
-  // lane requests, calibration gathers four channels, normalization takes a stored word
+  // lane requests, four channels gathered into one CMUL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_req_valid_q <= 1'b0;
     end else begin
-      prep_req_valid_q <= (prep_rd_valid_s2 && prep_rd_lane_s2 == 2'd3) || prep_norm_rd_q;
+      prep_req_valid_q <= prep_rd_valid_s2 && prep_rd_lane_s2 == 2'd3;
     end
   end
 
@@ -403,25 +438,16 @@ module ej_prep (
         end
       end
       if (prep_rd_lane_s2 == 2'd3) begin
-        prep_req_shift_q <= CAL_SHIFT;
-        prep_req_tag_q   <= {{(EJ_ROT_TAG_W - WORD_W) {1'b0}}, prep_rd_word_s2};
+        prep_req_word_q <= prep_rd_word_s2;
       end
-    end else if (prep_norm_rd_q) begin
-      for (i = 0; i < EJ_LANES; i = i + 1) begin
-        prep_req_a0_q[i*EJ_LANE_A_W+:EJ_LANE_A_W] <= prep_zram_rd_data[i*2*Z_W+:Z_W];
-        prep_req_a1_q[i*EJ_LANE_A_W+:EJ_LANE_A_W] <= prep_zram_rd_data[i*2*Z_W+Z_W+:Z_W];
-        prep_req_b0_q[i*EJ_LANE_B_W+:EJ_LANE_B_W] <= prep_norm_gain;
-        prep_req_b1_q[i*EJ_LANE_B_W+:EJ_LANE_B_W] <= {EJ_LANE_B_W{1'b0}};
-      end
-      prep_req_shift_q <= prep_norm_shift;
-      prep_req_tag_q   <= {{(EJ_ROT_TAG_W - WORD_W - 1) {1'b0}}, 1'b1, prep_norm_word_q};
     end
   end
 
   assign prep_rot_valid_o = prep_req_valid_q;
   assign prep_rot_op_o = prep_req_valid_q ? EJ_ROT_OP_CMUL : {EJ_ROT_OP_W{1'b0}};
-  assign prep_rot_tag_o = prep_req_valid_q ? prep_req_tag_q : {EJ_ROT_TAG_W{1'b0}};
-  assign prep_rot_shift_o = prep_req_valid_q ? prep_req_shift_q : {EJ_ROT_SHIFT_W{1'b0}};
+  assign prep_rot_tag_o = prep_req_valid_q ? {{(EJ_ROT_TAG_W - ZADDR_W) {1'b0}}, prep_req_word_q} :
+      {EJ_ROT_TAG_W{1'b0}};
+  assign prep_rot_shift_o = prep_req_valid_q ? CAL_SHIFT : {EJ_ROT_SHIFT_W{1'b0}};
   assign prep_rot_vsat_o = 1'b0;
   assign prep_rot_a0_o = prep_req_a0_q & {EJ_LANES * EJ_LANE_A_W{prep_req_valid_q}};
   assign prep_rot_a1_o = prep_req_a1_q & {EJ_LANES * EJ_LANE_A_W{prep_req_valid_q}};
@@ -430,71 +456,113 @@ module ej_prep (
   assign prep_rot_b2_o = {EJ_LANES * EJ_LANE_B_W{1'b0}};
   assign prep_rot_b3_o = {EJ_LANES * EJ_LANE_B_W{1'b0}};
 
-  // calibrated words
+  // calibrated words, {snapshot, channel group}
   ej_ram_1r1w #(
-      .DEPTH (EJ_SNAP_BEATS_MAX),
+      .DEPTH (ZWORDS),
       .WIDTH (ZWORD_W),
-      .ADDR_W(WORD_W)
+      .ADDR_W(ZADDR_W)
   ) u_zram (
       .clk(clk),
-      .rd_en_i(prep_state_q == ST_NORM),
-      .rd_addr_i(prep_norm_cnt_q[WORD_W-1:0]),
+      .rd_en_i(prep_norm_rd_q),
+      .rd_addr_i({prep_norm_snap_q, prep_norm_cnt_q}),
       .rd_data_o(prep_zram_rd_data),
-      .wr_en_i(prep_res_cal),
+      .wr_en_i(prep_res),
       .wr_addr_i(prep_res_word),
       .wr_mask_i({(ZWORD_W) {1'b1}}),
       .wr_data_i(prep_res_zword)
   );
 
-  // exponent search and normalization pass
+  // exponent search over every snapshot of the job
   always @(posedge clk) begin
     if (prep_accept) begin
       prep_umax_q <= {Z_MAG_W{1'b0}};
-    end else if (prep_res_cal) begin
+    end else if (prep_res) begin
       prep_umax_q <= prep_umax_q | prep_res_umax;
     end
     if (prep_state_q == ST_SCALE) begin
       prep_scale_q <= prep_scale;
+      prep_nbits_q <= prep_nbits;
+      prep_bias_q <= prep_bias;
+      prep_bias_neg_q <= prep_bias - {{(BIAS_W - 1) {1'b0}}, |prep_bias};
     end
-    prep_norm_word_q <= prep_norm_cnt_q[WORD_W-1:0];
   end
+
+  // window fills, snapshot 0 before the handoff and the others on request
+  wire prep_fill_first = prep_state_q == ST_SCALE && !jobq_abort_i;
+  wire prep_fill_next = cov_snap_next_i && prep_snap_valid_q;
+  wire prep_fill_busy = prep_norm_rd_q | prep_norm_v1_q | prep_norm_v2_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prep_res_cnt_q  <= {WORD_CNT_W{1'b0}};
-      prep_norm_cnt_q <= {WORD_CNT_W{1'b0}};
+      prep_norm_rd_q <= 1'b0;
+      prep_norm_cnt_q <= {WORD_W{1'b0}};
+      prep_norm_snap_q <= {EJ_SNAP_IDX_W{1'b0}};
+      prep_norm_v1_q <= 1'b0;
+      prep_norm_v2_q <= 1'b0;
+      prep_snap_valid_q <= 1'b0;
     end else begin
-      if (prep_accept || prep_state_q == ST_SCALE) begin
-        prep_res_cnt_q <= {WORD_CNT_W{1'b0}};
-      end else if (prep_res) begin
-        prep_res_cnt_q <= prep_res_cnt_q + 1'b1;
-      end
-      if (prep_state_q == ST_NORM) begin
+      prep_norm_v1_q <= prep_norm_rd_q;
+      prep_norm_v2_q <= prep_norm_v1_q;
+      if (prep_fill_first || prep_fill_next) begin
+        prep_norm_rd_q  <= 1'b1;
+        prep_norm_cnt_q <= {WORD_W{1'b0}};
+      end else if (prep_norm_rd_q) begin
+        prep_norm_rd_q  <= prep_norm_cnt_q != prep_word_last;
         prep_norm_cnt_q <= prep_norm_cnt_q + 1'b1;
-      end else begin
-        prep_norm_cnt_q <= {WORD_CNT_W{1'b0}};
+      end
+      if (prep_fill_first) begin
+        prep_norm_snap_q <= {EJ_SNAP_IDX_W{1'b0}};
+      end else if (prep_fill_next) begin
+        prep_norm_snap_q <= prep_norm_snap_q + 1'b1;
+      end
+      if (prep_accept || cov_snap_next_i) begin
+        prep_snap_valid_q <= 1'b0;
+      end else if (prep_norm_done) begin
+        prep_snap_valid_q <= 1'b1;
       end
     end
   end
 
-  // prepared snapshot
+  always @* begin
+    prep_norm_sum   = {EJ_LANES * 2 * SUM_W{1'b0}};
+    prep_norm_xword = {EJ_LANES * EJ_CPLX_W{1'b0}};
+    for (i = 0; i < 2 * EJ_LANES; i = i + 1) begin
+      prep_norm_sum[i*SUM_W+:SUM_W] =
+          round_bias(prep_zram_rd_data[i*Z_W+:Z_W], prep_bias_q, prep_bias_neg_q);
+      prep_norm_xword[i*EJ_SNAP_W+:EJ_SNAP_W] =
+          norm_part(prep_norm_sum_v2_q[i*SUM_W+:SUM_W], prep_nbits_q);
+    end
+  end
+
+  always @(posedge clk) begin
+    prep_norm_word_v1_q <= prep_norm_cnt_q;
+    prep_norm_last_v1_q <= prep_norm_cnt_q == prep_word_last;
+    prep_norm_word_v2_q <= prep_norm_word_v1_q;
+    prep_norm_last_v2_q <= prep_norm_last_v1_q;
+    if (prep_norm_v1_q) begin
+      prep_norm_sum_v2_q <= prep_norm_sum;
+    end
+  end
+
+  // prepared snapshot, words beyond L stay cleared from the accept
   always @(posedge clk) begin
     if (prep_accept) begin
       prep_snap_q <= {EJ_CH_MAX * EJ_CPLX_W{1'b0}};
-    end else if (prep_res_norm) begin
+    end else if (prep_norm_v2_q) begin
       for (i = 0; i < EJ_SNAP_BEATS_MAX; i = i + 1) begin
-        if (prep_res_word == i[WORD_W-1:0]) begin
-          prep_snap_q[i*EJ_LANES*EJ_CPLX_W+:EJ_LANES*EJ_CPLX_W] <= prep_res_xword;
+        if (prep_norm_word_v2_q == i[WORD_W-1:0]) begin
+          prep_snap_q[i*EJ_LANES*EJ_CPLX_W+:EJ_LANES*EJ_CPLX_W] <= prep_norm_xword;
         end
       end
     end
   end
 
   // accumulators belong to the dot operations of later owners
-  wire prep_unused = ^{rot_acc0_i, rot_acc1_i, rot_tag_i[EJ_ROT_TAG_W-1:TAG_PASS+1]};
+  wire prep_unused = ^{rot_acc0_i, rot_acc1_i, rot_tag_i[EJ_ROT_TAG_W-1:ZADDR_W]};
 
-  // no job is taken while reset is asserted
-  assign prep_ctx_ready_o = prep_live_q && prep_state_q == ST_IDLE && own_i == {EJ_OWN_W{1'b0}};
+  // no job is taken while reset is asserted or a fill of the last job's window runs
+  assign prep_ctx_ready_o = prep_live_q && prep_state_q == ST_IDLE &&
+      own_i == {EJ_OWN_W{1'b0}} && !prep_fill_busy;
   assign prep_ctx_valid_o = prep_state_q == ST_OUT;
   assign prep_ctx_o = prep_ctx_q;
   assign prep_own_o = prep_state_q != ST_IDLE;
@@ -502,5 +570,6 @@ module ej_prep (
   assign prep_buf_release_id_o = prep_buf;
   assign prep_sat_clear_o = prep_sat_clear_q;
   assign prep_snap_o = prep_snap_q;
+  assign prep_snap_valid_o = prep_snap_valid_q;
 
 endmodule

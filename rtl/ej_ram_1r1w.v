@@ -20,17 +20,24 @@ module ej_ram_1r1w #(
   localparam RF_WIDE_DEPTH = 64;
   localparam RF_WIDE_WIDTH = 64;
   localparam RF_WIDE_ADDR_W = 6;
+  localparam RF_DEEP_DEPTH = 128;
+  localparam RF_DEEP_WIDTH = 64;
+  localparam RF_DEEP_ADDR_W = 7;
 
 `ifdef EJ_RAM_MACRO
   localparam USE_SMALL = (DEPTH > RF_SMALL_DEPTH / 2) && (DEPTH <= RF_SMALL_DEPTH) &&
       (WIDTH > RF_SMALL_WIDTH / 2) && (WIDTH <= RF_SMALL_WIDTH);
   localparam USE_WIDE = !USE_SMALL && (DEPTH <= RF_WIDE_DEPTH) && (WIDTH % RF_WIDE_WIDTH == 0);
+  localparam USE_DEEP = !USE_SMALL && !USE_WIDE && (DEPTH <= RF_DEEP_DEPTH) &&
+      (WIDTH % RF_DEEP_WIDTH == 0);
 `else
   localparam USE_SMALL = 0;
   localparam USE_WIDE = 0;
+  localparam USE_DEEP = 0;
 `endif
 
   localparam TILES = WIDTH / RF_WIDE_WIDTH;
+  localparam DEEP_TILES = WIDTH / RF_DEEP_WIDTH;
 
   genvar t;
   generate
@@ -75,6 +82,26 @@ module ej_ram_1r1w #(
             .waddr_in (rf_wr_addr),
             .wmask_in (wr_mask_i[t*RF_WIDE_WIDTH+:RF_WIDE_WIDTH]),
             .wdata_in (wr_data_i[t*RF_WIDE_WIDTH+:RF_WIDE_WIDTH])
+        );
+      end
+    end else if (USE_DEEP) begin : g_deep
+      wire [RF_DEEP_ADDR_W-1:0] rf_rd_addr;
+      wire [RF_DEEP_ADDR_W-1:0] rf_wr_addr;
+
+      assign rf_rd_addr = {{(RF_DEEP_ADDR_W - ADDR_W) {1'b0}}, rd_addr_i};
+      assign rf_wr_addr = {{(RF_DEEP_ADDR_W - ADDR_W) {1'b0}}, wr_addr_i};
+
+      for (t = 0; t < DEEP_TILES; t = t + 1) begin : g_tile
+        fakeregfile_128x64 u_rf (
+            .rclk     (clk),
+            .ren_in   (rd_en_i),
+            .raddr_in (rf_rd_addr),
+            .rdata_out(rd_data_o[t*RF_DEEP_WIDTH+:RF_DEEP_WIDTH]),
+            .wclk     (clk),
+            .wen_in   (wr_en_i),
+            .waddr_in (rf_wr_addr),
+            .wmask_in (wr_mask_i[t*RF_DEEP_WIDTH+:RF_DEEP_WIDTH]),
+            .wdata_in (wr_data_i[t*RF_DEEP_WIDTH+:RF_DEEP_WIDTH])
         );
       end
     end else begin : g_flop

@@ -211,6 +211,7 @@ module ej_top (
   wire [EJ_ADDR_W-1:0] jobq_snap_req_addr;
   wire [EJ_SNAP_WORD_W+1-1:0] jobq_snap_req_beats;
   wire jobq_snap_req_buf;
+  wire [EJ_SNAP_IDX_W-1:0] jobq_snap_req_snap;
   wire jobq_snap_req_valid;
   wire jobq_stopped;
   wire [EJ_RING_IDX_W-1:0] jobq_urg_cons;
@@ -290,7 +291,9 @@ module ej_top (
   wire prep_rot_vsat;
   wire prep_sat_clear;
   wire [EJ_CH_MAX*EJ_CPLX_W-1:0] prep_snap;
-  wire [1+EJ_SNAP_WORD_W-1:0] prep_snap_rd_addr;
+  wire [EJ_SNAP_BUF_ADDR_W-1:0] prep_snap_rd_addr;
+  wire prep_snap_valid;
+  wire cov_snap_next;
   wire prep_snap_rd_en;
   wire reg_abort;
   wire [3:0] reg_axi_cache;
@@ -621,6 +624,7 @@ module ej_top (
       .jobq_snap_req_addr_o(jobq_snap_req_addr),
       .jobq_snap_req_beats_o(jobq_snap_req_beats),
       .jobq_snap_req_buf_o(jobq_snap_req_buf),
+      .jobq_snap_req_snap_o(jobq_snap_req_snap),
       .dma_snap_done_valid_i(dma_snap_done_valid),
       .dma_snap_done_buf_i(dma_snap_done_buf),
       .dma_snap_done_err_i(dma_snap_done_err),
@@ -686,6 +690,7 @@ module ej_top (
       .jobq_snap_req_addr_i(jobq_snap_req_addr),
       .jobq_snap_req_beats_i(jobq_snap_req_beats),
       .jobq_snap_req_buf_i(jobq_snap_req_buf),
+      .jobq_snap_req_snap_i(jobq_snap_req_snap),
       .dma_snap_done_valid_o(dma_snap_done_valid),
       .dma_snap_done_buf_o(dma_snap_done_buf),
       .dma_snap_done_err_o(dma_snap_done_err),
@@ -724,6 +729,8 @@ module ej_top (
       .reg_cal_rd_data_i(reg_cal_rd_data),
       .prep_sat_clear_o(prep_sat_clear),
       .prep_snap_o(prep_snap),
+      .prep_snap_valid_o(prep_snap_valid),
+      .cov_snap_next_i(cov_snap_next),
       .prep_rot_valid_o(prep_rot_valid),
       .prep_rot_op_o(prep_rot_op),
       .prep_rot_tag_o(prep_rot_tag),
@@ -755,6 +762,8 @@ module ej_top (
       .cov_own_o(cov_own),
       .jobq_abort_i(jobq_abort),
       .prep_snap_i(prep_snap),
+      .prep_snap_valid_i(prep_snap_valid),
+      .cov_snap_next_o(cov_snap_next),
       .reg_load_i(reg_load),
       .cov_rot_valid_o(cov_rot_valid),
       .cov_rot_op_o(cov_rot_op),

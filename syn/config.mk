@@ -27,9 +27,9 @@ export SYNTH_HIERARCHICAL = 1
 
 # register-file macros behind ej_ram_1r1w
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
-  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
-  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 

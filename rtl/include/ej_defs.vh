@@ -55,6 +55,13 @@ localparam EJ_REC_BEATS = 4;
 localparam EJ_SNAP_BEATS_MAX = 8;
 localparam EJ_SNAP_WORD_W = 3;
 
+// Doppler-neighbour snapshots: up to eight per job, each a burst of up to
+// eight beats; a snapshot-buffer word is {buffer, snapshot, beat}
+localparam EJ_SNAPS_MAX = 8;
+localparam EJ_SNAP_IDX_W = 3;
+localparam EJ_STRIDE_W = 32;
+localparam EJ_SNAP_BUF_ADDR_W = 1 + EJ_SNAP_IDX_W + EJ_SNAP_WORD_W;
+
 // number formats
 localparam EJ_SNAP_W = 16;
 localparam EJ_CPLX_W = 2 * EJ_SNAP_W;
@@ -67,6 +74,9 @@ localparam EJ_OMC_W = 18;
 localparam EJ_ANG_W = 24;
 localparam EJ_ACC_W = 40;
 localparam EJ_TRACE_W = 44;
+// covariance summed over every snapshot of a job, and its trace
+localparam EJ_COV_ACC_W = 43;
+localparam EJ_COV_TRACE_W = 47;
 localparam EJ_STEER_W = 18;
 localparam EJ_Q15_W = 16;
 localparam EJ_EXP_W = 8;

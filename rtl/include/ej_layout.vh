@@ -12,8 +12,15 @@ localparam EJ_D_START_LSB = 128;
 localparam EJ_D_STEP_LSB = 144;
 localparam EJ_D_COUNT_LSB = 160;
 localparam EJ_D_HALF_W = 16;
-localparam EJ_D_RSVD_LSB = 176;
-localparam EJ_D_RSVD_W = 80;
+// Doppler-neighbour fields: extra cells in byte 22, signed stride in bytes
+// 24 to 27; bytes 23 and 28 to 31 stay reserved
+localparam EJ_D_NX_LSB = 176;
+localparam EJ_D_NX_W = 8;
+localparam EJ_D_STRIDE_LSB = 192;
+localparam EJ_D_RSVD0_LSB = 184;
+localparam EJ_D_RSVD0_W = 8;
+localparam EJ_D_RSVD1_LSB = 224;
+localparam EJ_D_RSVD1_W = 32;
 
 // record, bit offsets in the 512-bit little-endian image
 localparam EJ_R_TAG_LSB = 0;
@@ -48,7 +55,8 @@ localparam EJ_X_CALSET_LSB = EJ_X_COUNT_LSB + EJ_BIN_W;
 localparam EJ_X_RING_LSB = EJ_X_CALSET_LSB + EJ_CALSET_W;
 localparam EJ_X_INDEX_LSB = EJ_X_RING_LSB + 1;
 localparam EJ_X_BUF_LSB = EJ_X_INDEX_LSB + EJ_RING_IDX_W;
-localparam EJ_X_CODE_LSB = EJ_X_BUF_LSB + 1;
+localparam EJ_X_NX_LSB = EJ_X_BUF_LSB + 1;
+localparam EJ_X_CODE_LSB = EJ_X_NX_LSB + EJ_SNAP_IDX_W;
 localparam EJ_X_FLAG_LSB = EJ_X_CODE_LSB + EJ_CODE_W;
 localparam EJ_X_EXP_LSB = EJ_X_FLAG_LSB + EJ_FLAG_W;
 localparam EJ_X_SWEEPS_LSB = EJ_X_EXP_LSB + EJ_EXP_W;
