@@ -1,3 +1,4 @@
+#include <assert.h>
 #include <string.h>
 
 #include "ej_model_int.h"
@@ -12,23 +13,25 @@ static int64_t rnd(int64_t value, int shift)
   return (value + ((int64_t)1 << (shift - 1)) - (value < 0 ? 1 : 0)) >> shift;
 }
 
-static void unitary(const struct ej_job *job, int first, int32_t *y_re, int32_t *y_im)
+static void unitary(const struct ej_job *job, int cell, int first, int32_t *y_re, int32_t *y_im)
 {
+  const int32_t *x_re = job->snap_re[cell];
+  const int32_t *x_im = job->snap_im[cell];
   int m = job->desc.m;
   int i;
 
   for (i = 0; i < m / 2; i++) {
     int lo = first + i;
     int hi = first + m - 1 - i;
-    y_re[2 * i] = job->snap_re[lo] + job->snap_re[hi];
-    y_im[2 * i] = job->snap_im[lo] + job->snap_im[hi];
-    y_re[2 * i + 1] = job->snap_im[lo] - job->snap_im[hi];
-    y_im[2 * i + 1] = job->snap_re[hi] - job->snap_re[lo];
+    y_re[2 * i] = x_re[lo] + x_re[hi];
+    y_im[2 * i] = x_im[lo] + x_im[hi];
+    y_re[2 * i + 1] = x_im[lo] - x_im[hi];
+    y_im[2 * i + 1] = x_re[hi] - x_re[lo];
   }
   if (m & 1) {
     int center = first + m / 2;
-    y_re[m - 1] = (int32_t)rnd((int64_t)job->snap_re[center] * EJ_SQRT2_Q16, 16);
-    y_im[m - 1] = (int32_t)rnd((int64_t)job->snap_im[center] * EJ_SQRT2_Q16, 16);
+    y_re[m - 1] = (int32_t)rnd((int64_t)x_re[center] * EJ_SQRT2_Q16, 16);
+    y_im[m - 1] = (int32_t)rnd((int64_t)x_im[center] * EJ_SQRT2_Q16, 16);
   }
 }
 
@@ -38,11 +41,13 @@ void ej_cov(struct ej_job *job)
   int64_t trace = 0;
   int64_t delta = 0;
   int64_t loaded;
+  int64_t bound;
   int m = job->desc.m;
   int subarrays = job->desc.l - m + 1;
   int load = job->cfg.load;
   int exponent;
   int shift;
+  int n;
   int p;
   int j;
   int k;
@@ -53,24 +58,32 @@ void ej_cov(struct ej_job *job)
   for (j = 0; j < m; j++)
     job->v[EJ_AT(j, j)] = (1 << 20) - 1;
 
-  /* smoothing over subarrays, exact in the 40-bit accumulators */
-  for (p = 0; p < subarrays; p++) {
-    int32_t y_re[EJ_N];
-    int32_t y_im[EJ_N];
-    unitary(job, p, y_re, y_im);
-    for (j = 0; j < m; j++)
-      for (k = 0; k < m; k++)
-        c[EJ_AT(j, k)] += (int64_t)y_re[j] * y_re[k] + (int64_t)y_im[j] * y_im[k];
+  /* smoothing over subarrays and snapshots */
+  for (n = 0; n <= job->desc.nx; n++) {
+    for (p = 0; p < subarrays; p++) {
+      int32_t y_re[EJ_N];
+      int32_t y_im[EJ_N];
+      unitary(job, n, p, y_re, y_im);
+      for (j = 0; j < m; j++)
+        for (k = 0; k < m; k++)
+          c[EJ_AT(j, k)] += (int64_t)y_re[j] * y_re[k] + (int64_t)y_im[j] * y_im[k];
+    }
   }
+  bound = (int64_t)(job->desc.nx + 1) * subarrays << 33;
+  for (j = 0; j < m; j++)
+    for (k = 0; k < m; k++)
+      assert(c[EJ_AT(j, k)] >= -bound && c[EJ_AT(j, k)] <= bound && bound < ((int64_t)1 << 41));
 
   /* trace and loading */
   for (j = 0; j < m; j++)
     trace += c[EJ_AT(j, j)];
+  assert(trace >= 0 && trace < (job->desc.nx + 1) * (272 * ((int64_t)1 << 32) + (1 << 18)));
   if (load > 0)
     delta = (trace + ((int64_t)1 << (load - 1))) >> load;
   for (j = 0; j < m; j++)
     c[EJ_AT(j, j)] += delta;
   loaded = trace + m * delta;
+  assert(loaded <= 9 * trace + 8 && loaded < ((int64_t)1 << EJ_COV_TRACE_W));
 
   if (loaded == 0) {
     job->flags |= 1 << EJ_FLAG_ZERO_SIGNAL;
@@ -84,6 +97,7 @@ void ej_cov(struct ej_job *job)
   while (loaded >> (exponent + 1))
     exponent++;
   shift = exponent - 21;
+  assert(exponent >= 28 && exponent <= EJ_COV_TRACE_W - 1);
   job->trace = 0;
   for (j = 0; j < m; j++) {
     for (k = 0; k < m; k++)
@@ -91,4 +105,5 @@ void ej_cov(struct ej_job *job)
     job->trace += job->a_in[EJ_AT(j, j)];
   }
   job->blk_exp += shift;
+  assert(job->blk_exp >= -9 && job->blk_exp <= 53);
 }

@@ -33,8 +33,22 @@ void ej_desc_parse(const uint8_t *bytes, struct ej_desc *desc)
   desc->start = (int)ej_sext((int64_t)get_le(bytes + EJ_D_START, 2), EJ_Q15_W);
   desc->step = (int)get_le(bytes + EJ_D_STEP, 2);
   desc->count = (int)get_le(bytes + EJ_D_COUNT, 2);
-  for (n = 0; n < EJ_D_RSVD_BYTES; n++)
-    desc->reserved |= bytes[EJ_D_RSVD + n];
+  desc->nx = bytes[EJ_D_NX];
+  desc->stride = ej_sext((int64_t)get_le(bytes + EJ_D_STRIDE, 4), 32);
+  desc->reserved = bytes[EJ_D_RSVD0];
+  for (n = 0; n < EJ_D_RSVD1_BYTES; n++)
+    desc->reserved |= bytes[EJ_D_RSVD1 + n];
+}
+
+/* the snapshots lie on a line, so the first and the last bound the others */
+static int snap_outside(const struct ej_desc *desc)
+{
+  int64_t top = ((int64_t)1 << EJ_ADDR_W) - 1;
+  int64_t first = (int64_t)desc->addr;
+  int64_t last = first + desc->nx * desc->stride;
+  int64_t low = first < last ? first : last;
+  int64_t high = first < last ? last : first;
+  return low < 0 || high + 4 * desc->l - 1 > top;
 }
 
 /* returns the status code of a descriptor that was read without a bus error */
@@ -64,6 +78,14 @@ int ej_desc_check(const struct ej_desc *desc, const struct ej_cfg *cfg)
   if (desc->calset >= EJ_CAL_SETS)
     return EJ_CODE_MALFORMED;
   if ((desc->addr & 0xf) || (desc->addr >> EJ_ADDR_W))
+    return EJ_CODE_MALFORMED;
+
+  /* doppler-neighbour snapshots */
+  if (desc->nx > EJ_SNAPS_MAX - 1)
+    return EJ_CODE_MALFORMED;
+  if (((uint64_t)desc->stride & 0xf) || (desc->stride == 0 && desc->nx != 0))
+    return EJ_CODE_MALFORMED;
+  if (snap_outside(desc))
     return EJ_CODE_MALFORMED;
 
   for (ch = 0; ch < desc->l; ch++)

@@ -4,6 +4,18 @@
 
 static struct ej_job last_job;
 
+static void copy_prep(const struct ej_job *job, int32_t *snap_prep)
+{
+  int n;
+  int ch;
+  for (n = 0; n < EJ_SNAPS_MAX; n++) {
+    for (ch = 0; ch < EJ_CH_MAX; ch++) {
+      snap_prep[2 * EJ_CH_MAX * n + 2 * ch] = job->snap_re[n][ch];
+      snap_prep[2 * EJ_CH_MAX * n + 2 * ch + 1] = job->snap_im[n][ch];
+    }
+  }
+}
+
 void ej_job_run(struct ej_job *job, const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index,
                 int desc_err, int snap_err)
 {
@@ -63,11 +75,7 @@ void ej_model_job_inject(const int32_t *cfg, const uint8_t *desc, const uint8_t 
 void ej_model_job_trace(int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out, int32_t *eig,
                         int32_t *idx, int *trace, int *blk_exp, int *sweeps)
 {
-  int n;
-  for (n = 0; n < EJ_CH_MAX; n++) {
-    snap_prep[2 * n] = last_job.snap_re[n];
-    snap_prep[2 * n + 1] = last_job.snap_im[n];
-  }
+  copy_prep(&last_job, snap_prep);
   memcpy(a_in, last_job.a_in, sizeof(last_job.a_in));
   memcpy(a_out, last_job.a, sizeof(last_job.a));
   memcpy(v_out, last_job.v, sizeof(last_job.v));
@@ -82,19 +90,16 @@ void ej_model_prep_cov(const int32_t *cfg, const uint8_t *desc, const uint8_t *s
                        int32_t *a_in, int *trace, int *blk_exp, int *flags)
 {
   struct ej_job job;
-  int n;
 
   memset(&job, 0, sizeof(job));
   ej_cfg_unpack(cfg, &job.cfg);
   ej_desc_parse(desc, &job.desc);
-  if (job.desc.m >= EJ_M_MIN && job.desc.m <= EJ_M_MAX && job.desc.l >= job.desc.m && job.desc.l <= EJ_CH_MAX) {
+  if (job.desc.m >= EJ_M_MIN && job.desc.m <= EJ_M_MAX && job.desc.l >= job.desc.m && job.desc.l <= EJ_CH_MAX &&
+      job.desc.nx < EJ_SNAPS_MAX) {
     ej_prep(&job, snap);
     ej_cov(&job);
   }
-  for (n = 0; n < EJ_CH_MAX; n++) {
-    snap_prep[2 * n] = job.snap_re[n];
-    snap_prep[2 * n + 1] = job.snap_im[n];
-  }
+  copy_prep(&job, snap_prep);
   memcpy(a_in, job.a_in, sizeof(job.a_in));
   *trace = job.trace;
   *blk_exp = job.blk_exp;
@@ -105,15 +110,24 @@ void ej_model_back(int m, int l, int kreq, int flags, int start, int step, int c
                    const int32_t *idx, const int32_t *v, int *k, int *noise, int32_t *eig_out, int32_t *eigidx,
                    int32_t *angle, int32_t *peakm, int32_t *peake, int *flags_out)
 {
+  ej_model_back_nx(m, l, 0, kreq, flags, start, step, count, eig, idx, v, k, noise, eig_out, eigidx, angle, peakm,
+                   peake, flags_out);
+}
+
+void ej_model_back_nx(int m, int l, int nx, int kreq, int flags, int start, int step, int count, const int32_t *eig,
+                      const int32_t *idx, const int32_t *v, int *k, int *noise, int32_t *eig_out, int32_t *eigidx,
+                      int32_t *angle, int32_t *peakm, int32_t *peake, int *flags_out)
+{
   struct ej_job job;
   int n;
 
   memset(&job, 0, sizeof(job));
-  if (m < EJ_M_MIN || m > EJ_M_MAX || l < m || l > EJ_CH_MAX || kreq < 0 || kreq > EJ_K_MAX || count < 1 ||
-      count > EJ_BIN_MAX)
+  if (m < EJ_M_MIN || m > EJ_M_MAX || l < m || l > EJ_CH_MAX || nx < 0 || nx >= EJ_SNAPS_MAX || kreq < 0 ||
+      kreq > EJ_K_MAX || count < 1 || count > EJ_BIN_MAX)
     job.flags = 1 << EJ_FLAG_ZERO_SIGNAL;
   job.desc.m = m;
   job.desc.l = l;
+  job.desc.nx = nx;
   job.desc.k = kreq;
   job.desc.start = (int)ej_sext(start, EJ_Q15_W);
   job.desc.step = (int)ej_zext(step, EJ_Q15_W);

@@ -1,3 +1,5 @@
+#include <assert.h>
+
 #include "ej_model_int.h"
 
 static const int32_t log_table[64] = {
@@ -44,11 +46,17 @@ static int64_t lane0(int op, int shift, int64_t a0, int64_t b0, int64_t a1, int6
   return op == EJ_ROT_OP_CMUL ? r0 : acc0;
 }
 
+/* real snapshot vectors behind the covariance, two per subarray and snapshot */
+int ej_mdl_vectors(int m, int l, int nx)
+{
+  return 2 * (l - m + 1) * (nx + 1);
+}
+
 void ej_mdl(struct ej_job *job)
 {
   int64_t lambda[EJ_N];
   int m = job->desc.m;
-  int vectors = 2 * (job->desc.l - m + 1);
+  int vectors = ej_mdl_vectors(m, job->desc.l, job->desc.nx);
   int rank = m < vectors ? m : vectors;
   int kmax = rank - 1 < EJ_K_MAX ? rank - 1 : EJ_K_MAX;
   int64_t noise_sum = 0;
@@ -60,6 +68,7 @@ void ej_mdl(struct ej_job *job)
   job->noise = 0;
   if (job->flags & (1 << EJ_FLAG_ZERO_SIGNAL))
     return;
+  assert(vectors >= 2 && vectors <= 464);
 
   for (i = 0; i < m; i++)
     lambda[i] = job->eig[i] < 1 ? 1 : job->eig[i];
@@ -79,6 +88,7 @@ void ej_mdl(struct ej_job *job)
         logs += ej_mdl_lg(lambda[i]);
       }
       x = lane0(EJ_ROT_OP_DOT, 0, ej_mdl_lg(sum), n, -(entropy_table[n] + logs), 1, &job->sat);
+      assert(x > -(1 << 21) && x < (1 << 21) && 2 * vectors < (1 << (EJ_LANE_B_W - 1)));
       w = lane0(EJ_ROT_OP_DOT, 0, x, 2 * vectors, ej_mdl_lg(vectors), k * (2 * rank - k), &job->sat);
       if (k == 0 || w < best) {
         best = w;

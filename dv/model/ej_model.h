@@ -25,6 +25,11 @@ void ej_model_lane(int op, int shift, int vsat, int a0, int a1, int b0, int b1, 
 void ej_model_jac_run(int m, int thresh, int trace, const int32_t *a_in, int32_t *a_out, int32_t *v_out,
                       int32_t *eig, int32_t *idx, int *sweeps, int *flags);
 
+/* snap holds up to eight snapshots of 128 bytes, snapshot n at byte 128 n, and only snapshots 0 to NX are read;
+   snap_prep has 512 entries, prepared snapshot n at entry 64 n with zeros above NX */
+#define EJ_MODEL_SNAP_BYTES 1024
+#define EJ_MODEL_PREP_WORDS 512
+
 void ej_model_job(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index,
                   int desc_err, int snap_err, uint8_t *rec);
 
@@ -43,6 +48,11 @@ void ej_model_prep_cov(const int32_t *cfg, const uint8_t *desc, const uint8_t *s
 void ej_model_back(int m, int l, int kreq, int flags, int start, int step, int count, const int32_t *eig,
                    const int32_t *idx, const int32_t *v, int *k, int *noise, int32_t *eig_out, int32_t *eigidx,
                    int32_t *angle, int32_t *peakm, int32_t *peake, int *flags_out);
+
+/* ej_model_back for a job of nx + 1 snapshots, which changes only the observation count of mdl */
+void ej_model_back_nx(int m, int l, int nx, int kreq, int flags, int start, int step, int count, const int32_t *eig,
+                      const int32_t *idx, const int32_t *v, int *k, int *noise, int32_t *eig_out, int32_t *eigidx,
+                      int32_t *angle, int32_t *peakm, int32_t *peake, int *flags_out);
 
 #ifdef __cplusplus
 }

@@ -61,6 +61,14 @@ void ej_dpi_back(int m, int l, int kreq, int flags, int start, int step, int cou
                 flags_out);
 }
 
+void ej_dpi_back_nx(int m, int l, int nx, int kreq, int flags, int start, int step, int count, const int *eig,
+                    const int *idx, const int *v, int *k, int *noise, int *eig_out, int *eigidx, int *angle, int *peakm,
+                    int *peake, int *flags_out)
+{
+  ej_model_back_nx(m, l, nx, kreq, flags, start, step, count, eig, idx, v, k, noise, eig_out, eigidx, angle, peakm,
+                   peake, flags_out);
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -17,6 +17,8 @@
 #define EJ_CAL_SETS 4
 #define EJ_SWEEP_MAX 10
 #define EJ_SAT_W 16
+#define EJ_SNAPS_MAX 8
+#define EJ_SNAP_BYTES 128
 
 #define EJ_SNAP_W 16
 #define EJ_CAL_W 16
@@ -28,6 +30,8 @@
 #define EJ_ANG_W 24
 #define EJ_ACC_W 40
 #define EJ_TRACE_W 44
+#define EJ_COV_ACC_W 43
+#define EJ_COV_TRACE_W 47
 #define EJ_STEER_W 18
 #define EJ_Q15_W 16
 #define EJ_EXP_W 8
@@ -74,8 +78,11 @@
 #define EJ_D_START 16
 #define EJ_D_STEP 18
 #define EJ_D_COUNT 20
-#define EJ_D_RSVD 22
-#define EJ_D_RSVD_BYTES 10
+#define EJ_D_NX 22
+#define EJ_D_RSVD0 23
+#define EJ_D_STRIDE 24
+#define EJ_D_RSVD1 28
+#define EJ_D_RSVD1_BYTES 4
 
 #define EJ_R_TAG 0
 #define EJ_R_STATUS 4
@@ -122,6 +129,8 @@ struct ej_desc {
   int start;
   int step;
   int count;
+  int nx;
+  int64_t stride;
   int reserved;
 };
 
@@ -139,9 +148,9 @@ struct ej_job {
   int code;
   int flags;
 
-  /* prep */
-  int32_t snap_re[EJ_CH_MAX];
-  int32_t snap_im[EJ_CH_MAX];
+  /* prep, one prepared snapshot per doppler cell */
+  int32_t snap_re[EJ_SNAPS_MAX][EJ_CH_MAX];
+  int32_t snap_im[EJ_SNAPS_MAX][EJ_CH_MAX];
   int blk_exp;
 
   /* cov */
@@ -204,6 +213,7 @@ void ej_jac_sort(int m, const int32_t *a, int32_t *eig, int32_t *idx);
 void ej_jac(int m, int thresh, int trace, const int32_t *a_in, int32_t *a, int32_t *v, int32_t *eig, int32_t *idx,
             int *sweeps, int *flags, uint32_t *sat);
 int32_t ej_mdl_lg(int64_t value);
+int ej_mdl_vectors(int m, int l, int nx);
 void ej_mdl(struct ej_job *job);
 void ej_spec(struct ej_job *job);
 uint32_t ej_store_fault_word(int field, int row, int col, int phase);

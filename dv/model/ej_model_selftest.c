@@ -645,9 +645,8 @@ static void test_jacobi(void)
 }
 
 /* float mdl on the same eigenvalue codes */
-static int float_mdl(int m, int l, const int32_t *eig)
+static int float_mdl(int m, int vectors, const int32_t *eig)
 {
-  int vectors = 2 * (l - m + 1);
   int rank = m < vectors ? m : vectors;
   int kmax = rank - 1 < 4 ? rank - 1 : 4;
   double best = 0.0;
@@ -829,7 +828,7 @@ static int float_music(const uint8_t *snap, int l, int m, int k, int start, int 
 
 struct job_view {
   uint8_t rec[64];
-  int32_t snap_prep[64];
+  int32_t snap_prep[EJ_MODEL_PREP_WORDS];
   int32_t a_in[EJ_N * EJ_N];
   int32_t a_out[EJ_N * EJ_N];
   int32_t v_out[EJ_N * EJ_N];
@@ -852,9 +851,10 @@ static void check_job(const int32_t *cfg, const uint8_t *desc, const uint8_t *sn
 {
   int m = desc[EJ_D_M];
   int l = desc[EJ_D_L];
+  int nx = desc[EJ_D_NX];
   int k = view->rec[EJ_R_K];
   int zero = (view->rec[EJ_R_STATUS] >> (EJ_ST_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL)) & 1;
-  int32_t snap_prep[64];
+  int32_t snap_prep[EJ_MODEL_PREP_WORDS];
   int32_t a_in[EJ_N * EJ_N];
   int32_t eig_out[4];
   int32_t eigidx[4];
@@ -874,14 +874,14 @@ static void check_job(const int32_t *cfg, const uint8_t *desc, const uint8_t *sn
   check((view->rec[EJ_R_STATUS] & 0x8f) == 0, "job status ok");
   check(is_symmetric(m, view->a_in) && is_symmetric(m, view->a_out), "job a symmetric");
   check(view->trace == (int)diag_sum(m, view->a_in), "job trace field");
-  for (i = 0; i < 64; i++) {
+  for (i = 0; i < EJ_MODEL_PREP_WORDS; i++) {
     int magnitude = view->snap_prep[i] < 0 ? -view->snap_prep[i] : view->snap_prep[i];
     if (magnitude > largest)
       largest = magnitude;
-    if (i >= 2 * l && view->snap_prep[i] != 0)
+    if ((i % 64 >= 2 * l || i / 64 > nx) && view->snap_prep[i] != 0)
       ok = 0;
   }
-  check(ok, "prepared channels above l are zero");
+  check(ok, "prepared channels above l and snapshots above nx are zero");
   if (zero) {
     check(largest == 0 && view->trace == 0 && view->blk_exp == 0 && view->sweeps == 0 && k == 0,
           "zero signal fields");
@@ -898,7 +898,7 @@ static void check_job(const int32_t *cfg, const uint8_t *desc, const uint8_t *sn
   check(memcmp(snap_prep, view->snap_prep, sizeof(snap_prep)) == 0 && memcmp(a_in, view->a_in, sizeof(a_in)) == 0 &&
           trace == view->trace && blk_exp == view->blk_exp && flags == (zero << EJ_FLAG_ZERO_SIGNAL),
         "prep_cov entry point matches the job");
-  ej_model_back(m, l, desc[EJ_D_K], zero << EJ_FLAG_ZERO_SIGNAL, rec16(desc, EJ_D_START), rec16(desc, EJ_D_STEP),
+  ej_model_back_nx(m, l, nx, desc[EJ_D_K], zero << EJ_FLAG_ZERO_SIGNAL, rec16(desc, EJ_D_START), rec16(desc, EJ_D_STEP),
                 rec16(desc, EJ_D_COUNT), view->eig, view->idx, view->v_out, &back_k, &noise, eig_out, eigidx, angle,
                 peakm, peake, &back_flags);
   ok = back_k == k && noise == (int32_t)(view->rec[12] | (view->rec[13] << 8) | (view->rec[14] << 16) |
@@ -993,7 +993,7 @@ static void test_jobs(void)
       if (sc.k == 0) {
         counted++;
         auto_right += view.rec[EJ_R_K] == sc.sources;
-        float_agree += view.rec[EJ_R_K] == float_mdl(sc.m, sc.l, view.eig);
+        float_agree += view.rec[EJ_R_K] == float_mdl(sc.m, 2 * (sc.l - sc.m + 1), view.eig);
       }
     }
   }
@@ -1199,7 +1199,9 @@ static void test_desc(void)
   make_desc(desc, 16, 8, 0, -32768, 32768, 3, 1);
   check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc span 2 x 1.0");
 
-  for (n = EJ_D_RSVD; n < 32; n++) {
+  for (n = EJ_D_RSVD0; n < 32; n++) {
+    if (n >= EJ_D_STRIDE && n < EJ_D_RSVD1)
+      continue;
     make_desc(desc, 16, 8, 0, 0, 64, 256, 1);
     desc[n] = 0x80;
     check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc reserved byte");
@@ -1374,6 +1376,454 @@ static void test_store(void)
   check(ok, "random jobs without an injection unchanged");
 }
 
+/* doppler-neighbour descriptors */
+static void put32(uint8_t *bytes, int64_t value)
+{
+  int n;
+  for (n = 0; n < 4; n++)
+    bytes[n] = (uint8_t)(((uint64_t)value >> (8 * n)) & 0xff);
+}
+
+static void put_addr(uint8_t *desc, uint64_t addr)
+{
+  int n;
+  for (n = 0; n < 8; n++)
+    desc[EJ_D_ADDR + n] = (uint8_t)(addr >> (8 * n));
+}
+
+static int nx_code(const int32_t *cfg, int l, uint64_t addr, int nx, int64_t stride)
+{
+  uint8_t desc[32];
+  make_desc(desc, l, 8, 2, 0, 64, 256, 1);
+  put_addr(desc, addr);
+  desc[EJ_D_NX] = (uint8_t)nx;
+  put32(desc + EJ_D_STRIDE, stride);
+  return desc_code(cfg, desc);
+}
+
+static void test_desc_doppler(void)
+{
+  const uint64_t top = (1ull << 40) - 1;
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  uint8_t rec[64];
+  int nx;
+  int bit;
+
+  default_cfg(cfg);
+  memset(snap, 0, sizeof(snap));
+
+  /* extra cells */
+  for (nx = 0; nx <= 7; nx++)
+    check(nx_code(cfg, 16, 0x1240, nx, 128) == EJ_CODE_OK, "desc nx 0 to 7");
+  check(nx_code(cfg, 16, 0x1240, 8, 128) == EJ_CODE_MALFORMED, "desc nx 8");
+  check(nx_code(cfg, 16, 0x1240, 255, 128) == EJ_CODE_MALFORMED, "desc nx 255");
+
+  /* stride low bits, with and without extra cells */
+  for (bit = 0; bit < 4; bit++) {
+    check(nx_code(cfg, 16, 0x1240, 0, 128 + (1 << bit)) == EJ_CODE_MALFORMED, "desc stride low bit, nx 0");
+    check(nx_code(cfg, 16, 0x1240, 3, 128 + (1 << bit)) == EJ_CODE_MALFORMED, "desc stride low bit, nx 3");
+    check(nx_code(cfg, 16, 0x1240, 0, -(1 << bit)) == EJ_CODE_MALFORMED, "desc negative stride low bit");
+  }
+  check(nx_code(cfg, 16, 0x1240, 0, 16) == EJ_CODE_OK, "desc stride 16, nx 0");
+  check(nx_code(cfg, 16, 0x1240, 0, -16) == EJ_CODE_OK, "desc stride -16, nx 0");
+  check(nx_code(cfg, 16, 0x1240, 0, INT32_MIN) == EJ_CODE_OK, "desc stride -2^31, nx 0");
+  check(nx_code(cfg, 16, 0x1240, 0, INT32_MAX - 15) == EJ_CODE_OK, "desc stride 2^31 - 16, nx 0");
+  check(nx_code(cfg, 16, 0x1240, 1, 16) == EJ_CODE_OK, "desc stride 16 overlaps, nx 1");
+
+  /* zero stride */
+  check(nx_code(cfg, 16, 0x1240, 0, 0) == EJ_CODE_OK, "desc stride 0, nx 0");
+  check(nx_code(cfg, 16, 0x1240, 1, 0) == EJ_CODE_MALFORMED, "desc stride 0, nx 1");
+  check(nx_code(cfg, 16, 0x1240, 7, 0) == EJ_CODE_MALFORMED, "desc stride 0, nx 7");
+
+  /* first byte of the last snapshot at 0 and below */
+  check(nx_code(cfg, 16, 0x1240, 7, -0x1240 / 7 / 16 * 16) == EJ_CODE_OK, "desc negative stride above 0");
+  check(nx_code(cfg, 16, 0x1240, 4, -0x490) == EJ_CODE_OK, "desc last snapshot at 0");
+  check(nx_code(cfg, 16, 0x1240, 4, -0x4a0) == EJ_CODE_MALFORMED, "desc last snapshot below 0");
+  check(nx_code(cfg, 16, 0, 1, -16) == EJ_CODE_MALFORMED, "desc snapshot 1 at -16");
+  check(nx_code(cfg, 16, 0, 0, -16) == EJ_CODE_OK, "desc address 0, nx 0, negative stride");
+  check(nx_code(cfg, 16, 0x80000000ull, 1, INT32_MIN) == EJ_CODE_OK, "desc stride -2^31 to 0");
+  check(nx_code(cfg, 16, 0x7ffffff0ull, 1, INT32_MIN) == EJ_CODE_MALFORMED, "desc stride -2^31 below 0");
+
+  /* last byte of the last snapshot at 2^40 - 1 and above, l = 16 is 64 bytes */
+  check(nx_code(cfg, 16, top + 1 - 64, 0, 0) == EJ_CODE_OK, "desc one snapshot ends at the top");
+  check(nx_code(cfg, 16, top + 1 - 48, 0, 0) == EJ_CODE_MALFORMED, "desc one snapshot runs past the top");
+  check(nx_code(cfg, 17, top + 1 - 64, 0, 0) == EJ_CODE_MALFORMED, "desc one channel past the top");
+  check(nx_code(cfg, 16, top + 1 - 64 - 7 * 0x7ffffff0ull, 7, INT32_MAX - 15) == EJ_CODE_OK,
+        "desc largest stride ends at the top");
+  check(nx_code(cfg, 16, top + 1 - 48 - 7 * 0x7ffffff0ull, 7, INT32_MAX - 15) == EJ_CODE_MALFORMED,
+        "desc largest stride runs past the top");
+  check(nx_code(cfg, 16, top + 1 - 64 - 0x1000, 2, 0x800) == EJ_CODE_OK, "desc snapshot 2 ends at the top");
+  check(nx_code(cfg, 16, top + 1 - 64 - 0x1000, 2, 0x810) == EJ_CODE_MALFORMED, "desc snapshot 2 past the top");
+  check(nx_code(cfg, 16, top + 1 - 64, 3, -0x1000) == EJ_CODE_OK, "desc snapshot 0 at the top, stride down");
+  check(nx_code(cfg, 32, 0x7ffffff0ull * 7, 7, INT32_MIN + 16) == EJ_CODE_OK, "desc largest negative span");
+
+  /* a malformed job reads no snapshot, so a snapshot error does not show */
+  make_desc(desc, 16, 8, 0, 0, 64, 256, 0xd0d0);
+  desc[EJ_D_NX] = 2;
+  ej_model_job(cfg, desc, snap, 0, 5, 0, 1, rec);
+  check(rec_code(rec) == EJ_CODE_MALFORMED && rec_tag(rec) == 0xd0d0, "zero stride wins over snapshot error");
+  put32(desc + EJ_D_STRIDE, 256);
+  ej_model_job(cfg, desc, snap, 0, 5, 0, 1, rec);
+  check(rec_code(rec) == EJ_CODE_SNAP_ERROR, "snapshot error of a job of three snapshots");
+}
+
+/* brute-force preparation and covariance, written from the arithmetic rules alone */
+struct ref_cov {
+  int64_t c[EJ_N][EJ_N];
+  int64_t trace;
+  int64_t loaded;
+  int32_t x[EJ_SNAPS_MAX][EJ_CH_MAX][2];
+  int32_t a[EJ_N][EJ_N];
+  int trace_field;
+  int exp_field;
+  int zero;
+};
+
+static int64_t ref_rnd(int64_t value, int shift)
+{
+  int64_t half;
+  if (shift == 0)
+    return value;
+  half = (int64_t)1 << (shift - 1);
+  return value >= 0 ? (value + half) / ((int64_t)1 << shift) : -((-value + half) / ((int64_t)1 << shift));
+}
+
+static int ref_get(const uint8_t *snap, int cell, int ch, int part)
+{
+  const uint8_t *bytes = snap + 128 * cell + 4 * ch + 2 * part;
+  return (int16_t)(bytes[0] | (bytes[1] << 8));
+}
+
+static void ref_finish(struct ref_cov *ref, int m, int load, int s)
+{
+  int64_t delta = load == 0 ? 0 : (ref->trace + ((int64_t)1 << (load - 1))) / ((int64_t)1 << load);
+  int e;
+  int j;
+  int k;
+  ref->loaded = ref->trace + m * delta;
+  memset(ref->a, 0, sizeof(ref->a));
+  ref->trace_field = 0;
+  ref->exp_field = 0;
+  ref->zero = ref->loaded == 0;
+  if (ref->zero)
+    return;
+  for (e = 0; ((int64_t)1 << (e + 1)) <= ref->loaded; e++)
+    ;
+  for (j = 0; j < m; j++) {
+    for (k = 0; k < m; k++)
+      ref->a[j][k] = (int32_t)ref_rnd(ref->c[j][k] + (j == k ? delta : 0), e - 21);
+    ref->trace_field += ref->a[j][j];
+  }
+  ref->exp_field = 2 * s + 12 + e - 21;
+}
+
+static int ref_prep_cov(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, struct ref_cov *ref)
+{
+  int l = desc[EJ_D_L];
+  int m = desc[EJ_D_M];
+  int nx = desc[EJ_D_NX];
+  int set = desc[EJ_D_CALSET];
+  int64_t z[EJ_SNAPS_MAX][EJ_CH_MAX][2];
+  int64_t any = 0;
+  int width = 0;
+  int s;
+  int n;
+  int ch;
+  int p;
+  int i;
+  int j;
+  int k;
+
+  memset(ref, 0, sizeof(*ref));
+  for (n = 0; n <= nx; n++) {
+    for (ch = 0; ch < l; ch++) {
+      int source = cfg[EJ_CFG_CHMAP + ch];
+      int32_t gain = cfg[EJ_CFG_CAL + 32 * set + ch];
+      int64_t g_re = (int16_t)(gain & 0xffff);
+      int64_t g_im = (int16_t)((uint32_t)gain >> 16);
+      int64_t x_re = ref_get(snap, n, source, 0);
+      int64_t x_im = ref_get(snap, n, source, 1);
+      z[n][ch][0] = ref_rnd(x_re * g_re - x_im * g_im, 9);
+      z[n][ch][1] = ref_rnd(x_re * g_im + x_im * g_re, 9);
+      for (i = 0; i < 2; i++)
+        any |= z[n][ch][i] >= 0 ? z[n][ch][i] : -z[n][ch][i] - 1;
+    }
+  }
+  while (any >> width)
+    width++;
+  s = width - 15;
+
+  for (n = 0; n <= nx; n++)
+    for (ch = 0; ch < l; ch++)
+      for (i = 0; i < 2; i++) {
+        int64_t v = s >= 0 ? ref_rnd(z[n][ch][i], s) : z[n][ch][i] * ((int64_t)1 << -s);
+        ref->x[n][ch][i] = (int32_t)(v > 32767 ? 32767 : v);
+      }
+
+  for (n = 0; n <= nx; n++) {
+    for (p = 0; p + m <= l; p++) {
+      int64_t y[EJ_N][2];
+      for (i = 0; i < m / 2; i++) {
+        const int32_t *lo = ref->x[n][p + i];
+        const int32_t *hi = ref->x[n][p + m - 1 - i];
+        y[2 * i][0] = lo[0] + hi[0];
+        y[2 * i][1] = lo[1] + hi[1];
+        y[2 * i + 1][0] = lo[1] - hi[1];
+        y[2 * i + 1][1] = hi[0] - lo[0];
+      }
+      if (m & 1) {
+        y[m - 1][0] = ref_rnd(92682LL * ref->x[n][p + m / 2][0], 16);
+        y[m - 1][1] = ref_rnd(92682LL * ref->x[n][p + m / 2][1], 16);
+      }
+      for (j = 0; j < m; j++)
+        for (k = 0; k < m; k++)
+          ref->c[j][k] += y[j][0] * y[k][0] + y[j][1] * y[k][1];
+    }
+  }
+  for (j = 0; j < m; j++)
+    ref->trace += ref->c[j][j];
+  ref_finish(ref, m, cfg[EJ_CFG_LOAD], s);
+  return s;
+}
+
+/* the model's covariance and prepared snapshots against the brute-force one */
+static int matches_ref(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, const struct ref_cov *ref)
+{
+  int32_t snap_prep[EJ_MODEL_PREP_WORDS];
+  int32_t a_in[EJ_N * EJ_N];
+  int trace;
+  int blk_exp;
+  int flags;
+  int m = desc[EJ_D_M];
+  int ok;
+  int n;
+  int ch;
+  int j;
+  int k;
+
+  ej_model_prep_cov(cfg, desc, snap, snap_prep, a_in, &trace, &blk_exp, &flags);
+  ok = trace == ref->trace_field && blk_exp == ref->exp_field && flags == (ref->zero << EJ_FLAG_ZERO_SIGNAL);
+  for (n = 0; n < EJ_SNAPS_MAX; n++)
+    for (ch = 0; ch < EJ_CH_MAX; ch++)
+      ok = ok && snap_prep[64 * n + 2 * ch] == ref->x[n][ch][0] && snap_prep[64 * n + 2 * ch + 1] == ref->x[n][ch][1];
+  for (j = 0; j < EJ_N; j++)
+    for (k = 0; k < EJ_N; k++)
+      ok = ok && a_in[EJ_AT(j, k)] == (j < m && k < m ? ref->a[j][k] : 0);
+  return ok;
+}
+
+static void random_cell(uint8_t *cell, int scale)
+{
+  int ch;
+  for (ch = 0; ch < 64; ch++)
+    put16(cell + 2 * ch, (int)(int16_t)rng() >> scale);
+}
+
+static void nx_desc(uint8_t *desc, int l, int m, int k, int nx, int64_t stride, uint32_t tag)
+{
+  make_desc(desc, l, m, k, -32640, 255, 256, tag);
+  put_addr(desc, 1ull << 36);
+  desc[EJ_D_NX] = (uint8_t)nx;
+  put32(desc + EJ_D_STRIDE, stride);
+}
+
+/* several snapshots summed into one covariance */
+static void test_doppler(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  uint8_t plain[64];
+  struct job_view view;
+  struct job_view one;
+  struct ref_cov ref;
+  int nx;
+  int n;
+  int ok;
+  int job;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_THRESH] = 16;
+
+  /* copies of one snapshot scale C and T before the rounding */
+  for (job = 0; job < 120; job++) {
+    struct scenario sc;
+    struct ref_cov single;
+    int load = job % 4 == 0 ? (int)(rng() % 9) : 0;
+    int64_t stride = 16 * (int64_t)((int)(rng() % 513) - 256);
+    int shift;
+    int j;
+    int k;
+    memset(&sc, 0, sizeof(sc));
+    sc.m = 4 + job % 13;
+    sc.l = sc.m + (int)(rng() % (33 - sc.m));
+    sc.sources = 1 + (int)(rng() % (sc.m - 1 < 3 ? sc.m - 1 : 3));
+    for (j = 0; j < sc.sources; j++)
+      sc.sine[j] = -0.9 + 1.8 * (rng() / 4294967296.0);
+    sc.snr_db = 10.0 + 20.0 * (rng() / 4294967296.0);
+    nx = 1 + job % 7;
+    if (stride == 0)
+      stride = 16;
+    cfg[EJ_CFG_LOAD] = load;
+    memset(snap, 0, sizeof(snap));
+    make_snapshot(&sc, snap);
+    for (n = 1; n <= nx; n++)
+      memcpy(snap + 128 * n, snap, 128);
+
+    nx_desc(desc, sc.l, sc.m, sc.sources, 0, 0, 0x6000 + (uint32_t)job);
+    run_job(cfg, desc, snap, &one);
+    shift = ref_prep_cov(cfg, desc, snap, &single);
+    nx_desc(desc, sc.l, sc.m, sc.sources, nx, stride, 0x6000 + (uint32_t)job);
+    run_job(cfg, desc, snap, &view);
+    check_job(cfg, desc, snap, &view);
+
+    for (j = 0; j < EJ_N; j++)
+      for (k = 0; k < EJ_N; k++)
+        single.c[j][k] *= nx + 1;
+    single.trace *= nx + 1;
+    ref_finish(&single, sc.m, load, shift);
+    ok = view.trace == single.trace_field && view.blk_exp == single.exp_field;
+    for (j = 0; j < sc.m; j++)
+      for (k = 0; k < sc.m; k++)
+        ok = ok && view.a_in[EJ_AT(j, k)] == single.a[j][k];
+    for (n = 0; n <= nx; n++)
+      ok = ok && memcmp(view.snap_prep + 64 * n, one.snap_prep, 64 * sizeof(int32_t)) == 0;
+    check(ok, "copies of one snapshot give its covariance scaled before the rounding");
+
+    if (load == 0 && (nx == 1 || nx == 3 || nx == 7)) {
+      int log2n = nx == 1 ? 1 : (nx == 3 ? 2 : 3);
+      ok = memcmp(view.a_in, one.a_in, sizeof(one.a_in)) == 0 && view.trace == one.trace &&
+           view.blk_exp == one.blk_exp + log2n;
+      check(ok, "two, four or eight copies keep the codes and raise the exponent");
+    }
+
+    /* the stride only places the snapshots */
+    nx_desc(desc, sc.l, sc.m, sc.sources, nx, -stride, 0x6000 + (uint32_t)job);
+    ej_model_job(cfg, desc, snap, 0, 0, 0, 0, plain);
+    check(memcmp(plain, view.rec, 64) == 0, "stride sign does not change the record");
+  }
+  cfg[EJ_CFG_LOAD] = 0;
+
+  /* sums of independent snapshots against the brute-force covariance */
+  ok = 1;
+  for (job = 0; job < 400; job++) {
+    int m = EJ_M_MIN + (int)(rng() % (EJ_M_MAX - EJ_M_MIN + 1));
+    int l = m + (int)(rng() % (33 - m));
+    int ch;
+    nx = job < 100 ? 1 : (int)(rng() % 8);
+    cfg[EJ_CFG_LOAD] = (int)(rng() % 4 == 0 ? rng() % 64 : 0);
+    for (ch = 0; ch < EJ_CH_MAX; ch++)
+      cfg[EJ_CFG_CHMAP + ch] = rng() % 4 == 0 ? (int)(rng() % (uint32_t)l) : ch;
+    for (n = 0; n < 4 * EJ_CH_MAX; n++)
+      cfg[EJ_CFG_CAL + n] = rng() % 2 ? (1 << 14) : (int32_t)rng();
+    memset(snap, 0, sizeof(snap));
+    for (n = 0; n < EJ_SNAPS_MAX; n++)
+      random_cell(snap + 128 * n, (int)(rng() % 16));
+    nx_desc(desc, l, m, (int)(rng() % 3), nx, 16 * (1 + (int64_t)(rng() % 300)), 0x6100 + (uint32_t)job);
+    desc[EJ_D_CALSET] = (uint8_t)(rng() % 4);
+    ref_prep_cov(cfg, desc, snap, &ref);
+    ok = ok && matches_ref(cfg, desc, snap, &ref);
+    run_job(cfg, desc, snap, &view);
+    if (job % 8 == 0)
+      check_job(cfg, desc, snap, &view);
+  }
+  check(ok, "summed covariance equals the brute-force int64 sum");
+  default_cfg(cfg);
+  cfg[EJ_CFG_THRESH] = 16;
+
+  /* a quiet snapshot takes the exponent of a loud one */
+  memset(snap, 0, sizeof(snap));
+  for (n = 0; n < 64; n++) {
+    put16(snap + 2 * n, (int)(int16_t)rng() >> 8);
+    put16(snap + 128 + 2 * n, (int)(int16_t)rng() >> 1);
+  }
+  nx_desc(desc, 32, 16, 2, 1, -4096, 0x6200);
+  run_job(cfg, desc, snap, &view);
+  check_job(cfg, desc, snap, &view);
+  ref_prep_cov(cfg, desc, snap, &ref);
+  check(matches_ref(cfg, desc, snap, &ref), "quiet and loud snapshot against the brute-force sum");
+  ok = 1;
+  for (n = 0; n < 64; n++)
+    ok = ok && view.snap_prep[n] < (1 << 8) && view.snap_prep[n] >= -(1 << 8);
+  check(ok, "quiet snapshot shifted by the loud one's exponent");
+
+  /* zero signal needs every snapshot zero */
+  memset(snap, 0, sizeof(snap));
+  nx_desc(desc, 20, 9, 0, 7, 128, 0x6300);
+  for (n = 0; n < 3; n++) {
+    cfg[EJ_CFG_LOAD] = 2 * n;
+    run_job(cfg, desc, snap, &view);
+    check_job(cfg, desc, snap, &view);
+    check(view.rec[EJ_R_STATUS] == (1 << (EJ_ST_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL)) && view.rec[EJ_R_K] == 0,
+          "eight zero snapshots give zero signal");
+  }
+  put16(snap + 7 * 128 + 4 * 19, 1);
+  run_job(cfg, desc, snap, &view);
+  check_job(cfg, desc, snap, &view);
+  ref_prep_cov(cfg, desc, snap, &ref);
+  check(matches_ref(cfg, desc, snap, &ref) && view.rec[EJ_R_STATUS] == 0 && view.blk_exp == 2 &&
+          view.snap_prep[7 * 64 + 38] == 1 << 14,
+        "one LSB in the last channel of the last snapshot is a signal");
+  put16(snap + 7 * 128 + 4 * 19, 0);
+  put16(snap + 7 * 128 + 4 * 20, 1);
+  run_job(cfg, desc, snap, &view);
+  check(view.rec[EJ_R_STATUS] == (1 << (EJ_ST_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL)), "channel l of a snapshot is not read");
+  cfg[EJ_CFG_LOAD] = 0;
+
+  /* full scale over eight snapshots at the widest sums */
+  for (n = 0; n < 6; n++) {
+    int value = n % 2 ? 32767 : -32768;
+    int load = (int[]){0, 1, 4}[n / 2];
+    int ch;
+    cfg[EJ_CFG_LOAD] = load;
+    for (ch = 0; ch < 512; ch++)
+      put16(snap + 2 * ch, value);
+    nx_desc(desc, 32, 16, 0, 7, 128, 0x6400 + (uint32_t)n);
+    run_job(cfg, desc, snap, &view);
+    check_job(cfg, desc, snap, &view);
+    ref_prep_cov(cfg, desc, snap, &ref);
+    check(matches_ref(cfg, desc, snap, &ref), "full scale, eight snapshots, against the brute-force sum");
+    check(ref.trace < ((int64_t)1 << 44) && ref.loaded < ((int64_t)1 << 47) && view.blk_exp <= 53,
+          "full scale sums inside 43 and 47 bits");
+  }
+  cfg[EJ_CFG_LOAD] = 0;
+
+  /* mdl counts 2 (l - m + 1) (nx + 1) observations */
+  check(ej_mdl_vectors(16, 16, 0) == 2 && ej_mdl_vectors(16, 32, 7) == 272 && ej_mdl_vectors(4, 32, 7) == 464,
+        "mdl observation count");
+  {
+    int right = 0;
+    int agree = 0;
+    int trials = 0;
+    for (job = 0; job < 60; job++) {
+      struct scenario sc;
+      memset(&sc, 0, sizeof(sc));
+      sc.m = 16;
+      sc.l = job % 2 ? 16 : 20;
+      sc.sources = 1 + job % 3;
+      sc.sine[0] = -0.7 + 0.4 * (rng() / 4294967296.0);
+      sc.sine[1] = sc.sine[0] + 0.45;
+      sc.sine[2] = sc.sine[1] + 0.45;
+      sc.snr_db = 20.0;
+      nx = 3 + job % 5;
+      memset(snap, 0, sizeof(snap));
+      for (n = 0; n <= nx; n++)
+        make_snapshot(&sc, snap + 128 * n);
+      nx_desc(desc, sc.l, sc.m, 0, nx, 256, 0x6500 + (uint32_t)job);
+      run_job(cfg, desc, snap, &view);
+      check_job(cfg, desc, snap, &view);
+      trials++;
+      right += view.rec[EJ_R_K] == sc.sources;
+      agree += view.rec[EJ_R_K] == float_mdl(16, 2 * (sc.l - 16 + 1) * (nx + 1), view.eig);
+    }
+    printf("doppler mdl: right in %d of %d, as float mdl in %d\n", right, trials, agree);
+    check(agree >= trials * 9 / 10, "mdl with several snapshots agrees with float mdl");
+    check(right >= trials * 8 / 10, "mdl with several snapshots finds the sources where one snapshot cannot");
+  }
+}
+
 int main(void)
 {
   test_desc();
@@ -1383,6 +1833,8 @@ int main(void)
   test_jobs();
   test_resolution();
   test_store();
+  test_desc_doppler();
+  test_doppler();
   (void)rng;
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;

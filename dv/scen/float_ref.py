@@ -39,13 +39,13 @@ class Model:
     def job(self, cfg, desc, snap, ring=0, index=0):
         cfg_c = (ctypes.c_int32 * 256)(*cfg)
         desc_c = (ctypes.c_uint8 * 32)(*desc)
-        snap_c = (ctypes.c_uint8 * 128)(*snap)
+        snap_c = (ctypes.c_uint8 * 1024)(*snap)
         rec = (ctypes.c_uint8 * 64)()
         self.lib.ej_model_job(cfg_c, desc_c, snap_c, ring, index, 0, 0, rec)
         return bytes(rec)
 
     def trace(self):
-        arrays = [(ctypes.c_int32 * n)() for n in (64, 256, 256, 256, 16, 16)]
+        arrays = [(ctypes.c_int32 * n)() for n in (512, 256, 256, 256, 16, 16)]
         scalars = [ctypes.c_int() for _ in range(3)]
         self.lib.ej_model_job_trace(*arrays, *[ctypes.byref(s) for s in scalars])
         names = ("snap_prep", "a_in", "a_out", "v_out", "eig", "idx")
@@ -77,7 +77,7 @@ def record(rec):
 
 def eigh_of_model(model, cfg, job):
     """Runs one job and compares the model's eigensolver with numpy on its A."""
-    rec = model.job(cfg, scen.desc_bytes(job), scen.snap_bytes(job["re"], job["im"]))
+    rec = model.job(cfg, scen.desc_bytes(job), scen.job_snap_bytes(job))
     t = model.trace()
     m = job["m"]
     a_in = t["a_in"].reshape(STRIDE, STRIDE)[:m, :m].astype(float)
@@ -95,11 +95,16 @@ def grid_sines(start, step, count):
 
 
 def spectrum_float(x, l, m, k, sines):
-    """D(u) = M - |E_s^H a(u)|^2 with forward-backward spatial smoothing."""
+    """D(u) = M - |E_s^H a(u)|^2 with forward-backward spatial smoothing.
+
+    x is one snapshot or a list of them, whose covariances are summed.
+    """
+    cells = x if isinstance(x, list) else [x]
     r = np.zeros((m, m), dtype=complex)
-    for p in range(l - m + 1):
-        sub = x[p:p + m]
-        r += np.outer(sub, sub.conj())
+    for cell in cells:
+        for p in range(l - m + 1):
+            sub = cell[p:p + m]
+            r += np.outer(sub, sub.conj())
     exchange = np.eye(m)[::-1]
     r = (r + exchange @ r.conj() @ exchange) / 2
     w, e = linalg.eigh(r)
@@ -147,17 +152,24 @@ def load_cases(path):
         for line in f:
             line = line.split("//")[0]
             words += [int(w, 16) for w in line.split()]
+    size = words[1] or 40
     jobs = []
     for n in range(words[0]):
-        w = words[8 + 40 * n:48 + 40 * n]
-        snap = w[8:40]
-        re = np.array([((v & 0xFFFF) ^ 0x8000) - 0x8000 for v in snap])
-        im = np.array([((v >> 16) ^ 0x8000) - 0x8000 for v in snap])
+        w = words[8 + size * n:8 + size * (n + 1)]
+        nx = w[5]
+        cells = []
+        for cell in range(nx + 1):
+            snap = w[8 + 32 * cell:40 + 32 * cell]
+            cells.append((np.array([((v & 0xFFFF) ^ 0x8000) - 0x8000 for v in snap]),
+                          np.array([((v >> 16) ^ 0x8000) - 0x8000 for v in snap])))
         start = ((w[2] & 0xFFFF) ^ 0x8000) - 0x8000
-        jobs.append({"tag": w[0], "l": w[1] & 0xFF, "m": (w[1] >> 8) & 0xFF,
-                     "k": (w[1] >> 16) & 0xFF, "calset": w[1] >> 24, "start": start,
-                     "step": w[2] >> 16, "count": w[3], "urgent": w[4] & 1, "re": re, "im": im,
-                     "angles": []})
+        job = {"tag": w[0], "l": w[1] & 0xFF, "m": (w[1] >> 8) & 0xFF,
+               "k": (w[1] >> 16) & 0xFF, "calset": w[1] >> 24, "start": start,
+               "step": w[2] >> 16, "count": w[3], "urgent": w[4] & 1, "re": cells[0][0],
+               "im": cells[0][1], "angles": []}
+        if nx:
+            job.update(nx=nx, stride=((w[6] ^ 0x80000000) - 0x80000000), cells=cells[1:])
+        jobs.append(job)
     return jobs
 
 
@@ -182,7 +194,7 @@ def main():
     orth = np.max(np.abs(result["v"].T @ result["v"] - np.eye(job["m"])))
     print(f"worst eigenvalue error {err:.3e} of lambda_max, max|V^T V - I| {orth:.3e}")
     k = result["rec"]["k"]
-    x = job["re"] + 1j * job["im"]
+    x = [re + 1j * im for re, im in scen.job_cells(job)]
     ref = music(x, job["l"], job["m"], k, job["start"], job["step"], job["count"])
     print("angles, model  :", " ".join(f"{u:+.5f}" for u in result["rec"]["angles"]))
     print("angles, float64:", " ".join(f"{u:+.5f}" for u in ref))

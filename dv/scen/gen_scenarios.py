@@ -6,10 +6,13 @@ Writes the job sets and register images read by dv/tb into dv/tests/cases:
     python3 dv/scen/gen_scenarios.py --seed 1
 
 Every file starts with a comment line that names the command which wrote it.
-A job set then holds its job count and seven zero words, followed by 40 words
-per job: tag, {calset, K, M, L}, {step, start}, count, flags, three zero words
-and the 32 snapshot channels as {imag, real}. A register image is the model's
-256-word configuration (threshold, loading, channel map, calibration).
+A job set then holds its job count, the number of words per job (0 for 40)
+and six zero words. Each job has tag, {calset, K, M, L}, {step, start},
+count, flags, NX, STRIDE, a zero word, the 32 channels of snapshot 0 as
+{imag, real}, and then 32 words for each of snapshots 1 to NX, padded with
+zero words to 40 + 32 times the largest NX of the set. A register image is
+the model's 256-word configuration (threshold, loading, channel map,
+calibration).
 """
 
 import argparse
@@ -65,7 +68,40 @@ def snap_bytes(re, im):
     return bytes(out)
 
 
-def desc_bytes(job, addr=0x1000):
+def cell_snapshots(rng, angles, powers_db, snr_db, amplitude, cells, gains=None):
+    """Snapshots of neighbouring Doppler cells as float, before quantization.
+
+    The angles are common, but every cell draws its own source phases and its
+    own noise. One scale for all cells keeps their relative powers.
+    """
+    out = []
+    for _ in range(cells):
+        x = np.zeros(CHANNELS, dtype=complex)
+        for u, p_db in zip(angles, powers_db):
+            x += 10 ** (p_db / 20) * np.exp(1j * rng.uniform(0, 2 * np.pi)) * steering(u)
+        sigma = 10 ** ((max(powers_db) - snr_db) / 20)
+        x += sigma * (rng.standard_normal(CHANNELS) + 1j * rng.standard_normal(CHANNELS)) / np.sqrt(2)
+        out.append(x if gains is None else x * gains)
+    peak = max(max(np.max(np.abs(x.real)), np.max(np.abs(x.imag))) for x in out)
+    return [x * amplitude / max(peak, 1e-12) for x in out]
+
+
+def job_cells(job):
+    """Snapshots 0 to NX of a job as (re, im) pairs."""
+    return [(job["re"], job["im"])] + job.get("cells", [])
+
+
+def job_snap_bytes(job):
+    """The 1,024-byte snapshot image that the model takes."""
+    out = b"".join(snap_bytes(re, im) for re, im in job_cells(job))
+    return out + bytes(1024 - len(out))
+
+
+def desc_bytes(job, addr=None):
+    nx = job.get("nx", 0)
+    stride = job.get("stride", 0)
+    if addr is None:
+        addr = 0x1000 + max(0, -nx * stride)
     out = bytearray(32)
     out[0:8] = addr.to_bytes(8, "little")
     out[8:12] = (job["tag"] & 0xFFFFFFFF).to_bytes(4, "little")
@@ -76,6 +112,8 @@ def desc_bytes(job, addr=0x1000):
     out[16:18] = (job["start"] & 0xFFFF).to_bytes(2, "little")
     out[18:20] = (job["step"] & 0xFFFF).to_bytes(2, "little")
     out[20:22] = (job["count"] & 0xFFFF).to_bytes(2, "little")
+    out[22] = nx
+    out[24:28] = (stride & 0xFFFFFFFF).to_bytes(4, "little")
     return bytes(out)
 
 
@@ -118,7 +156,8 @@ def cal_word(g):
 
 
 def make_job(rng, tag, m, l, k, sources, count, calset=0, snr_db=None, coherent=False,
-             gains=None, chmap=None, angles=None, start=None, step=None, amplitude=None):
+             gains=None, chmap=None, angles=None, start=None, step=None, amplitude=None,
+             cells=1, stride=0):
     if start is None:
         start, step = grid(rng, count)
     if angles is None:
@@ -128,17 +167,26 @@ def make_job(rng, tag, m, l, k, sources, count, calset=0, snr_db=None, coherent=
         snr_db = rng.uniform(10, 30)
     if amplitude is None:
         amplitude = rng.choice([900.0, 6000.0, 20000.0, 32000.0])
-    x = snapshot(rng, angles, powers, snr_db, amplitude, coherent, gains)
-    if chmap is not None:
-        # snapshot channel chmap[m] carries virtual channel m
-        raw = x.copy()
-        for v in range(CHANNELS):
-            raw[chmap[v]] = x[v]
-        x = raw
-    re, im = quantize(x)
-    return {"tag": tag, "m": m, "l": l, "k": k, "calset": calset, "start": start,
-            "step": step, "count": count, "urgent": 0, "re": re, "im": im,
-            "angles": angles}
+    if cells == 1:
+        xs = [snapshot(rng, angles, powers, snr_db, amplitude, coherent, gains)]
+    else:
+        xs = cell_snapshots(rng, angles, powers, snr_db, amplitude, cells, gains)
+    quantized = []
+    for x in xs:
+        if chmap is not None:
+            # snapshot channel chmap[m] carries virtual channel m
+            raw = x.copy()
+            for v in range(CHANNELS):
+                raw[chmap[v]] = x[v]
+            x = raw
+        quantized.append(quantize(x))
+    re, im = quantized[0]
+    job = {"tag": tag, "m": m, "l": l, "k": k, "calset": calset, "start": start,
+           "step": step, "count": count, "urgent": 0, "re": re, "im": im,
+           "angles": angles}
+    if cells > 1:
+        job.update(nx=cells - 1, stride=stride, cells=quantized[1:])
+    return job
 
 
 def header(seed):
@@ -146,19 +194,26 @@ def header(seed):
 
 
 def write_jobs(path, jobs, seed, origin=None):
+    nx_max = max(job.get("nx", 0) for job in jobs)
+    size = 40 + 32 * nx_max if nx_max else 0
     with open(path, "w") as f:
         f.write(origin if origin else header(seed))
-        f.write(f"{len(jobs):08x} 00000000 00000000 00000000 00000000 00000000 00000000 00000000\n")
+        f.write(f"{len(jobs):08x} {size:08x} 00000000 00000000 00000000 00000000 00000000 00000000\n")
         for job in jobs:
+            nx = job.get("nx", 0)
+            stride = job.get("stride", 0)
             angles = " ".join(f"{u:+.4f}" for u in job["angles"])
-            f.write(f"// tag {job['tag']:08x} M {job['m']} L {job['l']} K {job['k']} u {angles}\n")
+            cells = f" N {nx + 1} stride {stride}" if nx else ""
+            f.write(f"// tag {job['tag']:08x} M {job['m']} L {job['l']} K {job['k']}{cells} u {angles}\n")
             head = [job["tag"], job["l"] | job["m"] << 8 | job["k"] << 16 | job["calset"] << 24,
                     (job["start"] & 0xFFFF) | (job["step"] & 0xFFFF) << 16, job["count"],
-                    job["urgent"], 0, 0, 0]
+                    job["urgent"], nx, stride & 0xFFFFFFFF, 0]
             f.write(" ".join(f"{w:08x}" for w in head) + "\n")
-            words = snap_words(job["re"], job["im"])
-            for row in range(4):
-                f.write(" ".join(f"{w:08x}" for w in words[8 * row:8 * row + 8]) + "\n")
+            cell_words = [snap_words(re, im) for re, im in job_cells(job)]
+            cell_words += [[0] * CHANNELS] * (nx_max - nx)
+            for words in cell_words:
+                for row in range(4):
+                    f.write(" ".join(f"{w:08x}" for w in words[8 * row:8 * row + 8]) + "\n")
 
 
 def write_cfg(path, cfg, seed, origin=None):
@@ -265,6 +320,30 @@ def speed_jobs(rng):
     return jobs
 
 
+# strides of the doppler sets: adjacent cells, cells a page apart, one
+# that makes most snapshots cross 4 KB, and the same downwards
+DOPPLER_STRIDES = (128, 4096, 4176, 65536, -128, -4096, -4176, -65536)
+
+
+def doppler_speed_jobs(rng):
+    """The speed set with eight snapshots per job."""
+    jobs = []
+    start, step, count = -32640, 255, 256
+    for n in range(200):
+        angles = grid_angles(rng, start, step, count, 2, separation=0.1)
+        jobs.append(make_job(rng, 0x03200000 + n, 16, 32, 2, 2, count, start=start, step=step,
+                             angles=angles, cells=8,
+                             stride=int(rng.choice(DOPPLER_STRIDES))))
+    return jobs
+
+
+def doppler_cap_jobs(rng, count):
+    """Eight-snapshot jobs of the speed geometry for the runs at the sweep cap."""
+    return [make_job(rng, 0x03300000 + n, 16, 32, 2, int(rng.integers(1, 5)), 256, start=-32640,
+                     step=255, snr_db=rng.uniform(0, 40), cells=8,
+                     stride=int(rng.choice(DOPPLER_STRIDES))) for n in range(count)]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seed", type=int, default=1)
@@ -296,6 +375,11 @@ def main():
     write_jobs(os.path.join(args.out, "corners.hex"), corner_jobs(rng), args.seed)
     write_jobs(os.path.join(args.out, "speed.hex"), speed_jobs(rng), args.seed)
     write_jobs(os.path.join(args.out, "speed_cap.hex"), cap_jobs(rng, 0x03100000, 30), args.seed)
+
+    # drawn after every single-snapshot set, which stays as it was
+    write_jobs(os.path.join(args.out, "speed_doppler.hex"), doppler_speed_jobs(rng), args.seed)
+    write_jobs(os.path.join(args.out, "speed_doppler_cap.hex"), doppler_cap_jobs(rng, 30),
+               args.seed)
 
 
 if __name__ == "__main__":

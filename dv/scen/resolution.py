@@ -8,12 +8,20 @@ source is found when a reported angle lies within half the separation of it
 and each angle serves one source. The RMS angle error is taken over the
 trials in which both were found.
 
+With --cells N each trial has N Doppler-neighbour snapshots of the same two
+angles, each with its own source phases and noise, and the float64 MUSIC
+runs on the same summed covariance. --snr sets the per-channel SNR. The
+requirements' targets are set for one snapshot at 20 dB, so with --figure
+the figures are printed and the run fails only when the RTL run fails.
+
 With --sim the trials also run through the top-level testbench, which checks
 every record against the model and writes the records back, and the verdict
 is taken from the RTL records. Without it the figures are the model's.
 
     python3 dv/scen/resolution.py --lib build/model/libejmodel.so --trials 500 \\
         --sim build/top/Vtb_top --out build/top/resolution
+    python3 dv/scen/resolution.py --lib build/model/libejmodel.so --trials 500 \\
+        --cells 4 --snr 10 --figure
 """
 
 import argparse
@@ -80,7 +88,11 @@ def run_rtl(sim, out, jobs, cfg, plusargs=()):
     return recs, problem
 
 
-def trials(count, seed, k):
+# stride of the multi-snapshot trials, which only places them in memory
+CELL_STRIDE = 128
+
+
+def trials(count, seed, k, cells=1, snr_db=20.0):
     """The seeded jobs and their true angles."""
     rng = np.random.default_rng(seed)
     jobs, truths = [], []
@@ -88,10 +100,16 @@ def trials(count, seed, k):
         low = rng.uniform(-0.8, 0.8 - SEPARATION)
         truth = [low, low + SEPARATION]
         job = scen.make_job(rng, n, 16, 32, k, 2, COUNT, start=START, step=STEP, angles=truth,
-                            snr_db=20.0, amplitude=16000.0)
+                            snr_db=snr_db, amplitude=16000.0, cells=cells, stride=CELL_STRIDE)
         # equal powers, independent phases
-        x = scen.snapshot(rng, truth, [0.0, 0.0], 20.0, 16000.0)
-        job["re"], job["im"] = scen.quantize(x)
+        if cells == 1:
+            x = scen.snapshot(rng, truth, [0.0, 0.0], snr_db, 16000.0)
+            job["re"], job["im"] = scen.quantize(x)
+        else:
+            xs = scen.cell_snapshots(rng, truth, [0.0, 0.0], snr_db, 16000.0, cells)
+            quantized = [scen.quantize(x) for x in xs]
+            job["re"], job["im"] = quantized[0]
+            job["cells"] = quantized[1:]
         jobs.append(job)
         truths.append(truth)
     return jobs, truths
@@ -114,17 +132,21 @@ def main():
     parser.add_argument("--trials", type=int, default=500)
     parser.add_argument("--seed", type=int, default=3)
     parser.add_argument("--k", type=int, default=2, choices=(0, 2))
+    parser.add_argument("--cells", type=int, default=1, choices=range(1, 9),
+                        help="Doppler-neighbour snapshots per job")
+    parser.add_argument("--snr", type=float, default=20.0, help="per-channel SNR in dB")
+    parser.add_argument("--figure", action="store_true",
+                        help="print the figures without the verdict against the targets")
     parser.add_argument("--sim", help="top-level testbench binary")
     parser.add_argument("--out", default="build/top/resolution")
     args = parser.parse_args()
 
     model = float_ref.Model(args.lib)
     cfg = scen.cfg_image(16, 0)
-    jobs, truths = trials(args.trials, args.seed, args.k)
-    model_recs = [model.job(cfg, scen.desc_bytes(job), scen.snap_bytes(job["re"], job["im"]))
-                  for job in jobs]
-    refs = [float_ref.music(job["re"] + 1j * job["im"], 32, 16, 2, START, STEP, COUNT)
-            for job in jobs]
+    jobs, truths = trials(args.trials, args.seed, args.k, args.cells, args.snr)
+    model_recs = [model.job(cfg, scen.desc_bytes(job), scen.job_snap_bytes(job)) for job in jobs]
+    refs = [float_ref.music([re + 1j * im for re, im in scen.job_cells(job)], 32, 16, 2, START,
+                            STEP, COUNT) for job in jobs]
 
     rows = {"model": score([float_ref.record(r) for r in model_recs], truths),
             "float64": score([{"code": 0, "angles": a} for a in refs], truths)}
@@ -142,12 +164,18 @@ def main():
         verdict = "RTL"
 
     rms_float = rows["float64"][1]
-    print(f"resolution over {args.trials} trials, sources {SEPARATION} apart, 20 dB, "
-          f"L = 32, M = 16, K {'given as 2' if args.k else 'automatic'}")
+    cells = f", {args.cells} snapshots summed" if args.cells > 1 else ""
+    print(f"resolution over {args.trials} trials, sources {SEPARATION} apart, {args.snr:g} dB, "
+          f"L = 32, M = 16, K {'given as 2' if args.k else 'automatic'}{cells}")
     for name, (fraction, rms) in rows.items():
         ratio = rms / rms_float
         print(f"  {name:8s} both found {fraction:.3f}, RMS error {rms:.3e}, "
               f"{ratio:.3f} times float64")
+    if args.figure:
+        if problem:
+            print(problem)
+        print("FAIL" if problem else "PASS")
+        return 1 if problem else 0
     fraction, rms = rows[verdict]
     ok = fraction >= FOUND_TARGET and rms / rms_float <= RMS_RATIO_TARGET and problem is None
     if problem:

@@ -3,7 +3,7 @@ package ej_tb_pkg;
   import "DPI-C" function void ej_dpi_job(
     input int cfg[256],
     input byte unsigned desc[32],
-    input byte unsigned snap[128],
+    input byte unsigned snap[1024],
     input int ring,
     input int index,
     input int desc_err,
@@ -16,7 +16,7 @@ package ej_tb_pkg;
   import "DPI-C" function void ej_dpi_job_inject(
     input int cfg[256],
     input byte unsigned desc[32],
-    input byte unsigned snap[128],
+    input byte unsigned snap[1024],
     input int ring,
     input int index,
     input int desc_err,
@@ -29,7 +29,7 @@ package ej_tb_pkg;
   );
 
   import "DPI-C" function void ej_dpi_job_trace(
-    output int snap_prep[64],
+    output int snap_prep[512],
     output int a_in[256],
     output int a_out[256],
     output int v_out[256],
@@ -42,6 +42,8 @@ package ej_tb_pkg;
 
   typedef byte unsigned desc_t[32];
   typedef byte unsigned snap_t[128];
+  // every snapshot of a job as the model takes them, snapshot n from byte 128 n
+  typedef byte unsigned snaps_t[1024];
   typedef byte unsigned rec_t[64];
   typedef int cfg_t[256];
 
@@ -78,6 +80,9 @@ package ej_tb_pkg;
     desc_t desc;
     snap_t snap;
     rec_t expect_rec;
+    int nx;
+    int stride;
+    snap_t extra[7];
   } job_t;
 
   function automatic void put_bytes(ref desc_t desc, input int offset, input int count,
@@ -97,6 +102,22 @@ package ej_tb_pkg;
     put_bytes(job.desc, 16, 2, longint'(job.start));
     put_bytes(job.desc, 18, 2, longint'(job.step));
     put_bytes(job.desc, 20, 2, longint'(job.count));
+    job.desc[22] = byte'(job.nx);
+    put_bytes(job.desc, 24, 4, longint'(job.stride));
+  endfunction
+
+  // snapshots 0 to 7 of a job, whatever its nx
+  function automatic snaps_t job_snaps(input job_t job);
+    snaps_t snaps;
+    for (int i = 0; i < 128; i++) snaps[i] = job.snap[i];
+    for (int n = 0; n < 7; n++) for (int i = 0; i < 128; i++) snaps[128*(n+1)+i] = job.extra[n][i];
+    return snaps;
+  endfunction
+
+  // address of snapshot n, which may lie outside the 40-bit space when the
+  // descriptor is malformed
+  function automatic longint snap_addr_of(input job_t job, input int n);
+    return longint'(job.snap_addr) + longint'(n) * longint'(job.stride);
   endfunction
 
   function automatic void set_channel(ref job_t job, input int ch, input int re, input int im);
@@ -104,6 +125,19 @@ package ej_tb_pkg;
     job.snap[4*ch+1] = byte'(re >> 8);
     job.snap[4*ch+2] = byte'(im);
     job.snap[4*ch+3] = byte'(im >> 8);
+  endfunction
+
+  // channel ch of snapshot n, where snapshot 0 is job.snap
+  function automatic void set_cell_channel(ref job_t job, input int n, input int ch, input int re,
+                                           input int im);
+    if (n == 0) begin
+      set_channel(job, ch, re, im);
+      return;
+    end
+    job.extra[n-1][4*ch+0] = byte'(re);
+    job.extra[n-1][4*ch+1] = byte'(re >> 8);
+    job.extra[n-1][4*ch+2] = byte'(im);
+    job.extra[n-1][4*ch+3] = byte'(im >> 8);
   endfunction
 
   function automatic longint unsigned rec_field(input rec_t rec, input int lsb, input int width);

@@ -438,7 +438,7 @@ task automatic equal_job(input int m, input int values[$], input int k, input in
                          input string what);
   job_t job;
   rec_t rec;
-  int snap_prep[64];
+  int snap_prep[512];
   int a_in[256];
   int a_out[256];
   int v_out[256];
@@ -529,17 +529,17 @@ endfunction
 
 // angles of the model on a fine grid over the whole range
 function automatic void model_angles(input job_t job, ref int angles[$]);
-  desc_t desc;
-  snap_t snap;
-  rec_t  rec;
+  desc_t  desc;
+  snaps_t snaps;
+  rec_t   rec;
   job.start = -32640;
   job.step = 255;
   job.count = 256;
   job.snap_addr = SnapBase;
   pack_desc(job);
-  desc = job.desc;
-  snap = job.snap;
-  ej_dpi_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+  desc  = job.desc;
+  snaps = job_snaps(job);
+  ej_dpi_job(cfg, desc, snaps, 0, 0, 0, 0, rec);
   angles.delete();
   for (int n = 0; n < job.k; n++)
   angles.push_back(int'($signed(16'(rec_field(rec, 128 + 16 * n, 16)))));

@@ -292,7 +292,7 @@ function automatic bit store_is_signal(int col, int k, int idx[16]);
 endfunction
 
 task automatic store_model_order(output int idx[16]);
-  int snap_prep[64];
+  int snap_prep[512];
   int a_in[256];
   int a_out[256];
   int v_out[256];
@@ -818,7 +818,6 @@ task automatic test_store_inject();
   int unsigned taken;
   int sizes[4] = '{4, 5, 12, 16};
   bit in_cov;
-  logic [31:0] value;
   logic [31:0] status;
 
   watchdog_limit = 64'd8_000_000;
@@ -988,7 +987,6 @@ task automatic test_store_rules();
   int pos;
   int unsigned taken;
   rec_t bare;
-  longint unsigned rise_before;
   store_elem_t low;
   store_elem_t high;
   logic [31:0] first_report;

@@ -562,21 +562,29 @@ module tb_top;
     reg_write(EJ_REG_IRQ_ENABLE, 32'h1 << EJ_IRQ_DONE);
   endtask
 
-  // scenario files
-  logic [31:0] words[65536];
+  // scenario files, with a job size in header word 1 (0 for the 40 words of a
+  // single snapshot) and nx and stride in words 5 and 6 of each job
+  localparam int CaseWords = 1 << 18;
+  logic [31:0] words[CaseWords];
 
   task automatic load_cases_body(input string file);
     string path;
     int unsigned count;
+    int unsigned size;
     if (!$value$plusargs("cases=%s", path)) path = "dv/tests/cases";
     foreach (words[i]) words[i] = 0;
     $readmemh({path, "/", file}, words);
     count = words[0];
+    size  = (words[1] == 0) ? 40 : words[1];
     cases.delete();
     if (count == 0) fail($sformatf("no jobs in %s", file));
+    if (size < 40 || 8 + longint'(count) * size > CaseWords) begin
+      fail($sformatf("%s: %0d jobs of %0d words do not fit", file, count, size));
+      return;
+    end
     for (int n = 0; n < count; n++) begin
       job_t job;
-      int   base = 8 + 40 * n;
+      int   base = 8 + size * n;
       job.tag = words[base];
       job.l = words[base+1][7:0];
       job.m = words[base+1][15:8];
@@ -590,19 +598,43 @@ module tb_top;
       job.desc_err = 0;
       job.snap_err = 0;
       job.raw_desc = 0;
+      job.nx = int'(words[base+5]);
+      job.stride = int'(words[base+6]);
+      if (job.nx < 0 || 40 + 32 * job.nx > size) begin
+        fail($sformatf("%s: job %0d has nx %0d in %0d words", file, n, job.nx, size));
+        return;
+      end
       for (int ch = 0; ch < 32; ch++) begin
         logic [31:0] word = words[base+8+ch];
         for (int b = 0; b < 4; b++) job.snap[4*ch+b] = word[8*b+:8];
+      end
+      for (int x = 0; x < job.nx; x++) begin
+        for (int ch = 0; ch < 32; ch++) begin
+          logic [31:0] word = words[base+40+32*x+ch];
+          for (int b = 0; b < 4; b++) job.extra[x][4*ch+b] = word[8*b+:8];
+        end
       end
       cases.push_back(job);
     end
   endtask
 
   // snapshot placement, some of them across a 4 KB boundary
-  function automatic longint unsigned alloc_snap(int unsigned bytes);
+  function automatic longint unsigned alloc_snap(longint unsigned bytes);
     longint unsigned addr = snap_next + 16 * (tb_rand() % 4);
     snap_next = addr + ((bytes + 15) / 16) * 16;
     return addr;
+  endfunction
+
+  // one region for every snapshot of a job, with snapshot 0 at its top when
+  // the stride is negative
+  function automatic longint unsigned alloc_job_snaps(input job_t job);
+    longint span = longint'(job.nx) * longint'(job.stride);
+    longint unsigned low;
+    if (job.nx == 0 || job.nx > 7) return alloc_snap(4 * job.l);
+    low = alloc_snap((span < 0 ? -span : span) + 4 * job.l);
+    if (snap_next > 64'h100_0000_0000)
+      fail($sformatf("snapshot region past 2^40 at %h", snap_next));
+    return (span < 0) ? low - span : low;
   endfunction
 
   function automatic longint unsigned slot_addr(int ring, int unsigned index);
@@ -620,7 +652,7 @@ module tb_top;
     logic [31:0] cons;
     longint unsigned slot;
     desc_t desc;
-    snap_t snap;
+    snaps_t snaps;
     rec_t rec;
 
     // wait for a free slot
@@ -633,14 +665,22 @@ module tb_top;
 
     job.urgent = urgent;
     job.index  = prod;
-    if (job.snap_addr == 0) job.snap_addr = alloc_snap(4 * job.l);
+    if (job.snap_addr == 0) job.snap_addr = alloc_job_snaps(job);
     if (!job.raw_desc) pack_desc(job);
     for (int i = 0; i < 4 * job.l && i < 128; i++) u_mem.write_byte(job.snap_addr + i, job.snap[i]);
+
+    // snapshots of a malformed job may lie outside memory, and are left out
+    for (int n = 1; n <= job.nx && n < 8; n++) begin
+      longint addr = snap_addr_of(job, n);
+      if (addr >= 0 && addr + 4 * job.l <= 64'h100_0000_0000)
+        for (int i = 0; i < 4 * job.l && i < 128; i++)
+        u_mem.write_byte(addr + i, job.extra[n-1][i]);
+    end
     slot = slot_addr(ring, prod);
     for (int i = 0; i < 32; i++) u_mem.write_byte(slot + i, job.desc[i]);
-    desc = job.desc;
-    snap = job.snap;
-    ej_dpi_job(cfg, desc, snap, int'(urgent), int'(prod), int'(job.desc_err), int'(job.snap_err),
+    desc  = job.desc;
+    snaps = job_snaps(job);
+    ej_dpi_job(cfg, desc, snaps, int'(urgent), int'(prod), int'(job.desc_err), int'(job.snap_err),
                rec);
     job.expect_rec = rec;
     if (urgent) urg_prod = ring_next(ring, prod);
