@@ -45,9 +45,10 @@ GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 GLS_FLAGS := -g2012 -s gls_tb -I$(RTL_INC)
 GLS_ARGS ?=
 
+# the M = 4 job, then jobs 5 and 0 of the file as the two snapshots of one job
 gls-job: $(MODEL_OUT)/ej_model_cli
 	$(PYTHON) dv/gls/job.py --cfg dv/tests/cases/cfg_default.hex --cases dv/tests/cases/smoke_m4.hex \
-	  --job 0 --model $(MODEL_OUT)/ej_model_cli --out $(GLS_OUT)
+	  --job 0 --job 5,0 --stride=-512 --model $(MODEL_OUT)/ej_model_cli --out $(GLS_OUT)
 
 gls-rtl: gls-job
 	iverilog $(GLS_FLAGS) -DEJ_RAM_MACRO -o $(GLS_OUT)/rtl.vvp -f $(RTL_F) $(MACRO_MODELS) dv/gls/gls_tb.v

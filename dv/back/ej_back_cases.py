@@ -1,12 +1,13 @@
 #!/usr/bin/env python3
 """Write the job list of the model-order and spectrum testbench.
 
-Each job is one line: name, M, L, KREQ, FLAG, START, STEP, COUNT, the 16
-sorted eigenvalue codes, their 16 column indices and the 256 codes of V
-(row-major). The matrix is the real unitary covariance of one snapshot with
-spatial smoothing, as the chain forms it, scaled so that its trace lies in
-[1/4, 1/2) of the A format. The plateau job is searched for with the model's
-CORDIC and lane arithmetic, so the model library is needed.
+Each job is one line: name, M, L, NX, KREQ, FLAG, START, STEP, COUNT, the K
+and NOISE of the MDL reference below, the 16 sorted eigenvalue codes, their
+16 column indices and the 256 codes of V (row-major). The matrix is the real
+unitary covariance of NX + 1 snapshots with spatial smoothing, as the chain
+forms it, scaled so that its trace lies in [1/4, 1/2) of the A format. The
+plateau job is searched for with the model's CORDIC and lane arithmetic, so
+the model library is needed.
 """
 
 import argparse
@@ -36,20 +37,71 @@ def unitary(m):
     return q
 
 
-def covariance(rng, m, l, sources, snr_db):
-    """Real covariance of one snapshot of l channels, smoothed over subarrays."""
-    x = np.zeros(l, dtype=complex)
-    for u, power_db in sources:
-        amp = 10 ** (power_db / 20) * np.exp(2j * np.pi * rng.random())
-        x += amp * np.exp(1j * np.pi * np.arange(l) * u)
-    sigma = 10 ** (-snr_db / 20)
-    x += sigma * (rng.standard_normal(l) + 1j * rng.standard_normal(l)) / np.sqrt(2)
+def covariance(rng, m, l, sources, snr_db, snapshots=1):
+    """Real covariance of snapshots of l channels, smoothed over subarrays and summed."""
     qh = unitary(m)
     c = np.zeros((m, m))
-    for p in range(l - m + 1):
-        y = qh @ x[p:p + m]
-        c += np.outer(y.real, y.real) + np.outer(y.imag, y.imag)
+    for _ in range(snapshots):
+        x = np.zeros(l, dtype=complex)
+        for u, power_db in sources:
+            amp = 10 ** (power_db / 20) * np.exp(2j * np.pi * rng.random())
+            x += amp * np.exp(1j * np.pi * np.arange(l) * u)
+        sigma = 10 ** (-snr_db / 20)
+        x += sigma * (rng.standard_normal(l) + 1j * rng.standard_normal(l)) / np.sqrt(2)
+        for p in range(l - m + 1):
+            y = qh @ x[p:p + m]
+            c += np.outer(y.real, y.real) + np.outer(y.imag, y.imag)
     return c
+
+
+# MDL of the arithmetic specification, kept apart from the model
+LOG_TABLE = [round(4096 * np.log2(1 + f / 64)) for f in range(64)]
+ENTROPY = [0] + [round(4096 * n * np.log2(n)) for n in range(1, 17)]
+MEAN_MULT = [0, 65536] + [round(2 ** 17 / n) for n in range(2, 17)]
+
+
+def lg(value):
+    assert 1 <= value < 1 << 27
+    lead = value.bit_length() - 1
+    return 4096 * lead + LOG_TABLE[((value << 6) >> lead) - 64]
+
+
+def sat40(value):
+    return min(max(value, -(1 << 39)), (1 << 39) - 1)
+
+
+def dot(a0, b0, a1, b1):
+    """acc0 of a DOT request, with the operand ranges of the lanes."""
+    assert all(-(1 << 23) <= a < 1 << 23 for a in (a0, a1))
+    assert all(-(1 << 17) <= b < 1 << 17 for b in (b0, b1))
+    return sat40(a0 * b0 + a1 * b1)
+
+
+def rnd(value, shift):
+    return (value + (1 << (shift - 1)) - (1 if value < 0 else 0)) >> shift
+
+
+def mdl_reference(m, l, nx, kreq, flag, eig):
+    """K and NOISE of a context: the model order section, with N = 2 (L - M + 1)(NX + 1)."""
+    if flag & FLAG_ZERO_SIGNAL:
+        return 0, 0
+    lam = [max(int(e), 1) for e in eig[:m]]
+    n_obs = 2 * (l - m + 1) * (nx + 1)
+    rank = min(m, n_obs)
+    if kreq:
+        k = kreq
+    else:
+        best = None
+        for order in range(min(4, rank - 1) + 1):
+            tail = lam[order:rank]
+            x = dot(lg(sum(tail)), rank - order,
+                    -(ENTROPY[rank - order] + sum(lg(v) for v in tail)), 1)
+            w = dot(x, 2 * n_obs, lg(n_obs), order * (2 * rank - order))
+            if best is None or w < best:
+                best, k = w, order
+    count = m - k
+    noise = rnd(min(sum(lam[k:]), (1 << 23) - 1) * MEAN_MULT[count], 16 if count == 1 else 17)
+    return k, min(max(noise, -(1 << 23)), (1 << 23) - 1)
 
 
 def quantize(rng, c, residue=True):
@@ -86,15 +138,16 @@ def steering(m, u):
     return unitary(m) @ np.exp(1j * np.pi * (np.arange(m) - (m - 1) / 2) * u)
 
 
-def job_line(name, m, l, kreq, flag, start, step, count, eig, idx, v):
-    words = [name, m, l, kreq, flag, start, step, count]
+def job_line(name, m, l, kreq, flag, start, step, count, eig, idx, v, nx=0):
+    words = [name, m, l, nx, kreq, flag, start, step, count]
+    words += mdl_reference(m, l, nx, kreq, flag, eig)
     words += [int(e) for e in eig] + [int(i) for i in idx] + [int(x) for x in v.reshape(-1)]
     return " ".join(str(w) for w in words)
 
 
-def source_job(rng, name, m, l, kreq, start, step, count, sources, snr_db, flag=0):
-    eig, idx, v = quantize(rng, covariance(rng, m, l, sources, snr_db))
-    return job_line(name, m, l, kreq, flag, q15(start), step, count, eig, idx, v)
+def source_job(rng, name, m, l, kreq, start, step, count, sources, snr_db, flag=0, nx=0):
+    eig, idx, v = quantize(rng, covariance(rng, m, l, sources, snr_db, nx + 1))
+    return job_line(name, m, l, kreq, flag, q15(start), step, count, eig, idx, v, nx)
 
 
 def vertex_job(rng):
@@ -123,8 +176,8 @@ class Spectrum:
 
     def __init__(self, path):
         self.lib = ctypes.CDLL(os.path.abspath(path))
-        self.back = self.lib.ej_model_back
-        self.back.argtypes = [ctypes.c_int] * 7 + [ctypes.POINTER(ctypes.c_int32)] * 3 + \
+        self.back = self.lib.ej_model_back_nx
+        self.back.argtypes = [ctypes.c_int] * 8 + [ctypes.POINTER(ctypes.c_int32)] * 3 + \
             [ctypes.POINTER(ctypes.c_int)] * 2 + [ctypes.POINTER(ctypes.c_int32)] * 5 + \
             [ctypes.POINTER(ctypes.c_int)]
 
@@ -160,16 +213,19 @@ class Spectrum:
         square = 64 * (squares[0][0] + squares[1][0]) + squares[0][1] + squares[1][1]
         return min(max((m * (1 << 40) - square + (1 << 21)) >> 22, 0), (1 << 22) - 1)
 
-    def angles(self, m, l, kreq, start, step, count, eig, idx, v):
+    def run_back(self, m, l, nx, kreq, flag, start, step, count, eig, idx, v):
         def ints(values, n):
             return (ctypes.c_int32 * n)(*[int(x) for x in values])
 
         k, noise, flags = ctypes.c_int(), ctypes.c_int(), ctypes.c_int()
         out = [(ctypes.c_int32 * 4)() for _ in range(5)]
-        self.back(m, l, kreq, 0, start, step, count, ints(eig, 16), ints(idx, 16),
-                  ints(v.reshape(-1), 256), ctypes.byref(k), ctypes.byref(noise), *out,
-                  ctypes.byref(flags))
-        return list(out[2])[:k.value]
+        self.back(m, l, nx, kreq, flag, start, step, count, ints(eig, 16), ints(idx, 16),
+                  ints(np.asarray(v).reshape(-1), 256), ctypes.byref(k), ctypes.byref(noise),
+                  *out, ctypes.byref(flags))
+        return k.value, noise.value, list(out[2])[:k.value]
+
+    def angles(self, m, l, kreq, start, step, count, eig, idx, v):
+        return self.run_back(m, l, 0, kreq, 0, start, step, count, eig, idx, v)[2]
 
 
 def grid_code(start, step, b):
@@ -262,6 +318,52 @@ def random_job(rng, number):
                       float(rng.uniform(5, 30)))
 
 
+def snapshot_jobs(seed):
+    """Jobs of up to eight snapshots, where N and so r, kmax and lg(N) change with NX."""
+    # a generator of its own keeps the other jobs of the seed unchanged
+    rng = np.random.default_rng([seed, 2])
+    jobs = []
+    for nx in range(8):
+        jobs.append(source_job(rng, f"nx{nx}_m16_l16", 16, 16, 0, -1.0, 256, 256,
+                               [(0.2, 0), (-0.35, -3)], 20, nx=nx))
+        jobs.append(source_job(rng, f"nx{nx}_m4_l32", 4, 32, 0, -0.5, 256, 200,
+                               [(0.1, 0)], 10, nx=nx))
+    for nx in (1, 3, 7):
+        jobs.append(source_job(rng, f"nx{nx}_m16_l17", 16, 17, 0, -1.0, 256, 256,
+                               [(0.3, 0), (-0.1, -2), (0.6, -4)], 15, nx=nx))
+        jobs.append(source_job(rng, f"nx{nx}_m8_l12", 8, 12, 0, -0.8, 400, 100,
+                               [(-0.4, 0), (0.35, -1)], 12, nx=nx))
+    jobs.append(source_job(rng, "nx1_m12_l14", 12, 14, 0, -1.0, 256, 256,
+                           [(0.05, 0), (0.5, 0)], 25, nx=1))
+    jobs.append(source_job(rng, "nx5_m15_l24", 15, 24, 0, -0.9, 300, 200,
+                           [(-0.2, 0), (0.4, -3)], 20, nx=5))
+    jobs.append(source_job(rng, "nx6_m16_l32_kreq", 16, 32, 3, -1.0, 256, 256,
+                           [(-0.3, 0), (0.25, 0)], 20, nx=6))
+    jobs.append(source_job(rng, "nx7_zero_signal", 16, 16, 0, -1.0, 256, 256, [(0.2, 0)], 20,
+                           FLAG_ZERO_SIGNAL, nx=7))
+
+    # the same eigenvalues give K = 1 at NX = 0, 2 at NX = 1 to 6 and 3 at NX = 7
+    basis, _ = np.linalg.qr(rng.standard_normal((4, 4)))
+    v = np.zeros((M_MAX, M_MAX), dtype=np.int64)
+    v[:4, :4] = np.clip(np.round(basis * V_ONE), -V_ONE, V_ONE - 1)
+    eig = np.zeros(M_MAX, dtype=np.int64)
+    eig[:4] = [2049859, 711547, 429434, 306328]
+    for nx in range(8):
+        jobs.append(job_line(f"nx{nx}_sweep", 4, 23, 0, 0, q15(-0.5), 512, 64, eig,
+                             np.arange(M_MAX), v, nx))
+
+    for number in range(16):
+        m = int(rng.integers(4, 17))
+        l = int(rng.integers(m, 33))
+        k = int(rng.integers(1, min(3, m - 1) + 1))
+        sources = [(rng.uniform(-1, 1), rng.uniform(-6, 0)) for _ in range(k)]
+        kreq = 0 if rng.random() < 0.8 else int(rng.integers(1, min(4, m - 1) + 1))
+        jobs.append(source_job(rng, f"nx_random{number}", m, l, kreq, rng.uniform(-1, 1), 256,
+                               int(rng.integers(1, 257)), sources, float(rng.uniform(0, 30)),
+                               nx=int(rng.integers(0, 8))))
+    return jobs
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out")
@@ -270,8 +372,21 @@ def main():
     parser.add_argument("--lib", default="build/model/libejmodel.so")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
-    jobs = directed(rng, args.seed, Spectrum(args.lib))
+    spectrum = Spectrum(args.lib)
+    jobs = directed(rng, args.seed, spectrum)
     jobs += [random_job(rng, i) for i in range(args.random)]
+    jobs += snapshot_jobs(args.seed)
+
+    # the reference and the model must agree before either is used as the expectation
+    for line in jobs:
+        words = line.split()
+        m, l, nx, kreq, flag, start, step, count, ref_k, ref_noise = map(int, words[1:11])
+        numbers = [int(w) for w in words[11:]]
+        k, noise, _ = spectrum.run_back(m, l, nx, kreq, flag, start, step, count, numbers[:16],
+                                        numbers[16:32], numbers[32:])
+        if (k, noise) != (ref_k, ref_noise):
+            raise SystemExit(f"{words[0]}: MDL reference gives K {ref_k} NOISE {ref_noise}, "
+                             f"the model K {k} NOISE {noise}")
     with open(args.out, "w", encoding="ascii") as out:
         out.write(f"{len(jobs)}\n")
         for line in jobs:

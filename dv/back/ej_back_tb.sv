@@ -5,9 +5,10 @@ module ej_back_tb;
   `include "ej_defs.vh"
   `include "ej_layout.vh"
 
-  import "DPI-C" function void ej_dpi_back(
+  import "DPI-C" function void ej_dpi_back_nx(
     input int m,
     input int l,
+    input int nx,
     input int kreq,
     input int flags,
     input int start,
@@ -374,6 +375,7 @@ module ej_back_tb;
   string name;
   int job_m;
   int job_l;
+  int job_nx;
   int job_kreq;
   int job_flag;
   int job_start;
@@ -392,6 +394,8 @@ module ej_back_tb;
   int exp_peakm[4];
   int exp_peake[4];
   int exp_flag;
+  int ref_k;
+  int ref_noise;
 
   int checks = 0;
   int failures = 0;
@@ -432,6 +436,7 @@ module ej_back_tb;
     ctx[EJ_X_TAG_LSB+:32] = tag;
     ctx[EJ_X_L_LSB+:EJ_L_W] = job_l[EJ_L_W-1:0];
     ctx[EJ_X_M_LSB+:EJ_M_W] = job_m[EJ_M_W-1:0];
+    ctx[EJ_X_NX_LSB+:EJ_SNAP_IDX_W] = job_nx[EJ_SNAP_IDX_W-1:0];
     ctx[EJ_X_KREQ_LSB+:EJ_K_W] = job_kreq[EJ_K_W-1:0];
     ctx[EJ_X_START_LSB+:EJ_Q15_W] = job_start[EJ_Q15_W-1:0];
     ctx[EJ_X_STEP_LSB+:EJ_Q15_W] = job_step[EJ_Q15_W-1:0];
@@ -572,8 +577,8 @@ module ej_back_tb;
       expo[s]  = int'($signed(ctx[EJ_X_PEAKE_LSB+s*EJ_PEAK_EXP_W+:EJ_PEAK_EXP_W]));
     end
     $display(
-        "INFO %s: m %0d k %0d noise %0d flag %0d, angle/peak %0d/%h^%0d %0d/%h^%0d %0d/%h^%0d %0d/%h^%0d, spec %0d cycles",
-        name, job_m, ctx[EJ_X_K_LSB+:EJ_K_W], ctx[EJ_X_NOISE_LSB+:EJ_NOISE_W],
+        "INFO %s: m %0d nx %0d k %0d noise %0d flag %0d, angle/peak %0d/%h^%0d %0d/%h^%0d %0d/%h^%0d %0d/%h^%0d, spec %0d cycles",
+        name, job_m, job_nx, ctx[EJ_X_K_LSB+:EJ_K_W], ctx[EJ_X_NOISE_LSB+:EJ_NOISE_W],
         ctx[EJ_X_FLAG_LSB+:EJ_FLAG_W], angle[0], mant[0], expo[0], angle[1], mant[1], expo[1],
         angle[2], mant[2], expo[2], angle[3], mant[3], expo[3], spec_cycles);
   endtask
@@ -660,28 +665,34 @@ module ej_back_tb;
     for (int j = 0; j < jobs; j++) begin
       code = $fscanf(
           fd,
-          "%s %d %d %d %d %d %d %d",
+          "%s %d %d %d %d %d %d %d %d %d %d",
           name,
           job_m,
           job_l,
+          job_nx,
           job_kreq,
           job_flag,
           job_start,
           job_step,
-          job_count
+          job_count,
+          ref_k,
+          ref_noise
       );
+      check("case line fields", code, 11);
       for (int r = 0; r < 16; r++) code = $fscanf(fd, "%d", job_eig[r]);
       for (int r = 0; r < 16; r++) code = $fscanf(fd, "%d", job_idx[r]);
       for (int r = 0; r < 256; r++) code = $fscanf(fd, "%d", job_v[r]);
 
-      ej_dpi_back(job_m, job_l, job_kreq, job_flag, job_start, job_step, job_count, job_eig,
-                  job_idx, job_v, exp_k, exp_noise, exp_eig, exp_eigidx, exp_angle, exp_peakm,
-                  exp_peake, exp_flag);
+      ej_dpi_back_nx(job_m, job_l, job_nx, job_kreq, job_flag, job_start, job_step, job_count,
+                     job_eig, job_idx, job_v, exp_k, exp_noise, exp_eig, exp_eigidx, exp_angle,
+                     exp_peakm, exp_peake, exp_flag);
       write_v();
       ctx_in = make_ctx(j, EJ_CODE_OK);
       run_job(ctx_in, 0, 1'b0, ctx_out);
       show(ctx_out);
       check_fields(ctx_out, ctx_in);
+      check("k against the mdl reference", ctx_out[EJ_X_K_LSB+:EJ_K_W], ref_k);
+      check("noise against the mdl reference", ctx_out[EJ_X_NOISE_LSB+:EJ_NOISE_W], ref_noise);
       check_directed(ctx_out);
       check("record code", record[EJ_R_STATUS_LSB+EJ_ST_CODE_LSB+:EJ_CODE_W], EJ_CODE_OK);
       check("record tag", record[EJ_R_TAG_LSB+:32], j);

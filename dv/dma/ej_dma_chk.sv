@@ -27,6 +27,7 @@ module ej_dma_chk (
     input logic [39:0] jobq_snap_req_addr_i,
     input logic [3:0] jobq_snap_req_beats_i,
     input logic jobq_snap_req_buf_i,
+    input logic [2:0] jobq_snap_req_snap_i,
     input logic dma_snap_done_valid_o,
     input logic res_rec_valid_i,
     input logic dma_rec_ready_o,
@@ -37,7 +38,10 @@ module ej_dma_chk (
     input logic [3:0] trk_wr_ptr_q,
     input logic [3:0] trk_rd_ptr_q,
     input logic trk_head_valid_q,
-    input logic rec_busy_q
+    input logic rec_busy_q,
+    input logic snap_beat,
+    input logic snap_wr_en,
+    input logic jobq_abort_i
 );
 
   localparam logic [3:0] Outstanding = 4'd8;
@@ -69,11 +73,12 @@ module ej_dma_chk (
   assert property (disable iff (!rst_n) jobq_desc_req_valid_i |-> jobq_desc_req_addr_i[4:0] == 0)
   else $error("ej_dma_chk: descriptor address %h not 32-byte aligned", jobq_desc_req_addr_i);
 
+  // jobq withdraws a waiting snapshot request when an abort starts
   a_snap_req_hold :
   assert property (disable iff (!rst_n) jobq_snap_req_valid_i && !dma_snap_req_ready_o |=>
-      jobq_snap_req_valid_i && $stable(
-      {jobq_snap_req_addr_i, jobq_snap_req_beats_i, jobq_snap_req_buf_i}
-  ))
+      (jobq_snap_req_valid_i && $stable(
+      {jobq_snap_req_addr_i, jobq_snap_req_beats_i, jobq_snap_req_buf_i, jobq_snap_req_snap_i}
+  )) || jobq_abort_i)
   else $error("ej_dma_chk: snapshot request dropped or changed");
 
   a_snap_req_shape :
@@ -143,6 +148,60 @@ module ej_dma_chk (
           int'(dma_snap_done_valid_o);
     end
   end
+
+  // snapshots of a job come in index order into one buffer, and each done report
+  // follows exactly the beats of its request
+  logic [3:0] snap_beats_q[$];
+  int snap_beats_seen;
+  logic [2:0] last_snap;
+  logic last_buf;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_beats_q.delete();
+      snap_beats_seen <= 0;
+      last_snap <= 3'd7;
+      last_buf <= 1'b0;
+    end else begin
+      if (jobq_snap_req_valid_i && dma_snap_req_ready_o) begin
+        snap_beats_q.push_back(jobq_snap_req_beats_i);
+        last_snap <= jobq_snap_req_snap_i;
+        last_buf  <= jobq_snap_req_buf_i;
+      end
+      if (dma_snap_done_valid_o) begin
+        if (snap_beats_q.size() != 0) void'(snap_beats_q.pop_front());
+        snap_beats_seen <= 0;
+      end else if (snap_beat) begin
+        snap_beats_seen <= snap_beats_seen + 1;
+      end
+    end
+  end
+
+  a_snap_req_order :
+  assert property (disable iff (!rst_n) jobq_snap_req_valid_i && jobq_snap_req_snap_i != 0 |->
+      jobq_snap_req_snap_i == last_snap + 3'd1 && jobq_snap_req_buf_i == last_buf)
+  else
+    $error(
+        "ej_dma_chk: snapshot %0d requested after snapshot %0d of buffer %0d",
+        jobq_snap_req_snap_i,
+        last_snap,
+        last_buf
+    );
+
+  a_snap_done_beats :
+  assert property (disable iff (!rst_n) dma_snap_done_valid_o |->
+      snap_beats_q.size() != 0 && snap_beats_seen + 1 == int'(snap_beats_q[0]))
+  else $error("ej_dma_chk: snapshot done after %0d beats", snap_beats_seen + 1);
+
+  a_snap_beat_room :
+  assert property (disable iff (!rst_n) snap_beat && !dma_snap_done_valid_o |->
+      snap_beats_q.size() != 0 && snap_beats_seen + 1 < int'(snap_beats_q[0]))
+  else $error("ej_dma_chk: snapshot beat past the end of its request");
+
+  // beats that arrive during an abort are dropped
+  a_snap_drop_in_abort :
+  assert property (disable iff (!rst_n) snap_wr_en |-> snap_beat && !jobq_abort_i)
+  else $error("ej_dma_chk: snapshot buffer written during an abort");
 
   a_desc_rsp_expected :
   assert property (disable iff (!rst_n) dma_desc_rsp_valid_o |-> desc_open > 0)
@@ -231,6 +290,7 @@ bind ej_dma ej_dma_chk u_dma_chk (
     .jobq_snap_req_addr_i(jobq_snap_req_addr_i),
     .jobq_snap_req_beats_i(jobq_snap_req_beats_i),
     .jobq_snap_req_buf_i(jobq_snap_req_buf_i),
+    .jobq_snap_req_snap_i(jobq_snap_req_snap_i),
     .dma_snap_done_valid_o(dma_snap_done_valid_o),
     .res_rec_valid_i(res_rec_valid_i),
     .dma_rec_ready_o(dma_rec_ready_o),
@@ -240,5 +300,8 @@ bind ej_dma ej_dma_chk u_dma_chk (
     .trk_wr_ptr_q(trk_wr_ptr_q),
     .trk_rd_ptr_q(trk_rd_ptr_q),
     .trk_head_valid_q(trk_head_valid_q),
-    .rec_busy_q(rec_busy_q)
+    .rec_busy_q(rec_busy_q),
+    .snap_beat(snap_beat),
+    .snap_wr_en(snap_wr_en),
+    .jobq_abort_i(jobq_abort_i)
 );

@@ -6,7 +6,7 @@ module ej_dma_tb;
   localparam longint unsigned DescRegion = 64'h12_3400_0000;
   localparam longint unsigned SnapRegion = 64'h45_6700_0000;
   localparam longint unsigned DescPages = 2;
-  localparam longint unsigned SnapPages = 8;
+  localparam longint unsigned SnapPages = 12;
   localparam longint unsigned PageBytes = 4096;
   localparam longint unsigned BeatBytes = 16;
   localparam logic [127:0] Poison = {4{32'hDEAD_BEEF}};
@@ -69,12 +69,13 @@ module ej_dma_tb;
   logic [EJ_ADDR_W-1:0] snap_req_addr;
   logic [EJ_SNAP_WORD_W:0] snap_req_beats;
   logic snap_req_buf;
+  logic [EJ_SNAP_IDX_W-1:0] snap_req_snap;
   logic snap_done_valid;
   logic snap_done_buf;
   logic snap_done_err;
   logic abort;
   logic snap_rd_en;
-  logic [EJ_SNAP_WORD_W:0] snap_rd_addr;
+  logic [EJ_SNAP_BUF_ADDR_W-1:0] snap_rd_addr;
   logic [EJ_AXI_DATA_W-1:0] snap_rd_data;
   logic rec_valid;
   logic rec_ready;
@@ -147,6 +148,7 @@ module ej_dma_tb;
       .jobq_snap_req_addr_i(snap_req_addr),
       .jobq_snap_req_beats_i(snap_req_beats),
       .jobq_snap_req_buf_i(snap_req_buf),
+      .jobq_snap_req_snap_i(snap_req_snap),
       .dma_snap_done_valid_o(snap_done_valid),
       .dma_snap_done_buf_o(snap_done_buf),
       .dma_snap_done_err_o(snap_done_err),
@@ -345,46 +347,89 @@ module ej_dma_tb;
     longint unsigned addr;
     int beats;
     bit buffer;
+    int snap;
+    bit last;
     bit err;
-    bit abort_seen;
-    bit abort_always;
   } snap_exp_t;
 
+  typedef struct {
+    int count;
+    int beats;
+    longint unsigned base;
+    longint stride;
+  } snap_plan_t;
+
   snap_exp_t snap_expect[$];
-  logic [127:0] shadow[2][EJ_SNAP_BEATS_MAX];
-  bit shadow_known[2][EJ_SNAP_BEATS_MAX];
+  snap_exp_t snap_route[$];
+  snap_exp_t snap_check_queue[$];
+  snap_plan_t snap_plans[$];
+
+  // buffer words as the bus delivered them, and whether the word came from a beat
+  // that was kept (fresh) or is an older word that a dropped beat left in place
+  logic [127:0] shadow[2][EJ_SNAPS_MAX][EJ_SNAP_BEATS_MAX];
+  bit shadow_known[2][EJ_SNAPS_MAX][EJ_SNAP_BEATS_MAX];
+  bit shadow_fresh[2][EJ_SNAPS_MAX][EJ_SNAP_BEATS_MAX];
   bit buffer_busy[2];
   int snap_sent;
   int snap_seen;
+  int snap_jobs;
+  int snap_full_jobs;
+  int snap_back_jobs;
   int snap_checked_words;
   int snap_kept_words;
   int snap_split;
+  int snap_err_seen;
+  int beats_dropped;
 
-  task automatic snap_driver(int count);
-    for (int n = 0; n < count; n++) begin
+  // a job of count snapshots inside the snapshot region: a stride of one snapshot, of
+  // one page (every snapshot then crosses 4 KB alike), or random, of either sign
+  task automatic pick_layout(int count, int beats, output longint unsigned base,
+                             output longint stride);
+    longint span, low, high;
+    case ($urandom % 4)
+      0: stride = BeatBytes * beats;
+      1: stride = PageBytes;
+      2: stride = BeatBytes * rand_range(1, (SnapPages - 2) * PageBytes / BeatBytes / 8);
+      default: stride = (count == 1 && $urandom % 2 == 1) ? 0 : BeatBytes * rand_range(1, 16);
+    endcase
+    if ($urandom % 2 == 1) stride = -stride;
+    span = (count - 1) * ((stride < 0) ? -stride : stride);
+    low = SnapRegion + ((stride < 0) ? span : 0);
+    high = SnapRegion + SnapPages * PageBytes - PageBytes - BeatBytes * EJ_SNAP_BEATS_MAX -
+        ((stride > 0) ? span : 0);
+    if ($urandom % 3 == 0) begin
+      longint first_page = (low + PageBytes - 1) / PageBytes;
+      longint last_page = high / PageBytes - 1;
+      base = PageBytes * (first_page + rand_range(0, last_page - first_page)) + PageBytes -
+          BeatBytes * rand_range(1, beats);
+    end else begin
+      base = low + BeatBytes * rand_range(0, (high - low) / BeatBytes);
+    end
+  endtask
+
+  task automatic snap_job(bit buffer, snap_plan_t plan);
+    snap_jobs++;
+    if (plan.count == EJ_SNAPS_MAX) snap_full_jobs++;
+    if (plan.stride < 0) snap_back_jobs++;
+    for (int n = 0; n < plan.count; n++) begin
       snap_exp_t exp;
-      longint unsigned page;
-      int pick;
-      if (n > 0) repeat (rand_range(0, 16)) @(negedge clk);
-      while (buffer_busy[0] && buffer_busy[1]) @(negedge clk);
-      exp.buffer = buffer_busy[0] ? 1'b1 : (buffer_busy[1] ? 1'b0 : 1'($urandom));
-      exp.beats = rand_range(1, EJ_SNAP_BEATS_MAX);
-      page = SnapRegion + PageBytes * ($urandom % (SnapPages - 1));
-      pick = $urandom % 3;
-      if (pick == 0) exp.addr = page + PageBytes - BeatBytes * rand_range(1, EJ_SNAP_BEATS_MAX);
-      else exp.addr = page + BeatBytes * ($urandom % (PageBytes / BeatBytes));
+      if (n > 0) repeat (rand_range(0, 2)) @(negedge clk);
+      exp.addr = plan.base + n * plan.stride;
+      exp.beats = plan.beats;
+      exp.buffer = buffer;
+      exp.snap = n;
+      exp.last = n == plan.count - 1;
       exp.err = 1'b0;
       for (int b = 0; b < exp.beats; b++)
       if (read_faulted(exp.addr + BeatBytes * b)) exp.err = 1'b1;
       if ((exp.addr % PageBytes) + BeatBytes * exp.beats > PageBytes) snap_split++;
-      exp.abort_seen = abort;
-      exp.abort_always = abort;
-      buffer_busy[exp.buffer] = 1'b1;
       snap_req_valid = 1'b1;
-      snap_req_addr = EJ_ADDR_W'(exp.addr);
+      snap_req_addr  = EJ_ADDR_W'(exp.addr);
       snap_req_beats = (EJ_SNAP_WORD_W + 1)'(exp.beats);
-      snap_req_buf = exp.buffer;
+      snap_req_buf   = exp.buffer;
+      snap_req_snap  = EJ_SNAP_IDX_W'(n);
       snap_expect.push_back(exp);
+      snap_route.push_back(exp);
       @(posedge clk);
       while (!snap_req_ready) @(posedge clk);
       snap_sent++;
@@ -393,15 +438,109 @@ module ej_dma_tb;
     end
   endtask
 
-  // abort history of every snapshot in flight, sampled where the block sees it
+  // jobs in turn, each into a free buffer; planned jobs go first
+  task automatic snap_driver(int count);
+    for (int j = 0; j < count; j++) begin
+      snap_plan_t plan;
+      bit buffer;
+      if (j > 0) repeat (rand_range(0, 16)) @(negedge clk);
+      while (buffer_busy[0] && buffer_busy[1]) @(negedge clk);
+      buffer = buffer_busy[0] ? 1'b1 : (buffer_busy[1] ? 1'b0 : 1'($urandom));
+      buffer_busy[buffer] = 1'b1;
+      if (snap_plans.size() != 0) begin
+        plan = snap_plans.pop_front();
+      end else begin
+        plan.count = ($urandom % 3 == 0) ? EJ_SNAPS_MAX : rand_range(1, EJ_SNAPS_MAX);
+        plan.beats = rand_range(1, EJ_SNAP_BEATS_MAX);
+        pick_layout(plan.count, plan.beats, plan.base, plan.stride);
+      end
+      snap_job(buffer, plan);
+    end
+  endtask
+
+  // every read burst in issue order; a snapshot beat is routed to its buffer word and
+  // settles one cycle later, kept with the abort low in both cycles and dropped with it
+  // high in both
+  typedef struct {
+    longint unsigned addr;
+    bit snap;
+  } burst_t;
+
+  burst_t bursts[$];
+  int burst_beat;
+  int route_beat;
+  bit beat_pend;
+  bit beat_abort;
+  logic [127:0] beat_data;
+  bit beat_buffer;
+  int beat_snap;
+  int beat_word;
+  int routed_snap;
+
   always @(posedge clk) begin
-    foreach (snap_expect[i]) begin
-      if (abort) snap_expect[i].abort_seen = 1'b1;
-      else snap_expect[i].abort_always = 1'b0;
+    if (!rst_n) begin
+      bursts.delete();
+      burst_beat  = 0;
+      route_beat  = 0;
+      beat_pend   = 1'b0;
+      routed_snap = -1;
+    end else begin
+      if (beat_pend) begin
+        if (!beat_abort && !abort) begin
+          shadow[beat_buffer][beat_snap][beat_word] = beat_data;
+          shadow_known[beat_buffer][beat_snap][beat_word] = 1'b1;
+          shadow_fresh[beat_buffer][beat_snap][beat_word] = 1'b1;
+        end else if (beat_abort && abort) begin
+          shadow_fresh[beat_buffer][beat_snap][beat_word] = 1'b0;
+          beats_dropped++;
+        end else begin
+          shadow_known[beat_buffer][beat_snap][beat_word] = 1'b0;
+        end
+        beat_pend = 1'b0;
+      end
+      if (rvalid && rready) begin
+        if (bursts.size() == 0) begin
+          fail("read data with no burst issued");
+        end else begin
+          automatic longint unsigned addr = bursts[0].addr + BeatBytes * burst_beat;
+          if (bursts[0].snap) begin
+            if (snap_route.size() == 0) begin
+              fail("snapshot beat with no snapshot requested");
+            end else begin
+              if (addr != snap_route[0].addr + BeatBytes * route_beat)
+                fail($sformatf(
+                     "beat from %h taken as beat %0d of snapshot %0d at %h",
+                     addr,
+                     route_beat,
+                     snap_route[0].snap,
+                     snap_route[0].addr
+                     ));
+              if (rdata !== (read_faulted(addr) ? Poison : mem_word(addr)))
+                fail($sformatf("memory returned %h from %h", rdata, addr));
+              beat_pend   = 1'b1;
+              beat_abort  = abort;
+              beat_data   = rdata;
+              beat_buffer = snap_route[0].buffer;
+              beat_snap   = snap_route[0].snap;
+              beat_word   = route_beat;
+              routed_snap = snap_route[0].snap;
+              route_beat++;
+              if (route_beat == snap_route[0].beats) begin
+                void'(snap_route.pop_front());
+                route_beat = 0;
+              end
+            end
+          end
+          burst_beat++;
+          if (rlast) begin
+            void'(bursts.pop_front());
+            burst_beat = 0;
+          end
+        end
+      end
+      if (arvalid && arready) bursts.push_back('{longint'(araddr), longint'(araddr) >= SnapRegion});
     end
   end
-
-  snap_exp_t snap_check_queue[$];
 
   always @(posedge clk) begin
     if (rst_n && checking && snap_done_valid) begin
@@ -410,19 +549,23 @@ module ej_dma_tb;
         fail("snapshot done with none outstanding");
       end else begin
         automatic snap_exp_t exp = snap_expect.pop_front();
-        if (abort) exp.abort_seen = 1'b1;
-        else exp.abort_always = 1'b0;
         if (snap_done_buf !== exp.buffer)
           fail($sformatf("snapshot done for buffer %0d, expected %0d", snap_done_buf, exp.buffer));
         if (snap_done_err !== exp.err)
-          fail($sformatf("snapshot error %0d, expected %0d at %h", snap_done_err, exp.err, exp.addr
+          fail($sformatf(
+               "snapshot %0d error %0d, expected %0d at %h",
+               exp.snap,
+               snap_done_err,
+               exp.err,
+               exp.addr
                ));
+        if (snap_done_err) snap_err_seen++;
         snap_check_queue.push_back(exp);
       end
     end
   end
 
-  // read back each finished buffer through the prep port
+  // read back each finished snapshot through the prep port, words past its beats included
   task automatic snap_reader();
     forever begin
       snap_exp_t exp;
@@ -430,47 +573,28 @@ module ej_dma_tb;
       exp = snap_check_queue.pop_front();
       repeat (rand_range(0, 4)) @(negedge clk);
       for (int w = 0; w < EJ_SNAP_BEATS_MAX; w++) begin
-        logic [127:0] want;
-        bit known;
-        bit is_new = (w < exp.beats);
-        longint unsigned addr = exp.addr + BeatBytes * w;
         @(negedge clk);
         snap_rd_en   = 1'b1;
-        snap_rd_addr = {exp.buffer, EJ_SNAP_WORD_W'(w)};
+        snap_rd_addr = {exp.buffer, EJ_SNAP_IDX_W'(exp.snap), EJ_SNAP_WORD_W'(w)};
         @(negedge clk);
         snap_rd_en = 1'b0;
-        if (is_new && !exp.abort_seen) begin
-          known = !read_faulted(addr);
-          want  = read_faulted(addr) ? Poison : mem_word(addr);
-        end else if (!is_new || exp.abort_always) begin
-          known = shadow_known[exp.buffer][w];
-          want  = shadow[exp.buffer][w];
-        end else begin
-          known = 1'b0;
-          want  = '0;
-        end
-        if (known) begin
-          if (snap_rd_data !== want)
+        if (shadow_known[exp.buffer][exp.snap][w]) begin
+          if (snap_rd_data !== shadow[exp.buffer][exp.snap][w])
             fail($sformatf(
-                 "buffer %0d word %0d is %h, expected %h (snapshot at %h, %0d beats, abort %0d%0d)",
+                 "buffer %0d snapshot %0d word %0d is %h, expected %h (at %h, %0d beats)",
                  exp.buffer,
+                 exp.snap,
                  w,
                  snap_rd_data,
-                 want,
+                 shadow[exp.buffer][exp.snap][w],
                  exp.addr,
-                 exp.beats,
-                 exp.abort_seen,
-                 exp.abort_always
+                 exp.beats
                  ));
-          else if (is_new && !exp.abort_seen) snap_checked_words++;
-          else if (is_new) snap_kept_words++;
-        end
-        if (is_new && !(exp.abort_always && exp.abort_seen)) begin
-          shadow[exp.buffer][w] = want;
-          shadow_known[exp.buffer][w] = known;
+          else if (w < exp.beats && shadow_fresh[exp.buffer][exp.snap][w]) snap_checked_words++;
+          else if (w < exp.beats) snap_kept_words++;
         end
       end
-      buffer_busy[exp.buffer] = 1'b0;
+      if (exp.last) buffer_busy[exp.buffer] = 1'b0;
     end
   endtask
 
@@ -697,6 +821,7 @@ module ej_dma_tb;
     snap_req_addr = '0;
     snap_req_beats = '0;
     snap_req_buf = 1'b0;
+    snap_req_snap = '0;
     snap_rd_en = 1'b0;
     snap_rd_addr = '0;
     ctx_valid = 1'b0;
@@ -708,11 +833,13 @@ module ej_dma_tb;
   task automatic clear_scoreboards();
     desc_expect.delete();
     snap_expect.delete();
+    snap_route.delete();
     snap_check_queue.delete();
+    snap_plans.delete();
     rec_expect.delete();
     buffer_busy[0] = 1'b0;
     buffer_busy[1] = 1'b0;
-    foreach (shadow_known[b, w]) shadow_known[b][w] = 1'b0;
+    foreach (shadow_known[b, n, w]) shadow_known[b][n][w] = 1'b0;
     ring_prod = 0;
   endtask
 
@@ -814,6 +941,84 @@ module ej_dma_tb;
     abort = 1'b0;
   endtask
 
+  // SLVERR on the first beat of snapshot 0 and DECERR on the last beat of the last
+  // snapshot, each alone in its job; the other snapshots and every burst still arrive
+  task automatic error_edges_case();
+    snap_plan_t first, last;
+    fault_t fault;
+    int errors_before;
+    abort_random = 1'b0;
+    read_faults.delete();
+    first.count = rand_range(1, EJ_SNAPS_MAX);
+    first.beats = rand_range(1, EJ_SNAP_BEATS_MAX);
+    pick_layout(first.count, first.beats, first.base, first.stride);
+    fault.low  = first.base;
+    fault.high = fault.low + BeatBytes;
+    fault.resp = EJ_AXI_RESP_SLVERR;
+    read_faults.push_back(fault);
+    do begin
+      last.count = rand_range(2, EJ_SNAPS_MAX);
+      last.beats = rand_range(1, EJ_SNAP_BEATS_MAX);
+      pick_layout(last.count, last.beats, last.base, last.stride);
+      fault.low = last.base + (last.count - 1) * last.stride + BeatBytes * (last.beats - 1);
+    end while (fault.low >= first.base - BeatBytes * EJ_SNAP_BEATS_MAX &&
+               fault.low < first.base + BeatBytes * EJ_SNAP_BEATS_MAX);
+    fault.high = fault.low + BeatBytes;
+    fault.resp = EJ_AXI_RESP_DECERR;
+    read_faults.push_back(fault);
+    install_read_faults();
+    snap_plans.push_back(first);
+    snap_plans.push_back(last);
+    errors_before = snap_err_seen;
+    traffic(2, 2, 2, 20000);
+    if (snap_err_seen - errors_before < 2)
+      fail($sformatf("%0d snapshot errors for two faulted snapshots", snap_err_seen - errors_before
+           ));
+    make_read_faults(0);
+  endtask
+
+  // abort raised on the first beat of snapshot k of a job of eight and held to its end:
+  // the later snapshots are drained and leave the buffer as it was
+  task automatic abort_snapshot_case(int k);
+    snap_plan_t plan;
+    int dropped_before;
+    abort_random = 1'b0;
+    plan.count   = EJ_SNAPS_MAX;
+    plan.beats   = rand_range(1, EJ_SNAP_BEATS_MAX);
+    pick_layout(plan.count, plan.beats, plan.base, plan.stride);
+    snap_plans.push_back(plan);
+    dropped_before = beats_dropped;
+    fork
+      begin
+        fork
+          snap_driver(1);
+          desc_driver(2);
+        join
+        while (desc_expect.size() != 0 || snap_expect.size() != 0 ||
+               snap_check_queue.size() != 0 || buffer_busy[0] || buffer_busy[1])
+        @(negedge clk);
+      end
+      snap_reader();
+      begin
+        while (routed_snap != k) @(negedge clk);
+        abort = 1'b1;
+        while (snap_expect.size() != 0) @(negedge clk);
+        @(negedge clk);
+        abort = 1'b0;
+        forever @(negedge clk);
+      end
+      begin
+        repeat (20000) @(negedge clk);
+        fail($sformatf("abort at snapshot %0d timed out", k));
+      end
+    join_any
+    disable fork;
+    abort = 1'b0;
+    snap_rd_en = 1'b0;
+    if (beats_dropped - dropped_before < (EJ_SNAPS_MAX - 1 - k) * plan.beats)
+      fail($sformatf("abort at snapshot %0d dropped %0d beats", k, beats_dropped - dropped_before));
+  endtask
+
   initial begin
     automatic int runs = 30;
     void'($value$plusargs("seed=%d", seed));
@@ -836,16 +1041,29 @@ module ej_dma_tb;
       do_reset(rand_range(2, 5));
       if (run_id % 4 == 3) begin
         abort_drain_case();
+      end else if (run_id % 4 == 1) begin
+        error_edges_case();
       end else begin
         traffic(rand_range(10, 40), rand_range(10, 40), rand_range(10, 40), 200000);
       end
       $display(
-          "run %0d: desc %0d/%0d snap %0d/%0d records %0d written %0d lost, full stalls %0d, words checked %0d kept %0d, split %0d, reads open max %0d",
-          run_id, desc_seen, desc_sent, snap_seen, snap_sent, rec_written, rec_lost,
-          ring_full_stalls, snap_checked_words, snap_kept_words, snap_split, reads_open_max);
+          "run %0d: desc %0d/%0d snap %0d/%0d in %0d jobs, records %0d written %0d lost, full stalls %0d, words checked %0d kept %0d, split %0d, errors %0d, reads open max %0d",
+          run_id, desc_seen, desc_sent, snap_seen, snap_sent, snap_jobs, rec_written, rec_lost,
+          ring_full_stalls, snap_checked_words, snap_kept_words, snap_split, snap_err_seen,
+          reads_open_max);
 
       // mid-traffic reset, then a clean run starts in the first cycle after it
       if (run_id % 3 == 1) mid_traffic_reset(rand_range(50, 800));
+    end
+
+    // abort during each snapshot of a job
+    for (int k = 0; k < EJ_SNAPS_MAX; k++) begin
+      checking = 1'b0;
+      configure();
+      make_read_faults(0);
+      fill_memory(runs + k);
+      do_reset(2);
+      abort_snapshot_case(k);
     end
 
     // ring of size 0 never takes a record
@@ -870,10 +1088,10 @@ module ej_dma_tb;
     if (res_prod != 0) fail("producer index not cleared");
 
     if (rec_written == 0 || rec_lost == 0 || snap_checked_words == 0 || snap_kept_words == 0 ||
-        snap_split == 0 || ring_full_stalls == 0 || reads_open_max < 3 || mixed_reads == 0 ||
-        w_before_aw == 0)
+        snap_split == 0 || ring_full_stalls == 0 || reads_open_max < 8 || mixed_reads == 0 ||
+        w_before_aw == 0 || snap_full_jobs == 0 || snap_back_jobs == 0 || snap_err_seen == 0)
       fail($sformatf(
-           "coverage hole: written %0d lost %0d checked %0d kept %0d split %0d full %0d open %0d mixed %0d w first %0d",
+           "coverage hole: written %0d lost %0d checked %0d kept %0d split %0d full %0d open %0d mixed %0d w first %0d eight %0d back %0d errors %0d",
            rec_written,
            rec_lost,
            snap_checked_words,
@@ -882,7 +1100,10 @@ module ej_dma_tb;
            ring_full_stalls,
            reads_open_max,
            mixed_reads,
-           w_before_aw
+           w_before_aw,
+           snap_full_jobs,
+           snap_back_jobs,
+           snap_err_seen
            ));
     $display("mixed reads %0d, write data before address %0d", mixed_reads, w_before_aw);
     if (errors == 0) $display("PASS ej_dma_tb seed %0d", seed);

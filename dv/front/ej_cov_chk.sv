@@ -5,7 +5,7 @@ module ej_cov_chk (
     input logic cov_ctx_ready_o,
     input logic cov_ctx_valid_o,
     input logic jac_ctx_ready_i,
-    input logic [462:0] cov_ctx_o,
+    input logic [465:0] cov_ctx_o,
     input logic cov_own_o,
     input logic cov_rot_valid_o,
     input logic [1:0] cov_rot_op_o,
@@ -26,17 +26,26 @@ module ej_cov_chk (
     input logic [191:0] cov_ms_a_wr_data_o,
     input logic cov_ms_v_wr_en_o,
     input logic cov_ms_v_wr_col_o,
-    input logic [3:0] cov_fifo_cnt_q,
-    input logic [3:0] cov_reserved_q,
+    input logic [4:0] cov_final_q,
+    input logic [4:0] cov_pop_word_q,
+    input logic [4:0] cov_wr_word_q,
+    input logic [4:0] cov_cap_word_q,
+    input logic cov_cap_first_q,
+    input logic cov_pre,
+    input logic cov_cap_rd,
     input logic [3:0] cov_flight_q,
     input logic cov_capture,
     input logic cov_pop,
     input logic cov_hold,
     input logic cov_buf_rd_en,
-    input logic [2:0] cov_buf_rd_addr,
-    input logic [2:0] cov_fifo_wptr_q,
+    input logic [4:0] cov_buf_rd_addr,
     input logic cov_wr_active_q,
+    input logic cov_wr_take,
     input logic [2:0] cov_wr_idx_q,
+    input logic cov_group_go,
+    input logic cov_abort_q,
+    input logic prep_snap_valid_i,
+    input logic cov_snap_next_o,
     input logic cov_res,
     input logic cov_req_valid_q,
     input logic cov_exp_valid,
@@ -52,7 +61,10 @@ module ej_cov_chk (
     input logic cov_inject_done_o
 );
 
-  localparam logic [3:0] FifoDepth = 4'd8;
+  `include "ej_defs.vh"
+  `include "ej_layout.vh"
+
+  localparam logic [4:0] BufGroups = 5'd18;
 
   a_ctx_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -79,29 +91,67 @@ module ej_cov_chk (
   // group buffer
   a_buf_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cov_fifo_cnt_q <= FifoDepth && cov_reserved_q <= FifoDepth &&
-        cov_fifo_cnt_q <= cov_reserved_q);
+    cov_final_q <= BufGroups && cov_pop_word_q <= cov_final_q);
 
   a_buf_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) cov_capture |-> cov_fifo_cnt_q < FifoDepth);
+  assert property (@(posedge clk) disable iff (!rst_n) cov_capture |-> cov_cap_word_q < BufGroups);
 
   a_buf_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) cov_pop |-> cov_fifo_cnt_q != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) cov_pop |-> cov_pop_word_q < cov_final_q);
+
+  // the word of a group is read in the cycle before its sums arrive, except in the first snapshot
+  a_buf_capture_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_capture == $past(cov_pre));
+
+  a_buf_sum_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_capture && !cov_cap_first_q |-> $past(cov_buf_rd_en && cov_buf_rd_addr == cov_cap_word_q));
 
   // the macro word is read again in every cycle that takes one of its values
   a_buf_read_held :
-  assert property (@(posedge clk) disable iff (!rst_n) cov_wr_active_q |-> $past(cov_buf_rd_en));
+  assert property (@(posedge clk) disable iff (!rst_n) cov_wr_take |-> $past(cov_buf_rd_en));
 
   a_buf_same_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cov_wr_active_q && cov_wr_idx_q != 3'd0 |-> $past(cov_buf_rd_addr) == $past(cov_buf_rd_addr, 2));
+    cov_wr_take |-> $past(cov_buf_rd_addr) == cov_wr_word_q);
 
   a_buf_hold_not_pop :
   assert property (@(posedge clk) disable iff (!rst_n) !(cov_hold && cov_pop));
 
+  a_buf_capture_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_cap_rd |-> !cov_hold && !cov_pop);
+
   a_buf_no_write_to_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cov_capture && cov_buf_rd_en |-> cov_fifo_wptr_q != cov_buf_rd_addr);
+    cov_capture && cov_buf_rd_en |-> cov_cap_word_q != cov_buf_rd_addr);
+
+  // window protocol with prep
+  logic [2:0] pulses_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pulses_q <= 3'd0;
+    else if (cov_accept) pulses_q <= 3'd0;
+    else if (cov_snap_next_o) pulses_q <= pulses_q + 3'd1;
+  end
+
+  a_group_with_window :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_group_go |-> prep_snap_valid_i);
+
+  a_next_single :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_snap_next_o |=> !cov_snap_next_o);
+
+  a_next_before_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_snap_next_o |-> pulses_q < cov_ctx_o[EJ_X_NX_LSB+:EJ_SNAP_IDX_W]);
+
+  a_next_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_snap_next_o |-> cov_own_o && !cov_abort_q && prep_snap_valid_i);
+
+  a_next_every_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_handoff && cov_ctx_o[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK |->
+        pulses_q == cov_ctx_o[EJ_X_NX_LSB+:EJ_SNAP_IDX_W]);
 
   a_result_requested :
   assert property (@(posedge clk) disable iff (!rst_n) cov_res |-> cov_flight_q != 0);
@@ -166,7 +216,7 @@ module ej_cov_chk (
 
   a_shift_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cov_exp_valid && !cov_zero |-> cov_sh >= 5'd7 && cov_sh <= 5'd22);
+    cov_exp_valid && !cov_zero |-> cov_sh >= 5'd7 && cov_sh <= 5'd25);
 
 endmodule
 

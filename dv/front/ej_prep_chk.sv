@@ -2,11 +2,11 @@ module ej_prep_chk (
     input logic clk,
     input logic rst_n,
     input logic jobq_ctx_valid_i,
-    input logic [462:0] jobq_ctx_i,
+    input logic [465:0] jobq_ctx_i,
     input logic prep_ctx_ready_o,
     input logic prep_ctx_valid_o,
     input logic cov_ctx_ready_i,
-    input logic [462:0] prep_ctx_o,
+    input logic [465:0] prep_ctx_o,
     input logic prep_own_o,
     input logic [4:0] own_i,
     input logic prep_rot_valid_o,
@@ -15,7 +15,13 @@ module ej_prep_chk (
     input logic prep_buf_release_o,
     input logic prep_sat_clear_o,
     input logic rot_valid_i,
-    input logic [2:0] prep_state_q
+    input logic [2:0] prep_state_q,
+    input logic [6:0] prep_snap_rd_addr_o,
+    input logic [1023:0] prep_snap_o,
+    input logic prep_snap_valid_o,
+    input logic cov_snap_next_i,
+    input logic prep_norm_rd_q,
+    input logic [2:0] prep_norm_snap_q
 );
 
   `include "ej_defs.vh"
@@ -23,6 +29,7 @@ module ej_prep_chk (
 
   localparam logic [2:0] StIdle = 3'd0;
   localparam logic [2:0] StScale = 3'd3;
+  localparam logic [2:0] StNorm = 3'd4;
   localparam logic [2:0] StOut = 3'd6;
 
   wire accept = jobq_ctx_valid_i && prep_ctx_ready_o;
@@ -52,7 +59,47 @@ module ej_prep_chk (
   a_results_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
     rot_valid_i && prep_own_o |-> prep_state_q != StIdle && prep_state_q != StScale &&
-        prep_state_q != StOut);
+        prep_state_q != StNorm && prep_state_q != StOut);
+
+  // snapshot reads stay in the buffer and the snapshots of the held job
+  a_snap_read_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prep_snap_rd_en_o |-> prep_snap_rd_addr_o[6] == prep_ctx_o[EJ_X_BUF_LSB] &&
+        prep_snap_rd_addr_o[5:3] <= prep_ctx_o[EJ_X_NX_LSB+:EJ_SNAP_IDX_W]);
+
+  // window protocol with cov
+  a_next_while_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_snap_next_i |-> prep_snap_valid_o);
+
+  a_next_drops_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_snap_next_i |=> !prep_snap_valid_o);
+
+  a_next_not_past_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_snap_next_i |-> prep_norm_snap_q < prep_ctx_o[EJ_X_NX_LSB+:EJ_SNAP_IDX_W]);
+
+  a_window_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prep_snap_valid_o && !cov_snap_next_i && !accept |=> $stable(prep_snap_o));
+
+  a_window_at_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    handoff && prep_ctx_o[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK |-> prep_snap_valid_o &&
+        prep_norm_snap_q == 3'd0);
+
+  // the window is offered only once a job with code OK has been taken since reset
+  logic taken_any_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) taken_any_q <= 1'b0;
+    else if (accept && jobq_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK) taken_any_q <= 1'b1;
+  end
+
+  a_window_for_job :
+  assert property (@(posedge clk) disable iff (!rst_n) prep_snap_valid_o |-> taken_any_q);
+
+  a_fill_not_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) prep_norm_rd_q && !prep_own_o |-> !prep_ctx_ready_o);
 
   a_clear_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) prep_sat_clear_o |-> $past(accept));

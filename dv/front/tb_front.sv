@@ -6,7 +6,7 @@ module tb_front;
   import "DPI-C" function void ej_dpi_job(
     input int cfg[256],
     input byte unsigned desc[32],
-    input byte unsigned snap[128],
+    input byte unsigned snap[1024],
     input int ring,
     input int index,
     input int desc_err,
@@ -15,7 +15,7 @@ module tb_front;
   );
 
   import "DPI-C" function void ej_dpi_job_trace(
-    output int snap_prep[64],
+    output int snap_prep[512],
     output int a_in[256],
     output int a_out[256],
     output int v_out[256],
@@ -28,6 +28,7 @@ module tb_front;
 
   localparam int CalUnity = 16384;
   localparam int Lanes = EJ_LANES;
+  localparam int Snaps = EJ_SNAPS_MAX;
 
   typedef struct {
     string name;
@@ -37,6 +38,8 @@ module tb_front;
     int m;
     int calset;
     int load;
+    int nx;
+    int stride;
     int buf_id;
     bit abort_at_start;
     int abort_after;
@@ -44,21 +47,28 @@ module tb_front;
     int want_inject;
     int map[32];
     int cal[4][32];
-    int snap_re[32];
-    int snap_im[32];
+    int snap_re[Snaps][32];
+    int snap_im[Snaps][32];
     // expected values
     bit have_model;
-    int model_prep[64];
+    int model_prep[Snaps*64];
     int model_a[256];
     int model_trace;
     int model_exp;
     int model_flags;
-    int spec_prep[64];
+    int spec_prep[Snaps*64];
     longint spec_a[256];
     int spec_trace;
     int spec_exp;
     bit spec_zero;
   } job_t;
+
+  // windows offered to cov during one job and its requests for the next
+  typedef struct {
+    int fills;
+    int pulses;
+    logic [EJ_CH_MAX*EJ_CPLX_W-1:0] win[Snaps];
+  } window_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -93,7 +103,7 @@ module tb_front;
   wire [EJ_OWN_W-1:0] own = {2'b00, jac_own, cov_own, prep_own};
 
   wire prep_snap_rd_en;
-  wire [EJ_SNAP_WORD_W:0] prep_snap_rd_addr;
+  wire [EJ_SNAP_BUF_ADDR_W-1:0] prep_snap_rd_addr;
   logic [EJ_AXI_DATA_W-1:0] dma_snap_rd_data;
   wire prep_buf_release;
   wire prep_buf_release_id;
@@ -102,6 +112,8 @@ module tb_front;
   logic [2*EJ_CAL_W-1:0] reg_cal_rd_data;
   wire prep_sat_clear;
   wire [EJ_CH_MAX*EJ_CPLX_W-1:0] prep_snap;
+  wire prep_snap_valid;
+  wire cov_snap_next;
 
   wire prep_rot_valid;
   wire [EJ_ROT_OP_W-1:0] prep_rot_op;
@@ -165,12 +177,12 @@ module tb_front;
   wire [EJ_MS_PHASE_W-1:0] ms_perr_phase;
 
   // snapshot buffers and calibration table
-  logic [EJ_AXI_DATA_W-1:0] snap_buf[2][EJ_SNAP_BEATS_MAX];
+  logic [EJ_AXI_DATA_W-1:0] snap_buf[2][Snaps*EJ_SNAP_BEATS_MAX];
   logic [2*EJ_CAL_W-1:0] cal_table[EJ_CAL_SETS][EJ_CH_MAX];
 
   always @(posedge clk) begin
     if (prep_snap_rd_en)
-      dma_snap_rd_data <= snap_buf[prep_snap_rd_addr[EJ_SNAP_WORD_W]][prep_snap_rd_addr[EJ_SNAP_WORD_W-1:0]];
+      dma_snap_rd_data <= snap_buf[prep_snap_rd_addr[EJ_SNAP_BUF_ADDR_W-1]][prep_snap_rd_addr[EJ_SNAP_BUF_ADDR_W-2:0]];
     if (prep_cal_rd_en)
       reg_cal_rd_data <= cal_table[prep_cal_rd_addr[EJ_CH_W+:EJ_CALSET_W]][prep_cal_rd_addr[EJ_CH_W-1:0]];
   end
@@ -225,6 +237,8 @@ module tb_front;
       .reg_cal_rd_data_i(reg_cal_rd_data),
       .prep_sat_clear_o(prep_sat_clear),
       .prep_snap_o(prep_snap),
+      .prep_snap_valid_o(prep_snap_valid),
+      .cov_snap_next_i(cov_snap_next),
       .prep_rot_valid_o(prep_rot_valid),
       .prep_rot_op_o(prep_rot_op),
       .prep_rot_tag_o(prep_rot_tag),
@@ -256,6 +270,8 @@ module tb_front;
       .cov_own_o(cov_own),
       .jobq_abort_i(jobq_abort),
       .prep_snap_i(prep_snap),
+      .prep_snap_valid_i(prep_snap_valid),
+      .cov_snap_next_o(cov_snap_next),
       .reg_load_i(reg_load),
       .cov_rot_valid_o(cov_rot_valid),
       .cov_rot_op_o(cov_rot_op),
@@ -362,6 +378,7 @@ module tb_front;
   int unsigned releases[2];
   int unsigned sat_clears = 0;
   int unsigned aborted_mid = 0;
+  int unsigned aborted_later = 0;
   int unsigned cycles_prep[$];
   int unsigned cycles_cov[$];
   bit use_model = 1'b1;
@@ -388,13 +405,13 @@ module tb_front;
   endfunction
 
   function automatic void spec_job(ref job_t job);
-    longint z_re[32];
-    longint z_im[32];
+    longint z_re[Snaps][32];
+    longint z_im[Snaps][32];
     longint u_all = 0;
     int n = 0;
     int s;
-    longint x_re[32];
-    longint x_im[32];
+    longint x_re[Snaps][32];
+    longint x_im[Snaps][32];
     longint c[16][16];
     longint t = 0;
     longint delta = 0;
@@ -404,59 +421,62 @@ module tb_front;
     int h = job.m / 2;
     int p_cnt = job.l - job.m + 1;
     longint k_sqrt2 = 92682;
+    for (int sn = 0; sn <= job.nx; sn++)
     for (int m = 0; m < 32; m++) begin
-      z_re[m] = 0;
-      z_im[m] = 0;
+      z_re[sn][m] = 0;
+      z_im[sn][m] = 0;
       if (m < job.l) begin
-        longint xr = longint'(job.snap_re[job.map[m]]);
-        longint xi = longint'(job.snap_im[job.map[m]]);
+        longint xr = longint'(job.snap_re[sn][job.map[m]]);
+        longint xi = longint'(job.snap_im[sn][job.map[m]]);
         longint gr = longint'(sext16(job.cal[job.calset][m]));
         longint gi = longint'(sext16(job.cal[job.calset][m] >>> 16));
-        z_re[m] = rnd(xr * gr - xi * gi, 9);
-        z_im[m] = rnd(xr * gi + xi * gr, 9);
-        u_all |= (z_re[m] < 0) ? -z_re[m] - 1 : z_re[m];
-        u_all |= (z_im[m] < 0) ? -z_im[m] - 1 : z_im[m];
+        z_re[sn][m] = rnd(xr * gr - xi * gi, 9);
+        z_im[sn][m] = rnd(xr * gi + xi * gr, 9);
+        u_all |= (z_re[sn][m] < 0) ? -z_re[sn][m] - 1 : z_re[sn][m];
+        u_all |= (z_im[sn][m] < 0) ? -z_im[sn][m] - 1 : z_im[sn][m];
       end
     end
     while ((longint'(1) <<< n) <= u_all && u_all != 0) n++;
     s = n - 15;
+    foreach (job.spec_prep[i]) job.spec_prep[i] = 0;
+    for (int sn = 0; sn <= job.nx; sn++)
     for (int m = 0; m < 32; m++) begin
       if (s >= 0) begin
-        x_re[m] = rnd(z_re[m], s);
-        x_im[m] = rnd(z_im[m], s);
-        if (x_re[m] > 32767) x_re[m] = 32767;
-        if (x_im[m] > 32767) x_im[m] = 32767;
-        if (x_re[m] < -32768) x_re[m] = -32768;
-        if (x_im[m] < -32768) x_im[m] = -32768;
+        x_re[sn][m] = rnd(z_re[sn][m], s);
+        x_im[sn][m] = rnd(z_im[sn][m], s);
+        if (x_re[sn][m] > 32767) x_re[sn][m] = 32767;
+        if (x_im[sn][m] > 32767) x_im[sn][m] = 32767;
+        if (x_re[sn][m] < -32768) x_re[sn][m] = -32768;
+        if (x_im[sn][m] < -32768) x_im[sn][m] = -32768;
       end else begin
-        x_re[m] = z_re[m] <<< -s;
-        x_im[m] = z_im[m] <<< -s;
+        x_re[sn][m] = z_re[sn][m] <<< -s;
+        x_im[sn][m] = z_im[sn][m] <<< -s;
       end
-      job.spec_prep[2*m]   = int'(x_re[m]);
-      job.spec_prep[2*m+1] = int'(x_im[m]);
+      job.spec_prep[64*sn+2*m]   = int'(x_re[sn][m]);
+      job.spec_prep[64*sn+2*m+1] = int'(x_im[sn][m]);
     end
     foreach (c[i, j]) c[i][j] = 0;
+    for (int sn = 0; sn <= job.nx; sn++)
     for (int p = 0; p < p_cnt; p++) begin
       longint y_re[16];
       longint y_im[16];
       for (int i = 0; i < h; i++) begin
         int lo = p + i;
         int hi = p + job.m - 1 - i;
-        y_re[2*i]   = x_re[lo] + x_re[hi];
-        y_im[2*i]   = x_im[lo] + x_im[hi];
-        y_re[2*i+1] = x_im[lo] - x_im[hi];
-        y_im[2*i+1] = x_re[hi] - x_re[lo];
+        y_re[2*i]   = x_re[sn][lo] + x_re[sn][hi];
+        y_im[2*i]   = x_im[sn][lo] + x_im[sn][hi];
+        y_re[2*i+1] = x_im[sn][lo] - x_im[sn][hi];
+        y_im[2*i+1] = x_re[sn][hi] - x_re[sn][lo];
       end
       if (job.m % 2 == 1) begin
-        y_re[job.m-1] = rnd(k_sqrt2 * x_re[p+h], 16);
-        y_im[job.m-1] = rnd(k_sqrt2 * x_im[p+h], 16);
+        y_re[job.m-1] = rnd(k_sqrt2 * x_re[sn][p+h], 16);
+        y_im[job.m-1] = rnd(k_sqrt2 * x_im[sn][p+h], 16);
       end
       for (int i = 0; i < job.m; i++)
       for (int j = 0; j < job.m; j++) c[i][j] += y_re[i] * y_re[j] + y_im[i] * y_im[j];
     end
     for (int i = 0; i < job.m; i++) t += c[i][i];
-    if (job.load != 0) delta = (t + (longint'(1) <<< (job.load - 1))) >>> job.load;
-    if (job.load >= 62) delta = 0;
+    if (job.load != 0 && job.load < 62) delta = (t + (longint'(1) <<< (job.load - 1))) >>> job.load;
     tl = t + job.m * delta;
     job.spec_zero = tl == 0;
     if (tl != 0) begin
@@ -477,9 +497,9 @@ module tb_front;
   function automatic void model_job(ref job_t job);
     int cfg[256];
     byte unsigned desc[32];
-    byte unsigned snap[128];
+    byte unsigned snap[Snaps*128];
     byte unsigned rec[64];
-    int snap_prep[64];
+    int snap_prep[Snaps*64];
     int a_in[256];
     int a_out[256];
     int v_out[256];
@@ -503,11 +523,15 @@ module tb_front;
     desc[18] = 8'h00;
     desc[19] = 8'h01;
     desc[20] = 8'd64;
+    desc[22] = byte'(job.nx);
+    for (int i = 0; i < 4; i++) desc[24+i] = byte'(job.stride >> (8 * i));
+    foreach (snap[i]) snap[i] = 8'h00;
+    for (int sn = 0; sn <= job.nx; sn++)
     for (int ch = 0; ch < 32; ch++) begin
-      snap[4*ch+0] = byte'(job.snap_re[ch]);
-      snap[4*ch+1] = byte'(job.snap_re[ch] >> 8);
-      snap[4*ch+2] = byte'(job.snap_im[ch]);
-      snap[4*ch+3] = byte'(job.snap_im[ch] >> 8);
+      snap[128*sn+4*ch+0] = byte'(job.snap_re[sn][ch]);
+      snap[128*sn+4*ch+1] = byte'(job.snap_re[sn][ch] >> 8);
+      snap[128*sn+4*ch+2] = byte'(job.snap_im[sn][ch]);
+      snap[128*sn+4*ch+3] = byte'(job.snap_im[sn][ch] >> 8);
     end
     ej_dpi_job(cfg, desc, snap, 0, 0, 0, 0, rec);
     ej_dpi_job_trace(snap_prep, a_in, a_out, v_out, eig, idx, trace, blk_exp, sweeps);
@@ -524,10 +548,27 @@ module tb_front;
 
   // scenario
   function automatic void random_snapshot(ref job_t job, input int level);
+    for (int sn = 0; sn < Snaps; sn++)
     for (int ch = 0; ch < 32; ch++) begin
-      job.snap_re[ch] = sext16($urandom()) >>> level;
-      job.snap_im[ch] = sext16($urandom()) >>> level;
+      job.snap_re[sn][ch] = sext16($urandom()) >>> level;
+      job.snap_im[sn][ch] = sext16($urandom()) >>> level;
     end
+  endfunction
+
+  // every channel of every snapshot at one value
+  function automatic void flat_snapshot(ref job_t job, input int re, input int im);
+    for (int sn = 0; sn < Snaps; sn++)
+    for (int ch = 0; ch < 32; ch++) begin
+      job.snap_re[sn][ch] = re;
+      job.snap_im[sn][ch] = im;
+    end
+  endfunction
+
+  // extra cells; the stride is checked by jobq and only kept legal here
+  function automatic void set_snaps(ref job_t job, input int nx);
+    int strides[4] = '{128, -256, 4096, 16};
+    job.nx = nx;
+    job.stride = nx == 0 && $urandom_range(1) == 0 ? 0 : strides[$urandom_range(3)];
   endfunction
 
   function automatic void random_cal(ref job_t job);
@@ -562,17 +603,16 @@ module tb_front;
     job.m = m;
     job.load = load;
     job.calset = $urandom_range(3);
+    job.nx = 0;
+    job.stride = 0;
     job.abort_at_start = 1'b0;
     job.abort_after = -1;
     job.set_inject = -1;
     job.want_inject = 0;
     job.have_model = 1'b0;
     for (int set = 0; set < 4; set++) for (int ch = 0; ch < 32; ch++) job.cal[set][ch] = CalUnity;
-    for (int ch = 0; ch < 32; ch++) begin
-      job.map[ch] = ch;
-      job.snap_re[ch] = 0;
-      job.snap_im[ch] = 0;
-    end
+    for (int ch = 0; ch < 32; ch++) job.map[ch] = ch;
+    flat_snapshot(job, 0, 0);
     return job;
   endfunction
 
@@ -600,11 +640,12 @@ module tb_front;
     for (int m = 0; m < 32; m++) reg_chmap[m*EJ_CH_W+:EJ_CH_W] = job.map[m][EJ_CH_W-1:0];
     for (int set = 0; set < 4; set++)
       for (int ch = 0; ch < 32; ch++) cal_table[set][ch] = job.cal[set][ch];
+    for (int sn = 0; sn < Snaps; sn++)
     for (int w = 0; w < EJ_SNAP_BEATS_MAX; w++)
-      for (int k = 0; k < 4; k++) begin
-        snap_buf[job.buf_id][w][32*k+:16] = job.snap_re[4*w+k][15:0];
-        snap_buf[job.buf_id][w][32*k+16+:16] = job.snap_im[4*w+k][15:0];
-      end
+    for (int k = 0; k < 4; k++) begin
+      snap_buf[job.buf_id][8*sn+w][32*k+:16] = job.snap_re[sn][4*w+k][15:0];
+      snap_buf[job.buf_id][8*sn+w][32*k+16+:16] = job.snap_im[sn][4*w+k][15:0];
+    end
     reg_load = job.load[EJ_LOAD_W-1:0];
     ctx = '0;
     ctx[EJ_X_TAG_LSB+:32] = job.tag;
@@ -612,6 +653,7 @@ module tb_front;
     ctx[EJ_X_M_LSB+:EJ_M_W] = job.m[EJ_M_W-1:0];
     ctx[EJ_X_CALSET_LSB+:EJ_CALSET_W] = job.calset[EJ_CALSET_W-1:0];
     ctx[EJ_X_BUF_LSB] = job.buf_id[0];
+    ctx[EJ_X_NX_LSB+:EJ_SNAP_IDX_W] = job.nx[EJ_SNAP_IDX_W-1:0];
     ctx[EJ_X_CODE_LSB+:EJ_CODE_W] = job.code[EJ_CODE_W-1:0];
     pending.push_back(job);
     jobq_ctx = ctx;
@@ -722,6 +764,9 @@ module tb_front;
     int halves;
     int unsigned perr_base;
     logic [EJ_INJ_W-1:0] injected;
+    window_t windows;
+    windows.fills  = 0;
+    windows.pulses = 0;
     while (!cov_ctx_valid) @(negedge clk);
     repeat ($urandom_range(3)) @(negedge clk);
     ctx = cov_ctx;
@@ -729,6 +774,8 @@ module tb_front;
     @(negedge clk);
     jac_ctx_ready = 1'b0;
     job = pending.pop_front();
+    if (window_log.size() == 0) fail($sformatf("%s: no window record", job.name));
+    else windows = window_log.pop_front();
     code = int'(ctx[EJ_X_CODE_LSB+:EJ_CODE_W]);
     check_inject(job, code == EJ_CODE_OK, injected);
     if (job.abort_after >= 0 && job.want_inject != 0)
@@ -744,6 +791,8 @@ module tb_front;
                 job.abort_at_start && job.code == EJ_CODE_OK ? EJ_CODE_ABORTED : job.code);
       expect_eq($sformatf("%s trace untouched", job.name), trace, 0);
       expect_eq($sformatf("%s exp untouched", job.name), exp_field, 0);
+      expect_eq($sformatf("%s windows", job.name), windows.fills, 0);
+      expect_eq($sformatf("%s requests for the next window", job.name), windows.pulses, 0);
       jac_drop = 1'b1;
       @(negedge clk);
       jac_drop = 1'b0;
@@ -751,6 +800,12 @@ module tb_front;
       return;
     end
     if (job.abort_after >= 0 && code == EJ_CODE_ABORTED) begin
+      checks++;
+      if (windows.pulses > job.nx || windows.fills > windows.pulses + 1 ||
+          windows.fills < windows.pulses)
+        fail($sformatf("%s: %0d windows and %0d requests after an abort", job.name, windows.fills,
+                       windows.pulses));
+      if (windows.pulses != 0) aborted_later++;
       aborted_mid++;
       jac_drop = 1'b1;
       @(negedge clk);
@@ -837,11 +892,14 @@ module tb_front;
     end
 
     // specification arithmetic
+    expect_eq($sformatf("%s windows", job.name), windows.fills, job.nx + 1);
+    expect_eq($sformatf("%s requests for the next window", job.name), windows.pulses, job.nx);
+    for (int sn = 0; sn <= job.nx && sn < windows.fills; sn++)
     for (int m = 0; m < 32; m++) begin
-      expect_eq($sformatf("%s prep re[%0d] (spec)", job.name, m), sext16(prep_snap[32*m+:16]),
-                job.spec_prep[2*m]);
-      expect_eq($sformatf("%s prep im[%0d] (spec)", job.name, m), sext16(prep_snap[32*m+16+:16]),
-                job.spec_prep[2*m+1]);
+      expect_eq($sformatf("%s prep %0d re[%0d] (spec)", job.name, sn, m),
+                sext16(windows.win[sn][32*m+:16]), job.spec_prep[64*sn+2*m]);
+      expect_eq($sformatf("%s prep %0d im[%0d] (spec)", job.name, sn, m),
+                sext16(windows.win[sn][32*m+16+:16]), job.spec_prep[64*sn+2*m+1]);
     end
     for (int i = 0; i < job.m; i++)
       for (int j = 0; j < job.m; j++)
@@ -854,11 +912,12 @@ module tb_front;
 
     // reference model
     if (job.have_model) begin
+      for (int sn = 0; sn <= job.nx && sn < windows.fills; sn++)
       for (int m = 0; m < 32; m++) begin
-        expect_eq($sformatf("%s prep re[%0d] (model)", job.name, m), sext16(prep_snap[32*m+:16]),
-                  job.model_prep[2*m]);
-        expect_eq($sformatf("%s prep im[%0d] (model)", job.name, m), sext16(prep_snap[32*m+16+:16]),
-                  job.model_prep[2*m+1]);
+        expect_eq($sformatf("%s prep %0d re[%0d] (model)", job.name, sn, m),
+                  sext16(windows.win[sn][32*m+:16]), job.model_prep[64*sn+2*m]);
+        expect_eq($sformatf("%s prep %0d im[%0d] (model)", job.name, sn, m),
+                  sext16(windows.win[sn][32*m+16+:16]), job.model_prep[64*sn+2*m+1]);
       end
       for (int i = 0; i < job.m; i++)
       for (int j = 0; j < job.m; j++)
@@ -872,6 +931,33 @@ module tb_front;
     expect_eq($sformatf("%s lane saturations", job.name), rot_sat_count, 0);
     jobs_done++;
   endtask
+
+  // every window that prep offers and every request for the next, kept per job from its accept
+  window_t window_log[$];
+  logic snap_valid_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_log.delete();
+      snap_valid_q <= 1'b0;
+    end else begin
+      snap_valid_q <= prep_snap_valid;
+      if (jobq_ctx_valid && prep_ctx_ready) begin
+        window_t entry;
+        entry.fills  = 0;
+        entry.pulses = 0;
+        foreach (entry.win[k]) entry.win[k] = '0;
+        window_log.push_back(entry);
+      end
+      if (window_log.size() != 0) begin
+        if (prep_snap_valid && !snap_valid_q) begin
+          if (window_log[$].fills < Snaps) window_log[$].win[window_log[$].fills] = prep_snap;
+          window_log[$].fills++;
+        end
+        if (cov_snap_next) window_log[$].pulses++;
+      end
+    end
+  end
 
   // side outputs of prep
   always @(posedge clk) begin
@@ -900,6 +986,7 @@ module tb_front;
   end
 
   job_t plan[$];
+  int budget_n8 = 0;
   int ok_jobs = 0;
   int ok_in_jobs = 0;
   int bad_jobs = 0;
@@ -920,22 +1007,29 @@ module tb_front;
       job = new_job($sformatf("zero_load%0d", loads[k]), 32, 16, loads[k]);
       add(job);
       job = new_job($sformatf("min_load%0d", loads[k]), 32, 16, loads[k]);
-      for (int ch = 0; ch < 32; ch++) begin
-        job.snap_re[ch] = -32768;
-        job.snap_im[ch] = -32768;
-      end
+      flat_snapshot(job, -32768, -32768);
       for (int set = 0; set < 4; set++) for (int ch = 0; ch < 32; ch++) job.cal[set][ch] = CalUnity;
       add(job);
       job = new_job($sformatf("max_load%0d", loads[k]), 32, 16, loads[k]);
-      for (int ch = 0; ch < 32; ch++) begin
-        job.snap_re[ch] = 32767;
-        job.snap_im[ch] = 32767;
-      end
+      flat_snapshot(job, 32767, 32767);
+      add(job);
+      // eight snapshots at the extremes give the largest sums and trace
+      job = new_job($sformatf("min_n8_load%0d", loads[k]), 32, 16, loads[k]);
+      set_snaps(job, 7);
+      flat_snapshot(job, -32768, -32768);
+      add(job);
+      job = new_job($sformatf("max_n8_load%0d", loads[k]), 32, 16, loads[k]);
+      set_snaps(job, 7);
+      flat_snapshot(job, 32767, 32767);
+      add(job);
+      job = new_job($sformatf("min_n8_m5_load%0d", loads[k]), 32, 5, loads[k]);
+      set_snaps(job, 7);
+      flat_snapshot(job, -32768, -32768);
       add(job);
       job = new_job($sformatf("min_gain_load%0d", loads[k]), 32, 15, loads[k]);
       for (int ch = 0; ch < 32; ch++) begin
-        job.snap_re[ch] = -32768;
-        job.snap_im[ch] = (ch % 2 == 0) ? -32768 : 32767;
+        job.snap_re[0][ch] = -32768;
+        job.snap_im[0][ch] = (ch % 2 == 0) ? -32768 : 32767;
       end
       for (int set = 0; set < 4; set++)
       for (int ch = 0; ch < 32; ch++)
@@ -949,18 +1043,38 @@ module tb_front;
       random_map(job);
       add(job);
     end
+    for (int m = 4; m <= 16; m++) begin
+      job = new_job($sformatf("m_eq_l_%0d_n8", m), m, m, $urandom_range(2) * 2);
+      set_snaps(job, 7);
+      random_snapshot(job, $urandom_range(12));
+      random_cal(job);
+      random_map(job);
+      add(job);
+    end
+    for (int nx = 0; nx < Snaps; nx++) begin
+      int sizes[4][2] = '{'{16, 32}, '{4, 5}, '{7, 19}, '{12, 13}};
+      foreach (sizes[k]) begin
+        job = new_job($sformatf("n%0d_m%0d_l%0d", nx + 1, sizes[k][0], sizes[k][1]), sizes[k][1],
+                      sizes[k][0], $urandom_range(5));
+        set_snaps(job, nx);
+        random_snapshot(job, $urandom_range(6));
+        random_cal(job);
+        random_map(job);
+        add(job);
+      end
+    end
     // z = 2^20 - 1 rounds up to 2^15 and is clamped
     job = new_job("clamp", 8, 4, 0);
     job.calset = 2;
-    job.snap_re[0] = 32767;
-    job.snap_im[0] = -1;
+    job.snap_re[0][0] = 32767;
+    job.snap_im[0][0] = -1;
     job.cal[2][0] = (15872 << 16) | 16384;
     add(job);
     job = new_job("tiny", 8, 5, 0);
-    job.snap_re[3] = 1;
+    job.snap_re[0][3] = 1;
     add(job);
     job = new_job("tiny_neg", 9, 6, 2);
-    job.snap_im[7] = -1;
+    job.snap_im[0][7] = -1;
     add(job);
     job = new_job("load63", 20, 7, 63);
     random_snapshot(job, 3);
@@ -969,10 +1083,36 @@ module tb_front;
     random_snapshot(job, 0);
     add(job);
     job = new_job("load41", 32, 16, 41);
+    flat_snapshot(job, -32768, -32768);
+    add(job);
+    job = new_job("load44_n8", 32, 16, 44);
+    set_snaps(job, 7);
+    flat_snapshot(job, -32768, -32768);
+    add(job);
+    job = new_job("load45_n8", 32, 16, 45);
+    set_snaps(job, 7);
+    flat_snapshot(job, 32767, -32768);
+    add(job);
+    // snapshots of very different levels share one shift
+    job = new_job("n8_levels", 32, 16, 1);
+    set_snaps(job, 7);
+    random_snapshot(job, 14);
+    for (int ch = 0; ch < 32; ch++) job.snap_re[5][ch] = -32768;
+    add(job);
+    job = new_job("n4_one_live", 24, 9, 0);
+    set_snaps(job, 3);
+    job.snap_im[2][11] = -3;
+    add(job);
+    job = new_job("n3_zero_then_live", 17, 6, 2);
+    set_snaps(job, 2);
+    random_snapshot(job, 9);
     for (int ch = 0; ch < 32; ch++) begin
-      job.snap_re[ch] = -32768;
-      job.snap_im[ch] = -32768;
+      job.snap_re[0][ch] = 0;
+      job.snap_im[0][ch] = 0;
     end
+    add(job);
+    job = new_job("n8_zero", 32, 16, 3);
+    set_snaps(job, 7);
     add(job);
     // codes that pass through
     job = new_job("malformed", 32, 16, 0);
@@ -985,6 +1125,20 @@ module tb_front;
       job = new_job($sformatf("abort_mid%0d", n), 32, 16, 1);
       random_snapshot(job, 0);
       job.abort_after = 60 * n;
+      add(job);
+    end
+    for (int n = 0; n < 12; n++) begin
+      job = new_job($sformatf("abort_n8_%0d", n), 32, 16, 1);
+      set_snaps(job, 7);
+      random_snapshot(job, 0);
+      job.abort_after = 250 + 230 * n;
+      add(job);
+    end
+    for (int n = 0; n < 6; n++) begin
+      job = new_job($sformatf("abort_n3_m4_%0d", n), 5, 4, 0);
+      set_snaps(job, 2);
+      random_snapshot(job, 0);
+      job.abort_after = 40 + 7 * n;
       add(job);
     end
     job = new_job("abort_at_start", 32, 16, 0);
@@ -1050,8 +1204,15 @@ module tb_front;
       random_snapshot(job, ($urandom_range(1) == 0) ? 0 : $urandom_range(15));
       random_cal(job);
       random_map(job);
+      set_snaps(job, ($urandom_range(1) == 0) ? 0 : $urandom_range(7));
       add(job);
     end
+    job = new_job("budget_m16_l32_n8", 32, 16, 0);
+    set_snaps(job, 7);
+    random_snapshot(job, 0);
+    random_map(job);
+    add(job);
+    budget_n8 = plan.size() - 1;
     job = new_job("budget_m16_l32", 32, 16, 0);
     random_snapshot(job, 0);
     random_map(job);
@@ -1070,7 +1231,7 @@ module tb_front;
         for (int n = 0; n < plan.size(); n++) receive();
       end
       begin
-        timeout = 2000 * (plan.size() + 10);
+        timeout = 4000 * (plan.size() + 10);
         repeat (timeout) @(negedge clk);
         fail("timeout");
         $display("FAIL tb_front: %0d of %0d jobs finished", jobs_done, plan.size());
@@ -1112,8 +1273,10 @@ module tb_front;
     repeat (2) @(negedge clk);
 
     run_plan();
-    $display("M = 16, L = 32: prep owns the job %0d cycles, cov %0d cycles %s",
+    $display("M = 16, L = 32, N = 1: prep owns the job %0d cycles, cov %0d cycles %s",
              cycles_prep[plan.size()-1], cycles_cov[plan.size()-1], "with the handoff taken at once");
+    $display("M = 16, L = 32, N = 8: prep owns the job %0d cycles, cov %0d cycles %s",
+             cycles_prep[budget_n8], cycles_cov[budget_n8], "with the handoff taken at once");
     expect_eq("buffer releases", releases[0] + releases[1], ok_in_jobs);
     expect_eq("saturation clears", sat_clears, ok_jobs);
 
@@ -1169,14 +1332,16 @@ module tb_front;
         logic [EJ_INJ_W-1:0] unused_taken;
         cut_job = new_job($sformatf("cut%0d_malformed", n), 0, 0, 0);
         check_inject(cut_job, 1'b0, unused_taken);
+        void'(window_log.pop_front());
       end
       jac_drop = 1'b1;
       @(negedge clk);
       jac_drop = 1'b0;
       run_plan();
     end
-    $display("%0d jobs (%0d aborted in flight), %0d checks, %0d failures%s", jobs_done,
-             aborted_mid, checks, errors, use_model ? "" : " (reference model not used)");
+    $display("%0d jobs (%0d aborted in flight, %0d of them after a later window), %0d checks, %0d failures%s",
+             jobs_done, aborted_mid, aborted_later, checks, errors,
+             use_model ? "" : " (reference model not used)");
     if (errors == 0) $display("PASS tb_front");
     else $display("FAIL tb_front");
     $finish;

@@ -9,6 +9,7 @@ module gls_tb;
   localparam MEM_WORDS = 4096;
   localparam FIFO_DEPTH = 16;
   localparam MAX_WRITES = 512;
+  localparam MAX_RECORDS = 3;
 
   reg                          clk = 1'b0;
   reg                          rst_n = 1'b1;
@@ -311,21 +312,30 @@ module gls_tb;
   endtask
 
   reg [63:0] reg_writes[0:MAX_WRITES];
-  reg [15:0] expected[0:64];
+  reg [15:0] expected[0:2+64*MAX_RECORDS-1];
   reg [8*64-1:0] job_dir;
   reg [EJ_APB_DATA_W-1:0] value;
   reg [EJ_ADDR_W-1:0] rec_addr;
+  reg [8*16-1:0] want;
+  integer records;
   integer limit;
   integer n;
+  integer record;
   integer mismatches;
 
   initial begin
     if (!$value$plusargs("job=%s", job_dir)) job_dir = "build/gls";
     if (!$value$plusargs("limit=%d", limit)) limit = 5000;
     for (n = 0; n < MEM_WORDS; n = n + 1) mem[n] = 0;
+    for (n = 0; n < 2 + 64 * MAX_RECORDS; n = n + 1) expected[n] = 16'hxxxx;
     $readmemh({job_dir, "/mem.hex"}, mem);
     $readmemh({job_dir, "/apb.hex"}, reg_writes);
     $readmemh({job_dir, "/expected.hex"}, expected);
+    records = expected[1];
+    if (expected[1] === 16'hxxxx || records < 1 || records > MAX_RECORDS ||
+        ^expected[2+64*records-1] === 1'bx) begin
+      $fatal(1, "FAIL gls: %0s/expected.hex holds no complete list of records", job_dir);
+    end
 
     // reset falls after time zero, so that the flops see it as an event
     #1 rst_n = 1'b0;
@@ -344,6 +354,7 @@ module gls_tb;
     for (n = 1; n <= reg_writes[0]; n = n + 1) apb(1'b1, reg_writes[n][63:32], reg_writes[n][31:0], value);
     started = cycle;
 
+    // the interrupt is coalesced over every record of the run
     while (irq !== 1'b1 && cycle - started < limit) @(negedge clk);
     if (irq !== 1'b1) begin
       $display("no interrupt after %0d cycles", limit);
@@ -352,27 +363,34 @@ module gls_tb;
     $display("%0d read bursts, %0d write beats, interrupt %0d cycles after the doorbell", ar_tail,
              writes, cycle - started);
     apb(1'b0, EJ_REG_RES_PROD, 0, value);
-    if (value[9:0] !== 10'd1) begin
-      $display("RES_PROD reads %h, expected 1", value);
+    if (value[9:0] !== records) begin
+      $display("RES_PROD reads %h, expected %0d", value, records);
       errors = errors + 1;
     end
 
-    // record against the model
-    rec_addr = expected[0];
-    mismatches = 0;
-    for (n = 0; n < 64; n = n + 1) begin
-      if (mem[rec_addr[15:4]+n/16][8*(n%16)+:8] !== expected[n+1][7:0]) mismatches = mismatches + 1;
-    end
-    if (mismatches != 0) begin
-      $display("record differs from the model in %0d bytes", mismatches);
-      for (n = 0; n < 4; n = n + 1) $display("  got      %h", mem[rec_addr[15:4]+n]);
-      for (n = 0; n < 4; n = n + 1)
-        $display("  expected %h", {expected[16*n+16][7:0], expected[16*n+15][7:0], expected[16*n+14][7:0], expected[16*n+13][7:0], expected[16*n+12][7:0], expected[16*n+11][7:0], expected[16*n+10][7:0], expected[16*n+9][7:0], expected[16*n+8][7:0], expected[16*n+7][7:0], expected[16*n+6][7:0], expected[16*n+5][7:0], expected[16*n+4][7:0], expected[16*n+3][7:0], expected[16*n+2][7:0], expected[16*n+1][7:0]});
-      errors = errors + 1;
+    // records against the model
+    for (record = 0; record < records; record = record + 1) begin
+      rec_addr = expected[0] + 64 * record;
+      mismatches = 0;
+      for (n = 0; n < 64; n = n + 1) begin
+        if (mem[rec_addr[15:4]+n/16][8*(n%16)+:8] !== expected[2+64*record+n][7:0])
+          mismatches = mismatches + 1;
+      end
+      if (mismatches != 0) begin
+        $display("record %0d differs from the model in %0d bytes", record, mismatches);
+        for (n = 0; n < 4; n = n + 1) $display("  got      %h", mem[rec_addr[15:4]+n]);
+        for (n = 0; n < 64; n = n + 1) begin
+          want[8*(n%16)+:8] = expected[2+64*record+n][7:0];
+          if (n % 16 == 15) $display("  expected %h", want);
+        end
+        errors = errors + 1;
+      end else begin
+        $display("record %0d equals the model", record);
+      end
     end
 
     if (errors != 0) $fatal(1, "FAIL gls: %0d errors", errors);
-    $display("PASS gls (%0d cycles)", cycle);
+    $display("PASS gls (%0d records, %0d cycles)", records, cycle);
     $finish;
   end
 

@@ -14,7 +14,14 @@ module ej_jobq_chk #(
     parameter int CODE_DESC_ERROR = 2,
     parameter int CODE_LAST = 4,
     parameter int BEATS_W = 4,
-    parameter int BEATS_MAX = 8
+    parameter int BEATS_MAX = 8,
+    parameter int NX_LSB = 110,
+    parameter int SNAP_IDX_W = 3,
+    parameter int SNAPS_MAX = 8,
+    parameter int DESC_W = 256,
+    parameter int D_NX_LSB = 176,
+    parameter int D_STRIDE_LSB = 192,
+    parameter int CODE_MALFORMED = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,12 +45,15 @@ module ej_jobq_chk #(
     input logic dma_desc_req_ready_i,
     input logic [ADDR_W-1:0] jobq_desc_req_addr_o,
     input logic dma_desc_rsp_valid_i,
+    input logic [DESC_W-1:0] dma_desc_rsp_data_i,
+    input logic dma_desc_rsp_err_i,
 
     input logic jobq_snap_req_valid_o,
     input logic dma_snap_req_ready_i,
     input logic [ADDR_W-1:0] jobq_snap_req_addr_o,
     input logic [BEATS_W-1:0] jobq_snap_req_beats_o,
     input logic jobq_snap_req_buf_o,
+    input logic [SNAP_IDX_W-1:0] jobq_snap_req_snap_o,
     input logic dma_snap_done_valid_i,
     input logic dma_snap_done_buf_i,
     input logic prep_buf_release_i,
@@ -72,6 +82,7 @@ module ej_jobq_chk #(
   wire [IDX_W-1:0] ctx_index = jobq_ctx_o[INDEX_LSB+:IDX_W];
   wire ctx_buf = jobq_ctx_o[BUF_LSB];
   wire [31:0] ctx_tag = jobq_ctx_o[TAG_LSB+:32];
+  wire [SNAP_IDX_W-1:0] ctx_nx = jobq_ctx_o[NX_LSB+:SNAP_IDX_W];
 
   // bookkeeping
   int desc_out;
@@ -80,7 +91,15 @@ module ej_jobq_chk #(
   int unrecorded;
   logic [1:0] buf_held;
   logic job_has_buf;
+  logic job_buf;
   logic [ADDR_W-1:0] job_addr;
+
+  // snapshot reads of the job in fetch, against its descriptor
+  int job_snaps;
+  logic job_desc_err;
+  logic [7:0] job_nx;
+  logic [ADDR_W-1:0] job_snap_addr;
+  longint job_stride;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,7 +109,13 @@ module ej_jobq_chk #(
       unrecorded <= 0;
       buf_held <= 2'b00;
       job_has_buf <= 1'b0;
+      job_buf <= 1'b0;
       job_addr <= '0;
+      job_snaps <= 0;
+      job_desc_err <= 1'b0;
+      job_nx <= '0;
+      job_snap_addr <= '0;
+      job_stride <= 0;
     end else begin
       desc_out <= desc_out + int'(desc_take) - int'(dma_desc_rsp_valid_i);
       snap_out <= snap_out + int'(snap_take) - int'(dma_snap_done_valid_i);
@@ -100,6 +125,15 @@ module ej_jobq_chk #(
       if (snap_take) begin
         buf_held[jobq_snap_req_buf_o] <= 1'b1;
         job_has_buf <= 1'b1;
+        job_buf <= jobq_snap_req_buf_o;
+        job_snaps <= job_snaps + 1;
+      end
+      if (dma_desc_rsp_valid_i) begin
+        job_snaps <= 0;
+        job_desc_err <= dma_desc_rsp_err_i;
+        job_nx <= dma_desc_rsp_data_i[D_NX_LSB+:8];
+        job_snap_addr <= dma_desc_rsp_data_i[ADDR_W-1:0];
+        job_stride <= longint'(signed'(dma_desc_rsp_data_i[D_STRIDE_LSB+:32]));
       end
       if (ctx_take) job_has_buf <= 1'b0;
       if (prep_buf_release_i) buf_held[prep_buf_release_id_i] <= 1'b0;
@@ -135,7 +169,7 @@ module ej_jobq_chk #(
   a_snap_hold :
   assert property (jobq_snap_req_valid_o && !dma_snap_req_ready_i |=>
       (jobq_snap_req_valid_o && $stable(
-      {jobq_snap_req_addr_o, jobq_snap_req_beats_o, jobq_snap_req_buf_o}
+      {jobq_snap_req_addr_o, jobq_snap_req_beats_o, jobq_snap_req_buf_o, jobq_snap_req_snap_o}
   )) || jobq_abort_o)
   else $error("ej_jobq_chk: snapshot request changed before its handshake");
 
@@ -150,15 +184,37 @@ module ej_jobq_chk #(
     );
 
   a_snap_buffer_free :
-  assert property (jobq_snap_req_valid_o |-> !buf_held[jobq_snap_req_buf_o])
+  assert property (jobq_snap_req_valid_o |-> !buf_held[jobq_snap_req_buf_o] ||
+      (job_has_buf && job_buf == jobq_snap_req_buf_o))
   else $error("ej_jobq_chk: snapshot request into held buffer %0d", jobq_snap_req_buf_o);
 
-  a_snap_one_outstanding :
-  assert property (snap_take |-> snap_out == 0 && !jobq_abort_o)
-  else $error("ej_jobq_chk: second snapshot read or a read during an abort");
+  a_snap_one_buffer :
+  assert property (snap_take && job_has_buf |-> jobq_snap_req_buf_o == job_buf)
+  else $error("ej_jobq_chk: snapshots of one job in both buffers");
+
+  a_snap_no_abort :
+  assert property (snap_take |-> !jobq_abort_o)
+  else $error("ej_jobq_chk: snapshot read during an abort");
+
+  a_snap_bound :
+  assert property (snap_take |-> snap_out < SNAPS_MAX && waiting == 1 && desc_out == 0)
+  else $error("ej_jobq_chk: snapshot read with %0d outstanding", snap_out);
+
+  // snapshot n of the job at ADDR + n x STRIDE, in order, and never past NX
+  a_snap_order :
+  assert property (snap_take |-> !job_desc_err && job_snaps <= int'(job_nx) &&
+      int'(jobq_snap_req_snap_o) == job_snaps &&
+      jobq_snap_req_addr_o == ADDR_W'(longint'(job_snap_addr) + longint'(job_snaps) * job_stride))
+  else
+    $error(
+        "ej_jobq_chk: snapshot %0d read at %h as read %0d of the job",
+        jobq_snap_req_snap_o,
+        jobq_snap_req_addr_o,
+        job_snaps
+    );
 
   a_snap_done_expected :
-  assert property (dma_snap_done_valid_i |-> snap_out == 1)
+  assert property (dma_snap_done_valid_i |-> snap_out > 0)
   else $error("ej_jobq_chk: snapshot done without a request");
 
   a_release_held :
@@ -182,8 +238,20 @@ module ej_jobq_chk #(
 
   a_ctx_ok_has_snapshot :
   assert property (jobq_ctx_valid_o && ctx_code == CODE_W'(CODE_OK) |->
-      job_has_buf && buf_held[ctx_buf])
+      job_has_buf && buf_held[ctx_buf] && job_buf == ctx_buf)
   else $error("ej_jobq_chk: context with code OK has no snapshot buffer");
+
+  a_ctx_ok_every_snapshot :
+  assert property (jobq_ctx_valid_o && ctx_code == CODE_W'(CODE_OK) |->
+      job_snaps == int'(job_nx) + 1 && ctx_nx == job_nx[SNAP_IDX_W-1:0])
+  else
+    $error("ej_jobq_chk: context with code OK after %0d snapshot reads, NX %0d", job_snaps, job_nx);
+
+  a_ctx_malformed_unread :
+  assert property (jobq_ctx_valid_o &&
+      (ctx_code == CODE_W'(CODE_MALFORMED) || ctx_code == CODE_W'(CODE_DESC_ERROR)) |->
+      job_snaps == 0 && !job_has_buf)
+  else $error("ej_jobq_chk: %0d snapshot reads for a job with code %0d", job_snaps, ctx_code);
 
   a_ctx_results_zero :
   assert property (jobq_ctx_valid_o |-> jobq_ctx_o[CTX_W-1:RESULT_LSB] == '0)
@@ -277,6 +345,10 @@ module ej_jobq_chk #(
   cover property (jobq_abort_o && jobq_ctx_valid_o);
   c_abort_during_snapshot :
   cover property (jobq_abort_o && snap_out == 1);
+  c_abort_during_later_snapshot :
+  cover property (jobq_abort_o && snap_out != 0 && job_snaps > 1);
+  c_eight_snapshots :
+  cover property (jobq_ctx_valid_o && ctx_code == CODE_W'(CODE_OK) && job_snaps == SNAPS_MAX);
   c_abort_during_descriptor :
   cover property (jobq_abort_o && desc_out == 1);
   c_desc_withdrawn :
@@ -300,7 +372,14 @@ bind ej_jobq ej_jobq_chk #(
     .CODE_DESC_ERROR(int'(EJ_CODE_DESC_ERROR)),
     .CODE_LAST(int'(EJ_CODE_ABORTED)),
     .BEATS_W(EJ_SNAP_WORD_W + 1),
-    .BEATS_MAX(EJ_SNAP_BEATS_MAX)
+    .BEATS_MAX(EJ_SNAP_BEATS_MAX),
+    .NX_LSB(EJ_X_NX_LSB),
+    .SNAP_IDX_W(EJ_SNAP_IDX_W),
+    .SNAPS_MAX(EJ_SNAPS_MAX),
+    .DESC_W(EJ_DESC_W),
+    .D_NX_LSB(EJ_D_NX_LSB),
+    .D_STRIDE_LSB(EJ_D_STRIDE_LSB),
+    .CODE_MALFORMED(int'(EJ_CODE_MALFORMED))
 ) u_jobq_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -321,11 +400,14 @@ bind ej_jobq ej_jobq_chk #(
     .dma_desc_req_ready_i(dma_desc_req_ready_i),
     .jobq_desc_req_addr_o(jobq_desc_req_addr_o),
     .dma_desc_rsp_valid_i(dma_desc_rsp_valid_i),
+    .dma_desc_rsp_data_i(dma_desc_rsp_data_i),
+    .dma_desc_rsp_err_i(dma_desc_rsp_err_i),
     .jobq_snap_req_valid_o(jobq_snap_req_valid_o),
     .dma_snap_req_ready_i(dma_snap_req_ready_i),
     .jobq_snap_req_addr_o(jobq_snap_req_addr_o),
     .jobq_snap_req_beats_o(jobq_snap_req_beats_o),
     .jobq_snap_req_buf_o(jobq_snap_req_buf_o),
+    .jobq_snap_req_snap_o(jobq_snap_req_snap_o),
     .dma_snap_done_valid_i(dma_snap_done_valid_i),
     .dma_snap_done_buf_i(dma_snap_done_buf_i),
     .prep_buf_release_i(prep_buf_release_i),

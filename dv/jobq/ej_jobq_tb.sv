@@ -92,6 +92,7 @@ module ej_jobq_tb;
   logic [EJ_ADDR_W-1:0] jobq_snap_req_addr;
   logic [EJ_SNAP_WORD_W:0] jobq_snap_req_beats;
   logic jobq_snap_req_buf;
+  logic [EJ_SNAP_IDX_W-1:0] jobq_snap_req_snap;
   logic dma_snap_done_valid;
   logic dma_snap_done_buf;
   logic dma_snap_done_err;
@@ -205,6 +206,7 @@ module ej_jobq_tb;
       .jobq_snap_req_addr_o(jobq_snap_req_addr),
       .jobq_snap_req_beats_o(jobq_snap_req_beats),
       .jobq_snap_req_buf_o(jobq_snap_req_buf),
+      .jobq_snap_req_snap_o(jobq_snap_req_snap),
       .dma_snap_done_valid_i(dma_snap_done_valid),
       .dma_snap_done_buf_i(dma_snap_done_buf),
       .dma_snap_done_err_i(dma_snap_done_err),
@@ -220,13 +222,14 @@ module ej_jobq_tb;
   // memory contents and injected errors
   logic [EJ_DESC_W-1:0] desc_mem[logic [39:0]];
   bit desc_err[logic [39:0]];
-  bit snap_err[logic [31:0]];
+  logic [EJ_SNAPS_MAX-1:0] snap_err[logic [31:0]];
   bit rec_fail[logic [31:0]];
   logic [EJ_CH_W-1:0] map_model[EJ_CH_MAX];
 
   int ready_pct = 70;
   int lat_max = 12;
   int chain_max = 60;
+  int chain_min = 3;
 
   // expected jobs in acceptance order
   typedef struct {
@@ -236,10 +239,18 @@ module ej_jobq_tb;
     bit abort_seen;
     logic [EJ_DESC_W-1:0] desc;
     bit desc_error;
-    bit snap_error;
+    logic [EJ_SNAPS_MAX-1:0] snap_error;
+    int reqs;
+    int dones;
+    bit err_taken;
   } job_t;
 
   job_t accepted_q[$];
+
+  // directed jobs: the code and the number of snapshot reads each must end with
+  logic [CodeW-1:0] directed_code[logic [31:0]];
+  int directed_reqs[logic [31:0]];
+  int directed_seen = 0;
   int accepted_total = 0;
   int recorded_total = 0;
   int taken_total = 0;
@@ -279,7 +290,10 @@ module ej_jobq_tb;
         job.abort_seen = abort_window;
         job.desc = '0;
         job.desc_error = 1'b0;
-        job.snap_error = 1'b0;
+        job.snap_error = '0;
+        job.reqs = 0;
+        job.dones = 0;
+        job.err_taken = 1'b0;
         accepted_q.push_back(job);
         ring_seq.push_back({2'b00, job.ring});
         accepted_total++;
@@ -300,13 +314,15 @@ module ej_jobq_tb;
         end else begin
           accepted_q[$].desc = desc_mem.exists(a) ? desc_mem[a] : '0;
           accepted_q[$].desc_error = desc_err.exists(a);
-          accepted_q[$].snap_error = snap_err.exists(accepted_q[$].desc[EJ_D_TAG_LSB+:32]);
+          accepted_q[$].snap_error = snap_err.exists(accepted_q[$].desc[EJ_D_TAG_LSB+:32]) ?
+              snap_err[accepted_q[$].desc[EJ_D_TAG_LSB+:32]] : '0;
         end
       end
     end
   end
 
-  // snapshot reads
+  // snapshot reads, answered in order with at most eight outstanding; hold_at stops
+  // taking requests after that many of the job, and hold_dones keeps every done back
   typedef struct {
     logic [39:0] addr;
     logic buffer;
@@ -314,6 +330,20 @@ module ej_jobq_tb;
     longint due;
   } snap_t;
   snap_t snap_pend[$];
+  int hold_at = -1;
+  bit hold_dones = 1'b0;
+  int snap_lat_max = 20;
+
+  function automatic longint snap_addr_of(input logic [EJ_DESC_W-1:0] d, input int n);
+    longint stride;
+    stride = longint'(signed'(d[EJ_D_STRIDE_LSB+:32]));
+    return longint'(d[39:0]) + longint'(n) * stride;
+  endfunction
+
+  function automatic bit snap_room();
+    if (snap_pend.size() >= 8) return 1'b0;
+    return !(hold_at >= 0 && accepted_q.size() != 0 && accepted_q[0].reqs > hold_at);
+  endfunction
 
   always @(posedge clk or negedge rst_n_sync) begin
     if (!rst_n_sync) begin
@@ -323,36 +353,48 @@ module ej_jobq_tb;
       dma_snap_done_buf <= 1'b0;
       dma_snap_done_err <= 1'b0;
     end else begin
-      dma_snap_req_ready <= $urandom_range(99) < ready_pct;
       dma_snap_done_valid <= 1'b0;
       if (jobq_snap_req_valid && dma_snap_req_ready) begin
         logic [EJ_DESC_W-1:0] d;
-        int l;
+        int l, n;
+        bit error;
+        error = 1'b0;
         if (accepted_q.size() != 1) fail("snapshot read without exactly one job in fetch");
         else begin
           d = accepted_q[0].desc;
           l = int'(d[EJ_D_L_LSB+:8]);
-          if (jobq_snap_req_addr != d[39:0]) fail("snapshot address differs from the descriptor");
+          n = accepted_q[0].reqs;
+          if (n > int'(d[EJ_D_NX_LSB+:8])) fail($sformatf("snapshot read %0d past NX", n));
+          if (int'(jobq_snap_req_snap) != n)
+            fail($sformatf("snapshot index %0d, expected %0d", jobq_snap_req_snap, n));
+          if (longint'(jobq_snap_req_addr) != snap_addr_of(d, n))
+            fail($sformatf("snapshot %0d read at %h, expected %h", n, jobq_snap_req_addr,
+                           snap_addr_of(d, n)));
           if (int'(jobq_snap_req_beats) != (l + 3) / 4)
             fail($sformatf("snapshot of L = %0d asks for %0d beats", l, jobq_snap_req_beats));
+          error = accepted_q[0].snap_error[n%8];
+          if (error) accepted_q[0].err_taken = 1'b1;
+          accepted_q[0].reqs++;
         end
-        snap_pend.push_back('{jobq_snap_req_addr, jobq_snap_req_buf,
-                              accepted_q.size() != 0 && accepted_q[0].snap_error,
-                              cycle + longint'($urandom_range(lat_max + 8, 1))});
+        snap_pend.push_back('{jobq_snap_req_addr, jobq_snap_req_buf, error,
+                              cycle + longint'($urandom_range(snap_lat_max, 1))});
       end
-      if (snap_pend.size() != 0 && snap_pend[0].due <= cycle) begin
+      if (snap_pend.size() != 0 && snap_pend[0].due <= cycle && !hold_dones) begin
         dma_snap_done_valid <= 1'b1;
         dma_snap_done_buf <= snap_pend[0].buffer;
         dma_snap_done_err <= snap_pend[0].error;
         void'(snap_pend.pop_front());
+        if (accepted_q.size() != 0) accepted_q[0].dones++;
       end
+      dma_snap_req_ready <= ($urandom_range(99) < ready_pct) && snap_room();
     end
   end
 
   // reference for the descriptor checks
   function automatic logic [CodeW-1:0] ref_code(input job_t job);
     logic [EJ_DESC_W-1:0] d;
-    int l, m, k, calset, count, step;
+    int l, m, k, calset, count, step, nx;
+    longint stride;
     bit bad;
     if (job.desc_error) return EJ_CODE_DESC_ERROR;
     d = job.desc;
@@ -362,12 +404,20 @@ module ej_jobq_tb;
     calset = int'(d[EJ_D_CALSET_LSB+:8]);
     step = int'(d[EJ_D_STEP_LSB+:16]);
     count = int'(d[EJ_D_COUNT_LSB+:16]);
+    nx = int'(d[EJ_D_NX_LSB+:8]);
+    stride = longint'(signed'(d[EJ_D_STRIDE_LSB+:32]));
     bad = m < 4 || m > 16 || l < m || l > 32 || k > ((m - 1 < 4) ? m - 1 : 4) || calset > 3 ||
-        count == 0 || count > 512 || (count - 1) * step >= 65536 || d[255:176] != 0 ||
-        d[3:0] != 0 || d[63:40] != 0;
+        count == 0 || count > 512 || (count - 1) * step >= 65536 || d[191:184] != 0 ||
+        d[255:224] != 0 || d[3:0] != 0 || d[63:40] != 0;
+    bad = bad || nx > 7 || stride % 16 != 0 || (stride == 0 && nx != 0);
+    for (int n = 0; n <= nx; n++) begin
+      longint first;
+      first = snap_addr_of(d, n);
+      if (first < 0 || first + 4 * l - 1 > 64'hFF_FFFF_FFFF) bad = 1;
+    end
     if (!bad) for (int i = 0; i < l; i++) if (int'(map_model[i]) >= l) bad = 1;
     if (bad) return EJ_CODE_MALFORMED;
-    if (job.snap_error) return EJ_CODE_SNAP_ERROR;
+    for (int n = 0; n <= nx; n++) if (job.snap_error[n]) return EJ_CODE_SNAP_ERROR;
     return EJ_CODE_OK;
   endfunction
 
@@ -415,8 +465,38 @@ module ej_jobq_tb;
             fail("context ring or index differs from the slot read");
           if (code != expect_code && !(job.abort_seen && code == EJ_CODE_ABORTED &&
                                        expect_code != EJ_CODE_MALFORMED &&
-                                       expect_code != EJ_CODE_DESC_ERROR))
+                                       expect_code != EJ_CODE_DESC_ERROR) &&
+              !(job.abort_seen && code == EJ_CODE_SNAP_ERROR && job.err_taken))
             fail($sformatf("slot %h: code %0d, expected %0d", job.slot, code, expect_code));
+
+          // every snapshot read of the job is in before the context leaves
+          if (job.reqs != job.dones)
+            fail($sformatf("context with %0d of %0d snapshots in", job.dones, job.reqs));
+          if (code == EJ_CODE_OK && job.reqs != int'(d[EJ_D_NX_LSB+:8]) + 1)
+            fail($sformatf("OK context after %0d snapshot reads, NX %0d", job.reqs,
+                           d[EJ_D_NX_LSB+:8]));
+          if ((expect_code == EJ_CODE_MALFORMED || expect_code == EJ_CODE_DESC_ERROR) &&
+              job.reqs != 0)
+            fail($sformatf("%0d snapshot reads for a job with code %0d", job.reqs, expect_code));
+          if (code == EJ_CODE_SNAP_ERROR && !job.err_taken)
+            fail("SNAP_ERROR without an error on a snapshot read");
+          if (code == EJ_CODE_SNAP_ERROR && !job.abort_seen &&
+              job.reqs != int'(d[EJ_D_NX_LSB+:8]) + 1)
+            fail($sformatf("SNAP_ERROR after %0d snapshot reads, NX %0d", job.reqs,
+                           d[EJ_D_NX_LSB+:8]));
+          if (!job.desc_error && directed_code.exists(d[EJ_D_TAG_LSB+:32])) begin
+            logic [31:0] tag;
+            tag = d[EJ_D_TAG_LSB+:32];
+            directed_seen++;
+            if (code != directed_code[tag])
+              fail($sformatf("directed job %0d: code %0d, expected %0d, descriptor %h", tag, code,
+                             directed_code[tag], d));
+            if (directed_reqs[tag] >= 0 && job.reqs != directed_reqs[tag])
+              fail($sformatf("directed job %0d: %0d snapshot reads, expected %0d", tag, job.reqs,
+                             directed_reqs[tag]));
+            directed_code.delete(tag);
+            directed_reqs.delete(tag);
+          end
           if (expect_code == EJ_CODE_DESC_ERROR) begin
             if (jobq_ctx[EJ_X_TAG_LSB+:32] != {job.ring, 21'd0, job.index})
               fail("DESC_ERROR context does not carry ring and index");
@@ -430,11 +510,12 @@ module ej_jobq_tb;
                 jobq_ctx[EJ_X_START_LSB+:16] != d[EJ_D_START_LSB+:16] ||
                 jobq_ctx[EJ_X_STEP_LSB+:16] != d[EJ_D_STEP_LSB+:16] ||
                 jobq_ctx[EJ_X_COUNT_LSB+:EJ_BIN_W] != d[EJ_D_COUNT_LSB+:EJ_BIN_W] ||
-                jobq_ctx[EJ_X_CALSET_LSB+:EJ_CALSET_W] != d[EJ_D_CALSET_LSB+:EJ_CALSET_W])
+                jobq_ctx[EJ_X_CALSET_LSB+:EJ_CALSET_W] != d[EJ_D_CALSET_LSB+:EJ_CALSET_W] ||
+                jobq_ctx[EJ_X_NX_LSB+:EJ_SNAP_IDX_W] != d[EJ_D_NX_LSB+:EJ_SNAP_IDX_W])
               fail("context fields differ from the descriptor");
           end
         end
-        length = longint'($urandom_range(chain_max, 3));
+        length = longint'($urandom_range(chain_max, chain_min));
         chain_busy <= 1'b1;
         chain_end <= cycle + length;
         chain_ctx <= jobq_ctx;
@@ -535,6 +616,8 @@ module ej_jobq_tb;
     snap_err.delete();
     rec_fail.delete();
     accepted_q.delete();
+    directed_code.delete();
+    directed_reqs.delete();
     abort_write_cycle = -1;
     abort_window = 1'b0;
     while (!rst_n_sync) @(posedge clk);
@@ -952,6 +1035,7 @@ module ej_jobq_tb;
     step = ($urandom_range(3) == 0) ? limit : $urandom_range(limit, 0);
     d = '0;
     d[39:4] = 36'($urandom) ^ {4'($urandom), 32'd0};
+    place_snapshots(d, l);
     d[EJ_D_TAG_LSB+:32] = tag;
     d[EJ_D_L_LSB+:8] = 8'(l);
     d[EJ_D_M_LSB+:8] = 8'(m);
@@ -982,12 +1066,73 @@ module ej_jobq_tb;
         d[EJ_D_STEP_LSB+:16] = 16'((65536 + count - 2) / (count - 1) + $urandom_range(1) *
                                    $urandom_range(100));
       end
-      7: d[176+$urandom_range(79)] = 1'b1;
+      7: begin
+        if (edge_value) d[184+$urandom_range(7)] = 1'b1;
+        else d[224+$urandom_range(31)] = 1'b1;
+      end
       8: d[$urandom_range(3)] = 1'b1;
       9: d[40+$urandom_range(23)] = 1'b1;
+      10: d[EJ_D_NX_LSB+:8] = edge_value ? 8'd8 : 8'($urandom_range(255, 9));
+      11: d[EJ_D_STRIDE_LSB+$urandom_range(3)] = 1'b1;
+      12: begin
+        d[EJ_D_NX_LSB+:8] = edge_value ? 8'd1 : 8'($urandom_range(7, 1));
+        d[EJ_D_STRIDE_LSB+:32] = '0;
+      end
+      13: begin
+        // first byte of the last snapshot one beat below zero
+        longint stride;
+        int nx;
+        nx = $urandom_range(7, 1);
+        stride = -16 * longint'($urandom_range(1 << 20, 1));
+        d[EJ_D_NX_LSB+:8] = 8'(nx);
+        d[EJ_D_STRIDE_LSB+:32] = 32'(stride);
+        d[39:0] = 40'(-longint'(nx) * stride - 16 * longint'(edge_value ? 1 : $urandom_range(64, 1)));
+      end
+      14: begin
+        // last byte of snapshot NX (or of snapshot 0) one beat above 2^40 - 1
+        longint stride;
+        int nx;
+        nx = $urandom_range(7, 0);
+        stride = 16 * longint'($urandom_range(1 << 20, 1));
+        if ($urandom_range(1) == 1) stride = -stride;
+        d[EJ_D_NX_LSB+:8] = 8'(nx);
+        d[EJ_D_STRIDE_LSB+:32] = 32'(stride);
+        d[39:0] = 40'(64'h100_0000_0000 - ((l + 3) / 4) * 16 -
+                      ((stride > 0) ? longint'(nx) * stride : 0) +
+                      16 * longint'(edge_value ? 1 : $urandom_range(64, 1)));
+      end
       default: ;
     endcase
     return d;
+  endfunction
+
+  // a legal NX, STRIDE and address: NX and STRIDE zero half of the time, large or
+  // negative strides, and the reach of the snapshots sometimes at either end of memory
+  function automatic void place_snapshots(inout logic [EJ_DESC_W-1:0] d, input int l);
+    int nx;
+    longint stride, low, high, span;
+    int pick;
+    pick = $urandom_range(7);
+    nx = (pick < 3) ? 0 : $urandom_range(7);
+    case ($urandom_range(3))
+      0: stride = 16 * longint'($urandom_range(8, 1));
+      1: stride = 4096 * longint'($urandom_range(4, 1));
+      2: stride = 16 * longint'($urandom_range(32'h07FF_FFFF, 1));
+      default: stride = 16 * longint'($urandom_range(32'h0800_0000, 1));
+    endcase
+    if ($urandom_range(1) == 1) stride = -stride;
+    if (nx == 0 && pick < 2) stride = 0;
+    span = longint'(nx) * ((stride < 0) ? -stride : stride);
+    low = (stride < 0) ? span : 0;
+    high = 64'h100_0000_0000 - 4 * longint'(l) - ((stride > 0) ? span : 0);
+    d[EJ_D_NX_LSB+:8] = 8'(nx);
+    d[EJ_D_STRIDE_LSB+:32] = 32'(stride);
+    case ($urandom_range(3))
+      0: d[39:0] = 40'(low + 15) & ~40'hF;
+      1: d[39:0] = 40'(high) & ~40'hF;
+      default: d[39:0] = 40'(low + ((longint'({$urandom, $urandom}) & 64'hFF_FFFF_FFFF) %
+                                    (high - low + 1))) & ~40'hF;
+    endcase
   endfunction
 
   // ring software
@@ -1028,12 +1173,13 @@ module ej_jobq_tb;
       logic [EJ_DESC_W-1:0] d;
       int flaw;
       slot = ring_base_sw[ring] + 40'(sw_prod[ring]) * 32;
-      flaw = ($urandom_range(99) < flaw_pct) ? $urandom_range(9, 1) : 0;
+      flaw = ($urandom_range(99) < flaw_pct) ? $urandom_range(14, 1) : 0;
       d = make_desc(next_tag++, flaw);
       desc_mem[slot] = d;
       desc_err.delete(slot);
       if ($urandom_range(99) < err_pct) desc_err[slot] = 1'b1;
-      if ($urandom_range(99) < err_pct) snap_err[d[EJ_D_TAG_LSB+:32]] = 1'b1;
+      if ($urandom_range(99) < err_pct)
+        snap_err[d[EJ_D_TAG_LSB+:32]] = 8'(1 << $urandom_range(int'(d[EJ_D_NX_LSB+:3])));
       sw_prod[ring] = (int'(sw_prod[ring]) + 1 == ring_size_sw[ring]) ? '0 : sw_prod[ring] + 1'b1;
       posted[ring]++;
     end
@@ -1676,6 +1822,214 @@ module ej_jobq_tb;
     recorded_total = 0;
   endtask
 
+  // one legal job of M = 4 with the given L, NX, STRIDE and address
+  function automatic logic [EJ_DESC_W-1:0] plain_desc(input logic [31:0] tag, input int l,
+                                                      input int nx, input longint stride,
+                                                      input longint addr);
+    logic [EJ_DESC_W-1:0] d;
+    d = '0;
+    d[39:0] = 40'(addr);
+    d[EJ_D_TAG_LSB+:32] = tag;
+    d[EJ_D_L_LSB+:8] = 8'(l);
+    d[EJ_D_M_LSB+:8] = 8'd4;
+    d[EJ_D_K_LSB+:8] = 8'd1;
+    d[EJ_D_STEP_LSB+:16] = 16'd64;
+    d[EJ_D_COUNT_LSB+:16] = 16'd256;
+    d[EJ_D_NX_LSB+:8] = 8'(nx);
+    d[EJ_D_STRIDE_LSB+:32] = 32'(stride);
+    return d;
+  endfunction
+
+  logic [EJ_DESC_W-1:0] directed_q[$];
+
+  task automatic directed(input logic [EJ_DESC_W-1:0] d, input logic [CodeW-1:0] code,
+                          input int reqs);
+    directed_code[d[EJ_D_TAG_LSB+:32]] = code;
+    directed_reqs[d[EJ_D_TAG_LSB+:32]] = reqs;
+    directed_q.push_back(d);
+  endtask
+
+  // posts the directed descriptors into the normal ring and runs them
+  task automatic run_directed();
+    wr(EJ_REG_CTRL, 1);
+    while (directed_q.size() != 0) begin
+      logic [31:0] cons;
+      int room;
+      rd(EJ_REG_NRM_CONS, cons);
+      room = (int'(cons) - int'(sw_prod[0]) - 1 + ring_size_sw[0]) % ring_size_sw[0];
+      for (int i = 0; i < room && directed_q.size() != 0; i++) begin
+        desc_err.delete(ring_base_sw[0] + 40'(sw_prod[0]) * 32);
+        desc_mem[ring_base_sw[0] + 40'(sw_prod[0]) * 32] = directed_q.pop_front();
+        sw_prod[0] = (int'(sw_prod[0]) + 1 == ring_size_sw[0]) ? '0 : sw_prod[0] + 1'b1;
+        posted[0]++;
+      end
+      if (room != 0) wr(EJ_REG_NRM_PROD, 32'(sw_prod[0]));
+      consume();
+    end
+    drain(4000);
+    wr(EJ_REG_CTRL, 0);
+    if (directed_code.size() != 0) fail($sformatf("%0d directed jobs never seen", directed_code.size()));
+  endtask
+
+  // both sides of every limit of NX, STRIDE and the snapshot reach
+  task automatic t_desc_limits();
+    localparam longint Top = 64'h100_0000_0000;
+    int l, c, n;
+    longint s;
+    logic [EJ_CH_W-1:0] values[EJ_CH_MAX];
+    for (int m = 0; m < EJ_CH_MAX; m++) values[m] = EJ_CH_W'(m);
+    write_map(values);
+    setup_rings(8, 8, 4);
+    posted[0] = 0;
+    posted[1] = 0;
+    foreach (directed_code[t]) fail("directed job left over");
+    for (int pass = 0; pass < 3; pass++) begin
+      l = (pass == 0) ? 8 : ((pass == 1) ? 5 : 32);
+      c = (l + 3) / 4;
+
+      // NX
+      directed(plain_desc(next_tag++, l, 7, 16, 64'h1000), EJ_CODE_OK, 8);
+      directed(plain_desc(next_tag++, l, 8, 16, 64'h1000), EJ_CODE_MALFORMED, 0);
+      directed(plain_desc(next_tag++, l, 255, 16, 64'h1000), EJ_CODE_MALFORMED, 0);
+
+      // STRIDE low bits, with and without extra cells
+      directed(plain_desc(next_tag++, l, 0, 8, 64'h2000), EJ_CODE_MALFORMED, 0);
+      directed(plain_desc(next_tag++, l, 0, 16, 64'h2000), EJ_CODE_OK, 1);
+      directed(plain_desc(next_tag++, l, 0, -16, 64'h2000), EJ_CODE_OK, 1);
+      directed(plain_desc(next_tag++, l, 2, 16 + (1 << $urandom_range(3)), 64'h2000),
+               EJ_CODE_MALFORMED, 0);
+      directed(plain_desc(next_tag++, l, 2, -1, 64'h2000), EJ_CODE_MALFORMED, 0);
+
+      // zero STRIDE
+      directed(plain_desc(next_tag++, l, 0, 0, 64'h3000), EJ_CODE_OK, 1);
+      directed(plain_desc(next_tag++, l, 1, 0, 64'h3000), EJ_CODE_MALFORMED, 0);
+      directed(plain_desc(next_tag++, l, 7, 0, 64'h3000), EJ_CODE_MALFORMED, 0);
+
+      // first byte of snapshot NX at 0 and at -16
+      n = $urandom_range(7, 1);
+      s = -16 * longint'($urandom_range(4096, 1));
+      directed(plain_desc(next_tag++, l, n, s, -n * s), EJ_CODE_OK, n + 1);
+      directed(plain_desc(next_tag++, l, n, s, -n * s - 16), EJ_CODE_MALFORMED, 0);
+      directed(plain_desc(next_tag++, l, 7, -(64'h8000_0000), 7 * 64'h8000_0000), EJ_CODE_OK, 8);
+      directed(plain_desc(next_tag++, l, 7, -(64'h8000_0000), 7 * 64'h8000_0000 - 16),
+               EJ_CODE_MALFORMED, 0);
+
+      // last byte of snapshot NX at the top of memory and one beat past it
+      n = $urandom_range(7, 1);
+      s = 16 * longint'($urandom_range(4096, 1));
+      directed(plain_desc(next_tag++, l, n, s, Top - 16 * c - n * s), EJ_CODE_OK, n + 1);
+      directed(plain_desc(next_tag++, l, n, s, Top - 16 * c - n * s + 16), EJ_CODE_MALFORMED, 0);
+      directed(plain_desc(next_tag++, l, 7, 64'h7FFF_FFF0, Top - 16 * c - 7 * 64'h7FFF_FFF0),
+               EJ_CODE_OK, 8);
+      directed(plain_desc(next_tag++, l, 7, 64'h7FFF_FFF0, Top - 16 * c - 7 * 64'h7FFF_FFF0 + 16),
+               EJ_CODE_MALFORMED, 0);
+
+      // last byte of snapshot 0, alone and below a negative stride
+      directed(plain_desc(next_tag++, l, 0, 0, Top - 16 * c), EJ_CODE_OK, 1);
+      directed(plain_desc(next_tag++, l, 0, 0, Top - 16 * c + 16), EJ_CODE_MALFORMED, 0);
+      directed(plain_desc(next_tag++, l, 0, 0, Top - 16), (l <= 4) ? EJ_CODE_OK : EJ_CODE_MALFORMED,
+               (l <= 4) ? 1 : 0);
+      directed(plain_desc(next_tag++, l, 3, -4096, Top - 16 * c), EJ_CODE_OK, 4);
+      directed(plain_desc(next_tag++, l, 3, -4096, Top - 16 * c + 16), EJ_CODE_MALFORMED, 0);
+
+      // reserved bytes 23 and 28 to 31
+      begin
+        logic [EJ_DESC_W-1:0] d;
+        d = plain_desc(next_tag++, l, 1, 16, 64'h4000);
+        d[184+$urandom_range(7)] = 1'b1;
+        directed(d, EJ_CODE_MALFORMED, 0);
+        d = plain_desc(next_tag++, l, 1, 16, 64'h4000);
+        d[224+$urandom_range(31)] = 1'b1;
+        directed(d, EJ_CODE_MALFORMED, 0);
+        d = plain_desc(next_tag++, l, 1, 16, 64'h4000);
+        d[255] = 1'b1;
+        directed(d, EJ_CODE_MALFORMED, 0);
+      end
+    end
+    run_directed();
+  endtask
+
+  // errors on the first and the last snapshot: every snapshot is still read
+  task automatic t_snap_errors();
+    logic [EJ_DESC_W-1:0] d;
+    setup_rings(8, 8, 4);
+    posted[0] = 0;
+    posted[1] = 0;
+    for (int n = 0; n < 8; n++) begin
+      d = plain_desc(next_tag++, 32, n, (n % 2 == 1) ? -4096 : 4112, 64'h10_0000_0FC0);
+      snap_err[d[EJ_D_TAG_LSB+:32]] = 8'(1);
+      directed(d, EJ_CODE_SNAP_ERROR, n + 1);
+      d = plain_desc(next_tag++, 32, n, 64, 64'h10_0000_1000);
+      snap_err[d[EJ_D_TAG_LSB+:32]] = 8'(1 << n);
+      directed(d, EJ_CODE_SNAP_ERROR, n + 1);
+      d = plain_desc(next_tag++, 32, n, -64, 64'h10_0000_1000);
+      snap_err[d[EJ_D_TAG_LSB+:32]] = 8'(1 << (n + 1));
+      directed(d, EJ_CODE_OK, n + 1);
+    end
+    run_directed();
+  endtask
+
+  // abort while snapshot k of a job with eight snapshots is read, with the job fetched
+  // alone or as the prefetch beside a job that holds the other buffer
+  task automatic t_abort_snapshot(input int k, input bit prefetch);
+    logic [EJ_DESC_W-1:0] d;
+    logic [31:0] tag;
+    longint start;
+    setup_rings(8, 8, 4);
+    posted[0] = 0;
+    posted[1] = 0;
+    wr(EJ_REG_CTRL, 1);
+    if (prefetch) begin
+      chain_min = 3000;
+      chain_max = 3000;
+      directed(plain_desc(next_tag++, 8, $urandom_range(7), 16 * $urandom_range(64, 1), 64'h8000),
+               EJ_CODE_OK, -1);
+      run_directed_async();
+      start = cycle;
+      while (!chain_busy && cycle < start + 2000) @(posedge clk);
+      if (!chain_busy) fail("first job did not reach the chain");
+    end
+    hold_at = k;
+    hold_dones = 1'b1;
+    tag = next_tag++;
+    d = plain_desc(tag, 32, 7, ($urandom_range(1) == 1) ? 4096 : -4096, 64'h20_0000_8FE0);
+    directed(d, EJ_CODE_ABORTED, k + 1);
+    run_directed_async();
+    start = cycle;
+    while (!(accepted_q.size() != 0 && accepted_q[$].desc[EJ_D_TAG_LSB+:32] == tag &&
+             accepted_q[$].reqs == k + 1) && cycle < start + 2000)
+      @(posedge clk);
+    if (cycle >= start + 2000) fail($sformatf("snapshot %0d of the job was never read", k));
+    idle($urandom_range(6));
+    abort_window = 1'b1;
+    foreach (accepted_q[i]) accepted_q[i].abort_seen = 1'b1;
+    abort_write_cycle = cycle + 3;
+    wr(EJ_REG_CTRL, 2);
+    while (!jobq_abort) @(posedge clk);
+    idle($urandom_range(20));
+    hold_dones = 1'b0;
+    hold_at = -1;
+    chain_min = 3;
+    chain_max = 60;
+    wait_abort_done(4000);
+    abort_window = 1'b0;
+    abort_write_cycle = -1;
+    if (recorded_total != accepted_total) fail("abort completed with records missing");
+    if (directed_code.size() != 0) fail("aborted job never reached the chain");
+    wr(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_ABORT_DONE));
+    rd_check(EJ_REG_CTRL, 0);
+  endtask
+
+  task automatic run_directed_async();
+    while (directed_q.size() != 0) begin
+      desc_err.delete(ring_base_sw[0] + 40'(sw_prod[0]) * 32);
+      desc_mem[ring_base_sw[0] + 40'(sw_prod[0]) * 32] = directed_q.pop_front();
+      sw_prod[0] = (int'(sw_prod[0]) + 1 == ring_size_sw[0]) ? '0 : sw_prod[0] + 1'b1;
+      posted[0]++;
+    end
+    wr(EJ_REG_NRM_PROD, 32'(sw_prod[0]));
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1718,6 +2072,13 @@ module ej_jobq_tb;
     store_clear();
     lat_max = 12;
     ready_pct = 70;
+
+    t_desc_limits();
+    t_snap_errors();
+    for (int k = 0; k < 8; k++) begin
+      t_abort_snapshot(k, 1'b0);
+      t_abort_snapshot(k, 1'b1);
+    end
 
     t_priority(0);
     t_priority(1);
