@@ -6,7 +6,9 @@ module ej_cov_miter (
     jac_ctx_ready_i,
     jobq_abort_i,
     prep_snap_i,
+    prep_snap_valid_i,
     reg_load_i,
+    reg_inject_i,
     rot_valid_i,
     rot_tag_i,
     rot_r0_i,
@@ -25,6 +27,8 @@ module ej_cov_miter (
   input wire jac_ctx_ready_i;
   input wire jobq_abort_i;
   input wire [EJ_CH_MAX*EJ_CPLX_W-1:0] prep_snap_i;
+  input wire prep_snap_valid_i;
+  input wire [EJ_INJ_W-1:0] reg_inject_i;
   input wire [EJ_LOAD_W-1:0] reg_load_i;
   input wire rot_valid_i;
   input wire [EJ_ROT_TAG_W-1:0] rot_tag_i;
@@ -41,6 +45,14 @@ module ej_cov_miter (
   wire [EJ_CTX_W-1:0] mutant_cov_ctx_o;
   wire gold_cov_own_o;
   wire mutant_cov_own_o;
+  wire gold_cov_snap_next_o;
+  wire mutant_cov_snap_next_o;
+  wire gold_cov_ms_a_wr_inject_o;
+  wire mutant_cov_ms_a_wr_inject_o;
+  wire gold_cov_ms_v_wr_inject_o;
+  wire mutant_cov_ms_v_wr_inject_o;
+  wire gold_cov_inject_done_o;
+  wire mutant_cov_inject_done_o;
   wire gold_cov_rot_valid_o;
   wire mutant_cov_rot_valid_o;
   wire [EJ_ROT_OP_W-1:0] gold_cov_rot_op_o;
@@ -100,7 +112,13 @@ module ej_cov_miter (
       .cov_own_o(gold_cov_own_o),
       .jobq_abort_i(jobq_abort_i),
       .prep_snap_i(prep_snap_i),
+      .prep_snap_valid_i(prep_snap_valid_i),
+      .cov_snap_next_o(gold_cov_snap_next_o),
       .reg_load_i(reg_load_i),
+      .reg_inject_i(reg_inject_i),
+      .cov_ms_a_wr_inject_o(gold_cov_ms_a_wr_inject_o),
+      .cov_ms_v_wr_inject_o(gold_cov_ms_v_wr_inject_o),
+      .cov_inject_done_o(gold_cov_inject_done_o),
       .cov_rot_valid_o(gold_cov_rot_valid_o),
       .cov_rot_op_o(gold_cov_rot_op_o),
       .cov_rot_tag_o(gold_cov_rot_tag_o),
@@ -144,7 +162,13 @@ module ej_cov_miter (
       .cov_own_o(mutant_cov_own_o),
       .jobq_abort_i(jobq_abort_i),
       .prep_snap_i(prep_snap_i),
+      .prep_snap_valid_i(prep_snap_valid_i),
+      .cov_snap_next_o(mutant_cov_snap_next_o),
       .reg_load_i(reg_load_i),
+      .reg_inject_i(reg_inject_i),
+      .cov_ms_a_wr_inject_o(mutant_cov_ms_a_wr_inject_o),
+      .cov_ms_v_wr_inject_o(mutant_cov_ms_v_wr_inject_o),
+      .cov_inject_done_o(mutant_cov_inject_done_o),
       .cov_rot_valid_o(mutant_cov_rot_valid_o),
       .cov_rot_op_o(mutant_cov_rot_op_o),
       .cov_rot_tag_o(mutant_cov_rot_tag_o),
@@ -189,6 +213,15 @@ module ej_cov_miter (
       assume (u_gold.cov_load_q == u_mutant.cov_load_q);
       assume (u_gold.cov_next_desc_q == u_mutant.cov_next_desc_q);
       assume (u_gold.cov_seq_desc_q == u_mutant.cov_seq_desc_q);
+      assume (u_gold.cov_seq_end_q == u_mutant.cov_seq_end_q);
+      assume (u_gold.cov_seq_next_q == u_mutant.cov_seq_next_q);
+      assume (u_gold.cov_end_q1 == u_mutant.cov_end_q1);
+      assume (u_gold.cov_next_q1 == u_mutant.cov_next_q1);
+      assume (u_gold.cov_end_q2 == u_mutant.cov_end_q2);
+      assume (u_gold.cov_cap_word_q == u_mutant.cov_cap_word_q);
+      assume (u_gold.cov_cap_first_q == u_mutant.cov_cap_first_q);
+      assume (u_gold.cov_cap_final_q == u_mutant.cov_cap_final_q);
+      assume (u_gold.cov_wr_word_q == u_mutant.cov_wr_word_q);
       assume (u_gold.cov_sub_q1 == u_mutant.cov_sub_q1);
       assume (u_gold.cov_desc_q1 == u_mutant.cov_desc_q1);
       assume (u_gold.cov_cen_x_q1 == u_mutant.cov_cen_x_q1);
@@ -240,7 +273,7 @@ module ej_cov_miter (
       assume (u_gold.u_scale.scale_wr_half_q == u_mutant.u_scale.scale_wr_half_q);
       assume (u_gold.u_scale.scale_wr_mask_q == u_mutant.u_scale.scale_wr_mask_q);
       assume (u_gold.u_scale.scale_wr_codes_q == u_mutant.u_scale.scale_wr_codes_q);
-      for (int word = 0; word < u_gold.FIFO_DEPTH; word++) begin
+      for (int word = 0; word < u_gold.BUF_DEPTH; word++) begin
         assume (u_gold.u_group_buf.g_flop.mem[word] == u_mutant.u_group_buf.g_flop.mem[word]);
       end
     end
@@ -252,6 +285,10 @@ module ej_cov_miter (
     assert (gold_cov_ctx_valid_o == mutant_cov_ctx_valid_o);
     assert (gold_cov_ctx_o == mutant_cov_ctx_o);
     assert (gold_cov_own_o == mutant_cov_own_o);
+    assert (gold_cov_snap_next_o == mutant_cov_snap_next_o);
+    assert (gold_cov_ms_a_wr_inject_o == mutant_cov_ms_a_wr_inject_o);
+    assert (gold_cov_ms_v_wr_inject_o == mutant_cov_ms_v_wr_inject_o);
+    assert (gold_cov_inject_done_o == mutant_cov_inject_done_o);
     assert (gold_cov_rot_valid_o == mutant_cov_rot_valid_o);
     assert (gold_cov_rot_op_o == mutant_cov_rot_op_o);
     assert (gold_cov_rot_tag_o == mutant_cov_rot_tag_o);
@@ -290,7 +327,9 @@ module ej_cov_miter (
     assert (u_gold.cov_issue_slot_q == u_mutant.cov_issue_slot_q);
     assert (u_gold.cov_seq_active_q == u_mutant.cov_seq_active_q);
     assert (u_gold.cov_seq_sub_q == u_mutant.cov_seq_sub_q);
-    assert (u_gold.cov_groups_q == u_mutant.cov_groups_q);
+    assert (u_gold.cov_issue_snap_q == u_mutant.cov_issue_snap_q);
+    assert (u_gold.cov_snap_wait_q == u_mutant.cov_snap_wait_q);
+    assert (u_gold.cov_snap_next_q == u_mutant.cov_snap_next_q);
     assert (u_gold.cov_valid_q1 == u_mutant.cov_valid_q1);
     assert (u_gold.cov_first_q1 == u_mutant.cov_first_q1);
     assert (u_gold.cov_last_q1 == u_mutant.cov_last_q1);
@@ -299,12 +338,17 @@ module ej_cov_miter (
     assert (u_gold.cov_last_q2 == u_mutant.cov_last_q2);
     assert (u_gold.cov_req_valid_q == u_mutant.cov_req_valid_q);
     assert (u_gold.cov_req_last_q == u_mutant.cov_req_last_q);
-    assert (u_gold.cov_fifo_wptr_q == u_mutant.cov_fifo_wptr_q);
-    assert (u_gold.cov_fifo_rptr_q == u_mutant.cov_fifo_rptr_q);
-    assert (u_gold.cov_fifo_cnt_q == u_mutant.cov_fifo_cnt_q);
-    assert (u_gold.cov_reserved_q == u_mutant.cov_reserved_q);
-    assert (u_gold.cov_captured_q == u_mutant.cov_captured_q);
+    assert (u_gold.cov_req_end_q == u_mutant.cov_req_end_q);
+    assert (u_gold.cov_pend_last_q == u_mutant.cov_pend_last_q);
+    assert (u_gold.cov_pend_end_q == u_mutant.cov_pend_end_q);
+    assert (u_gold.cov_pre_word_q == u_mutant.cov_pre_word_q);
+    assert (u_gold.cov_pre_snap_q == u_mutant.cov_pre_snap_q);
+    assert (u_gold.cov_final_q == u_mutant.cov_final_q);
+    assert (u_gold.cov_pop_word_q == u_mutant.cov_pop_word_q);
+    assert (u_gold.cov_wr_read_q == u_mutant.cov_wr_read_q);
     assert (u_gold.cov_flight_q == u_mutant.cov_flight_q);
+    assert (u_gold.cov_inject_job_q == u_mutant.cov_inject_job_q);
+    assert (u_gold.cov_inject_q == u_mutant.cov_inject_q);
     assert (u_gold.cov_write_slot_q == u_mutant.cov_write_slot_q);
     assert (u_gold.cov_wr_active_q == u_mutant.cov_wr_active_q);
     assert (u_gold.cov_wr_idx_q == u_mutant.cov_wr_idx_q);
@@ -318,6 +362,15 @@ module ej_cov_miter (
     assert (u_gold.cov_load_q == u_mutant.cov_load_q);
     assert (u_gold.cov_next_desc_q == u_mutant.cov_next_desc_q);
     assert (u_gold.cov_seq_desc_q == u_mutant.cov_seq_desc_q);
+    assert (u_gold.cov_seq_end_q == u_mutant.cov_seq_end_q);
+    assert (u_gold.cov_seq_next_q == u_mutant.cov_seq_next_q);
+    assert (u_gold.cov_end_q1 == u_mutant.cov_end_q1);
+    assert (u_gold.cov_next_q1 == u_mutant.cov_next_q1);
+    assert (u_gold.cov_end_q2 == u_mutant.cov_end_q2);
+    assert (u_gold.cov_cap_word_q == u_mutant.cov_cap_word_q);
+    assert (u_gold.cov_cap_first_q == u_mutant.cov_cap_first_q);
+    assert (u_gold.cov_cap_final_q == u_mutant.cov_cap_final_q);
+    assert (u_gold.cov_wr_word_q == u_mutant.cov_wr_word_q);
     assert (u_gold.cov_sub_q1 == u_mutant.cov_sub_q1);
     assert (u_gold.cov_desc_q1 == u_mutant.cov_desc_q1);
     assert (u_gold.cov_cen_x_q1 == u_mutant.cov_cen_x_q1);
@@ -382,7 +435,7 @@ module ej_cov_miter (
     assert (u_gold.u_scale.scale_wr_half_q == u_mutant.u_scale.scale_wr_half_q);
     assert (u_gold.u_scale.scale_wr_mask_q == u_mutant.u_scale.scale_wr_mask_q);
     assert (u_gold.u_scale.scale_wr_codes_q == u_mutant.u_scale.scale_wr_codes_q);
-    for (int word = 0; word < u_gold.FIFO_DEPTH; word++) begin
+    for (int word = 0; word < u_gold.BUF_DEPTH; word++) begin
       assert (u_gold.u_group_buf.g_flop.mem[word] == u_mutant.u_group_buf.g_flop.mem[word]);
     end
   end

@@ -33,8 +33,35 @@ module ej_job_flow_chk #(
     input logic dma_snap_done_valid,
     input logic [10:0] reg_res_size,
     input logic [9:0] reg_res_cons,
-    input logic [9:0] res_prod
+    input logic [9:0] res_prod,
+    input logic [39:0] jobq_desc_req_addr,
+    input logic [255:0] dma_desc_rsp_data,
+    input logic dma_desc_rsp_err,
+    input logic [39:0] jobq_snap_req_addr,
+    input logic [3:0] jobq_snap_req_beats,
+    input logic jobq_snap_req_buf,
+    input logic [2:0] jobq_snap_req_snap,
+    input logic dma_snap_done_buf,
+    input logic dma_snap_done_err,
+    input logic [2:0] jobq_ctx_code,
+    input logic jobq_ctx_buf,
+    input logic [2:0] jobq_ctx_nx,
+    input logic [39:0] axi_araddr,
+    input logic [7:0] axi_arlen,
+    input logic axi_arvalid,
+    input logic axi_arready,
+    input logic axi_rvalid,
+    input logic axi_rready,
+    input logic [1:0] axi_rresp,
+    input logic axi_rlast,
+    input logic [127:0] axi_rdata,
+    input logic snap_wr_en,
+    input logic [6:0] snap_wr_addr,
+    input logic [127:0] snap_wr_data
 );
+
+  `include "ej_defs.vh"
+  `include "ej_layout.vh"
 
   logic desc_accept;
   logic ctx_out;
@@ -122,7 +149,7 @@ module ej_job_flow_chk #(
   logic [10:0] prod_inc;
   logic res_space;
   logic desc_open_q;
-  logic snap_open_q;
+  int unsigned snap_open_q;
   logic live_q;
   int unsigned abort_offer_q;
 
@@ -136,16 +163,16 @@ module ej_job_flow_chk #(
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
       desc_open_q <= 1'b0;
-      snap_open_q <= 1'b0;
+      snap_open_q <= 0;
       live_q <= 1'b0;
       abort_offer_q <= 0;
     end else begin
       if (desc_accept) desc_open_q <= 1'b1;
       else if (dma_desc_rsp_valid) desc_open_q <= 1'b0;
-      if (jobq_snap_req_valid && dma_snap_req_ready) snap_open_q <= 1'b1;
-      else if (dma_snap_done_valid) snap_open_q <= 1'b0;
+      snap_open_q <= snap_open_q + 32'(jobq_snap_req_valid && dma_snap_req_ready) -
+          32'(dma_snap_done_valid);
       live_q <= 1'b1;
-      if (jobq_abort && accepted_q != handed_q && !desc_open_q && !snap_open_q && !jobq_ctx_valid) begin
+      if (jobq_abort && accepted_q != handed_q && !desc_open_q && snap_open_q == 0 && !jobq_ctx_valid) begin
         abort_offer_q <= abort_offer_q + 1;
       end else begin
         abort_offer_q <= 0;
@@ -166,6 +193,245 @@ module ej_job_flow_chk #(
       jobq_abort && accepted_q == reported_q |-> jobq_abort_done);
   job_abort_offer :
   assert property (@(posedge clk) disable iff (!unit_rst_n) abort_offer_q <= ABORT_OFFER_MAX);
+
+  // snapshot requests of the job held by ej_jobq, snapshot n at ADDR + n STRIDE
+  localparam int ReachW = EJ_ADDR_W + 2;
+
+  logic snap_accept;
+  logic [ReachW-1:0] snap_next_q;
+  logic [EJ_STRIDE_W-1:0] stride_q;
+  logic [7:0] nx_q;
+  logic [3:0] beats_q;
+  logic job_buf_q;
+  logic snap_err_q;
+  logic abort_seen_q;
+  int unsigned issued_q;
+  int unsigned desc_wait_q;
+  logic [7:0] desc_l;
+
+  assign snap_accept = jobq_snap_req_valid && dma_snap_req_ready;
+  assign desc_l = dma_desc_rsp_data[EJ_D_L_LSB+:8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= 0;
+      desc_wait_q <= 0;
+      snap_err_q <= 1'b0;
+      abort_seen_q <= 1'b0;
+    end else begin
+      desc_wait_q <= desc_wait_q + 32'(desc_accept) - 32'(dma_desc_rsp_valid);
+      if (desc_accept) begin
+        issued_q <= 0;
+        snap_err_q <= 1'b0;
+        abort_seen_q <= 1'b0;
+      end else begin
+        issued_q <= issued_q + 32'(snap_accept);
+        if (dma_snap_done_valid && dma_snap_done_err) snap_err_q <= 1'b1;
+        if (accepted_q != handed_q && (reg_abort || jobq_abort)) abort_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dma_desc_rsp_valid) begin
+      snap_next_q <= {2'b00, dma_desc_rsp_data[EJ_D_ADDR_LSB+:EJ_ADDR_W]};
+      stride_q <= dma_desc_rsp_data[EJ_D_STRIDE_LSB+:EJ_STRIDE_W];
+      nx_q <= dma_desc_rsp_data[EJ_D_NX_LSB+:8];
+      beats_q <= 4'((desc_l[5:0] + 6'd3) >> 2);
+    end else if (snap_accept) begin
+      snap_next_q <= snap_next_q + ReachW'(signed'(stride_q));
+    end
+    if (snap_accept) job_buf_q <= jobq_snap_req_buf;
+  end
+
+  job_snap_request :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_accept |->
+      accepted_q == handed_q + 1 && desc_wait_q == 0 && !jobq_abort && issued_q <= 32'(nx_q) &&
+      snap_next_q[ReachW-1:EJ_ADDR_W] == 0 && jobq_snap_req_addr == snap_next_q[EJ_ADDR_W-1:0] &&
+      jobq_snap_req_beats == beats_q && jobq_snap_req_snap == 3'(issued_q) &&
+      (issued_q == 0 || jobq_snap_req_buf == job_buf_q));
+  job_desc_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_accept |-> snap_open_q == 0);
+  job_snap_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_ctx_valid |->
+      snap_open_q == 0 && (snap_err_q == (jobq_ctx_code == EJ_CODE_SNAP_ERROR)) &&
+      (jobq_ctx_code != EJ_CODE_ABORTED || abort_seen_q) &&
+      (!(jobq_ctx_code inside {EJ_CODE_MALFORMED, EJ_CODE_DESC_ERROR}) || issued_q == 0) &&
+      (issued_q == 0 || abort_seen_q || issued_q == 32'(nx_q) + 1));
+  job_snap_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_ctx_valid && jobq_ctx_code == EJ_CODE_OK |->
+      issued_q == 32'(nx_q) + 1 && jobq_ctx_buf == job_buf_q && jobq_ctx_nx == nx_q[2:0]);
+
+  // read bursts as ej_dma must issue them, split at 4 KB, and their beats
+  typedef struct packed {
+    logic desc;
+    logic [EJ_ADDR_W-1:0] addr;
+    logic [7:0] len;
+    logic last;
+    logic [EJ_SNAP_BUF_ADDR_W-1:0] word;
+  } burst_t;
+
+  typedef struct packed {
+    logic aborting;
+    logic [EJ_SNAP_BUF_ADDR_W-1:0] word;
+    logic [EJ_AXI_DATA_W-1:0] data;
+  } beat_t;
+
+  burst_t bursts_q[$];
+  burst_t reads_q[$];
+  beat_t beats_due_q[$];
+  logic [1:0] dones_due_q[$];
+  logic [EJ_AXI_DATA_W-1:0] desc_low_q;
+  logic [EJ_AXI_DATA_W-1:0] desc_high_q;
+  logic desc_err_q;
+  logic read_err_q;
+  int unsigned read_beat_q;
+  logic beat_pushed_q;
+  logic beats_kept_q;
+
+  logic ar_take;
+  logic r_take;
+  burst_t ar_due;
+  burst_t read_head;
+  logic [8:0] page_room;
+
+  assign ar_take = axi_arvalid && axi_arready;
+  assign r_take  = axi_rvalid && axi_rready;
+  always_comb begin
+    ar_due = (bursts_q.size() != 0) ? bursts_q[0] : '0;
+    read_head = (reads_q.size() != 0) ? reads_q[0] : '0;
+  end
+  assign page_room = 9'd256 - {1'b0, jobq_snap_req_addr[11:4]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bursts_q.delete();
+      reads_q.delete();
+      beats_due_q.delete();
+      dones_due_q.delete();
+      read_err_q  <= 1'b0;
+      read_beat_q <= 0;
+      beat_pushed_q <= 1'b0;
+      beats_kept_q <= 1'b1;
+    end else begin
+      // ej_dma writes a beat in the cycle after it arrives and drops it if the abort is
+      // high by then, so an abort that rises in that cycle also marks the beat
+      if (jobq_abort && beat_pushed_q && beats_due_q.size() != 0) begin
+        beats_due_q[beats_due_q.size()-1].aborting = 1'b1;
+      end
+      beat_pushed_q <= r_take && reads_q.size() != 0 && !read_head.desc;
+
+      if (desc_accept) bursts_q.push_back({1'b1, jobq_desc_req_addr, 8'd1, 1'b1, 7'd0});
+      if (snap_accept && {5'd0, jobq_snap_req_beats} > page_room) begin
+        bursts_q.push_back({
+                           1'b0,
+                           jobq_snap_req_addr,
+                           8'(page_room - 1),
+                           1'b0,
+                           jobq_snap_req_buf,
+                           jobq_snap_req_snap,
+                           3'd0
+                           });
+        bursts_q.push_back({
+                           1'b0,
+                           jobq_snap_req_addr[39:12] + 28'd1,
+                           12'd0,
+                           {4'h0, jobq_snap_req_beats - page_room[3:0] - 4'd1},
+                           1'b1,
+                           jobq_snap_req_buf,
+                           jobq_snap_req_snap,
+                           page_room[2:0]
+                           });
+      end else if (snap_accept) begin
+        bursts_q.push_back({
+                           1'b0,
+                           jobq_snap_req_addr,
+                           {4'h0, jobq_snap_req_beats - 4'd1},
+                           1'b1,
+                           jobq_snap_req_buf,
+                           jobq_snap_req_snap,
+                           3'd0
+                           });
+      end
+      if (ar_take && bursts_q.size() != 0) begin
+        reads_q.push_back(bursts_q[0]);
+        bursts_q.pop_front();
+      end
+
+      if (r_take && reads_q.size() != 0) begin
+        if (!read_head.desc) begin
+          beats_due_q.push_back({jobq_abort, read_head.word + 7'(read_beat_q), axi_rdata});
+        end else if (read_beat_q == 0) begin
+          desc_low_q <= axi_rdata;
+        end else begin
+          desc_high_q <= axi_rdata;
+          desc_err_q  <= read_err_q || axi_rresp[1];
+        end
+        read_beat_q <= axi_rlast ? 0 : read_beat_q + 1;
+        read_err_q  <= axi_rlast && read_head.last ? 1'b0 : read_err_q || axi_rresp[1];
+        if (axi_rlast && read_head.last && !read_head.desc) begin
+          dones_due_q.push_back({read_head.word[6], read_err_q || axi_rresp[1]});
+        end
+        if (axi_rlast) reads_q.pop_front();
+      end
+
+      if (snap_wr_en) begin
+        while (beats_due_q.size() != 0 && beats_due_q[0].aborting &&
+               {beats_due_q[0].word, beats_due_q[0].data} != {snap_wr_addr, snap_wr_data}) begin
+          beats_due_q.pop_front();
+        end
+        if (beats_due_q.size() != 0) beats_due_q.pop_front();
+      end
+      if (dma_snap_done_valid && dones_due_q.size() != 0) dones_due_q.pop_front();
+
+      // beats of the drained reads were never written; none other may be left
+      if (jobq_abort_done) begin
+        beats_kept_q <= 1'b1;
+        foreach (beats_due_q[i]) if (!beats_due_q[i].aborting) beats_kept_q <= 1'b0;
+        beats_due_q.delete();
+      end
+    end
+  end
+
+  // the write of the oldest beat, or of a later one if those before it arrived in an abort
+  logic beat_found;
+  logic beat_skip;
+
+  always_comb begin
+    beat_found = 1'b0;
+    beat_skip  = 1'b1;
+    foreach (beats_due_q[i]) begin
+      if (beat_skip && {beats_due_q[i].word, beats_due_q[i].data} == {snap_wr_addr, snap_wr_data}) begin
+        beat_found = 1'b1;
+      end
+      beat_skip = beat_skip && !beat_found && beats_due_q[i].aborting;
+    end
+  end
+
+  dma_burst_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_take |->
+      bursts_q.size() != 0 && reads_q.size() < EJ_AXI_OUTSTANDING &&
+      axi_araddr == ar_due.addr && axi_arlen == ar_due.len);
+  dma_burst_read :
+  assert property (@(posedge clk) disable iff (!rst_n) r_take |-> reads_q.size() != 0);
+  dma_beat_word :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_wr_en |-> beat_found && !jobq_abort);
+  dma_desc_data :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_desc_rsp_valid |->
+      dma_desc_rsp_data == {desc_high_q, desc_low_q} && dma_desc_rsp_err == desc_err_q);
+  dma_snap_done :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_snap_done_valid |->
+      dones_due_q.size() != 0 && {dma_snap_done_buf, dma_snap_done_err} == dones_due_q[0]);
+  job_snap_landed :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_ctx_valid |->
+      bursts_q.size() == 0 && reads_q.size() == 0 &&
+      (jobq_ctx_code != EJ_CODE_OK || beats_due_q.size() == 0));
+  job_abort_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_abort_done |->
+      bursts_q.size() == 0 && reads_q.size() == 0 && snap_open_q == 0);
+  job_abort_no_lost_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_kept_q);
 
   job_full_flight :
   cover property (@(posedge clk) disable iff (!rst_n) accepted_q - reported_q == FLIGHT_MAX);
@@ -205,5 +471,29 @@ bind ej_top ej_job_flow_chk u_job_flow_chk (
     .dma_snap_done_valid(dma_snap_done_valid),
     .reg_res_size       (reg_res_size),
     .reg_res_cons       (reg_res_cons),
-    .res_prod           (res_prod)
+    .res_prod           (res_prod),
+    .jobq_desc_req_addr (jobq_desc_req_addr),
+    .dma_desc_rsp_data  (dma_desc_rsp_data),
+    .dma_desc_rsp_err   (dma_desc_rsp_err),
+    .jobq_snap_req_addr (jobq_snap_req_addr),
+    .jobq_snap_req_beats(jobq_snap_req_beats),
+    .jobq_snap_req_buf  (jobq_snap_req_buf),
+    .jobq_snap_req_snap (jobq_snap_req_snap),
+    .dma_snap_done_buf  (dma_snap_done_buf),
+    .dma_snap_done_err  (dma_snap_done_err),
+    .jobq_ctx_code      (jobq_ctx[EJ_X_CODE_LSB+:EJ_CODE_W]),
+    .jobq_ctx_buf       (jobq_ctx[EJ_X_BUF_LSB]),
+    .jobq_ctx_nx        (jobq_ctx[EJ_X_NX_LSB+:EJ_SNAP_IDX_W]),
+    .axi_araddr         (araddr),
+    .axi_arlen          (arlen),
+    .axi_arvalid        (arvalid),
+    .axi_arready        (arready),
+    .axi_rvalid         (rvalid),
+    .axi_rready         (rready),
+    .axi_rresp          (rresp),
+    .axi_rlast          (rlast),
+    .axi_rdata          (rdata),
+    .snap_wr_en         (u_dma.u_snap_ram.wr_en_i),
+    .snap_wr_addr       (u_dma.u_snap_ram.wr_addr_i),
+    .snap_wr_data       (u_dma.u_snap_ram.wr_data_i)
 );

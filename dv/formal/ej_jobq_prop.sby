@@ -3,6 +3,9 @@ prove
 progress
 cover
 progress_cover
+dma
+dma_cover
+path_cover
 
 [options]
 prove: mode prove
@@ -11,19 +14,38 @@ cover: mode cover
 cover: depth 60
 progress_cover: mode cover
 progress_cover: depth 40
+# the tracker rules of the dma harness make its properties inductive at depth 3
+dma: mode prove
+dma: depth 3
+dma_cover: mode cover
+dma_cover: depth 30
+path_cover: mode cover
+path_cover: depth 40
 
 [engines]
 prove: abc pdr
 progress: abc pdr
 cover: smtbmc yices
 progress_cover: smtbmc yices
+dma: smtbmc yices
+dma_cover: smtbmc yices
+path_cover: smtbmc yices
 
 [script]
-prove: read_slang -I. ej_jobq.v ej_res.v ej_jobq_prop.sv --top ej_jobq_prop
-cover: read_slang -I. ej_jobq.v ej_res.v ej_jobq_prop.sv --top ej_jobq_prop
-progress: read_slang -I. -G BOUNDED=1 ej_jobq.v ej_res.v ej_jobq_prop.sv --top ej_jobq_prop
-progress_cover: read_slang -I. -G BOUNDED=1 ej_jobq.v ej_res.v ej_jobq_prop.sv --top ej_jobq_prop
-prep -top ej_jobq_prop
+prove: read_slang -I. ej_ram_1r1w.v ej_jobq.v ej_res.v ej_dma.v ej_jobq_prop.sv --top ej_jobq_prop
+cover: read_slang -I. ej_ram_1r1w.v ej_jobq.v ej_res.v ej_dma.v ej_jobq_prop.sv --top ej_jobq_prop
+progress: read_slang -I. -G BOUNDED=1 ej_ram_1r1w.v ej_jobq.v ej_res.v ej_dma.v ej_jobq_prop.sv --top ej_jobq_prop
+progress_cover: read_slang -I. -G BOUNDED=1 ej_ram_1r1w.v ej_jobq.v ej_res.v ej_dma.v ej_jobq_prop.sv --top ej_jobq_prop
+dma: read_slang -I. ej_ram_1r1w.v ej_jobq.v ej_res.v ej_dma.v ej_jobq_prop.sv --top ej_dma_read_prop
+dma_cover: read_slang -I. ej_ram_1r1w.v ej_jobq.v ej_res.v ej_dma.v ej_jobq_prop.sv --top ej_dma_read_prop
+path_cover: read_slang -I. ej_ram_1r1w.v ej_jobq.v ej_res.v ej_dma.v ej_jobq_prop.sv --top ej_job_path_cover
+prove: prep -top ej_jobq_prop
+cover: prep -top ej_jobq_prop
+progress: prep -top ej_jobq_prop
+progress_cover: prep -top ej_jobq_prop
+dma: prep -top ej_dma_read_prop
+dma_cover: prep -top ej_dma_read_prop
+path_cover: prep -top ej_job_path_cover
 techmap t:$shiftx
 setundef -anyseq
 
@@ -31,6 +53,8 @@ setundef -anyseq
 rtl/include/ej_defs.vh
 rtl/include/ej_layout.vh
 rtl/include/ej_regmap.vh
+rtl/ej_ram_1r1w.v
 rtl/ej_jobq.v
 rtl/ej_res.v
+rtl/ej_dma.v
 dv/formal/ej_jobq_prop.sv

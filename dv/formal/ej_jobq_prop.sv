@@ -26,7 +26,7 @@ module ej_jobq_prop #(
     input logic chain_give_i,
     input logic chain_abort_i,
     input logic chain_store_error_i,
-    input logic [462:0] chain_result_i,
+    input logic [465:0] chain_result_i,
     input logic dma_rec_ready_i,
     input logic dma_rec_done_valid_i,
     input logic dma_rec_done_err_i
@@ -48,7 +48,7 @@ module ej_jobq_prop #(
   localparam TAG_W = 32;
   localparam [FLIGHT_W-1:0] FLIGHT_MAX = 1 + CHAIN_DEPTH + 1;
 
-  if (EJ_CTX_W != 463) begin : g_ctx_width
+  if (EJ_CTX_W != 466) begin : g_ctx_width
     $error("chain_result_i must be EJ_CTX_W bits wide");
   end
 
@@ -64,6 +64,7 @@ module ej_jobq_prop #(
   logic [EJ_ADDR_W-1:0] jobq_snap_req_addr_o;
   logic [EJ_SNAP_WORD_W:0] jobq_snap_req_beats_o;
   logic jobq_snap_req_buf_o;
+  logic [EJ_SNAP_IDX_W-1:0] jobq_snap_req_snap_o;
   logic jobq_ctx_valid_o;
   logic prep_ctx_ready_i;
   logic [EJ_CTX_W-1:0] jobq_ctx_o;
@@ -109,6 +110,7 @@ module ej_jobq_prop #(
       .jobq_snap_req_addr_o (jobq_snap_req_addr_o),
       .jobq_snap_req_beats_o(jobq_snap_req_beats_o),
       .jobq_snap_req_buf_o  (jobq_snap_req_buf_o),
+      .jobq_snap_req_snap_o (jobq_snap_req_snap_o),
       .dma_snap_done_valid_i(dma_snap_done_valid_i),
       .dma_snap_done_buf_i  (dma_snap_done_buf_i),
       .dma_snap_done_err_i  (dma_snap_done_err_i),
@@ -156,36 +158,34 @@ module ej_jobq_prop #(
 
   // handshakes
   logic desc_accept;
+  logic snap_accept;
   logic ctx_out;
   logic ctx_in;
   logic rec_take;
 
   assign desc_accept = jobq_desc_req_valid_o && dma_desc_req_ready_i;
+  assign snap_accept = jobq_snap_req_valid_o && dma_snap_req_ready_i;
   assign ctx_out = jobq_ctx_valid_o && prep_ctx_ready_i;
   assign ctx_in = spec_ctx_valid_i && res_ctx_ready_o;
   assign rec_take = res_rec_valid_o && dma_rec_ready_i;
 
   // bus replies and ring indices
   logic desc_open_q;
-  logic snap_open_q;
+  logic [3:0] snap_open_q;
   logic snap_buf_q;
   logic rec_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_open_q <= 1'b0;
-      snap_open_q <= 1'b0;
+      snap_open_q <= '0;
       snap_buf_q  <= 1'b0;
       rec_open_q  <= 1'b0;
     end else begin
       if (desc_accept) desc_open_q <= 1'b1;
       else if (dma_desc_rsp_valid_i) desc_open_q <= 1'b0;
-      if (jobq_snap_req_valid_o && dma_snap_req_ready_i) begin
-        snap_open_q <= 1'b1;
-        snap_buf_q  <= jobq_snap_req_buf_o;
-      end else if (dma_snap_done_valid_i) begin
-        snap_open_q <= 1'b0;
-      end
+      snap_open_q <= snap_open_q + {3'b000, snap_accept} - {3'b000, dma_snap_done_valid_i};
+      if (snap_accept) snap_buf_q <= jobq_snap_req_buf_o;
       if (rec_take) rec_open_q <= 1'b1;
       else if (dma_rec_done_valid_i) rec_open_q <= 1'b0;
     end
@@ -194,7 +194,7 @@ module ej_jobq_prop #(
   always_comb begin
     if (rst_n) begin
       if (dma_desc_rsp_valid_i) assume (desc_open_q);
-      if (dma_snap_done_valid_i) assume (snap_open_q && dma_snap_done_buf_i == snap_buf_q);
+      if (dma_snap_done_valid_i) assume (snap_open_q != 0 && dma_snap_done_buf_i == snap_buf_q);
       if (dma_rec_done_valid_i) assume (rec_open_q);
     end
     assume (reg_urg_prod_i < RING_SIZE);
@@ -351,6 +351,110 @@ module ej_jobq_prop #(
     end
   end
 
+  // snapshot requests of the job held by ej_jobq
+  localparam REACH_W = EJ_ADDR_W + 2;
+
+  logic [REACH_W-1:0] snap_addr_q;
+  logic [EJ_STRIDE_W-1:0] stride_q;
+  logic [EJ_D_NX_W-1:0] nx_q;
+  logic [EJ_SNAP_WORD_W:0] beats_q;
+  logic [3:0] issued_q;
+  logic job_buf_q;
+  logic snap_err_q;
+  logic abort_seen_q;
+  logic [EJ_D_BYTE_W-1:0] desc_l;
+
+  assign desc_l = dma_desc_rsp_data_i[EJ_D_L_LSB+:EJ_D_BYTE_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+      snap_err_q <= 1'b0;
+      abort_seen_q <= 1'b0;
+    end else if (desc_accept) begin
+      issued_q <= '0;
+      snap_err_q <= 1'b0;
+      abort_seen_q <= 1'b0;
+    end else begin
+      if (snap_accept) issued_q <= issued_q + 1'b1;
+      if (dma_snap_done_valid_i && dma_snap_done_err_i) snap_err_q <= 1'b1;
+      if (fetch_q && (reg_abort_i || jobq_abort_o)) abort_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && dma_desc_rsp_valid_i) begin
+      snap_addr_q <= {2'b00, dma_desc_rsp_data_i[EJ_D_ADDR_LSB+:EJ_ADDR_W]};
+      stride_q <= dma_desc_rsp_data_i[EJ_D_STRIDE_LSB+:EJ_STRIDE_W];
+      nx_q <= dma_desc_rsp_data_i[EJ_D_NX_LSB+:EJ_D_NX_W];
+      beats_q <= desc_l[EJ_SNAP_WORD_W+2:2] + {3'b000, desc_l[1:0] != 0};
+    end else if (snap_accept) begin
+      snap_addr_q <= snap_addr_q + {{(REACH_W - EJ_STRIDE_W) {stride_q[EJ_STRIDE_W-1]}}, stride_q};
+    end
+    if (snap_accept) job_buf_q <= jobq_snap_req_buf_o;
+  end
+
+  // prep holds the buffer of a job taken with code OK until it releases it
+  logic [1:0] prep_holds_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_holds_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (ctx_out && out_code == EJ_CODE_OK && jobq_ctx_o[EJ_X_BUF_LSB] == b) begin
+          prep_holds_q[b] <= 1'b1;
+        end else if (prep_buf_release_i && prep_buf_release_id_i == b) begin
+          prep_holds_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && prep_buf_release_i) assume (prep_holds_q[prep_buf_release_id_i]);
+  end
+
+  // snapshot n at ADDR + n STRIDE, in order, one request each, into a buffer
+  // that prep does not hold, none after an abort
+  always_comb begin
+    if (rst_n) begin
+      if (jobq_desc_req_valid_o) assert (snap_open_q == 0 && !jobq_snap_req_valid_o);
+      if (jobq_snap_req_valid_o) assert (!desc_open_q);
+    end
+    if (rst_n && snap_accept) begin
+      assert (fetch_q && !desc_open_q && !jobq_abort_o);
+      assert ({4'h0, issued_q} <= nx_q);
+      assert (jobq_snap_req_addr_o == snap_addr_q[EJ_ADDR_W-1:0]);
+      assert (jobq_snap_req_beats_o == beats_q);
+      assert (jobq_snap_req_snap_o == issued_q[EJ_SNAP_IDX_W-1:0]);
+      assert (!prep_holds_q[jobq_snap_req_buf_o]);
+      if (issued_q != 0) assert (jobq_snap_req_buf_o == job_buf_q);
+      if (snap_open_q != 0) assert (jobq_snap_req_buf_o == snap_buf_q);
+    end
+  end
+
+  // context after every snapshot read, with the code the reads give
+  logic [EJ_D_NX_W:0] snaps;
+
+  assign snaps = {1'b0, nx_q} + 1'b1;
+
+  always_comb begin
+    if (rst_n && jobq_ctx_valid_o) begin
+      assert (snap_open_q == 0);
+      if (out_code == EJ_CODE_MALFORMED || out_code == EJ_CODE_DESC_ERROR) assert (issued_q == 0);
+      if (out_code == EJ_CODE_OK) begin
+        assert ({5'h00, issued_q} == snaps && !snap_err_q);
+        assert (jobq_ctx_o[EJ_X_BUF_LSB] == job_buf_q);
+        assert (jobq_ctx_o[EJ_X_NX_LSB+:EJ_SNAP_IDX_W] == nx_q[EJ_SNAP_IDX_W-1:0]);
+      end
+      if (snap_err_q) assert (out_code == EJ_CODE_SNAP_ERROR);
+      if (out_code == EJ_CODE_SNAP_ERROR) assert (snap_err_q);
+      if (out_code == EJ_CODE_ABORTED) assert (abort_seen_q);
+      if (issued_q != 0 && !abort_seen_q) assert ({5'h00, issued_q} == snaps);
+    end
+  end
+
   // jobs in flight
   always_comb begin
     if (rst_n) begin
@@ -423,7 +527,7 @@ module ej_jobq_prop #(
       fetch_wanted_q <= fetch_wanted;
       ctx_in_q <= ctx_in;
       abort_idle_q <= reg_abort_i && in_flight == 0;
-      if (jobq_abort_o && fetch_q && !desc_open_q && !snap_open_q && !jobq_ctx_valid_o) begin
+      if (jobq_abort_o && fetch_q && !desc_open_q && snap_open_q == 0 && !jobq_ctx_valid_o) begin
         abort_offer_q <= abort_offer_q + 1'b1;
       end else begin
         abort_offer_q <= '0;
@@ -449,7 +553,7 @@ module ej_jobq_prop #(
   // Short waits keep the proof small, and the bounds grow with them.
   localparam BUS_WAIT = 2;
   localparam CHAIN_WAIT = 2;
-  localparam REC_GAP_MAX = 25;
+  localparam REC_GAP_MAX = 27;
   localparam ABORT_MAX = 20;
   localparam WAIT_W = 2;
   localparam AGE_W = 6;
@@ -494,7 +598,7 @@ module ej_jobq_prop #(
         desc_req_wait_q <= (jobq_desc_req_valid_o && !dma_desc_req_ready_i) ? desc_req_wait_q + 1'b1 : '0;
         desc_rsp_wait_q <= (desc_open_q && !dma_desc_rsp_valid_i) ? desc_rsp_wait_q + 1'b1 : '0;
         snap_req_wait_q <= (jobq_snap_req_valid_o && !dma_snap_req_ready_i) ? snap_req_wait_q + 1'b1 : '0;
-        snap_done_wait_q <= (snap_open_q && !dma_snap_done_valid_i) ? snap_done_wait_q + 1'b1 : '0;
+        snap_done_wait_q <= (snap_open_q != 0 && !dma_snap_done_valid_i) ? snap_done_wait_q + 1'b1 : '0;
         rec_req_wait_q <= (res_rec_valid_o && !dma_rec_ready_i) ? rec_req_wait_q + 1'b1 : '0;
         rec_done_wait_q <= (rec_open_q && !dma_rec_done_valid_i) ? rec_done_wait_q + 1'b1 : '0;
         take_wait_q <= (jobq_ctx_valid_o && chain_room && !prep_ctx_ready_i) ? take_wait_q + 1'b1 : '0;
@@ -520,7 +624,7 @@ module ej_jobq_prop #(
         if (jobq_desc_req_valid_o && desc_req_wait_q == BUS_WAIT - 1) assume (dma_desc_req_ready_i);
         if (desc_open_q && desc_rsp_wait_q == BUS_WAIT - 1) assume (dma_desc_rsp_valid_i);
         if (jobq_snap_req_valid_o && snap_req_wait_q == BUS_WAIT - 1) assume (dma_snap_req_ready_i);
-        if (snap_open_q && snap_done_wait_q == BUS_WAIT - 1) assume (dma_snap_done_valid_i);
+        if (snap_open_q != 0 && snap_done_wait_q == BUS_WAIT - 1) assume (dma_snap_done_valid_i);
         if (res_rec_valid_o && rec_req_wait_q == BUS_WAIT - 1) assume (dma_rec_ready_i);
         if (rec_open_q && rec_done_wait_q == BUS_WAIT - 1) assume (dma_rec_done_valid_i);
         if (jobq_ctx_valid_o && chain_room && take_wait_q == CHAIN_WAIT - 1) assume (chain_take_i);
@@ -528,6 +632,9 @@ module ej_jobq_prop #(
 
         // a context offered to ej_res stays offered until taken
         if (give_held_q) assume (chain_give_i);
+
+        // at most two snapshots a job, which keeps the task within its time
+        if (dma_desc_rsp_valid_i) assume (dma_desc_rsp_data_i[EJ_D_NX_LSB+:EJ_D_NX_W] < 2);
 
         // prep releases only the buffer of a job it holds
         if (prep_buf_release_i) assume (release_due_q[prep_buf_release_id_i]);
@@ -559,6 +666,1064 @@ module ej_jobq_prop #(
       cover (rec_take && rec_code == EJ_CODE_ABORTED && write_seq_q == 3'd1);
       cover (rec_take && rec_code == EJ_CODE_STORE_ERROR && jobq_abort_o);
       cover (rec_take && rec_code == EJ_CODE_OK && write_seq_q == 3'd3);
+    end
+  end
+
+endmodule
+
+module ej_dma_read_prop (
+    input logic clk,
+    input logic rst_n,
+    input logic jobq_desc_req_valid_i,
+    input logic [39:0] jobq_desc_req_addr_i,
+    input logic jobq_snap_req_valid_i,
+    input logic [39:0] jobq_snap_req_addr_i,
+    input logic [3:0] jobq_snap_req_beats_i,
+    input logic jobq_snap_req_buf_i,
+    input logic [2:0] jobq_snap_req_snap_i,
+    input logic jobq_abort_i,
+    input logic axi_arready_i,
+    input logic axi_rvalid_i,
+    input logic [1:0] axi_rresp_i,
+    input logic watch_i
+);
+
+  `include "ej_defs.vh"
+  `include "ej_layout.vh"
+
+  // descriptors in their own gigabyte
+  localparam RING_REGION_LSB = 30;
+  localparam [EJ_ADDR_W-RING_REGION_LSB-1:0] RING_REGION = 1;
+  localparam MEM_DEPTH = 8;
+  localparam MARK_BIT = EJ_AXI_DATA_W - 1;
+  localparam PAGE_LSB = 12;
+  localparam BEAT_LSB = 4;
+  localparam BEAT_W = EJ_SNAP_WORD_W;
+  localparam TRK_DESC = 0;
+  localparam TRK_FINAL = 1;
+  localparam TRK_BUF = 2;
+  localparam TRK_BEAT_LSB = 3;
+  localparam TRK_SNAP_LSB = TRK_BEAT_LSB + BEAT_W;
+
+  logic dma_desc_req_ready_o;
+  logic dma_desc_rsp_valid_o;
+  logic dma_snap_req_ready_o;
+  logic dma_snap_done_valid_o;
+  logic dma_snap_done_buf_o;
+  logic dma_snap_done_err_o;
+  logic [EJ_ADDR_W-1:0] axi_araddr_o;
+  logic [EJ_AXI_LEN_W-1:0] axi_arlen_o;
+  logic axi_arvalid_o;
+  logic axi_rready_o;
+  logic axi_rlast_i;
+  logic [EJ_AXI_DATA_W-1:0] axi_rdata_i;
+
+  ej_dma u_dma (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .axi_awid_o           (),
+      .axi_awaddr_o         (),
+      .axi_awlen_o          (),
+      .axi_awsize_o         (),
+      .axi_awburst_o        (),
+      .axi_awlock_o         (),
+      .axi_awcache_o        (),
+      .axi_awprot_o         (),
+      .axi_awqos_o          (),
+      .axi_awvalid_o        (),
+      .axi_awready_i        (1'b0),
+      .axi_wdata_o          (),
+      .axi_wstrb_o          (),
+      .axi_wlast_o          (),
+      .axi_wvalid_o         (),
+      .axi_wready_i         (1'b0),
+      .axi_bid_i            ('0),
+      .axi_bresp_i          ('0),
+      .axi_bvalid_i         (1'b0),
+      .axi_bready_o         (),
+      .axi_arid_o           (),
+      .axi_araddr_o         (axi_araddr_o),
+      .axi_arlen_o          (axi_arlen_o),
+      .axi_arsize_o         (),
+      .axi_arburst_o        (),
+      .axi_arlock_o         (),
+      .axi_arcache_o        (),
+      .axi_arprot_o         (),
+      .axi_arqos_o          (),
+      .axi_arvalid_o        (axi_arvalid_o),
+      .axi_arready_i        (axi_arready_i),
+      .axi_rid_i            ('0),
+      .axi_rdata_i          (axi_rdata_i),
+      .axi_rresp_i          (axi_rresp_i),
+      .axi_rlast_i          (axi_rlast_i),
+      .axi_rvalid_i         (axi_rvalid_i),
+      .axi_rready_o         (axi_rready_o),
+      .reg_axi_cache_i      ('0),
+      .reg_axi_prot_i       ('0),
+      .jobq_desc_req_valid_i(jobq_desc_req_valid_i),
+      .dma_desc_req_ready_o (dma_desc_req_ready_o),
+      .jobq_desc_req_addr_i (jobq_desc_req_addr_i),
+      .dma_desc_rsp_valid_o (dma_desc_rsp_valid_o),
+      .dma_desc_rsp_data_o  (),
+      .dma_desc_rsp_err_o   (),
+      .jobq_snap_req_valid_i(jobq_snap_req_valid_i),
+      .dma_snap_req_ready_o (dma_snap_req_ready_o),
+      .jobq_snap_req_addr_i (jobq_snap_req_addr_i),
+      .jobq_snap_req_beats_i(jobq_snap_req_beats_i),
+      .jobq_snap_req_buf_i  (jobq_snap_req_buf_i),
+      .jobq_snap_req_snap_i (jobq_snap_req_snap_i),
+      .dma_snap_done_valid_o(dma_snap_done_valid_o),
+      .dma_snap_done_buf_o  (dma_snap_done_buf_o),
+      .dma_snap_done_err_o  (dma_snap_done_err_o),
+      .jobq_abort_i         (jobq_abort_i),
+      .prep_snap_rd_en_i    (1'b0),
+      .prep_snap_rd_addr_i  ('0),
+      .dma_snap_rd_data_o   (),
+      .res_rec_valid_i      (1'b0),
+      .dma_rec_ready_o      (),
+      .res_rec_addr_i       ('0),
+      .res_rec_data_i       ('0),
+      .dma_rec_done_valid_o (),
+      .dma_rec_done_err_o   ()
+  );
+
+  // reset first, then at any time
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  // handshakes
+  logic desc_take;
+  logic snap_take;
+  logic ar_take;
+  logic ar_desc;
+  logic ar_snap;
+  logic r_take;
+  logic buf_write;
+  logic [EJ_SNAP_BUF_ADDR_W-1:0] buf_word;
+  logic [EJ_AXI_DATA_W-1:0] buf_data;
+
+  assign desc_take = jobq_desc_req_valid_i && dma_desc_req_ready_o;
+  assign snap_take = jobq_snap_req_valid_i && dma_snap_req_ready_o;
+  assign ar_take = axi_arvalid_o && axi_arready_i;
+  assign ar_desc = axi_araddr_o[EJ_ADDR_W-1:RING_REGION_LSB] == RING_REGION;
+  assign ar_snap = ar_take && !ar_desc;
+  assign r_take = axi_rvalid_i && axi_rready_o;
+  assign buf_write = u_dma.u_snap_ram.wr_en_i;
+  assign buf_word = u_dma.u_snap_ram.wr_addr_i;
+  assign buf_data = u_dma.u_snap_ram.wr_data_i;
+
+  // requests and bursts outstanding
+  logic [3:0] desc_open_q;
+  logic [3:0] snaps_open_q;
+  logic [1:0] bursts_owed_q;
+  logic split_q;
+  logic part_q;
+  logic request_split;
+  logic ar_final;
+  logic [EJ_ADDR_W:0] snap_end;
+
+  // request whose bursts are being issued
+  logic [EJ_ADDR_W-1:0] current_addr_q;
+  logic [BEAT_W:0] current_beats_q;
+  logic current_buf_q;
+  logic [EJ_SNAP_IDX_W-1:0] current_snap_q;
+  logic [8:0] current_room;
+  logic [EJ_ADDR_W-1:0] current_next_page;
+  logic [BEAT_W:0] current_part_beats;
+
+  always_ff @(posedge clk) begin
+    if (snap_take) begin
+      current_addr_q  <= jobq_snap_req_addr_i;
+      current_beats_q <= jobq_snap_req_beats_i;
+      current_buf_q   <= jobq_snap_req_buf_i;
+      current_snap_q  <= jobq_snap_req_snap_i;
+    end
+  end
+
+  assign current_room = 9'd256 - {1'b0, current_addr_q[PAGE_LSB-1:BEAT_LSB]};
+  assign current_next_page = {current_addr_q[EJ_ADDR_W-1:PAGE_LSB] + 1'b1, {PAGE_LSB{1'b0}}};
+  assign current_part_beats = part_q ? current_beats_q - current_room[BEAT_W:0] : split_q ? current_room[BEAT_W:0] : current_beats_q;
+
+  assign request_split = {1'b0, jobq_snap_req_addr_i[PAGE_LSB-1:BEAT_LSB]} + {5'b00000, jobq_snap_req_beats_i} > 9'd256;
+  assign ar_final = ar_desc || !(split_q && !part_q);
+  assign snap_end = {1'b0, jobq_snap_req_addr_i} + {jobq_snap_req_beats_i, {BEAT_LSB{1'b0}}} - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_open_q <= '0;
+      snaps_open_q <= '0;
+      bursts_owed_q <= '0;
+      split_q <= 1'b0;
+      part_q <= 1'b0;
+    end else begin
+      desc_open_q <= desc_open_q + {3'b000, desc_take} - {3'b000, dma_desc_rsp_valid_o};
+      snaps_open_q <= snaps_open_q + {3'b000, snap_take} - {3'b000, dma_snap_done_valid_o};
+      bursts_owed_q <= bursts_owed_q + (snap_take ? (request_split ? 2'd2 : 2'd1) : 2'd0) - {1'b0, ar_snap};
+      if (snap_take) begin
+        split_q <= request_split;
+        part_q  <= 1'b0;
+      end else if (ar_snap) begin
+        part_q <= 1'b1;
+      end
+    end
+  end
+
+  // requests as ej_jobq makes them, descriptors and snapshots never at once
+  always_comb begin
+    if (first_q) assume (!rst_n);
+    assume (jobq_desc_req_addr_i[EJ_ADDR_W-1:RING_REGION_LSB] == RING_REGION);
+    assume (jobq_desc_req_addr_i[4:0] == 0);
+    assume (jobq_snap_req_addr_i[BEAT_LSB-1:0] == 0);
+    assume (jobq_snap_req_beats_i != 0 && jobq_snap_req_beats_i <= EJ_SNAP_BEATS_MAX);
+    assume (!snap_end[EJ_ADDR_W]);
+    assume (jobq_snap_req_addr_i[EJ_ADDR_W-1:RING_REGION_LSB] != RING_REGION);
+    assume (snap_end[EJ_ADDR_W-1:RING_REGION_LSB] != RING_REGION);
+    if (rst_n) begin
+      if (jobq_desc_req_valid_i) assume (snaps_open_q == 0);
+      if (jobq_snap_req_valid_i) assume (desc_open_q == 0 && !jobq_desc_req_valid_i);
+    end
+  end
+
+  // memory, bursts answered in order
+  logic [3:0] mem_count_q;
+  logic [2:0] mem_head_q;
+  logic [2:0] mem_tail_q;
+  logic [MEM_DEPTH-1:0] mem_desc_q;
+  logic [MEM_DEPTH-1:0] mem_final_q;
+  logic [MEM_DEPTH-1:0] mem_watch_q;
+  logic [MEM_DEPTH-1:0] mem_part_q;
+  logic [MEM_DEPTH-1:0][BEAT_W-1:0] mem_len_q;
+  logic [BEAT_W-1:0] mem_beat_q;
+  logic r_end;
+  logic r_held_q;
+  logic [1:0] r_resp_q;
+  logic head_desc;
+  logic head_final;
+  logic head_watch;
+
+  assign head_desc = mem_desc_q[mem_head_q];
+  assign head_final = mem_final_q[mem_head_q];
+  assign head_watch = mem_watch_q[mem_head_q];
+  assign axi_rlast_i = mem_beat_q == mem_len_q[mem_head_q];
+  assign r_end = r_take && axi_rlast_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_count_q <= '0;
+      mem_head_q <= '0;
+      mem_tail_q <= '0;
+      mem_beat_q <= '0;
+      r_held_q <= 1'b0;
+    end else begin
+      mem_count_q <= mem_count_q + {3'b000, ar_take} - {3'b000, r_end};
+      if (ar_take) mem_tail_q <= mem_tail_q + 1'b1;
+      if (r_end) mem_head_q <= mem_head_q + 1'b1;
+      if (r_end) mem_beat_q <= '0;
+      else if (r_take) mem_beat_q <= mem_beat_q + 1'b1;
+      r_held_q <= axi_rvalid_i && !axi_rready_o;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (axi_rvalid_i) assume (mem_count_q != 0);
+      if (r_held_q) assume (axi_rvalid_i && axi_rresp_i == r_resp_q);
+    end
+  end
+
+  // one watched request, chosen freely
+  logic watch_q;
+  logic [EJ_ADDR_W-1:0] watch_addr_q;
+  logic [BEAT_W:0] watch_beats_q;
+  logic watch_buf_q;
+  logic [EJ_SNAP_IDX_W-1:0] watch_snap_q;
+  logic watch_split_q;
+  logic [1:0] watch_bursts_ahead_q;
+  logic [3:0] watch_done_ahead_q;
+  logic [1:0] watch_issued_q;
+  logic [BEAT_W:0] watch_arrived_q;
+  logic watch_err_q;
+  logic watch_abort_q;
+  logic [BEAT_W:0] watch_written_q;
+  logic [BEAT_W-1:0] watch_last_beat_q;
+  logic watch_start;
+  logic watch_write;
+  logic watch_ar;
+  logic watch_done;
+  logic watch_issued_all;
+  logic [8:0] watch_room;
+  logic [EJ_ADDR_W-1:0] watch_next_page;
+  logic [EJ_ADDR_W-1:0] watch_addr_due;
+  logic [BEAT_W:0] watch_beats_due;
+
+  assign watch_start = snap_take && watch_i && !watch_q;
+  assign watch_write = buf_write && buf_data[MARK_BIT];
+  assign watch_room = 9'd256 - {1'b0, watch_addr_q[PAGE_LSB-1:BEAT_LSB]};
+  assign watch_next_page = {watch_addr_q[EJ_ADDR_W-1:PAGE_LSB] + 1'b1, {PAGE_LSB{1'b0}}};
+  assign watch_addr_due = (watch_issued_q != 0) ? watch_next_page : watch_addr_q;
+  assign watch_beats_due = (watch_issued_q != 0) ? watch_beats_q - watch_room[BEAT_W:0] :
+      watch_split_q ? watch_room[BEAT_W:0] : watch_beats_q;
+  assign watch_issued_all = watch_split_q ? (watch_issued_q == 2) : (watch_issued_q == 1);
+  assign watch_ar = watch_q && ar_snap && watch_bursts_ahead_q == 0 && !watch_issued_all;
+  assign watch_done = watch_q && dma_snap_done_valid_o && watch_done_ahead_q == 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_q <= 1'b0;
+    end else if (watch_start) begin
+      watch_q <= 1'b1;
+    end else if (watch_done) begin
+      watch_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (watch_start) begin
+      watch_addr_q <= jobq_snap_req_addr_i;
+      watch_beats_q <= jobq_snap_req_beats_i;
+      watch_buf_q <= jobq_snap_req_buf_i;
+      watch_snap_q <= jobq_snap_req_snap_i;
+      watch_split_q <= request_split;
+      watch_bursts_ahead_q <= bursts_owed_q - {1'b0, ar_snap};
+      watch_done_ahead_q <= snaps_open_q - {3'b000, dma_snap_done_valid_o};
+      watch_issued_q <= '0;
+      watch_arrived_q <= '0;
+      watch_err_q <= 1'b0;
+      watch_abort_q <= jobq_abort_i;
+      watch_written_q <= '0;
+    end else if (watch_q) begin
+      if (ar_snap && watch_bursts_ahead_q != 0) watch_bursts_ahead_q <= watch_bursts_ahead_q - 1'b1;
+      if (dma_snap_done_valid_o && watch_done_ahead_q != 0)
+        watch_done_ahead_q <= watch_done_ahead_q - 1'b1;
+      if (watch_ar) watch_issued_q <= watch_issued_q + 1'b1;
+      if (r_take && head_watch) begin
+        watch_arrived_q <= watch_arrived_q + 1'b1;
+        if (axi_rresp_i[1]) watch_err_q <= 1'b1;
+      end
+      if (jobq_abort_i) watch_abort_q <= 1'b1;
+      if (watch_write) begin
+        watch_written_q   <= watch_written_q + 1'b1;
+        watch_last_beat_q <= buf_word[BEAT_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_take) begin
+      mem_desc_q[mem_tail_q]  <= ar_desc;
+      mem_final_q[mem_tail_q] <= ar_final;
+      mem_watch_q[mem_tail_q] <= watch_ar;
+      mem_part_q[mem_tail_q]  <= watch_issued_q[0];
+      mem_len_q[mem_tail_q]   <= axi_arlen_o[BEAT_W-1:0];
+    end
+    r_resp_q <= axi_rresp_i;
+  end
+
+  // beats of the watched request carry a mark and their beat number
+  always_comb begin
+    axi_rdata_i = '0;
+    if (head_watch) begin
+      axi_rdata_i[MARK_BIT]   = 1'b1;
+      axi_rdata_i[BEAT_W-1:0] = watch_arrived_q[BEAT_W-1:0];
+    end
+  end
+
+  // bursts at the request address and at the next 4 KB page, in order
+  always_comb begin
+    if (rst_n) begin
+      if (ar_take) assert (mem_count_q < MEM_DEPTH);
+      if (ar_take && ar_desc) assert (desc_open_q != 0 && axi_arlen_o == EJ_DESC_BEATS - 1);
+      if (ar_snap) assert (bursts_owed_q != 0);
+      if (watch_ar) begin
+        assert (axi_araddr_o == watch_addr_due);
+        assert (axi_arlen_o == {4'h0, watch_beats_due - 1'b1});
+      end
+      if (dma_desc_rsp_valid_o) assert (desc_open_q != 0);
+      if (dma_snap_done_valid_o) assert (snaps_open_q != 0);
+    end
+  end
+
+  // every beat to word {buffer, snapshot, beat} once, in order, and none in an abort
+  always_comb begin
+    if (rst_n && buf_write) assert (!jobq_abort_i);
+    if (rst_n && watch_write) begin
+      assert (watch_q);
+      assert (buf_word == {watch_buf_q, watch_snap_q, buf_data[BEAT_W-1:0]});
+      if (watch_written_q != 0) assert (buf_word[BEAT_W-1:0] > watch_last_beat_q);
+    end
+  end
+
+  // done after the last beat, with the error of any beat
+  always_comb begin
+    if (rst_n && watch_done) begin
+      assert (watch_issued_all && watch_arrived_q == watch_beats_q);
+      assert (dma_snap_done_buf_o == watch_buf_q);
+      assert (dma_snap_done_err_o == watch_err_q);
+      if (!watch_abort_q && !jobq_abort_i)
+        assert (watch_written_q + {3'b000, watch_write} == watch_beats_q);
+    end
+  end
+
+  // last beat taken, now in the write stage of ej_dma
+  logic last_take_q;
+  logic last_desc_q;
+  logic last_end_q;
+  logic last_final_q;
+  logic last_watch_q;
+  logic last_err_q;
+  logic [BEAT_W-1:0] last_label_q;
+  logic request_err_q;
+  logic request_err_last_q;
+  logic mid_request_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_take_q   <= 1'b0;
+      request_err_q <= 1'b0;
+      mid_request_q <= 1'b0;
+    end else begin
+      last_take_q <= r_take;
+      if (r_take && !head_desc) begin
+        request_err_q <= (r_end && head_final) ? 1'b0 : request_err_q || axi_rresp_i[1];
+        mid_request_q <= !(r_end && head_final);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_take) begin
+      last_desc_q <= head_desc;
+      last_end_q <= axi_rlast_i;
+      last_final_q <= head_final;
+      last_watch_q <= head_watch;
+      last_err_q <= axi_rresp_i[1];
+      last_label_q <= watch_arrived_q[BEAT_W-1:0];
+      request_err_last_q <= request_err_q || axi_rresp_i[1];
+    end
+  end
+
+  // The rules below tie the read tracker of ej_dma to the memory model slot for
+  // slot, so that k-induction closes at depth 3. They are proved with the rest.
+  logic [2:0] pending_slot;
+  logic pending_desc;
+  logic pending_final;
+  logic watch_pending;
+  logic watch_split_pending;
+  logic stage_snap;
+  logic stage_done;
+  logic [3:0] finals;
+  logic [3:0] finals_ahead;
+  logic [3:0] descs;
+  logic [3:0] watch_slots;
+  logic [1:0] watch_bursts_in;
+  logic watch_order_bad;
+  logic part_bad;
+  logic watch_final_seen;
+  logic [8:0] tracker[MEM_DEPTH];
+
+  assign pending_slot = mem_tail_q;
+  assign pending_desc = u_dma.ar_addr_q[EJ_ADDR_W-1:RING_REGION_LSB] == RING_REGION;
+  assign pending_final = pending_desc || !(split_q && !part_q);
+  assign watch_pending = watch_q && u_dma.ar_valid_q && !pending_desc && watch_bursts_ahead_q == 0 && !watch_issued_all;
+  assign watch_split_pending = watch_q && u_dma.split_valid_q && watch_split_q && watch_bursts_ahead_q == 0 &&
+      watch_issued_q != 2;
+  assign stage_snap = u_dma.r_valid_s1 && !u_dma.r_desc_s1;
+  assign stage_done = stage_snap && u_dma.r_last_s1 && u_dma.r_final_s1;
+  assign watch_bursts_in = watch_split_q ? {1'b0, watch_arrived_q >= watch_room[BEAT_W:0]} + {1'b0, watch_arrived_q == watch_beats_q} :
+      {1'b0, watch_arrived_q == watch_beats_q};
+
+  always_comb begin
+    for (int i = 0; i < MEM_DEPTH; i++) tracker[i] = u_dma.u_trk_ram.g_flop.mem[i];
+  end
+
+  // final bursts in order: write stage, memory, address register, split register
+  always_comb begin
+    logic [2:0] slot;
+    finals = {3'b000, stage_done};
+    descs = {3'b000, u_dma.r_valid_s1 && u_dma.r_desc_s1 && u_dma.r_last_s1};
+    finals_ahead = {3'b000, stage_done && !last_watch_q};
+    watch_final_seen = stage_done && last_watch_q;
+    watch_slots = '0;
+    watch_order_bad = 1'b0;
+    part_bad = 1'b0;
+    for (int k = 0; k < MEM_DEPTH; k++) begin
+      slot = mem_head_q + k[2:0];
+      if (k < mem_count_q && mem_watch_q[slot]) begin
+        if (mem_part_q[slot] != (watch_bursts_in[0] ^ watch_slots[0])) watch_order_bad = 1'b1;
+        if (watch_slots != 0 && !mem_watch_q[slot-1'b1]) watch_order_bad = 1'b1;
+        watch_slots = watch_slots + 1'b1;
+      end
+      if (k < mem_count_q && !mem_desc_q[slot] && !mem_final_q[slot]) begin
+        if (k + 1 < mem_count_q) begin
+          if (mem_desc_q[slot+1'b1] || !mem_final_q[slot+1'b1]) part_bad = 1'b1;
+          if (mem_watch_q[slot+1'b1] != mem_watch_q[slot]) part_bad = 1'b1;
+        end else if (!(u_dma.split_valid_q && !u_dma.ar_valid_q) &&
+                     !(u_dma.ar_valid_q && !pending_desc && split_q && part_q)) begin
+          part_bad = 1'b1;
+        end
+      end
+      if (k != 0 && k < mem_count_q && mem_watch_q[slot] && !mem_watch_q[slot-1'b1] && watch_arrived_q != 0) begin
+        watch_order_bad = 1'b1;
+      end
+      if (k != 0 && k < mem_count_q && !mem_watch_q[slot] && mem_watch_q[slot-1'b1] && !watch_issued_all) begin
+        watch_order_bad = 1'b1;
+      end
+      if (k < mem_count_q && mem_desc_q[slot]) descs = descs + 1'b1;
+      if (k < mem_count_q && mem_final_q[slot] && !mem_desc_q[slot]) begin
+        if (mem_watch_q[slot]) watch_final_seen = 1'b1;
+        if (!watch_final_seen) finals_ahead = finals_ahead + 1'b1;
+        finals = finals + 1'b1;
+      end
+    end
+    if (u_dma.ar_valid_q && pending_desc) descs = descs + 1'b1;
+    if (u_dma.ar_valid_q && !pending_desc && pending_final) begin
+      if (watch_pending) watch_final_seen = 1'b1;
+      if (!watch_final_seen) finals_ahead = finals_ahead + 1'b1;
+      finals = finals + 1'b1;
+    end
+    if (u_dma.split_valid_q) begin
+      if (watch_split_pending) watch_final_seen = 1'b1;
+      if (!watch_final_seen) finals_ahead = finals_ahead + 1'b1;
+      finals = finals + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // tracker slots
+      assert (u_dma.trk_cnt_q == mem_count_q + {3'b000, u_dma.ar_valid_q});
+      assert (u_dma.trk_cnt_q <= MEM_DEPTH && mem_count_q <= MEM_DEPTH);
+      assert (u_dma.trk_wr_ptr_q[2:0] == mem_tail_q + {2'b00, u_dma.ar_valid_q});
+      assert (u_dma.trk_wr_ptr_q - u_dma.trk_rd_ptr_q + {3'b000, u_dma.trk_head_valid_q} == u_dma.trk_cnt_q);
+      if (u_dma.trk_head_valid_q) begin
+        assert (u_dma.trk_head_ptr_q == mem_head_q);
+        assert (u_dma.trk_rd_ptr_q[2:0] == mem_head_q + 1'b1);
+        assert (u_dma.u_trk_ram.g_flop.rd_data_q == tracker[mem_head_q]);
+      end else begin
+        assert (u_dma.trk_rd_ptr_q[2:0] == mem_head_q);
+      end
+      assert (u_dma.r_beat_q == mem_beat_q);
+      assert (mem_count_q != 0 ? mem_beat_q <= mem_len_q[mem_head_q] : mem_beat_q == 0);
+      if (!u_dma.dma_live_q) assert (u_dma.trk_cnt_q == 0 && !u_dma.split_valid_q && !watch_q);
+      for (int i = 0; i < MEM_DEPTH; i++) begin
+        if (3'(i - mem_head_q) < mem_count_q) begin
+          assert (tracker[i][TRK_DESC] == mem_desc_q[i]);
+          assert (tracker[i][TRK_FINAL] == mem_final_q[i]);
+          if (mem_desc_q[i]) begin
+            assert (mem_len_q[i] == EJ_DESC_BEATS - 1 && !mem_watch_q[i] && mem_final_q[i]);
+            assert (snaps_open_q == 0 && bursts_owed_q == 0);
+          end
+          if (mem_watch_q[i]) begin
+            assert (watch_q && !mem_desc_q[i]);
+            assert (tracker[i][TRK_BUF] == watch_buf_q);
+            assert (tracker[i][TRK_SNAP_LSB+:EJ_SNAP_IDX_W] == watch_snap_q);
+            assert (tracker[i][TRK_BEAT_LSB+:BEAT_W] == (mem_part_q[i] ? watch_room[BEAT_W-1:0] : 3'd0));
+            assert (mem_len_q[i] == (mem_part_q[i] ? watch_beats_q - watch_room[BEAT_W:0] - 1'b1 :
+                watch_split_q ? watch_room[BEAT_W:0] - 1'b1 : watch_beats_q - 1'b1));
+            assert (mem_final_q[i] == (mem_part_q[i] || !watch_split_q));
+            if (mem_part_q[i]) assert (watch_split_q);
+          end
+        end
+      end
+
+      // address and split registers
+      if (u_dma.ar_valid_q) begin
+        assert (tracker[pending_slot][TRK_DESC] == pending_desc);
+        assert (tracker[pending_slot][TRK_FINAL] == pending_final);
+        if (pending_desc) assert (u_dma.ar_len_q == EJ_DESC_BEATS - 1);
+        if (!pending_desc) assert (bursts_owed_q != 0);
+      end
+      assert (bursts_owed_q == {1'b0, u_dma.ar_valid_q && !pending_desc} + {1'b0, u_dma.split_valid_q});
+      if (u_dma.split_valid_q) begin
+        assert (split_q && part_q == !u_dma.ar_valid_q);
+        assert (u_dma.split_addr_q == current_next_page);
+        assert (u_dma.split_beats_q == current_beats_q - current_room[BEAT_W:0]);
+        assert (u_dma.split_buf_q == current_buf_q && u_dma.split_snap_q == current_snap_q);
+        assert (u_dma.split_beat_q == current_room[BEAT_W-1:0]);
+      end
+      if (u_dma.ar_valid_q && !pending_desc) begin
+        assert (u_dma.split_valid_q == (split_q && !part_q));
+        assert (u_dma.ar_addr_q == (part_q ? current_next_page : current_addr_q));
+        assert (u_dma.ar_len_q == {4'h0, current_part_beats - 1'b1});
+        assert (tracker[pending_slot][TRK_BUF] == current_buf_q);
+        assert (tracker[pending_slot][TRK_SNAP_LSB+:EJ_SNAP_IDX_W] == current_snap_q);
+        assert (tracker[pending_slot][TRK_BEAT_LSB+:BEAT_W] == (part_q ? current_room[BEAT_W-1:0] : 3'd0));
+      end
+      if (bursts_owed_q != 0) begin
+        assert (current_beats_q != 0 && current_beats_q <= EJ_SNAP_BEATS_MAX);
+        assert (split_q == ({1'b0, current_addr_q[PAGE_LSB-1:BEAT_LSB]} + {5'b00000, current_beats_q} > 9'd256));
+        assert (current_addr_q[EJ_ADDR_W-1:RING_REGION_LSB] != RING_REGION && current_addr_q[BEAT_LSB-1:0] == 0);
+        assert (current_next_page[EJ_ADDR_W-1:RING_REGION_LSB] != RING_REGION || !split_q);
+      end
+      if (watch_q && watch_bursts_ahead_q == 0 && !watch_issued_all) begin
+        assert (current_addr_q == watch_addr_q && current_beats_q == watch_beats_q && current_buf_q == watch_buf_q);
+        assert (current_snap_q == watch_snap_q && split_q == watch_split_q && part_q == (watch_issued_q != 0));
+      end
+      if (u_dma.ar_valid_q && pending_desc) begin
+        assert (u_dma.ar_addr_q[4:0] == 0);
+      end
+      if (u_dma.split_valid_q && u_dma.ar_valid_q) assert (!pending_desc);
+      if (u_dma.trk_head_valid_q && mem_count_q == 0) assert (u_dma.ar_valid_q);
+      if (watch_pending) begin
+        assert (u_dma.ar_addr_q == watch_addr_due);
+        assert (u_dma.ar_len_q == {4'h0, watch_beats_due - 1'b1});
+        assert (tracker[pending_slot][TRK_BUF] == watch_buf_q);
+        assert (tracker[pending_slot][TRK_SNAP_LSB+:EJ_SNAP_IDX_W] == watch_snap_q);
+        assert (tracker[pending_slot][TRK_BEAT_LSB+:BEAT_W] == ((watch_issued_q != 0) ? watch_room[BEAT_W-1:0] : 3'd0));
+        assert (split_q == watch_split_q && part_q == (watch_issued_q != 0));
+      end
+      if (watch_split_pending) begin
+        assert (u_dma.split_addr_q == watch_next_page);
+        assert (u_dma.split_beats_q == watch_beats_q - watch_room[BEAT_W:0]);
+        assert (u_dma.split_buf_q == watch_buf_q && u_dma.split_snap_q == watch_snap_q);
+        assert (u_dma.split_beat_q == watch_room[BEAT_W-1:0]);
+      end
+
+      // open requests and the place of the watched one
+      assert (snaps_open_q == finals);
+      assert (!part_bad);
+      assert (desc_open_q == descs);
+      if (desc_open_q != 0)
+        assert (snaps_open_q == 0 && bursts_owed_q == 0 && !mid_request_q && !watch_q);
+      if (watch_q) begin
+        assert (watch_done_ahead_q == finals_ahead);
+        assert (watch_final_seen);
+        assert (!watch_order_bad);
+        assert (watch_slots == {2'b00, watch_issued_q - watch_bursts_in});
+        if (watch_arrived_q != 0 && watch_arrived_q != watch_beats_q && mem_count_q != 0)
+          assert (head_watch);
+        if (head_watch && watch_arrived_q == 0) assert (!mid_request_q);
+        assert (watch_bursts_ahead_q <= bursts_owed_q);
+        if (watch_bursts_ahead_q != 0) assert (watch_issued_q == 0);
+        assert (watch_issued_q <= (watch_split_q ? 2'd2 : 2'd1));
+        assert (watch_arrived_q <= watch_beats_q);
+        if (watch_issued_q == 0) assert (watch_arrived_q == 0);
+        if (watch_arrived_q == 0) assert (!watch_err_q && watch_written_q == 0);
+        assert (watch_addr_q[BEAT_LSB-1:0] == 0);
+        if (mem_count_q != 0 && head_watch) begin
+          assert (watch_arrived_q == (mem_part_q[mem_head_q] ? watch_room[BEAT_W:0] : 4'd0) + {1'b0, mem_beat_q});
+        end
+        if (watch_split_q && watch_issued_q == 1) assert (watch_arrived_q <= watch_room[BEAT_W:0]);
+        assert (watch_beats_q != 0 && watch_beats_q <= EJ_SNAP_BEATS_MAX);
+        assert (watch_split_q == ({1'b0, watch_addr_q[PAGE_LSB-1:BEAT_LSB]} + {5'b00000, watch_beats_q} > 9'd256));
+      end
+
+      // write stage
+      assert (u_dma.r_valid_s1 == last_take_q);
+      if (u_dma.r_valid_s1) begin
+        assert (u_dma.r_desc_s1 == last_desc_q && u_dma.r_last_s1 == last_end_q);
+        assert (u_dma.r_final_s1 == last_final_q && u_dma.r_err_s1 == last_err_q);
+        assert (u_dma.r_data_s1[MARK_BIT] == last_watch_q);
+        if (last_watch_q) begin
+          assert (watch_q && !last_desc_q);
+          assert (u_dma.r_data_s1[BEAT_W-1:0] == last_label_q);
+          assert (u_dma.r_buf_s1 == watch_buf_q && u_dma.r_snap_s1 == watch_snap_q);
+          assert (u_dma.r_beat_s1 == last_label_q);
+          assert ({1'b0, last_label_q} + 1'b1 == watch_arrived_q);
+          if (watch_written_q != 0) assert (last_label_q > watch_last_beat_q);
+        end
+      end
+      if (stage_snap) begin
+        assert ((u_dma.snap_err_q || u_dma.r_err_s1) == request_err_last_q);
+        if (u_dma.r_last_s1 && u_dma.r_final_s1) begin
+          assert (!request_err_q && !mid_request_q);
+        end else begin
+          assert (request_err_q == request_err_last_q && mid_request_q);
+        end
+      end else begin
+        assert (u_dma.snap_err_q == request_err_q);
+      end
+      if (!mid_request_q) assert (!request_err_q);
+      if (mid_request_q) assert (snaps_open_q != 0);
+      if (watch_q) begin
+        if (watch_arrived_q != 0 && watch_arrived_q != watch_beats_q)
+          assert (mid_request_q && request_err_q == watch_err_q);
+        if (watch_arrived_q == watch_beats_q) begin
+          assert (stage_done && last_watch_q && request_err_last_q == watch_err_q);
+        end
+        if (!watch_abort_q) begin
+          assert (watch_written_q + {3'b000, u_dma.r_valid_s1 && last_watch_q} == watch_arrived_q);
+        end
+        if (watch_written_q != 0) assert (watch_last_beat_q < watch_arrived_q);
+        if (watch_arrived_q == 0 && mid_request_q) assert (watch_done_ahead_q != 0);
+      end
+    end
+  end
+
+  // non-vacuity
+  always_comb begin
+    if (rst_n) begin
+      cover (watch_done && watch_split_q && watch_beats_q == EJ_SNAP_BEATS_MAX && watch_written_q == watch_beats_q - 1'b1);
+      cover (watch_done && watch_split_q && watch_err_q && snaps_open_q == 2);
+      cover (watch_done && watch_abort_q && watch_written_q == 0);
+      cover (ar_take && mem_count_q == MEM_DEPTH - 1);
+      cover (watch_done && watch_snap_q == 3'd7 && watch_buf_q);
+      cover (dma_desc_rsp_valid_o);
+    end
+  end
+
+endmodule
+
+module ej_job_path_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_enable_i,
+    input logic reg_abort_i,
+    input logic [7:0] reg_starve_i,
+    input logic [9:0] reg_urg_prod_i,
+    input logic [9:0] reg_nrm_prod_i,
+    input logic [1:0] reg_ring_clear_i,
+    input logic axi_arready_i,
+    input logic axi_rvalid_i,
+    input logic [1:0] axi_rresp_i,
+    input logic desc_addr_top_i,
+    input logic desc_addr_high_i,
+    input logic [13:0] desc_addr_low_i,
+    input logic [7:0] desc_l_i,
+    input logic desc_k_bad_i,
+    input logic [7:0] desc_nx_i,
+    input logic desc_stride_neg_i,
+    input logic [13:0] desc_stride_low_i,
+    input logic [1:0] desc_rsvd_i,
+    input logic prep_ctx_ready_i,
+    input logic prep_buf_release_i,
+    input logic prep_buf_release_id_i,
+    input logic res_rec_done_i,
+    input logic res_wr_err_i
+);
+
+  `include "ej_defs.vh"
+  `include "ej_layout.vh"
+
+  // rings in their own gigabyte, snapshots in the lowest and highest 16 KB
+  localparam [EJ_RING_SIZE_W-1:0] RING_SIZE = 2;
+  localparam [EJ_ADDR_W-1:0] NRM_BASE = 40'h00_4000_0000;
+  localparam [EJ_ADDR_W-1:0] URG_BASE = 40'h00_4010_0000;
+  localparam RING_REGION_LSB = 30;
+  localparam [EJ_ADDR_W-RING_REGION_LSB-1:0] RING_REGION = 1;
+  localparam [7:0] DESC_M = 4;
+  localparam [7:0] DESC_K_BAD = 7;
+  localparam [15:0] DESC_COUNT = 1;
+  localparam CHAIN_MAX = 3;
+  localparam MEM_DEPTH = 8;
+  localparam MARK_BIT = EJ_AXI_DATA_W - 1;
+
+  logic jobq_busy_o;
+  logic jobq_abort_o;
+  logic jobq_abort_done_o;
+  logic jobq_stopped_o;
+  logic [EJ_RING_IDX_W-1:0] jobq_urg_cons_o;
+  logic [EJ_RING_IDX_W-1:0] jobq_nrm_cons_o;
+  logic jobq_desc_req_valid;
+  logic dma_desc_req_ready;
+  logic [EJ_ADDR_W-1:0] jobq_desc_req_addr;
+  logic dma_desc_rsp_valid;
+  logic [EJ_DESC_W-1:0] dma_desc_rsp_data;
+  logic dma_desc_rsp_err;
+  logic jobq_snap_req_valid;
+  logic dma_snap_req_ready;
+  logic [EJ_ADDR_W-1:0] jobq_snap_req_addr;
+  logic [EJ_SNAP_WORD_W:0] jobq_snap_req_beats;
+  logic jobq_snap_req_buf;
+  logic [EJ_SNAP_IDX_W-1:0] jobq_snap_req_snap;
+  logic dma_snap_done_valid;
+  logic dma_snap_done_buf;
+  logic dma_snap_done_err;
+  logic jobq_ctx_valid_o;
+  logic [EJ_CTX_W-1:0] jobq_ctx_o;
+  logic [EJ_ADDR_W-1:0] axi_araddr_o;
+  logic [EJ_AXI_LEN_W-1:0] axi_arlen_o;
+  logic axi_arvalid_o;
+  logic axi_rready_o;
+  logic axi_rlast_i;
+  logic [EJ_AXI_DATA_W-1:0] axi_rdata_i;
+
+  ej_jobq u_jobq (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .reg_enable_i         (reg_enable_i),
+      .reg_abort_i          (reg_abort_i),
+      .reg_starve_i         (reg_starve_i),
+      .reg_urg_base_i       (URG_BASE),
+      .reg_urg_size_i       (RING_SIZE),
+      .reg_urg_prod_i       (reg_urg_prod_i),
+      .reg_nrm_base_i       (NRM_BASE),
+      .reg_nrm_size_i       (RING_SIZE),
+      .reg_nrm_prod_i       (reg_nrm_prod_i),
+      .reg_ring_clear_i     (reg_ring_clear_i),
+      .reg_chmap_pmax_i     ('0),
+      .jobq_urg_cons_o      (jobq_urg_cons_o),
+      .jobq_nrm_cons_o      (jobq_nrm_cons_o),
+      .jobq_busy_o          (jobq_busy_o),
+      .jobq_abort_o         (jobq_abort_o),
+      .jobq_abort_done_o    (jobq_abort_done_o),
+      .jobq_stopped_o       (jobq_stopped_o),
+      .jobq_desc_req_valid_o(jobq_desc_req_valid),
+      .dma_desc_req_ready_i (dma_desc_req_ready),
+      .jobq_desc_req_addr_o (jobq_desc_req_addr),
+      .dma_desc_rsp_valid_i (dma_desc_rsp_valid),
+      .dma_desc_rsp_data_i  (dma_desc_rsp_data),
+      .dma_desc_rsp_err_i   (dma_desc_rsp_err),
+      .jobq_snap_req_valid_o(jobq_snap_req_valid),
+      .dma_snap_req_ready_i (dma_snap_req_ready),
+      .jobq_snap_req_addr_o (jobq_snap_req_addr),
+      .jobq_snap_req_beats_o(jobq_snap_req_beats),
+      .jobq_snap_req_buf_o  (jobq_snap_req_buf),
+      .jobq_snap_req_snap_o (jobq_snap_req_snap),
+      .dma_snap_done_valid_i(dma_snap_done_valid),
+      .dma_snap_done_buf_i  (dma_snap_done_buf),
+      .dma_snap_done_err_i  (dma_snap_done_err),
+      .prep_buf_release_i   (prep_buf_release_i),
+      .prep_buf_release_id_i(prep_buf_release_id_i),
+      .jobq_ctx_valid_o     (jobq_ctx_valid_o),
+      .prep_ctx_ready_i     (prep_ctx_ready_i),
+      .jobq_ctx_o           (jobq_ctx_o),
+      .res_rec_done_i       (res_rec_done_i),
+      .res_wr_err_i         (res_wr_err_i)
+  );
+
+  // record writes are idle and prep never reads the buffers
+  ej_dma u_dma (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .axi_awid_o           (),
+      .axi_awaddr_o         (),
+      .axi_awlen_o          (),
+      .axi_awsize_o         (),
+      .axi_awburst_o        (),
+      .axi_awlock_o         (),
+      .axi_awcache_o        (),
+      .axi_awprot_o         (),
+      .axi_awqos_o          (),
+      .axi_awvalid_o        (),
+      .axi_awready_i        (1'b0),
+      .axi_wdata_o          (),
+      .axi_wstrb_o          (),
+      .axi_wlast_o          (),
+      .axi_wvalid_o         (),
+      .axi_wready_i         (1'b0),
+      .axi_bid_i            ('0),
+      .axi_bresp_i          ('0),
+      .axi_bvalid_i         (1'b0),
+      .axi_bready_o         (),
+      .axi_arid_o           (),
+      .axi_araddr_o         (axi_araddr_o),
+      .axi_arlen_o          (axi_arlen_o),
+      .axi_arsize_o         (),
+      .axi_arburst_o        (),
+      .axi_arlock_o         (),
+      .axi_arcache_o        (),
+      .axi_arprot_o         (),
+      .axi_arqos_o          (),
+      .axi_arvalid_o        (axi_arvalid_o),
+      .axi_arready_i        (axi_arready_i),
+      .axi_rid_i            ('0),
+      .axi_rdata_i          (axi_rdata_i),
+      .axi_rresp_i          (axi_rresp_i),
+      .axi_rlast_i          (axi_rlast_i),
+      .axi_rvalid_i         (axi_rvalid_i),
+      .axi_rready_o         (axi_rready_o),
+      .reg_axi_cache_i      ('0),
+      .reg_axi_prot_i       ('0),
+      .jobq_desc_req_valid_i(jobq_desc_req_valid),
+      .dma_desc_req_ready_o (dma_desc_req_ready),
+      .jobq_desc_req_addr_i (jobq_desc_req_addr),
+      .dma_desc_rsp_valid_o (dma_desc_rsp_valid),
+      .dma_desc_rsp_data_o  (dma_desc_rsp_data),
+      .dma_desc_rsp_err_o   (dma_desc_rsp_err),
+      .jobq_snap_req_valid_i(jobq_snap_req_valid),
+      .dma_snap_req_ready_o (dma_snap_req_ready),
+      .jobq_snap_req_addr_i (jobq_snap_req_addr),
+      .jobq_snap_req_beats_i(jobq_snap_req_beats),
+      .jobq_snap_req_buf_i  (jobq_snap_req_buf),
+      .jobq_snap_req_snap_i (jobq_snap_req_snap),
+      .dma_snap_done_valid_o(dma_snap_done_valid),
+      .dma_snap_done_buf_o  (dma_snap_done_buf),
+      .dma_snap_done_err_o  (dma_snap_done_err),
+      .jobq_abort_i         (jobq_abort_o),
+      .prep_snap_rd_en_i    (1'b0),
+      .prep_snap_rd_addr_i  ('0),
+      .dma_snap_rd_data_o   (),
+      .res_rec_valid_i      (1'b0),
+      .dma_rec_ready_o      (),
+      .res_rec_addr_i       ('0),
+      .res_rec_data_i       ('0),
+      .dma_rec_done_valid_o (),
+      .dma_rec_done_err_o   ()
+  );
+
+  // reset first, then at any time
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) assume (!rst_n);
+    assume (reg_urg_prod_i < RING_SIZE);
+    assume (reg_nrm_prod_i < RING_SIZE);
+    assume (desc_nx_i < 2 || desc_nx_i > EJ_SNAPS_MAX - 1);
+  end
+
+  // handshakes
+  logic ar_take;
+  logic ar_desc;
+  logic r_take;
+  logic ctx_take;
+  logic buf_write;
+  logic [EJ_CODE_W-1:0] ctx_code;
+  logic ctx_buf;
+
+  assign ar_take = axi_arvalid_o && axi_arready_i;
+  assign ar_desc = axi_araddr_o[EJ_ADDR_W-1:RING_REGION_LSB] == RING_REGION;
+  assign r_take = axi_rvalid_i && axi_rready_o;
+  assign ctx_take = jobq_ctx_valid_o && prep_ctx_ready_i;
+  assign buf_write = u_dma.u_snap_ram.wr_en_i;
+  assign ctx_code = jobq_ctx_o[EJ_X_CODE_LSB+:EJ_CODE_W];
+  assign ctx_buf = jobq_ctx_o[EJ_X_BUF_LSB];
+
+  // memory, bursts answered in order
+  logic [3:0] mem_count_q;
+  logic [2:0] mem_head_q;
+  logic [2:0] mem_tail_q;
+  logic [MEM_DEPTH-1:0] mem_desc_q;
+  logic [MEM_DEPTH-1:0][EJ_SNAP_WORD_W-1:0] mem_len_q;
+  logic [EJ_SNAP_WORD_W-1:0] mem_beat_q;
+  logic head_desc;
+  logic r_end;
+  logic r_held_q;
+  logic [1:0] r_resp_q;
+
+  assign head_desc = mem_desc_q[mem_head_q];
+  assign axi_rlast_i = mem_beat_q == mem_len_q[mem_head_q];
+  assign r_end = r_take && axi_rlast_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_count_q <= '0;
+      mem_head_q <= '0;
+      mem_tail_q <= '0;
+      mem_beat_q <= '0;
+      r_held_q <= 1'b0;
+    end else begin
+      mem_count_q <= mem_count_q + {3'b000, ar_take} - {3'b000, r_end};
+      if (ar_take) mem_tail_q <= mem_tail_q + 1'b1;
+      if (r_end) mem_head_q <= mem_head_q + 1'b1;
+      if (r_end) mem_beat_q <= '0;
+      else if (r_take) mem_beat_q <= mem_beat_q + 1'b1;
+      r_held_q <= axi_rvalid_i && !axi_rready_o;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_take) begin
+      mem_desc_q[mem_tail_q] <= ar_desc;
+      mem_len_q[mem_tail_q]  <= axi_arlen_o[EJ_SNAP_WORD_W-1:0];
+    end
+    r_resp_q <= axi_rresp_i;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (axi_rvalid_i) assume (mem_count_q != 0);
+      if (r_held_q) assume (axi_rvalid_i && axi_rresp_i == r_resp_q);
+    end
+  end
+
+  // descriptor image, one beat of two at a time
+  logic [EJ_ADDR_W-1:0] desc_addr;
+  logic [31:0] desc_stride;
+  logic [EJ_AXI_DATA_W-1:0] desc_beat;
+
+  assign desc_addr   = {desc_addr_top_i ? 26'h3ff_ffff : 26'h0, desc_addr_low_i};
+  assign desc_stride = {{18{desc_stride_neg_i}}, desc_stride_low_i};
+
+  always_comb begin
+    desc_beat = '0;
+    if (mem_beat_q == 0) begin
+      desc_beat[EJ_D_ADDR_LSB+:EJ_ADDR_W] = desc_addr;
+      desc_beat[EJ_D_ADDR_LSB+EJ_ADDR_W] = desc_addr_high_i;
+      desc_beat[EJ_D_L_LSB+:8] = desc_l_i;
+      desc_beat[EJ_D_M_LSB+:8] = DESC_M;
+      desc_beat[EJ_D_K_LSB+:8] = desc_k_bad_i ? DESC_K_BAD : 8'd0;
+    end else begin
+      desc_beat[EJ_D_COUNT_LSB-EJ_AXI_DATA_W+:16] = DESC_COUNT;
+      desc_beat[EJ_D_NX_LSB-EJ_AXI_DATA_W+:8] = desc_nx_i;
+      desc_beat[EJ_D_RSVD0_LSB-EJ_AXI_DATA_W] = desc_rsvd_i[0];
+      desc_beat[EJ_D_STRIDE_LSB-EJ_AXI_DATA_W+:32] = desc_stride;
+      desc_beat[EJ_D_RSVD1_LSB-EJ_AXI_DATA_W] = desc_rsvd_i[1];
+    end
+  end
+
+  // descriptor fields of the job
+  logic [7:0] l_q;
+  logic [7:0] nx_q;
+
+  always_ff @(posedge clk) begin
+    if (r_take && head_desc && mem_beat_q == 0) l_q <= desc_l_i;
+    if (r_take && head_desc && mem_beat_q != 0) nx_q <= desc_nx_i;
+  end
+
+  // bursts and buffer writes of the job
+  logic [2:0] bursts_q;
+  logic [4:0] written_q;
+  logic [1:0] prep_holds_q;
+  logic [1:0] chain_count_q;
+  logic [EJ_AXI_DATA_W-1:0] snap_beat;
+
+  always_comb begin
+    snap_beat = '0;
+    snap_beat[MARK_BIT] = 1'b1;
+  end
+
+  assign axi_rdata_i = head_desc ? desc_beat : snap_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bursts_q  <= '0;
+      written_q <= '0;
+    end else if (ar_take && ar_desc) begin
+      bursts_q  <= '0;
+      written_q <= '0;
+    end else begin
+      if (ar_take) bursts_q <= bursts_q + 1'b1;
+      if (buf_write) written_q <= written_q + 1'b1;
+    end
+  end
+
+  // prep holds the buffer of a job taken with code OK until it releases it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_holds_q  <= '0;
+      chain_count_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (ctx_take && ctx_code == EJ_CODE_OK && ctx_buf == b) prep_holds_q[b] <= 1'b1;
+        else if (prep_buf_release_i && prep_buf_release_id_i == b) prep_holds_q[b] <= 1'b0;
+      end
+      chain_count_q <= chain_count_q + {1'b0, ctx_take} - {1'b0, res_rec_done_i};
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (prep_buf_release_i) assume (prep_holds_q[prep_buf_release_id_i]);
+      if (res_rec_done_i) assume (chain_count_q != 0);
+      if (chain_count_q == CHAIN_MAX) assume (!prep_ctx_ready_i);
+    end
+  end
+
+  // two snapshots of eight beats, each split in two bursts at 4 KB
+  always_comb begin
+    if (rst_n) begin
+      cover (ctx_take && ctx_code == EJ_CODE_OK && nx_q == 1 && l_q == 32 && bursts_q == 4 && written_q == 16);
+      cover (ctx_take && ctx_code == EJ_CODE_SNAP_ERROR && nx_q == 1 && bursts_q == 4);
+      cover (ctx_take && ctx_code == EJ_CODE_ABORTED && nx_q == 1 && bursts_q == 3 && mem_count_q == 0);
+      cover (jobq_abort_done_o && nx_q == 1 && bursts_q == 4);
     end
   end
 

@@ -6,6 +6,7 @@ module ej_prep_miter (
     cov_ctx_ready_i,
     jobq_abort_i,
     own_i,
+    cov_snap_next_i,
     dma_snap_rd_data_i,
     reg_chmap_i,
     reg_cal_rd_data_i,
@@ -27,6 +28,7 @@ module ej_prep_miter (
   input wire cov_ctx_ready_i;
   input wire jobq_abort_i;
   input wire [EJ_OWN_W-1:0] own_i;
+  input wire cov_snap_next_i;
   input wire [EJ_AXI_DATA_W-1:0] dma_snap_rd_data_i;
   input wire [EJ_CH_MAX*EJ_CH_W-1:0] reg_chmap_i;
   input wire [2*EJ_CAL_W-1:0] reg_cal_rd_data_i;
@@ -47,8 +49,10 @@ module ej_prep_miter (
   wire mutant_prep_own_o;
   wire gold_prep_snap_rd_en_o;
   wire mutant_prep_snap_rd_en_o;
-  wire [1+EJ_SNAP_WORD_W-1:0] gold_prep_snap_rd_addr_o;
-  wire [1+EJ_SNAP_WORD_W-1:0] mutant_prep_snap_rd_addr_o;
+  wire [EJ_SNAP_BUF_ADDR_W-1:0] gold_prep_snap_rd_addr_o;
+  wire [EJ_SNAP_BUF_ADDR_W-1:0] mutant_prep_snap_rd_addr_o;
+  wire gold_prep_snap_valid_o;
+  wire mutant_prep_snap_valid_o;
   wire gold_prep_buf_release_o;
   wire mutant_prep_buf_release_o;
   wire gold_prep_buf_release_id_o;
@@ -107,6 +111,8 @@ module ej_prep_miter (
       .reg_cal_rd_data_i(reg_cal_rd_data_i),
       .prep_sat_clear_o(gold_prep_sat_clear_o),
       .prep_snap_o(gold_prep_snap_o),
+      .prep_snap_valid_o(gold_prep_snap_valid_o),
+      .cov_snap_next_i(cov_snap_next_i),
       .prep_rot_valid_o(gold_prep_rot_valid_o),
       .prep_rot_op_o(gold_prep_rot_op_o),
       .prep_rot_tag_o(gold_prep_rot_tag_o),
@@ -149,6 +155,8 @@ module ej_prep_miter (
       .reg_cal_rd_data_i(reg_cal_rd_data_i),
       .prep_sat_clear_o(mutant_prep_sat_clear_o),
       .prep_snap_o(mutant_prep_snap_o),
+      .prep_snap_valid_o(mutant_prep_snap_valid_o),
+      .cov_snap_next_i(cov_snap_next_i),
       .prep_rot_valid_o(mutant_prep_rot_valid_o),
       .prep_rot_op_o(mutant_prep_rot_op_o),
       .prep_rot_tag_o(mutant_prep_rot_tag_o),
@@ -187,6 +195,7 @@ module ej_prep_miter (
     assert (gold_prep_cal_rd_addr_o == mutant_prep_cal_rd_addr_o);
     assert (gold_prep_sat_clear_o == mutant_prep_sat_clear_o);
     assert (gold_prep_snap_o == mutant_prep_snap_o);
+    assert (gold_prep_snap_valid_o == mutant_prep_snap_valid_o);
     assert (gold_prep_rot_valid_o == mutant_prep_rot_valid_o);
     assert (gold_prep_rot_op_o == mutant_prep_rot_op_o);
     assert (gold_prep_rot_tag_o == mutant_prep_rot_tag_o);
@@ -200,10 +209,8 @@ module ej_prep_miter (
     assert (gold_prep_rot_b3_o == mutant_prep_rot_b3_o);
   end
 
-  // both copies hold the same state, which makes the proof one induction step. The
-  // result count is the exception and may differ only in ST_IDLE.
+  // both copies hold the same state, which makes the proof one induction step
   always @* begin
-    assert (u_gold.prep_res_cnt_q == u_mutant.prep_res_cnt_q || u_gold.prep_state_q == u_gold.ST_IDLE);
     assert (u_gold.prep_ctx_q == u_mutant.prep_ctx_q);
     assert (u_gold.prep_state_q == u_mutant.prep_state_q);
     assert (u_gold.prep_release_q == u_mutant.prep_release_q);
@@ -211,6 +218,7 @@ module ej_prep_miter (
     assert (u_gold.prep_live_q == u_mutant.prep_live_q);
     assert (u_gold.prep_norm_rd_q == u_mutant.prep_norm_rd_q);
     assert (u_gold.prep_chan_q == u_mutant.prep_chan_q);
+    assert (u_gold.prep_cal_snap_q == u_mutant.prep_cal_snap_q);
     assert (u_gold.prep_rd_en_q == u_mutant.prep_rd_en_q);
     assert (u_gold.prep_rd_valid_s2 == u_mutant.prep_rd_valid_s2);
     assert (u_gold.prep_snap_addr_q == u_mutant.prep_snap_addr_q);
@@ -230,15 +238,25 @@ module ej_prep_miter (
     assert (u_gold.prep_req_a1_q == u_mutant.prep_req_a1_q);
     assert (u_gold.prep_req_b0_q == u_mutant.prep_req_b0_q);
     assert (u_gold.prep_req_b1_q == u_mutant.prep_req_b1_q);
-    assert (u_gold.prep_req_shift_q == u_mutant.prep_req_shift_q);
-    assert (u_gold.prep_req_tag_q == u_mutant.prep_req_tag_q);
+    assert (u_gold.prep_req_word_q == u_mutant.prep_req_word_q);
     assert (u_gold.prep_umax_q == u_mutant.prep_umax_q);
     assert (u_gold.prep_scale_q == u_mutant.prep_scale_q);
-    assert (u_gold.prep_norm_word_q == u_mutant.prep_norm_word_q);
+    assert (u_gold.prep_nbits_q == u_mutant.prep_nbits_q);
+    assert (u_gold.prep_bias_q == u_mutant.prep_bias_q);
+    assert (u_gold.prep_bias_neg_q == u_mutant.prep_bias_neg_q);
     assert (u_gold.prep_norm_cnt_q == u_mutant.prep_norm_cnt_q);
+    assert (u_gold.prep_norm_snap_q == u_mutant.prep_norm_snap_q);
+    assert (u_gold.prep_norm_v1_q == u_mutant.prep_norm_v1_q);
+    assert (u_gold.prep_norm_last_v1_q == u_mutant.prep_norm_last_v1_q);
+    assert (u_gold.prep_norm_word_v1_q == u_mutant.prep_norm_word_v1_q);
+    assert (u_gold.prep_norm_v2_q == u_mutant.prep_norm_v2_q);
+    assert (u_gold.prep_norm_last_v2_q == u_mutant.prep_norm_last_v2_q);
+    assert (u_gold.prep_norm_word_v2_q == u_mutant.prep_norm_word_v2_q);
+    assert (u_gold.prep_norm_sum_v2_q == u_mutant.prep_norm_sum_v2_q);
+    assert (u_gold.prep_snap_valid_q == u_mutant.prep_snap_valid_q);
     assert (u_gold.prep_snap_q == u_mutant.prep_snap_q);
     assert (u_gold.u_zram.g_flop.rd_data_q == u_mutant.u_zram.g_flop.rd_data_q);
-    for (int word = 0; word < EJ_SNAP_BEATS_MAX; word++)
+    for (int word = 0; word < u_gold.ZWORDS; word++)
       assert (u_gold.u_zram.g_flop.mem[word] == u_mutant.u_zram.g_flop.mem[word]);
   end
 

@@ -4,7 +4,10 @@ FORMAL_OUT := $(BUILD)/formal
 FORMAL_NAMES := cordic mstore jac-order jobq
 # the schedule proof of the store has a target for each M
 FORMAL_SCHED := formal-mstore-sched4 formal-mstore-sched5 formal-mstore-sched6
-FORMAL_TARGETS := $(FORMAL_SCHED) $(addprefix formal-,$(FORMAL_NAMES))
+# the job path splits its proofs, its bounded-response tasks and its cover tasks into three
+# targets of about the same length
+FORMAL_JOBQ := formal-jobq formal-jobq-progress formal-jobq-cover
+FORMAL_TARGETS := $(FORMAL_SCHED) $(FORMAL_JOBQ) $(addprefix formal-,$(filter-out jobq,$(FORMAL_NAMES)))
 
 .PHONY: formal $(FORMAL_TARGETS)
 
@@ -13,7 +16,7 @@ FORMAL_TARGETS := $(FORMAL_SCHED) $(addprefix formal-,$(FORMAL_NAMES))
 formal:
 	$(MAKE) --no-print-directory -k -j$(NPROC) JOBS=1 $(FORMAL_TARGETS)
 
-$(filter-out formal-mstore $(FORMAL_SCHED),$(FORMAL_TARGETS)): formal-%:
+$(filter-out formal-mstore $(FORMAL_SCHED) $(FORMAL_JOBQ),$(FORMAL_TARGETS)): formal-%:
 	@mkdir -p $(FORMAL_OUT)
 	$(SBY) -f -j $(JOBS) --prefix $(FORMAL_OUT)/$* dv/formal/ej_$(subst -,_,$*)_prop.sby
 
@@ -24,3 +27,15 @@ formal-mstore:
 $(FORMAL_SCHED): formal-mstore-%:
 	@mkdir -p $(FORMAL_OUT)
 	$(SBY) -f -j 1 --prefix $(FORMAL_OUT)/mstore-$* dv/formal/ej_mstore_prop.sby $*
+
+formal-jobq:
+	@mkdir -p $(FORMAL_OUT)
+	$(SBY) -f -j $(JOBS) --prefix $(FORMAL_OUT)/jobq dv/formal/ej_jobq_prop.sby prove dma
+
+formal-jobq-progress:
+	@mkdir -p $(FORMAL_OUT)
+	$(SBY) -f -j $(JOBS) --prefix $(FORMAL_OUT)/jobq-progress dv/formal/ej_jobq_prop.sby progress progress_cover
+
+formal-jobq-cover:
+	@mkdir -p $(FORMAL_OUT)
+	$(SBY) -f -j $(JOBS) --prefix $(FORMAL_OUT)/jobq-cover dv/formal/ej_jobq_prop.sby cover dma_cover path_cover
