@@ -216,19 +216,30 @@ and ``+jobs=`` change the length of a run.
        every ``CALSET``, ``COUNT`` 1 to 512 (often 1 to 8 or 512), any
        ``START``, and ``STEP`` up to the span limit, at the limit in one case
        of four. An L that the channel map does not fit is redrawn in four
-       cases of five.
-   * - Snapshot
-     - A scenario snapshot, random data at a random scale, all zero or all
-       -32768. One in ten is placed across a 4 KB boundary.
+       cases of five. ``NX`` is 0 in four jobs of ten and 0 to 7 otherwise.
+   * - Stride
+     - 8 to 16 beats (40 %), 1 to 7 beats, so that the snapshots overlap
+       (15 %), 4,096 bytes give or take 8 beats (25 %), up to 1 MB (10 %),
+       and a multiple of 1 MB up to the limits of the field (10 %), with
+       either sign. A job of one snapshot has ``STRIDE`` 0 in six cases of
+       ten and a stride drawn as above otherwise.
+   * - Snapshots
+     - Each snapshot is a scenario snapshot or random data at the job's
+       scale, or at a scale of its own in one case of four. In a few jobs
+       every snapshot is zero or every input -32768. Snapshots that overlap
+       agree on the bytes they share. One job in ten is placed so that a
+       drawn snapshot crosses a 4 KB boundary after 1 to 7 beats.
    * - Malformed
      - One descriptor in four breaks one check, the kinds taken in turn: M
        below 4, M above 16, L below M, L above 32, K, ``CALSET``, ``COUNT``
        0, ``COUNT`` above 512, span, reserved byte, ``ADDR`` bits 3:0,
-       ``ADDR`` bits 63:40 and channel map.
+       ``ADDR`` bits 63:40, channel map, ``NX`` above 7, ``STRIDE`` bits
+       3:0, ``STRIDE`` 0 with ``NX`` not 0, and a snapshot with its first
+       byte below 0 or its last byte above 2^40 - 1.
    * - Bus errors
      - SLVERR or DECERR on one beat of one descriptor read in 16, on one
-       beat of one well-formed snapshot read in 12, and on up to two record
-       writes per epoch.
+       beat of any snapshot of one well-formed job in 12, and on up to two
+       record writes per epoch.
    * - Waits
      - Every AXI channel stalls in 0 to 80 % of cycles and write responses
        are delayed by up to 24 cycles. The pattern changes within an epoch.
@@ -245,9 +256,10 @@ and ``+jobs=`` change the length of a run.
        five that find the engine disabled and idle and every earlier
        injection checked, and rewritten or cleared on three of twenty while
        still pending. All-zero snapshots are drawn more often while an
-       injection waits. Each epoch has one more abort, in one control step
-       of two while an accepted job holds the injection. A write of
-       ``STORE_INJECT`` in one control step of sixteen while enabled.
+       injection waits. Each epoch has one more abort, 0 to 3,000 cycles
+       after the first job of the epoch that takes an injection is accepted.
+       A write of ``STORE_INJECT`` in one control step of sixteen while
+       enabled.
 
 A monitor on the ports follows the rings from the doorbell writes and the
 descriptor reads. Each descriptor read must be the next slot of its ring and
@@ -352,12 +364,13 @@ A run fails when 400,000 cycles pass without a descriptor read, a record write
 or a record taken by software while work is outstanding. It also fails when
 it saw no reset, abort, error of each transfer, malformed descriptor of each
 kind, normal job taken by the starvation rule, urgent job taken while the
-normal ring was waiting, injected job ending STORE_ERROR or refused write of
-``STORE_INJECT``. Its summary lists the jobs, the records checked, lost and
-dropped, the aborts and resets, the errors per transfer and response, the
-malformed kinds, the M and L ranges of the computed records, the ring
-choices, the cycles with the result ring full, and the injections with the
-outcome of each.
+normal ring was waiting, injected job ending STORE_ERROR, refused write of
+``STORE_INJECT``, or computed record of each N from 1 to 8, with a negative
+stride and with a snapshot after the first split at 4 KB. Its summary lists
+the jobs, the records checked, lost and dropped, the aborts and resets, the
+errors per transfer and response, the malformed kinds, the M, L and N of the
+computed records, the ring choices, the cycles with the result ring full,
+and the injections with the outcome of each.
 
 ``test-top-sequence`` runs jobs back to back without waits, errors or aborts,
 with the identity map, unity calibration, ``THRESH`` 16 and ``LOAD`` 0. M
@@ -491,6 +504,18 @@ is a top-level one is not covered until that test passes.
    * - A parity error in the cycle of a clearing write of ``STORE_FAULT``,
        ``STORE_COUNT`` or ``IRQ_STATUS``
      - ``test-top-store_race``
+     - None
+   * - Doppler-neighbour snapshots: N from 1 to 8 at ``ADDR`` + n ×
+       ``STRIDE`` with either sign, reads split at 4 KB, bus errors and
+       abort on any snapshot
+     - ``test-top-doppler_basic``, ``test-top-doppler_stride``,
+       ``test-top-doppler_errors``, ``test-top-doppler_abort``,
+       ``test-top-random-1`` to ``test-top-random-4``
+     - ``cg_record_ok.n``, ``cp_top_stride_negative``,
+       ``cp_top_snap_split``, ``cp_top_snap_error_later``
+   * - Descriptor checks of ``NX``, ``STRIDE`` and the snapshot addresses
+     - ``test-top-doppler_malformed``, ``test-top-random-1`` to
+       ``test-top-random-4``
      - None
 
 Corner cases
@@ -742,6 +767,82 @@ abort latency.
        the end and the cause must be set, and with none counted ``VALID``
        and the cause must be clear.
 
+Doppler-neighbour snapshots
+---------------------------
+
+The tests below run jobs of N = ``NX`` + 1 snapshots and compare every
+record with the model, which is given every snapshot of the job. Each test
+also checks the snapshot reads at the AXI port. Every read that is not a
+descriptor read must be the next snapshot burst of a job that reads its
+snapshots: snapshot n in the order n = 0 to ``NX``, at ``ADDR`` + n ×
+``STRIDE``, ceil(L / 4) beats in one burst, or in two if the snapshot
+crosses a 4 KB boundary. A malformed job that reads anything therefore fails
+the check. Snapshots that overlap in memory are drawn so that they agree on
+the bytes they share.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Jobs and checks
+   * - ``test-top-doppler_basic``
+     - Three jobs for each N from 1 to 8, at M and L from 4 and 4 to 16 and
+       32, odd and even, with calibration, a non-identity channel map and
+       loading, and K given or automatic. The strides are the snapshot
+       length, 1 KB and 4,656 bytes, and for N = 1 zero, 1 KB and -4,656
+       bytes. The 24 jobs run again with every AXI channel stalling in 40 %
+       of cycles.
+   * - ``test-top-doppler_stride``
+     - One snapshot with ``STRIDE`` 0, -16 and 0x7FFFFFF0, which must give
+       the same record. Strides of -128, -4,096, -74,560, and -16, 16 and 32
+       bytes, so that snapshots overlap. Strides of 4,080 and -4,112 bytes
+       that split snapshot n after 1 + n beats, one split snapshot in the
+       middle of a job, and every snapshot split with a stride of -4,096.
+       The limits 0x7FFFFFF0 and -2^31 with N = 8, and -2^31 with N = 2 down
+       to address 0x3000. The jobs run again with stalls in 50 % of cycles.
+   * - ``test-top-doppler_corners``
+     - N = 8, M = 16 and L = 32 with every input at -32768, at 32767, and
+       the two in turn by snapshot, each with ``LOAD`` 0, 1 and 4. M = L at
+       4, 5, 11 and 16. Every snapshot zero must give ZERO_SIGNAL, with
+       ``LOAD`` 0 and 4, and zero but the last snapshot, or zero in snapshot
+       0 alone must not. Seven snapshots 14 bits below full scale and the last at
+       full scale, so that the last one sets the shift, and K = 4 at L = 29.
+   * - ``test-top-doppler_errors``
+     - SLVERR and DECERR on the first beat of the first snapshot and on the
+       last beat of the last, with strides of 128 and -128 bytes, on the last
+       beat of a last snapshot split at 4 KB, and on beat 2 of snapshot 3.
+       Each job ends SNAP_ERROR, still reads every burst, and is followed
+       by a job of N = 8 that must match the model.
+   * - ``test-top-doppler_abort``
+     - The landings and the outcome rule of ``test-top-abort``, under the
+       same three wait patterns, with jobs of N = 8 (M = 16, L = 32, K = 2,
+       256 bins). ABORT is written when the read of snapshot n is issued,
+       for n = 0 to 7, and when the second burst of a split last snapshot
+       is issued. With a second job fetched behind the first, it is written
+       when the read of its snapshot 0, 4 or 7 is issued. It is also written
+       0, 200 and 450 cycles after prep takes a job, and 0, 1,300 and 2,700
+       cycles after cov takes it. The test fails if no landing at zero wait
+       falls in a snapshot read, in prep and in cov.
+   * - ``test-top-doppler_malformed``
+     - Every new check on both sides of its limit, each descriptor alone:
+       ``NX`` 7, 8 and 255. ``STRIDE`` bits 3:0 zero and 8 with ``NX`` 1,
+       8 and -1 with ``NX`` 0, and -16 with ``NX`` 0. ``STRIDE`` 0 with
+       ``NX`` 0, 1 and 7. The first byte of the last snapshot at 0 and at
+       -16 with strides of -64 and -2^31. The last byte at 2^40 - 1 and at
+       2^40 + 15 for the last snapshot with strides of 4,096 and 0x7FFFFFF0,
+       for the first snapshot with -4,096, and with N = 1. A last snapshot
+       that would wrap round to address 4,064. Reserved bytes 23 and 28 to
+       31. ``ADDR`` 0 with a positive stride, and one-beat snapshots (L = 4)
+       that end at 2^40 - 1 with N = 1 and 2. The model must give the code
+       of the specification for each job.
+   * - ``test-top-speed_n8``, ``test-top-speed_n8_cap_forced``
+     - As ``test-top-speed`` and ``test-top-speed_cap_forced``, with N = 8
+       and the geometry of the speed target: the mean over the 200 jobs of
+       ``speed_doppler.hex`` must be at most 20,000 cycles, and the worst of
+       the first 12 jobs of ``speed_doppler_cap.hex``, with the convergence
+       test forced false, at most 28,000.
+
 Resolution
 ----------
 
@@ -833,7 +934,17 @@ The numbers are those of the design review table.
    * - 21
      - ``test-top-store_power_up``, ``test-top-store_unread``
      - None
+   * - 20
+     - ``test-top-doppler_basic``, ``test-top-doppler_corners``,
+       ``test-top-speed_n8``, ``make synth``
+     - ``cg_record_ok.n``
    * - 22
      - ``test-top-store_inject``
      - ``cp_ms_inject_a``, ``cp_ms_inject_v``, ``cp_top_inject_zero_signal``,
        ``cp_top_inject_malformed``
+   * - 23
+     - ``test-top-doppler_malformed``
+     - None
+   * - 24
+     - ``test-top-speed_n8``, ``test-top-speed_n8_cap_forced``
+     - None

@@ -24,7 +24,18 @@ module ej_cover_top (
     input logic pslverr,
     input logic perr_valid,
     input logic inject_write,
-    input logic [1:0] inject_pending
+    input logic [1:0] inject_pending,
+    input logic [2:0] nx,
+    input logic snap_req,
+    input logic [39:0] snap_req_addr,
+    input logic [3:0] snap_req_beats,
+    input logic [2:0] snap_req_snap,
+    input logic ar,
+    input logic [39:0] araddr,
+    input logic [7:0] arlen,
+    input logic r_beat,
+    input logic [1:0] rresp,
+    input logic rlast
 );
 
   `include "ej_defs.vh"
@@ -60,6 +71,67 @@ module ej_cover_top (
     if (!rst_n) store_count <= '0;
     else if (count_write) store_count <= {{(EJ_STORE_COUNT_W - 1) {1'b0}}, perr_valid};
     else if (perr_valid && store_count != {EJ_STORE_COUNT_W{1'b1}}) store_count <= store_count + 1'b1;
+  end
+
+  // snapshot requests and the read bursts that serve them
+  typedef struct {
+    logic [39:0] next;
+    logic [39:0] stop;
+    logic [2:0]  snap;
+  } span_t;
+
+  span_t spans[$];
+  logic [3:0] bursts[$];
+  logic [39:0] first_addr;
+  logic later_error;
+  logic stride_negative;
+  logic snap_split;
+
+  assign stride_negative = snap_req && snap_req_snap != 0 && snap_req_addr < first_addr;
+  assign snap_split = snap_req && snap_req_snap != 0 &&
+      {1'b0, snap_req_addr[11:0]} + {5'd0, snap_req_beats, 4'd0} > 13'd4096;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) first_addr <= '0;
+    else if (snap_req && snap_req_snap == 0) first_addr <= snap_req_addr;
+  end
+
+  // A read burst that starts where a request left off belongs to that
+  // request's snapshot, and any other burst is a descriptor read. Requests
+  // that an abort dropped are passed over.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spans.delete();
+      bursts.delete();
+      later_error <= 1'b0;
+    end else begin
+      later_error <= 1'b0;
+      if (snap_req) begin
+        span_t span;
+        span.next = snap_req_addr;
+        span.stop = snap_req_addr + {32'd0, snap_req_beats, 4'd0};
+        span.snap = snap_req_snap;
+        spans.push_back(span);
+        if (spans.size() > 16) void'(spans.pop_front());
+      end
+      if (ar) begin
+        int hit;
+        hit = -1;
+        foreach (spans[i]) if (hit < 0 && spans[i].next == araddr) hit = i;
+        if (hit < 0) begin
+          bursts.push_back(4'd0);
+        end else begin
+          bursts.push_back({1'b1, spans[hit].snap});
+          spans[hit].next = araddr + {28'd0, arlen + 8'd1, 4'd0};
+          if (spans[hit].next == spans[hit].stop) spans.delete(hit);
+          for (int i = 0; i < hit; i++) void'(spans.pop_front());
+        end
+      end
+      if (r_beat && bursts.size() != 0) begin
+        if (rresp[1] && bursts[0][3] && bursts[0][2:0] != 0) later_error <= 1'b1;
+        if (rlast) void'(bursts.pop_front());
+      end
+    end
   end
 
   covergroup cg_record;
@@ -99,6 +171,16 @@ module ej_cover_top (
     kreq: coverpoint kreq {
       bins auto_k = {0};
       bins given = {[1 : 4]};
+    }
+    n: coverpoint nx {
+      bins n1 = {0};
+      bins n2 = {1};
+      bins n3 = {2};
+      bins n4 = {3};
+      bins n5 = {4};
+      bins n6 = {5};
+      bins n7 = {6};
+      bins n8 = {7};
     }
   endgroup
 
@@ -140,6 +222,11 @@ module ej_cover_top (
       record && code == EJ_CODE_STORE_ERROR && abort_req);
   cp_top_store_count_saturated : cover property (@(posedge clk)
       perr_valid && store_count == {EJ_STORE_COUNT_W{1'b1}});
+
+  // doppler-neighbour snapshots
+  cp_top_stride_negative : cover property (@(posedge clk) disable iff (!rst_n) stride_negative);
+  cp_top_snap_split : cover property (@(posedge clk) disable iff (!rst_n) snap_split);
+  cp_top_snap_error_later : cover property (@(posedge clk) disable iff (!rst_n) later_error);
 
 endmodule
 
@@ -635,7 +722,18 @@ bind ej_top ej_cover_top u_cover (
     .perr_valid(u_mstore.ms_perr_valid_o),
     .inject_write((u_mstore.ms_a_wr_en_i && u_mstore.ms_a_wr_inject_i) ||
                   (u_mstore.ms_v_wr_en_i && u_mstore.ms_v_wr_inject_i)),
-    .inject_pending(u_reg.reg_inject_o)
+    .inject_pending(u_reg.reg_inject_o),
+    .nx(spec_ctx[EJ_X_NX_LSB+:EJ_SNAP_IDX_W]),
+    .snap_req(jobq_snap_req_valid && dma_snap_req_ready),
+    .snap_req_addr(jobq_snap_req_addr),
+    .snap_req_beats(jobq_snap_req_beats),
+    .snap_req_snap(jobq_snap_req_snap),
+    .ar(arvalid && arready),
+    .araddr(araddr),
+    .arlen(arlen),
+    .r_beat(rvalid && rready),
+    .rresp(rresp),
+    .rlast(rlast)
 );
 
 bind ej_mstore ej_cover_mstore u_cover (

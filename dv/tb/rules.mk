@@ -15,7 +15,8 @@ TOP_NAMES := smoke_m4 smoke_m4_waits desc_checks bus_errors priority res_full co
   sweep_cap_forced speed_cap_forced sequence apb_in_reset abort_rules map_then_enable \
   equal_eigenvalues edge_bins res_size_zero exokay res_cons_race store_flip_m4 store_flip_m5 \
   store_flip_m16 store_unread store_inject store_power_up store_rules store_abort store_reset \
-  store_race
+  store_race doppler_basic doppler_stride doppler_corners doppler_errors doppler_abort \
+  doppler_malformed speed_n8 speed_n8_cap_forced
 TOP_TARGETS := $(addprefix test-top-,$(TOP_NAMES))
 
 TESTS += $(TOP_TARGETS)
@@ -60,7 +61,7 @@ $(TOP_RANDOM_TARGETS): test-top-random-%: $(TOP_OUT)/Vtb_top
 TOP_PY_TARGETS := test-top-accuracy test-top-resolution
 TESTS += $(TOP_PY_TARGETS)
 
-.PHONY: $(TOP_PY_TARGETS) top-cases resolution-auto mdl-rate
+.PHONY: $(TOP_PY_TARGETS) top-cases resolution-auto resolution-doppler mdl-rate
 
 test-top-accuracy: $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/accuracy.py --lib $< --jobs 200
@@ -75,9 +76,16 @@ resolution-auto: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/resolution.py --lib $(BUILD)/model/libejmodel.so --trials 500 --k 0 \
 	  --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_auto
 
+# four Doppler-neighbour snapshots per job, figures without a target
+resolution-doppler: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution.py --lib $(BUILD)/model/libejmodel.so --trials 500 --cells 4 \
+	  --snr 20 --figure --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_n4_20db
+	$(PYTHON) dv/scen/resolution.py --lib $(BUILD)/model/libejmodel.so --trials 500 --cells 4 \
+	  --snr 10 --figure --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_n4_10db
+
 mdl-rate: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/mdl_rate.py --lib $(BUILD)/model/libejmodel.so --trials 200 \
-	  --sim $(TOP_OUT)/Vtb_top --rtl-trials 10 --out $(TOP_OUT)/mdl_rate
+	  --sim $(TOP_OUT)/Vtb_top --rtl-trials 10 --out $(TOP_OUT)/mdl_rate --cells 1 4
 
 # rewrites the scenario files read by the top-level tests
 top-cases:

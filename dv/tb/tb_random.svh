@@ -2,9 +2,10 @@
 
 localparam int TrafficStreakTop = 255;
 localparam longint unsigned TrafficStallLimit = 400_000;
-localparam int TrafficKinds = 13;
+localparam int TrafficKinds = 17;
 localparam int TrafficPrintLimit = 8;
 localparam int TrafficRaceDelays = 40;
+localparam longint unsigned TrafficFarBase = 64'h80_0000_0000;
 
 typedef struct {
   job_t job;
@@ -30,7 +31,11 @@ string traffic_kind_name[TrafficKinds] = '{
     "reserved byte",
     "ADDR bits 3:0",
     "ADDR bits 63:40",
-    "channel map"
+    "channel map",
+    "NX above 7",
+    "STRIDE bits 3:0",
+    "STRIDE 0 with NX",
+    "snapshot address range"
 };
 
 bit traffic_on = 1'b0;
@@ -112,6 +117,11 @@ int traffic_l_low = 99;
 int traffic_l_high = 0;
 int unsigned traffic_odd_m = 0;
 int unsigned traffic_even_m = 0;
+int unsigned traffic_n[8];
+int unsigned traffic_negative = 0;
+int unsigned traffic_split_later = 0;
+int unsigned traffic_later_errors = 0;
+int unsigned traffic_far = 0;
 
 // matrix-store parity injection, drawn from a generator of its own so that
 // +store_inject=0 leaves the rest of the traffic as it is without the feature
@@ -454,6 +464,9 @@ function automatic int unsigned traffic_checks(job_t job);
   int calset = job.desc[15];
   int step = {job.desc[19], job.desc[18]};
   int count = {job.desc[21], job.desc[20]};
+  int nx = desc_nx(job);
+  longint stride = desc_stride(job);
+  int reserved[5] = '{23, 28, 29, 30, 31};
   for (int i = 0; i < 8; i++) addr |= longint'(job.desc[i]) << (8 * i);
   if (m < 4) mask |= 1 << 0;
   if (m > 16) mask |= 1 << 1;
@@ -464,31 +477,74 @@ function automatic int unsigned traffic_checks(job_t job);
   if (count == 0) mask |= 1 << 6;
   if (count > 512) mask |= 1 << 7;
   if (count > 0 && longint'(count - 1) * longint'(step) >= 65536) mask |= 1 << 8;
-  for (int b = 22; b < 32; b++) if (job.desc[b] != 0) mask |= 1 << 9;
+  foreach (reserved[i]) if (job.desc[reserved[i]] != 0) mask |= 1 << 9;
   if (addr[3:0] != 0) mask |= 1 << 10;
   if (addr[63:40] != 0) mask |= 1 << 11;
   if (traffic_map_top(l) >= l) mask |= 1 << 12;
+  if (nx > 7) mask |= 1 << 13;
+  if (stride[3:0] != 0) mask |= 1 << 14;
+  if (stride == 0 && nx != 0) mask |= 1 << 15;
+
+  // the first and the last snapshot bound the others
+  if (addr[63:40] == 0) begin
+    for (int n = 0; n <= nx; n += (nx == 0) ? 1 : nx) begin
+      longint first = longint'(addr) + longint'(n) * stride;
+      if (first < 0 || first + 4 * l - 1 > 64'shFF_FFFF_FFFF) mask |= 1 << 16;
+    end
+  end
   return mask;
 endfunction
 
+// every snapshot of the job, the unused ones too
 function automatic void traffic_fill_snap(ref job_t job);
   int unsigned pick = tb_rand() % 100;
   int shift = int'(tb_rand() % 16);
-  if (pick < 3) begin
-    foreach (job.snap[i]) job.snap[i] = 8'h00;
-  end else if (pick < 5) begin
-    for (int ch = 0; ch < 32; ch++) set_channel(job, ch, -32768, -32768);
-  end else if (pick < 45 && cases.size() != 0) begin
-    job.snap = cases[tb_rand()%cases.size()].snap;
-  end else begin
-    for (int ch = 0; ch < 32; ch++)
-    set_channel(job, ch, int'($signed(16'(tb_rand()))) >>> shift, int'($signed(16'(tb_rand())
-                )) >>> shift);
+  for (int n = 0; n < 8; n++) begin
+    if (pick < 3) fill_snaps(job, n, 0, 0);
+    else if (pick < 5) fill_snaps(job, n, -32768, -32768);
+    else if (pick < 45 && cases.size() != 0) begin
+      int unsigned pick_case = tb_rand() % cases.size();
+      if (n == 0) job.snap = cases[pick_case].snap;
+      else job.extra[n-1] = cases[pick_case].snap;
+    end else begin
+      random_snap(job, n, (tb_rand() % 4 == 0) ? int'(tb_rand() % 16) : shift);
+    end
   end
 
   // more zero-signal jobs while an injection waits
   if (parity_on && parity_pending != 0 && parity_rand() % 5 == 0)
-    foreach (job.snap[i]) job.snap[i] = 8'h00;
+    for (int n = 0; n < 8; n++) fill_snaps(job, n, 0, 0);
+endfunction
+
+// Strides next to each other, overlapping, near 4 KB so that snapshots split,
+// up to 1 MB, and up to the limits of the field in steps of 1 MB. A stride
+// is drawn for N = 1 too, where it is not used.
+function automatic int traffic_stride(int nx);
+  int unsigned pick = tb_rand() % 100;
+  int sign = (tb_rand() % 2 == 0) ? 1 : -1;
+  int far;
+  if (nx == 0 && pick < 60) return 0;
+  pick = tb_rand() % 100;
+  if (pick < 40) return sign * 16 * (8 + int'(tb_rand() % 9));
+  if (pick < 55) return sign * 16 * (1 + int'(tb_rand() % 7));
+  if (pick < 80) return sign * (4096 + 16 * (int'(tb_rand() % 17) - 8));
+  if (pick < 90) return sign * 16 * (1 + int'(tb_rand() % 65536));
+  far = int'(tb_rand() % 4096) - 2048;
+  return ((far == 0) ? 1 : far) << 20;
+endfunction
+
+// Snapshots more than 1 MB apart go to a region of their own. Each job there
+// has its own offset within 1 MB, and the stride is a multiple of 1 MB, so two
+// jobs never share a byte.
+function automatic longint unsigned traffic_place(int nx, int stride);
+  int magnitude = (stride < 0) ? -stride : stride;
+  if (stride[19:0] == 0 && (magnitude >= (1 << 20) || magnitude < 0)) begin
+    traffic_far++;
+    return TrafficFarBase + 256 * longint'(traffic_far % 4096);
+  end
+  if (tb_rand() % 10 == 0)
+    return alloc_split(nx, stride, int'(tb_rand() % (nx + 1)), 1 + int'(tb_rand() % 7));
+  return alloc_snaps(nx, stride);
 endfunction
 
 function automatic void traffic_draw(ref job_t job);
@@ -520,14 +576,12 @@ function automatic void traffic_draw(ref job_t job);
   end
   traffic_fill_snap(job);
 
-  // room for 32 channels, so a descriptor broken later never spills into the
-  // next snapshot
-  if (tb_rand() % 10 == 0) begin
-    job.snap_addr = ((snap_next + 4160) & ~64'hFFF) - 16 * (1 + tb_rand() % 4);
-    snap_next = job.snap_addr + 160;
-  end else begin
-    job.snap_addr = alloc_snap(144);
-  end
+  // room for 32 channels of every snapshot, so a descriptor broken later never
+  // spills into the snapshots of another job
+  job.nx = (tb_rand() % 10 < 4) ? 0 : int'(tb_rand() % 8);
+  job.stride = traffic_stride(job.nx);
+  job.snap_addr = traffic_place(job.nx, job.stride);
+  overlay_snaps(job);
   job.desc_err = 1'b0;
   job.snap_err = 1'b0;
   job.raw_desc = 1'b0;
@@ -555,15 +609,47 @@ function automatic void traffic_break(ref job_t job);
       job.step = 65535 / (job.count - 1) + 1 + int'(tb_rand() % 4);
     end
     9: begin
-      int unsigned offset = 22 + tb_rand() % 10;
+      int reserved[5] = '{23, 28, 29, 30, 31};
       pack_desc(job);
-      job.desc[offset] = byte'(1 + tb_rand() % 255);
+      job.desc[reserved[tb_rand()%5]] = byte'(1 + tb_rand() % 255);
       job.raw_desc = 1'b1;
     end
     10: job.snap_addr += 1 + tb_rand() % 15;
     11: job.snap_addr |= 64'h1 << (40 + tb_rand() % 24);
-    default: job.l = fits[tb_rand()%fits.size()];
+    12: job.l = fits[tb_rand()%fits.size()];
+    13: begin
+      pack_desc(job);
+      job.desc[22] = byte'(8 + tb_rand() % 248);
+      job.raw_desc = 1'b1;
+    end
+    14: job.stride = (job.stride & ~32'hF) | int'(1 + tb_rand() % 15);
+    15: begin
+      job.nx = 1 + int'(tb_rand() % 7);
+      job.stride = 0;
+    end
+    default: traffic_out_of_range(job);
   endcase
+endfunction
+
+// A snapshot with its first byte below 0 or its last byte above 2^40 - 1,
+// with ADDR aligned and below 2^40. The snapshots that the testbench still
+// writes must miss the rings and the snapshots of other jobs, so a first
+// byte below 0 comes from a stride of 1 MB or more and an ADDR in the free
+// space below the first snapshot region, where only snapshot 0 lands.
+function automatic void traffic_out_of_range(ref job_t job);
+  longint span = 0;
+  if (job.nx > 0 && job.stride > 0) span = longint'(job.nx) * longint'(job.stride);
+  if (tb_rand() % 2 == 0 && 4 * job.l + span >= 32) begin
+    longint over = 16 * (1 + longint'(tb_rand()) % ((4 * job.l + span) / 16 - 1));
+    job.snap_addr = longint'(64'h100_0000_0000) - 4 * job.l - span + over;
+    job.snap_addr &= ~64'hF;
+  end else begin
+    longint room;
+    if (job.nx == 0) job.nx = 1 + int'(tb_rand() % 7);
+    job.stride = -(1 + int'(tb_rand() % 2047)) << 20;
+    room = traffic_min(-job.stride, 32'h100_0000) - 32'h4_0000 - 128;
+    job.snap_addr = 64'h4_0000 + 16 * (longint'(tb_rand()) % (room / 16));
+  end
 endfunction
 
 // posting and doorbells
@@ -572,6 +658,15 @@ task automatic traffic_wait(input int unsigned count, input bit on_error);
   for (int unsigned i = 0; i < count; i += 16) begin
     if (traffic_quiesce) return;
     if (on_error && traffic_write_errors != traffic_write_errors_handled) return;
+    repeat (16) @(posedge clk);
+  end
+endtask
+
+// as traffic_wait on errors, and ended early when a job takes the injection
+task automatic parity_wait(input int unsigned count, input bit armed);
+  for (int unsigned i = 0; i < count; i += 16) begin
+    if (traffic_quiesce || traffic_write_errors != traffic_write_errors_handled) return;
+    if (armed && parity_holder) return;
     repeat (16) @(posedge clk);
   end
 endtask
@@ -612,9 +707,11 @@ task automatic traffic_post(input int ring);
   if (!job.desc_err && !job.raw_desc && tb_rand() % 12 == 0) begin
     pack_desc(job);
     if (traffic_checks(job) == 0) begin
+      int n = int'(tb_rand() % (job.nx + 1));
       beats = (4 * job.l + 15) / 16;
       job.snap_err = 1'b1;
-      slot = job.snap_addr + 16 * (tb_rand() % beats);
+      if (n != 0) traffic_later_errors++;
+      slot = longint'(snap_addr_of(job, n)) + 16 * (tb_rand() % beats);
       u_mem.add_error(slot, slot + 16, (tb_rand() % 2) ? EJ_AXI_RESP_SLVERR : EJ_AXI_RESP_DECERR, 1,
                       0, 1);
     end
@@ -677,7 +774,7 @@ function automatic string traffic_name(job_t job);
   string ring = "normal";
   if (job.urgent) ring = "urgent";
   name = $sformatf(
-      "tag %h %s slot %0d (M %0d L %0d K %0d CALSET %0d START %0d STEP %0d COUNT %0d, code %0d",
+      "tag %h %s slot %0d (M %0d L %0d K %0d CALSET %0d START %0d STEP %0d COUNT %0d NX %0d STRIDE %0d ADDR %h, code %0d",
       job.tag,
       ring,
       job.index,
@@ -688,6 +785,15 @@ function automatic string traffic_name(job_t job);
       job.start,
       job.step,
       job.count,
+      desc_nx(
+          job
+      ),
+      desc_stride(
+          job
+      ),
+      desc_addr(
+          job
+      ),
       rec_code(
           job.expect_rec
       )
@@ -725,6 +831,15 @@ function automatic void traffic_check(traffic_entry_t entry, rec_t seen);
     if (job.l > traffic_l_high) traffic_l_high = job.l;
     if (job.m % 2 != 0) traffic_odd_m++;
     else traffic_even_m++;
+    traffic_n[desc_nx(job)]++;
+    if (desc_nx(job) != 0 && desc_stride(job) < 0) traffic_negative++;
+    for (int n = 1; n <= desc_nx(job); n++) begin
+      longint first = snap_at(job, n);
+      if (first / 4096 != (first + 4 * job.l - 1) / 4096) begin
+        traffic_split_later++;
+        break;
+      end
+    end
   end
   if (entry.inject != 0) parity_seen(entry, aborted, traffic_same(expected, seen), name);
   if (traffic_same(expected, seen)) return;
@@ -771,7 +886,7 @@ endtask
 // once the engine is idle.
 function automatic void parity_accept(ref traffic_entry_t entry);
   desc_t desc = entry.job.desc;
-  snap_t snap = entry.job.snap;
+  snaps_t snaps = job_snaps(entry.job);
   rec_t rec;
   int taken;
   int fault;
@@ -783,7 +898,7 @@ function automatic void parity_accept(ref traffic_entry_t entry);
     parity_passed[code]++;
     return;
   end
-  ej_dpi_job_inject(cfg, desc, snap, int'(entry.job.urgent), int'(entry.job.index), 0, 0,
+  ej_dpi_job_inject(cfg, desc, snaps, int'(entry.job.urgent), int'(entry.job.index), 0, 0,
                     int'(parity_pending), rec, taken, fault, count);
   if (taken == 0) fail($sformatf("tag %h: the model does not take the injection", entry.job.tag));
   entry.inject = parity_pending;
@@ -1056,7 +1171,7 @@ task automatic traffic_control(input int unsigned abort_budget, input int unsign
   while (!traffic_quiesce &&
          (!traffic_drained() || traffic_write_errors != traffic_write_errors_handled)) begin
     int unsigned pick;
-    traffic_wait(100 + tb_rand() % 5000, 1'b1);
+    parity_wait(100 + tb_rand() % 5000, parity_on && parity_abort);
     if (traffic_quiesce) break;
     if (parity_on) parity_check();
     if (traffic_write_errors != traffic_write_errors_handled) begin
@@ -1071,9 +1186,11 @@ task automatic traffic_control(input int unsigned abort_budget, input int unsign
     end
     if (parity_on && parity_rand() % 16 == 0) parity_refuse();
 
-    // one more abort in each epoch, while a job holds the injection
-    if (parity_on && parity_holder && parity_abort && parity_rand() % 2 == 0) begin
+    // one more abort in each epoch, up to 3,000 cycles after a job takes
+    // the injection
+    if (parity_on && parity_holder && parity_abort) begin
       parity_abort = 1'b0;
+      idle_cycles(parity_rand() % 3000);
       traffic_abort();
       continue;
     end
@@ -1359,6 +1476,11 @@ task automatic traffic_summary();
   $display("  computed records: M %0d to %0d (%0d odd, %0d even), L %0d to %0d", traffic_m_low,
            traffic_m_high, traffic_odd_m, traffic_even_m, traffic_l_low, traffic_l_high);
   $display(
+      "  snapshots of computed records: N 1 to 8 %0d %0d %0d %0d %0d %0d %0d %0d, negative stride %0d, a later snapshot split %0d; far strides drawn %0d, snapshot errors posted on a later snapshot %0d",
+      traffic_n[0], traffic_n[1], traffic_n[2], traffic_n[3], traffic_n[4], traffic_n[5],
+      traffic_n[6], traffic_n[7], traffic_negative, traffic_split_later, traffic_far,
+      traffic_later_errors);
+  $display(
       "  ring choices: %0d checked, %0d with one ring allowed, %0d normal jobs by the starvation rule, %0d urgent jobs with the normal ring waiting",
       traffic_choices, traffic_choices_exact, traffic_starved, traffic_urgent_first);
   $display("  result ring full for %0d of %0d cycles", traffic_full_cycles, cycle);
@@ -1472,6 +1594,10 @@ task automatic test_random();
     if (traffic_kinds[kind] == 0)
       fail($sformatf("no malformed descriptor of kind %s", traffic_kind_name[kind]));
   if (traffic_checked == 0) fail("no record checked");
+  for (int n = 0; n < 8; n++)
+    if (traffic_n[n] == 0) fail($sformatf("no computed record with N = %0d", n + 1));
+  if (traffic_negative == 0) fail("no computed record with a negative stride");
+  if (traffic_split_later == 0) fail("no computed record with a later snapshot split at 4 KB");
   if (traffic_starved == 0) fail("no normal job taken by the starvation rule");
   if (traffic_urgent_first == 0) fail("no urgent job taken with the normal ring waiting");
   if (parity_on && parity_errors == 0) fail("no injected job ended STORE_ERROR");

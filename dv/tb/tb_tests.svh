@@ -209,7 +209,8 @@ task automatic test_desc_checks();
   end
 
   // reserved bytes
-  for (int b = 22; b < 32; b++) begin
+  for (int b = 23; b < 32; b++) begin
+    if (b >= 24 && b < 28) continue;
     job = base;
     job.snap_addr = alloc_snap(4 * job.l);
     pack_desc(job);
@@ -784,6 +785,7 @@ localparam int EvOwn = 1;
 localparam int EvSpecDone = 2;
 localparam int EvRecWrite = 3;
 localparam int EvFetched = 4;
+localparam int EvRead = 5;
 localparam int AbortBound = 512;
 
 string unit_names[5] = '{"prep", "cov", "jac", "mdl", "spec"};
@@ -915,6 +917,7 @@ function automatic bit land_hit();
     EvSpecDone: return u_dut.spec_ctx_valid;
     EvRecWrite: return mon_rec_issued >= land_arg;
     EvFetched: return u_dut.jobq_ctx_valid && !u_dut.prep_ctx_ready;
+    EvRead: return arvalid && araddr == land_arg[EJ_ADDR_W-1:0];
     default: return 1'b1;
   endcase
 endfunction
@@ -1551,7 +1554,7 @@ endtask
 
 // cycles per job
 
-task automatic test_speed();
+task automatic test_speed(input string file);
   job_t job;
   int unsigned jobs = 200;
   int unsigned capped = 0;
@@ -1571,7 +1574,7 @@ task automatic test_speed();
 
   if ($value$plusargs("jobs=%d", jobs)) $display("speed: %0d jobs", jobs);
   start_env("cfg_default.hex", 16, 256, 256);
-  load_cases("speed.hex");
+  load_cases(file);
   if (jobs > cases.size()) jobs = cases.size();
   for (int n = 0; n < jobs; n++) begin
     job = cases[n];
@@ -1663,7 +1666,7 @@ endtask
 // The convergence test of ej_jac is forced false, so every job runs the ten
 // sweeps of the cap. This times the cap and checks that the flag is set and
 // the record still written, which no seeded input reaches on its own.
-task automatic test_sweep_cap_forced(input bit timed);
+task automatic test_sweep_cap_forced(input bit timed, input string file);
   job_t job;
   int unsigned first_aw;
   int unsigned taken;
@@ -1672,7 +1675,7 @@ task automatic test_sweep_cap_forced(input bit timed);
   longint unsigned worst_cap = 0;
 
   start_env("cfg_default.hex", 16, 64, 64);
-  load_cases("speed.hex");
+  load_cases(file);
   first_aw = aw_times.size();
   force u_dut.u_jac.jac_converged = 1'b0;
   for (int n = 0; n < jobs; n++) begin
@@ -1725,6 +1728,8 @@ task automatic test_scenario();
   $display("scenario: %0d records written to %s", sb.history.size(), path);
 endtask
 
+`include "tb_doppler.svh"
+
 task automatic run_test(input string name);
   case (name)
     "smoke_m4": test_smoke(1'b0);
@@ -1741,11 +1746,11 @@ task automatic run_test(input string name);
     "rerun": test_rerun();
     "every_m": test_every_m();
     "corners": test_corners();
-    "speed": test_speed();
+    "speed": test_speed("speed.hex");
     "sweep_cap": test_sweep_cap(1'b0);
     "speed_cap": test_sweep_cap(1'b1);
-    "sweep_cap_forced": test_sweep_cap_forced(1'b0);
-    "speed_cap_forced": test_sweep_cap_forced(1'b1);
+    "sweep_cap_forced": test_sweep_cap_forced(1'b0, "speed.hex");
+    "speed_cap_forced": test_sweep_cap_forced(1'b1, "speed.hex");
     "random": test_random();
     "scenario": test_scenario();
     "sequence": test_sequence();
@@ -1767,6 +1772,14 @@ task automatic run_test(input string name);
     "store_abort": test_store_abort();
     "store_reset": test_store_reset();
     "store_race": test_store_race();
+    "doppler_basic": test_doppler_basic();
+    "doppler_stride": test_doppler_stride();
+    "doppler_corners": test_doppler_corners();
+    "doppler_errors": test_doppler_errors();
+    "doppler_abort": test_doppler_abort();
+    "doppler_malformed": test_doppler_malformed();
+    "speed_n8": test_speed("speed_doppler.hex");
+    "speed_n8_cap_forced": test_sweep_cap_forced(1'b1, "speed_doppler_cap.hex");
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
