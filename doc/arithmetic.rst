@@ -1131,7 +1131,7 @@ Inputs
 
 Entry r of ``jac_eig_i`` is the r-th largest diagonal element of A after
 Jacobi (24-bit signed code), and entry r of ``jac_eig_idx_i`` is its column in
-V. M and L are taken from the context. With
+V. M, L and ``NX`` are taken from the context. With
 
 * N = 2(L - M + 1)(``NX`` + 1), the number of real snapshot vectors, at
   most 464,

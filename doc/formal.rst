@@ -3,10 +3,11 @@ Formal verification
 
 Four parts of the design are proved with SymbiYosys at small sizes: the
 CORDIC tag path, the matrix-store mapping, the Jacobi pair ordering and the
-job path from ``ej_jobq`` to ``ej_res``. Each proof has its own harness
-module in ``dv/formal`` (``ej_<unit>_prop.sv``) with a ``.sby`` file beside
-it. The harness instantiates the unit, leaves every input free except where
-an assumption below restricts it, starts the solver in reset and allows a
+job path from ``ej_jobq`` through ``ej_dma`` to ``ej_res``. Each proof has its
+own harness module in ``dv/formal`` (``ej_<unit>_prop.sv``) with a ``.sby``
+file beside it, and the job path has three of them in ``ej_jobq_prop.sv``.
+The harness instantiates the unit, leaves every input free except where an
+assumption below restricts it, starts the solver in reset and allows a
 further reset in any later cycle. The Yosys front end (``read_slang``) takes
 immediate assertions but no implications or sequences, so each rule is
 written as immediate assertions over registered history in the harness.
@@ -21,16 +22,41 @@ schedule of the unit, as stated with each property.
 
 ``make formal`` runs every job into ``build/formal`` and fails if any task
 fails, ends undecided, times out or does not build. ``make formal-<name>``
-runs one job (``cordic``, ``mstore``, ``jac-order``, ``jobq``), and
-``make formal-mstore-sched4`` to ``-sched6`` run the schedule proof of the
-store at one M each. The ``formal`` target is not part of ``make test``.
-Apart from the schedule tasks of ``mstore``, a whole run with its cover tasks
-took about eight minutes on two cores before the progress tasks of the job
-path were added. On a shared 8-core machine under a load of about ten,
-``make formal-jobq`` runs its four tasks (``prove``, ``progress``, ``cover``
-and ``progress_cover``) one after another in 10 min 29 s, of which they take
-105 s, 135 s, 246 s and 141 s. On the same machine each schedule proof task
-takes 12 s to 15 s (``make formal-mstore-sched4`` to ``-sched6``), and
+runs one job (``cordic``, ``mstore``, ``jac-order``, ``jobq``,
+``jobq-progress``, ``jobq-cover``), and ``make formal-mstore-sched4`` to
+``-sched6`` run the schedule proof of the store at one M each. The ``formal``
+target is not part of ``make test``. Apart from the schedule tasks of
+``mstore``, a whole run with its cover tasks took about eight minutes on two
+cores before the progress tasks of the job path were added.
+
+The three jobs of the job path run side by side on one core each. Their
+times below were measured on a shared 8-core machine under a load of about
+ten to fifteen, so the process time (the CPU time of Yosys and the solvers)
+is given beside the wall-clock time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Tasks
+     - Wall-clock time
+     - Process time
+   * - ``make formal-jobq``
+     - ``prove``, ``dma``
+     - 17 min 15 s
+     - 9 min 36 s
+   * - ``make formal-jobq-progress``
+     - ``progress``, ``progress_cover``
+     - 15 min 56 s
+     - 8 min 37 s
+   * - ``make formal-jobq-cover``
+     - ``cover``, ``dma_cover``, ``path_cover``
+     - 11 min 37 s
+     - 6 min 2 s
+
+On the machine of the earlier runs, under a load of about ten, each schedule
+proof task takes 12 s to 15 s (``make formal-mstore-sched4`` to
+``-sched6``), and
 ``make formal-mstore`` runs its three tasks in 9 min 3 s, of which the
 schedule cover task takes 8 min 17 s to depth 84. At M = 6 that task reaches
 a read of A row 5 with element 5 checked at step 18, an A row write at step
@@ -133,14 +159,14 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 105 s
+     - proved, 906 s (485 s process time)
    * - A job counted in ``ej_jobq`` keeps its fetch sequence out of the idle
        and request states, and a job counted in ``ej_res`` keeps
        ``rec_valid_q`` or ``res_busy_q`` set.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 105 s
+     - proved, same run
    * - Contexts and records leave in acceptance order: the tag of each
        carries the sequence number of the oldest job in line, and a
        descriptor read error carries its ring and index instead. Each record
@@ -149,7 +175,28 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 105 s
+     - proved, same run
+   * - Snapshot n of a job, n = 0 to ``NX``, is requested from ``ej_dma``
+       exactly once and in order, at ``ADDR`` + n × ``STRIDE`` (exact, in 42
+       bits), with ceil(L / 4) beats, snapshot index n and one buffer for the
+       whole job. No request is made while ``jobq_abort_o`` is high, while a
+       descriptor read is open, or into a buffer that ``ej_prep`` holds. A
+       descriptor read is requested only while no snapshot request is open.
+     - ej_jobq, ej_res
+     - abc pdr
+     - unbounded
+     - proved, same run
+   * - A context leaves ``ej_jobq`` only when every snapshot request it made
+       has its done report. With code OK the job made ``NX`` + 1 requests, no
+       done report had an error, and the context carries the buffer of the
+       requests and ``NX``. The code is SNAP_ERROR exactly when a done report
+       of the job had an error, also during an abort. A job with code
+       MALFORMED or DESC_ERROR made no request, a job without an abort made
+       all ``NX`` + 1 or none, and ABORTED comes only with an abort.
+     - ej_jobq, ej_res
+     - abc pdr
+     - unbounded
+     - proved, same run
    * - With ``ENABLE`` set, no abort, not stopped, a descriptor in either
        ring and no job held in ``ej_jobq``, the descriptor read is requested
        in the next cycle. A context taken by ``ej_res`` is offered as a record
@@ -158,7 +205,7 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 105 s
+     - proved, same run
    * - An abort started with no job in flight completes in the next cycle,
        and an abort completes in every cycle in which no job is in flight.
        During an abort, a job held by ``ej_jobq`` offers its context no
@@ -166,15 +213,41 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 105 s
-   * - In the bounded environment below, while any job is in flight a
-       record is reported at least every 25 cycles, and an abort completes
-       within 20 cycles of ``jobq_abort_o`` rising. A cover task reaches both
-       bounds, so neither can be lowered.
+     - proved, same run
+   * - In the bounded environment below, with at most two snapshots a job,
+       while any job is in flight a record is reported at least every 27
+       cycles, and an abort completes within 20 cycles of ``jobq_abort_o``
+       rising. A cover task reaches both bounds, so neither can be lowered.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 135 s
+     - proved, 676 s (338 s process time)
+   * - A snapshot request that crosses a 4 KB boundary is read as two
+       bursts, the first from its address to the end of the page and the
+       second from the next page, one after the other. Any other request is
+       one burst from its address. No burst of a request is issued twice, and
+       no more than eight read bursts are outstanding.
+     - ej_dma
+     - smtbmc yices
+     - k-induction, depth 3
+     - proved, 126 s (91 s process time)
+   * - Beat b of a request (b counted over both bursts) is written to the
+       buffer word {buffer, snapshot, b} of the request, with the data of
+       that beat, in beat order and at most once. Every beat is written
+       unless ``jobq_abort_i`` was high while the request was open, and no
+       beat is written while ``jobq_abort_i`` is high.
+     - ej_dma
+     - smtbmc yices
+     - k-induction, depth 3
+     - proved, same run
+   * - Each request gets exactly one done report, in request order, in the
+       cycle after the last beat of its last burst, on its buffer and with
+       the error bit set exactly when a beat of the request had SLVERR or
+       DECERR. A descriptor response comes only for a descriptor request.
+     - ej_dma
+     - smtbmc yices
+     - k-induction, depth 3
+     - proved, same run
 
 Assumptions
 -----------
@@ -253,10 +326,15 @@ specification allow. Its environment behaves as follows:
      - Assumption
    * - descriptor read
      - one response for each accepted request, with any data and error bit,
-       and a tag whose low three bits are the job's sequence number
+       and a tag whose low three bits are the job's sequence number, so
+       ``NX`` (0 to 255), ``STRIDE`` and ``ADDR`` are free and a job makes up
+       to eight snapshot requests
    * - snapshot read
-     - one completion for each accepted request, on the buffer requested,
-       with any error bit
+     - one done report for each accepted request, in any cycle after it, on
+       the buffer of the requests still open, with any error bit
+   * - snapshot buffers
+     - ``ej_prep`` releases only a buffer that it holds, which is the buffer
+       of a job that it took with code OK
    * - record write
      - one response for each accepted write, with any error bit
    * - rings
@@ -267,6 +345,73 @@ specification allow. Its environment behaves as follows:
 
 Out-of-range selects of the channel-map maximum in ``ej_jobq`` are given free
 values in the proof, which can only add behavior.
+
+The job-path harness takes the outcome of the descriptor checks of
+``ej_jobq`` as given: it does not compute MALFORMED itself, and it does not
+prove that a job that was not found malformed lies inside the 40-bit address
+space. Those checks are tested by the descriptor-check tests in simulation.
+
+The dma harness (``ej_dma_read_prop``) holds ``ej_dma`` alone. It plays
+``ej_jobq`` and an AXI memory, ties the record-write port idle and never
+reads the snapshot buffers. It watches the write port of the buffer array
+(``u_snap_ram``) and tells the beats apart by their data, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Assumption
+   * - snapshot requests
+     - any address with bits 3:0 zero, 1 to 8 beats, not past 2^40 - 1 and
+       outside the gigabyte of the descriptor rings, any buffer and snapshot
+       index, made only while no descriptor read is open
+   * - descriptor requests
+     - any 32-byte aligned address in the ring gigabyte, made only while no
+       snapshot request is open
+   * - AXI read
+     - ARREADY free, bursts answered in order with the number of beats
+       requested, RVALID held until taken, any RRESP and any wait
+   * - abort
+     - ``jobq_abort_i`` free
+
+The two request rules are proved on ``ej_jobq`` by the job-path harness
+(fourth property above). The solver picks one snapshot request freely as it
+is accepted and the harness watches it to its done report. Every beat of the
+watched request carries a mark bit and its beat number in its data, and no
+other beat carries the mark, so a written word shows which beat it holds.
+Because the pick is free, the rules hold for every request.
+
+The dma rules are proved by k-induction at depth 3. To make them inductive,
+the harness keeps its own model of the bursts in the memory slot for slot
+with the read tracker of ``ej_dma`` and asserts that the two agree: the
+tracker count and pointers, the fields of every tracker entry, the address,
+split and write-stage registers, the beat counter, and the number of open
+requests ahead of the watched one. These rules name registers of
+``ej_dma`` and are proved together with the rules they support. A change of
+those registers needs the same change in the harness.
+
+Together the two harnesses give the job path for a job with two snapshots,
+each split in two bursts at a 4 KB boundary. The job-path proof shows that
+snapshots 0 and 1 are requested once each, in order, at their addresses,
+into one buffer that ``ej_prep`` does not hold, and that the context leaves
+only after both done reports, with SNAP_ERROR exactly when one of them
+carries an error. The dma proof shows that each request becomes its two
+bursts in address order, that each of its beats lands in word
+{buffer, snapshot, beat}, and that its done report follows its last beat
+with the error of any of its beats. During an abort ``ej_jobq`` makes no new
+request and waits for the done report of every request it made, which comes
+only after the last beat of the request, so every outstanding burst is
+drained before the context leaves and before the abort completes. The
+``path_cover`` task holds both units with the memory and a free descriptor
+limited to one or two snapshots, and reaches such a job with eight beats a
+snapshot ending OK with all 16 beats written, ending SNAP_ERROR, ending
+ABORTED with three of its four bursts issued, and an abort that completes
+after all four bursts.
+
+A snapshot request accepted before the abort that crosses 4 KB still has its
+second burst issued after ``jobq_abort_i`` rises, because ``ej_dma`` does not
+clear its split register. The proof allows this, since the request was
+issued before the abort.
 
 The bounds of the job path that need no environment come from the fetch
 sequence of ``ej_jobq``. It leaves its idle state in the cycle after it sees
@@ -306,10 +451,16 @@ the proof small, and the two bounds hold for these waits only.
    * - result ring
      - ``RES_CONS`` equals ``RES_PROD``
      - the abort bound of the interface specification assumes ring space
+   * - descriptor read
+     - ``NX`` is 0 or 1
+     - keeps the task within its time
 
 The ``progress_cover`` task runs the same harness in cover mode and reaches a
-record gap of 25 and an abort of 20 cycles, which shows that the assumptions
-leave traces and that both bounds are exact.
+record gap of 27 cycles at step 30 and an abort of 20 cycles at step 24,
+which shows that the assumptions leave traces and that both bounds are exact.
+The bound was 25 cycles while a job had one snapshot. With up to eight
+snapshots a job, the cover task reaches a record gap of 39 cycles at step 42,
+and no bound is proved for that case.
 
 The bounds of the store schedule come from the pass counts of ``ej_jac``.
 Up to M = 8 an A pass covers one group of 16 row-pair slots, 5 cycles of
@@ -335,7 +486,10 @@ without a bound on the environment is not proved. The pass bounds of
 ``ej_jac`` are proved at M = 4 to 6, and above M = 8, where the V pass
 overlaps the A pass, they are checked in simulation only. Rings of two
 entries are the smallest that wrap, and larger rings or other ring bases are
-not covered.
+not covered. The dma harness leaves out the record writes and the reads of
+the snapshot buffers by ``ej_prep``, and it does not check the data of a
+descriptor response, which ``ej_job_flow_chk`` checks in simulation. The
+outcome of the descriptor checks of ``ej_jobq`` is not proved.
 
 The written rule of the store rests on the covariance pass writing every
 element below M before it hands a job on. The harness assumes this, and only
@@ -405,6 +559,26 @@ one cycle it fires in tb_jac. The bounded-response assertions of
 run in tb_top. Slang elaborates them with the whole design without an error.
 The record gap and abort bounds of the ``progress`` task have no simulation
 form, because they hold only for the waits that its harness assumes.
+
+``ej_job_flow_chk`` also carries the snapshot rules of the job path, for any
+number of snapshots and any bus timing. From the requests of ``ej_jobq`` it
+builds the read bursts that ``ej_dma`` must issue, split at 4 KB, and
+compares each AR with the next of them (``dma_burst_order``). It follows
+every R beat of a snapshot burst to the buffer write that must take it, with
+the word {buffer, snapshot, beat} and the data of the beat, and lets a write
+skip only beats that arrived during an abort, and no write may happen during
+an abort (``dma_beat_word``). Each done
+report must match the last beat of its request and the OR of its errors
+(``dma_snap_done``), and each descriptor response its two beats
+(``dma_desc_data``). On the side of ``ej_jobq`` it checks every snapshot
+request against ``ADDR`` + n × ``STRIDE`` from the descriptor response,
+computed in 42 bits so that a request outside the 40-bit space fires as well
+(``job_snap_request``), the code and request count of each context
+(``job_snap_complete``, ``job_snap_ok``), and that no burst is pending or
+outstanding when a context leaves (``job_snap_landed``) or an abort completes
+(``job_abort_drained``). These assertions have not run in tb_top yet,
+because the top-level build had not finished compiling. Verilator
+elaborates them with tb_top and slang with ej_top without an error.
 
 ``ej_mstore_keep_chk`` is the simulation form of the written rule. It keeps
 a written flag for every element of A and V and clears them all at the first

@@ -392,34 +392,134 @@ once the job is in the sort or handed on (``no_late_report``).
 Preparation (ej_prep)
 ---------------------
 
-Prep runs two passes over the snapshot. The calibration pass reads one
-virtual channel a cycle, its snapshot word through the channel map and its
-gain from the calibration table, and sends every four channels to the lanes as
-one CMUL request. The calibrated parts (24-bit) are written one word of four
-channels at a time into the calibrated-word array, while the largest
-magnitude is collected for the leading-zero count. The normalization pass
-then reads that array one word a cycle and sends each word to the lanes with
-the common shift. Its results fill the prepared snapshot ``prep_snap_q``,
-which is cleared when a job is taken and stays in flip-flops because
-``ej_cov`` reads every channel of it at once.
+Prep calibrates every snapshot of a job before it normalizes any of them,
+because the shift s of the block exponent belongs to the whole job. The
+calibration pass reads one virtual channel a cycle, snapshot 0 first and
+snapshot NX last, without a gap between snapshots. Each read takes the
+snapshot-buffer word ``{buffer, snapshot, channel group}`` through the channel
+map and the gain of the channel from the calibration table. Every four
+channels go to the lanes as one CMUL request whose tag is the word
+``{snapshot, channel group}``. Channels at or above L are read as zero. The
+buffer is released two cycles after the last snapshot read.
 
-The calibrated-word array is an ``ej_ram_1r1w`` of 8 words of 192 bits, three
-``fakeregfile_64x64`` side by side in the macro build. Each read has its read
-enable high in the cycle of the address, and its data is taken in the next
-cycle only. The array is written only in the calibration pass and read only
-in the normalization pass, which starts after the last calibration result has
-returned, so no read meets a write.
+The lane results (24-bit parts) are written at the word of their tag into the
+calibrated-word array, and the redundant sign bits of every part are ORed
+into one running value. When the result of the last word has returned, the
+leading one of that value gives n and s = n - 15, and E_prep is written into
+the EXP field of the context.
 
-A job with L = 32 holds prep for 55 cycles, of which 32 are channel reads
-and 8 are word reads.
+Prep then fills the prepared snapshot ``prep_snap_q`` with snapshot 0 and
+hands the context on with ``prep_snap_valid_o`` high. A fill reads one word of
+four channels a cycle from the calibrated-word array and passes it through a
+shifter of eight parts on the read path. The lanes are not used, because cov
+owns them when the later snapshots are filled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - read
+     - Read enable and address ``{snapshot, word}`` of the calibrated-word
+       array
+   * - add
+     - Each 24-bit part z plus the rounding constant of rnd(z, s), which is
+       2^(s-1) for z >= 0 and 2^(s-1) - 1 for z < 0 when s > 0, and 0
+       otherwise, into a 25-bit register
+   * - shift
+     - The sum, placed 15 bits up, shifted right by n = s + 15 (bits n to
+       n + 16 are taken), then clamped to -2^15 .. 2^15 - 1, and the four
+       channels written into their word of ``prep_snap_q``
+
+The shift by n gives floor(sum / 2^s) for s >= 0 and z × 2^-s for s < 0, so
+the window holds exactly the prepared snapshot x of the arithmetic
+specification for every s. The words at or above ceil(L / 4) are cleared
+when a job is taken and never written, so channels L to 31 stay zero.
+
+After the handoff ``prep_own_o`` is low and prep serves the window for cov.
+A pulse on ``cov_snap_next_i`` clears ``prep_snap_valid_o`` from the next
+cycle, and prep fills the window with the next snapshot and sets
+``prep_snap_valid_o`` in the cycle in which the last word is written. Prep
+takes its next job only when ``own_i`` is zero and no fill is running, so the
+window belongs to one job at a time. A job that cov ends early gets no
+further pulse, and the window simply keeps its last snapshot.
+
+.. list-table:: Window ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Rule
+   * - ``prep_snap_o``
+     - prep to cov
+     - Virtual channel m in bits 32 m + 31 down to 32 m, real part in the
+       low half, stable while ``prep_snap_valid_o`` is high
+   * - ``prep_snap_valid_o``
+     - prep to cov
+     - High while the window holds the snapshot that cov uses or will use
+       next, from the handoff of a job with code OK, low in the cycle after
+       each pulse of ``cov_snap_next_i`` until the next fill is complete,
+       and cleared when a job is taken
+   * - ``cov_snap_next_i``
+     - cov to prep
+     - One-cycle pulse, only while ``prep_snap_valid_o`` is high and only for
+       a snapshot index below NX
+
+The calibrated-word array is an ``ej_ram_1r1w`` of 64 words of 192 bits,
+word ``{snapshot, channel group}``, three ``fakeregfile_64x64`` side by side
+in the macro build. Each read has its read enable high in the cycle of the
+address, and its data is taken in the next cycle only. The array is written
+only by the calibration pass and read only by fills. The first fill starts
+after the last calibration result has returned, and a job, whose
+calibration writes the array, is taken only when no fill is running, so no
+read meets a write.
+
+.. list-table:: Cycles at L = 32
+   :header-rows: 1
+
+   * - Work
+     - Cycles
+   * - Job held by prep, N = 1
+     - 51 (32 channel reads, 8 word reads)
+   * - Each further snapshot held by prep
+     - 32
+   * - Job held by prep, N = 8
+     - 275
+   * - Window fill after a pulse (``prep_snap_valid_o`` low)
+     - 10
+
+.. list-table:: Checks bound into ej_prep
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_release_once``, ``a_release_before_handoff``
+     - One buffer release for every job taken with code OK, before its
+       handoff
+   * - ``a_snap_read_in_job``
+     - Every snapshot read is in the buffer of the held job and below its
+       snapshot NX + 1
+   * - ``a_next_while_valid``, ``a_next_drops_valid``
+     - A pulse of ``cov_snap_next_i`` comes only while the window is valid
+       and clears it in the next cycle
+   * - ``a_next_not_past_last``
+     - No pulse asks for a snapshot above NX
+   * - ``a_window_stable``
+     - The window does not change while it is valid
+   * - ``a_window_at_handoff``
+     - A job handed on with code OK has snapshot 0 in a valid window
+   * - ``a_window_for_job``
+     - The window is valid only after a job with code OK has been taken
+       since reset
+   * - ``a_fill_not_owned``
+     - No job is taken while a fill after the handoff is running
 
 Covariance (ej_cov)
 -------------------
 
 Cov issues groups of four lane slots, one slot for each lane, where a slot is
-one row of C and a column pair. The slots of the diagonal come first, so that
-the trace and the exponent are known early. A group runs over every subarray,
-one a cycle, through this operand pipeline:
+one row of C and a column pair. A group runs over every subarray of one
+snapshot, one a cycle, through this operand pipeline:
 
 .. list-table::
    :header-rows: 1
@@ -437,22 +537,51 @@ one a cycle, through this operand pipeline:
        operands of each lane selected from it. DOT for the first subarray,
        DOTACC for the others
 
-The last result of a group carries tag bit 0. Its eight accumulators (acc0
-and acc1 of four lanes) are written as one 320-bit word into the group
-buffer, an ``ej_ram_1r1w`` of 8 words built from five ``fakeregfile_64x64``
-side by side. A group is issued only while a buffer slot is free for it.
+Every snapshot runs the same groups in the same order, the slots of the
+diagonal first. A group is issued only while ``prep_snap_valid_i`` is high.
+After the last group of a snapshot below NX, issue stops. When the last
+subarray of that group has left stage q1, the last stage that reads
+``prep_snap_i``, cov pulses ``cov_snap_next_o`` for one cycle. The first
+group of the next snapshot is issued when ``prep_snap_valid_i`` is high
+again. The change of snapshot costs 13 cycles at L = 32. A job with NX = 0
+gives no pulse.
 
-The buffer is read only once the exponent is known. A pop reads one word, and
+The group buffer is an ``ej_ram_1r1w`` of 384 bits, six
+``fakeregfile_64x64`` side by side in the macro build. It spans the 32 words
+of its 5-bit address, so that no read falls outside it, and the 18 groups of
+M = 16 use words 0 to 17. Word g holds the
+eight sums of group g (acc0 of lanes 0 to 3, then acc1 of lanes 0 to 3) as
+43-bit values in bits 343 to 0. The last result of a group carries tag bit
+0. The word of the group is read ``EJ_ROT_LAT`` - 1 cycles after the last
+request of the group, so that its data arrive with the last result. In that
+cycle the eight 40-bit lane sums are sign-extended, added to the word and
+written back. The first snapshot writes the sums without the read, and the
+stale words of the previous job are never read. The write data come from
+the adders and not straight from flip-flops, which keeps hold buffering on
+the macro inputs low.
+
+The diagonal sums of every snapshot are added into the 47-bit trace as their
+groups end, because the trace of C is the sum of the traces of the
+snapshots. The loading, e and sh follow the diagonal groups of the last
+snapshot exactly as for a single snapshot, with sh from 7 to 25.
+
+The buffer is read for the A codes only once the exponent is known, and a
+word only after its write in the last snapshot. A pop reads one word, and
 the writer then takes its eight values in eight cycles. The macro gives
 unknown data after a cycle without a read enable, so the read enable stays
-high on the same address in each of the eight cycles. The slot is given back
-to the issue side only after the eighth value, so the capture of a later
-group can never write the word that is being read.
+high on the same word in every cycle that takes a value. The read for a
+capture has priority over the writer. The writer then takes no value in the
+next cycle and reads its word again, which costs at most one cycle for each
+group of the last snapshot. A word is read one cycle before it is written,
+and the writer reads only words whose last write has been done, so no word
+is read in the cycle in which it is written.
 
 Each value is loaded (diagonal only), rounded and shifted by
 ``ej_cov_scale`` into a 24-bit code. The two codes of a column pair are
 written to their row and, in the next cycle, to their column, so A is exactly
-symmetric.
+symmetric. With one snapshot the pops overlap the non-diagonal groups as
+before. With more snapshots they overlap the non-diagonal groups of the last
+one.
 
 V is set to the identity by a pass that starts with the job and writes one
 row a cycle for M up to 8 and one half-row a cycle above, so it takes M or 2M
@@ -471,21 +600,47 @@ ABORTED, and ``ej_reg`` clears ``STORE_INJECT`` on it. A job taken with
 another code, or in a cycle with ``jobq_abort_i`` high, writes nothing, gives
 no pulse and leaves the injection pending.
 
-A job with M = 16 and L = 32 holds cov for 335 cycles, in 18 groups of 17
-subarrays.
+An abort is taken at a group boundary, also while cov waits for the next
+window. No group is issued after it, no further pulse is given, and the job
+leaves when its outstanding lane results have returned.
+
+.. list-table:: Cycles at M = 16, L = 32 (18 groups of 17 subarrays)
+   :header-rows: 1
+
+   * - Job
+     - Cycles held by cov
+   * - N = 1
+     - 335
+   * - Each further snapshot
+     - 319 (306 subarray cycles and 13 for the change of snapshot)
+   * - N = 8
+     - 2,568
 
 .. list-table:: Checks bound into ej_cov
    :header-rows: 1
 
    * - Assertion
      - Rule
+   * - ``a_buf_capture_on_time``, ``a_buf_sum_read``
+     - The last result of a group arrives in the cycle after the read of its
+       word, which is enabled on that word except in the first snapshot
    * - ``a_buf_read_held``, ``a_buf_same_word``
-     - Every value taken from the group buffer comes from a read enabled in
-       the previous cycle on the word of the pop
+     - Every value taken by the writer comes from a read enabled in the
+       previous cycle on the word of the pop
+   * - ``a_buf_capture_read_first``, ``a_buf_hold_not_pop``
+     - A capture read excludes the reads of the writer in its cycle
    * - ``a_buf_no_write_to_read``
      - No capture writes the word that is being read
    * - ``a_buf_bound``, ``a_buf_no_overflow``, ``a_buf_no_underflow``
-     - Buffer fill and reservations stay within 8 words
+     - Captures stay within the 18 words of M = 16, and pops take only
+       words of the last snapshot that are written
+   * - ``a_group_with_window``
+     - Every group is issued with ``prep_snap_valid_i`` high
+   * - ``a_next_single``, ``a_next_owned``, ``a_next_before_last``,
+       ``a_next_every_snapshot``
+     - ``cov_snap_next_o`` is a one-cycle pulse of an owned job that is not
+       aborting, while the window is valid, at most NX times a job and
+       exactly NX times for a job handed on with code OK
    * - ``a_v_apart_from_a``
      - No V write falls in the cycle of an A write
    * - ``a_column_follows_row``, ``a_column_after_row``
@@ -496,11 +651,13 @@ subarrays.
        abort, and only with their ``reg_inject_i`` bit
    * - ``a_inject_done_at_handoff``, ``a_inject_done_every_ok_job``
      - ``cov_inject_done_o`` pulses at the handoff of exactly those jobs
+   * - ``a_shift_range``
+     - sh lies in 7 .. 25 for a job that is not a zero signal
 
 Data-path registers of prep and cov that are always written before they are
-read, such as the contexts, the lane operands and the scaling pipeline, have
-no reset. State machines, counters, pointers and valid bits keep their
-reset.
+read, such as the contexts, the lane operands, the shifter sums, the snapshot
+flags of the operand pipeline and the scaling pipeline, have no reset. State
+machines, counters, pointers and valid bits keep their reset.
 
 Spectrum (ej_spec)
 ------------------
@@ -537,13 +694,105 @@ after the load, so no report arrives for a job that has moved on.
      - A job ends STORE_ERROR only if it arrived so or a parity report
        marked it, and every marked job that spec computes ends so
 
+Snapshot fetch
+--------------
+
+``ej_jobq`` fetches one job at a time. After the descriptor read it runs the
+descriptor checks, picks the free snapshot buffer and issues one snapshot
+request for each snapshot n = 0 to ``NX``, in that order. ``ej_dma`` turns
+each request into one read burst, or into two bursts in address order if the
+snapshot crosses a 4 KB boundary, and sends one done report for each snapshot
+after the last beat of its last burst. The job goes to ``ej_prep`` only when
+every snapshot is in.
+
+The address of snapshot 0 is ``ADDR``. Each accepted request adds the
+sign-extended ``STRIDE`` to the address register, which then holds the
+address of the next snapshot. The descriptor checks have shown that every
+snapshot lies inside the 40-bit space, so the sum never wraps.
+
+``ej_dma`` accepts a request only when its read address register is free, no
+second half of a split is waiting and fewer than eight bursts are
+outstanding, and a waiting descriptor request goes first. The limit of eight
+outstanding reads therefore covers descriptor reads and both halves of a
+split. ``ej_jobq`` issues the requests of a job back to back as ``ej_dma``
+accepts them, so the reads of a job with eight short snapshots fill the
+tracker.
+
+``ej_jobq`` counts the requests it has issued and the done reports it has
+received for the job. The job is ready for ``ej_prep`` in the cycle after the
+done report that brings the two counts level. Its code is SNAP_ERROR if any
+report carried the error bit, because every beat of every snapshot is still
+received after an error.
+
+While ``jobq_abort_i`` is high, ``ej_jobq`` issues no further request, waits
+for the reports of the requests already issued, and ends the job ABORTED, or
+SNAP_ERROR if a report carried the error bit. A job with no request issued
+ends at once. ``ej_dma`` drops every snapshot beat that reaches the buffer
+while ``jobq_abort_i`` is high, and it still sends the done report. The
+abort stays high until the job's record is written, so every burst of the job
+is drained with its data discarded. The prefetch of the next job works as
+before: it uses the buffer that ``ej_prep`` does not hold, and an abort during
+the prefetch ends that job in the same way. ``ej_jobq`` frees the buffer of a
+job whose code is not OK when ``ej_prep`` takes its context.
+
+The reach check runs in the cycles of the span check, with one 42-bit adder.
+The sum starts at ``ADDR``. In the first cycle 4L is added, which gives the
+end of snapshot 0 (one past its last byte). In the next three cycles
+``STRIDE``, 2 ``STRIDE`` and 4 ``STRIDE`` are added under bits 0, 1 and 2 of
+``NX``, which gives the end of snapshot ``NX``. A job is MALFORMED if either
+end is above 2^40, or if the final sum is below 4L, in which case snapshot
+``NX`` starts below address 0. The address is linear in n, so the snapshots in
+between need no check. A job with ``NX`` above 7 is MALFORMED by its own
+check, and only the low three bits of ``NX`` reach the sum.
+
 Bus-side ports
 --------------
 
+.. list-table:: Snapshot requests from ``ej_jobq`` to ``ej_dma``
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``jobq_snap_req_valid_o``, ``dma_snap_req_ready_o``
+     - 1
+     - Request handshake. The fields below are stable while valid is high.
+   * - ``jobq_snap_req_addr_o``
+     - 40
+     - Byte address of the snapshot, 16-byte aligned
+   * - ``jobq_snap_req_beats_o``
+     - 4
+     - Length in beats, ceil(L / 4), 1 to 8
+   * - ``jobq_snap_req_buf_o``
+     - 1
+     - Snapshot buffer, the same for every request of a job
+   * - ``jobq_snap_req_snap_o``
+     - 3
+     - Snapshot index n, 0 for the first request of a job and one more for
+       each following request
+   * - ``dma_snap_done_valid_o``
+     - 1
+     - One-cycle pulse without a ready, one for each request, in request
+       order
+   * - ``dma_snap_done_buf_o``
+     - 1
+     - Buffer of the snapshot
+   * - ``dma_snap_done_err_o``
+     - 1
+     - SLVERR or DECERR on some beat of the snapshot
+
+The read tracker entry of a burst holds the buffer, the snapshot index and
+the beat of the snapshot at which the burst starts, so the second burst of a
+split snapshot continues at the beat where the first one ended. A snapshot
+beat is written to buffer word ``{buffer, snapshot, beat}``.
+
 The snapshot buffers in ``ej_dma`` are read by ``ej_prep`` one 128-bit word a
-cycle with a latency of one cycle. Address ``{buffer, word}`` holds channels
-4 word to 4 word + 3, channel c in bits 32 (c mod 4) + 31 down to 32 (c mod 4),
-real part in the low half, so the word is the AXI beat as it arrived.
+cycle with a latency of one cycle. Address ``prep_snap_rd_addr_o`` is
+``{buffer, snapshot, beat}`` (``EJ_SNAP_BUF_ADDR_W`` = 7 bits). The word holds
+channels 4 beat to 4 beat + 3 of that snapshot, channel c in bits
+32 (c mod 4) + 31 down to 32 (c mod 4), real part in the low half, so the word
+is the AXI beat as it arrived. Words past the last beat of a snapshot hold
+older data.
 
 The calibration table in ``ej_reg`` is read by ``ej_prep`` at address
 ``{set, channel}`` with a latency of one cycle, real part in the low half.
@@ -580,19 +829,23 @@ Every array of the bus side sits behind ``ej_ram_1r1w``.
      - Shape
      - Macro build
    * - Snapshot buffers (``ej_dma``)
-     - 16 x 128, word ``{buffer, beat}``
-     - Two 64 x 64 macros side by side
+     - 128 x 128, word ``{buffer, snapshot, beat}``
+     - Two 128 x 64 macros side by side
    * - Calibration table (``ej_reg``)
      - 64 x 64, word ``{set, channel[4:1]}``
      - One 64 x 64 macro
    * - Read tracker (``ej_dma``)
-     - 8 x 6
+     - 8 x 9
      - Flip-flops
 
+``ej_ram_1r1w`` builds a 128-word array from ``fakeregfile_128x64`` macros
+when its width is a multiple of 64 bits, in the same way as the 64-word
+arrays from ``fakeregfile_64x64``.
+
 A snapshot beat is written whole in the cycle after it arrives. A buffer is
-written only between its release by ``ej_prep`` and the snapshot-done report
-of the next job that uses it, and ``ej_prep`` reads it only after that report,
-so a read never meets a write of the same word.
+written only between its release by ``ej_prep`` and the last snapshot-done
+report of the next job that uses it, and ``ej_prep`` reads it only after that
+job's context arrives, so a read never meets a write of the same word.
 
 The calibration table holds the even channel of a pair in bits 31:0 and the
 odd channel in bits 63:32. An APB write updates its half under the write mask,
@@ -614,16 +867,18 @@ either.
 
 Registers of the bus side, ``ej_mdl`` and ``ej_spec`` that are always loaded
 before they are read have no reset. These are the AXI address and write
-payloads, the descriptor fields and span-check terms, the running maximum of
-the map walk, the written flag and half select of a table read, the job
-context a unit holds, pipeline data behind a valid bit, request operands that
-reach a shared resource only through the owner multiplexers, and the kept
-minima and peaks behind their used bits, and the APB read data register and
-its table select, which also load in reset.
-Valid bits, counters, state, ring indices, the register file and every port
-value given for reset in the interface document keep their asynchronous
-reset, except ``prdata``, which is held at zero by the live flag of
-``ej_rst_sync`` rather than by a register reset. The projection sum of
-``ej_spec`` is always loaded before it is read but keeps a reset, because the
-synthesized adder selects on its old value and an unknown power-up value would
-otherwise reach the lane operands in gate-level simulation.
+payloads, the descriptor fields (``NX`` and ``STRIDE`` included), the
+span-check terms, the reach sum and its flag, the second half of a split
+snapshot read, the running maximum of the map walk, the written flag and half
+select of a table read, the job context a unit holds, pipeline data behind a
+valid bit, request operands that reach a shared resource only through the
+owner multiplexers, and the kept minima and peaks behind their used bits, and
+the APB read data register and its table select, which also load in reset.
+Valid bits, counters (the snapshot request and done counts of ``ej_jobq``
+among them), state, ring indices, the register file and every port value given
+for reset in the interface document keep their asynchronous reset, except
+``prdata``, which is held at zero by the live flag of ``ej_rst_sync`` rather
+than by a register reset. The projection sum of ``ej_spec`` is always loaded
+before it is read but keeps a reset, because the synthesized adder selects on
+its old value and an unknown power-up value would otherwise reach the lane
+operands in gate-level simulation.
