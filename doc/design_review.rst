@@ -5,8 +5,8 @@ Each row below is a failing case found in the plan before design work, with
 the fix taken into the plan or the specification and the test or run that
 covers it. Rows 1 to 13 were found by working cases through the requirements
 and the plan, rows 14 and 15 in a second reading, rows 16 to 19 when the
-arrays moved into register-file macros, and rows 21 and 22 in the review of
-matrix-store parity.
+arrays moved into register-file macros, and rows 20 to 24 in the review of
+matrix-store parity and Doppler-neighbour snapshots.
 
 .. list-table::
    :header-rows: 1
@@ -182,6 +182,26 @@ matrix-store parity.
        ej_spec time their passes on the lane and store latencies. Wires
        between units are not timed after placement.
      - ``make synth`` (whole-netlist setup slack at the slow corner) and ``make pnr`` per unit with the split budgets
+   * - 20
+     - N = 2, M = 16, L = 32. The window ``prep_snap_q`` holds one snapshot
+       and is filled through the lanes, which cov owns by the time the second
+       snapshot is needed, so no cycle is left to fill it. Holding all eight
+       snapshots costs about 5,900 µm² and breaks the area target. A
+       snapshot-outer loop with the 8-word group buffer deadlocks, because
+       the group words wait for the exponent that only the last snapshot
+       gives, and eight words of 43-bit sums do not fit five macros.
+     - serious
+     - Snapshot-outer loop. Prep calibrates every snapshot first, so the
+       shift is known for the job, and then fills the window for each
+       snapshot through a shifter on the read path of its normalized words,
+       without the lanes. The group buffer holds the 18 words of M = 16 at
+       344 bits in six 64x64 macros, and each snapshot's sums are added in by
+       read, add, write.
+     - ``make test-top-doppler_basic`` (N = 1 to 8 at several M and L),
+       ``make test-top-doppler_corners`` (every input at -32768 and at
+       +32767 with N = 8 and loading 0, 1 and 4, M = L with N = 8),
+       ``make test-front`` (every window and pulse against the model),
+       ``make test-top-speed_n8`` and ``make synth``
    * - 21
      - M = 12. A row read takes the whole line, so elements 12 to 15 of words
        2i + 1 are read although no pass writes them, and at odd M the
@@ -212,6 +232,26 @@ matrix-store parity.
        after a ZERO_SIGNAL job and after a MALFORMED job, and an abort in the
        covariance pass), ``make test-front`` (every write of the field carries
        the inversion) and ``make test-jac``
+   * - 23
+     - M = L = 16, seven extra snapshots, stride 0. C is eight times the
+       single-snapshot C, but MDL counts 16 observations instead of 2, so the
+       largest K rises from 1 to 4 and clamped residue eigenvalues are taken
+       for sources.
+     - minor
+     - A zero stride with extra snapshots is MALFORMED.
+     - ``make test-top-doppler_malformed`` (stride 0 with NX 0 and with
+       NX 1) and ``make test-jobq``
+   * - 24
+     - Prep reads one mapped channel a cycle (about 40 cycles a snapshot at
+       L = 32, not 16), and cov needs 18 groups of 17 subarrays (306 cycles a
+       snapshot, above 300), so the plan's budgets for each snapshot could
+       not be met.
+     - minor
+     - Budgets of about 15 + 40 and 40 + 320 cycles a snapshot, so a job of
+       eight snapshots takes about 14,500 cycles, and about 23,700 at the
+       sweep cap against 28,000.
+     - ``make test-top-speed_n8`` (mean over 200 jobs at N = 8) and
+       ``make test-top-speed_n8_cap_forced`` (worst at the forced sweep cap)
 
 Departures from the plan
 ------------------------
@@ -234,7 +274,8 @@ Departures from the plan
        zero. A rank-1 matrix at the largest threshold otherwise ran to the sweep
        cap with max|V^T V - I| = 2^-12.95, above the 2^-14 target.
    * - MDL over all M eigenvalues
-     - MDL over the r = min(M, 2(L - M + 1)) largest eigenvalues (row 14).
+     - MDL over the r = min(M, 2(L - M + 1)(NX + 1)) largest eigenvalues
+       (row 14).
    * - 18-bit steering vector
      - The steering component enters the lanes as a 24-bit Q2.21 operand and
        the eigenvector as an 18-bit Q1.17 operand, so one lane serves two

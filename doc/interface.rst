@@ -1212,8 +1212,10 @@ Writing ``CTRL.ABORT`` as 1 starts an abort, and the following takes place:
 #. The read of a descriptor already accepted is completed, and its data is
    used.
 #. Snapshot reads already issued are completed, and their data is discarded.
-   No further snapshot read is issued, also for a job with snapshots still
-   to be read.
+   A snapshot whose first burst was issued also gets the second burst of a
+   4 KB split. No read of a further snapshot is issued, also for a job with
+   snapshots still to be read. A job with an error on a beat of any of its
+   snapshot reads, drained ones included, ends with code SNAP_ERROR.
 #. Every accepted job whose record is not yet being written ends with code
    ABORTED, unless its code is already MALFORMED, DESC_ERROR or SNAP_ERROR,
    or it ends STORE_ERROR (see Matrix-store faults).
