@@ -7,7 +7,10 @@ product. ``dv/mutants/draw.py`` drew the 30 lines with ``shuf`` from a fixed
 seed across the units, half of them in control logic, and took each fault
 from a fixed list of operators. Matrix-store parity added two more rows,
 m35 and m36, drawn by ``draw.py --added`` from the RTL lines added since
-release 1.0, one of them in control logic, so 32 rows are live. The table
+release 1.0, one of them in control logic, so 32 rows are live.
+Doppler-neighbour snapshots added m37 and m38 in the same way from the lines
+added for that feature, and m39 replaced m33, whose line went with the
+feature, so 34 rows are live. The table
 in ``dv/mutants/mutants.tsv`` keeps
 every row with its old text, new text, the test that must catch it, its status
 and a note.
@@ -315,7 +318,8 @@ table and was run on the RTL of its draw.
      - ``prep_res_cnt_q  <= {WORD_CNT_W{1'b0}};``
      - ``prep_res_cnt_q  <= {WORD_CNT_W{1'b1}};``
      - ``test-front``
-     - Proved equivalent by a miter (``mutant-eqy-m33``)
+     - Proved equivalent by a miter, then removed, line gone (replaced by
+       m39)
    * - m34
      - spec
      - data
@@ -337,6 +341,27 @@ table and was run on the RTL of its draw.
      - ``ms_chk_half_q <= 1'b1;``
      - ``test-jac``
      - Waived, see below
+   * - m37
+     - jobq
+     - control
+     - ``if ((check_step_q == STEP_ENDN) && (reach_over || reach_under)) begin``
+     - ``if ((check_step_q != STEP_ENDN) && (reach_over || reach_under)) begin``
+     - ``test-jobq``
+     - Killed
+   * - m38
+     - jobq
+     - data
+     - ``reach_bad_q <= 1'b0;``
+     - ``reach_bad_q <= 1'b1;``
+     - ``test-jobq``
+     - Killed
+   * - m39
+     - prep
+     - data
+     - ``prep_res_umax  = {Z_MAG_W{1'b0}};``
+     - ``prep_res_umax  = {Z_MAG_W{1'b1}};``
+     - ``test-front``
+     - Killed
 
 Removed rows
 ------------
@@ -367,6 +392,10 @@ Removed rows
      - Line gone. ``spec_req_b2_q`` lost its reset. The same text remains as
        the per-cycle default of the operand, which is a different fault.
      - m34 (spec)
+   * - m33
+     - Line gone. Prep now ends its calibration results on their word tags
+       and keeps no result count. Its miter proof left with it.
+     - m39 (prep)
 
 Survivors
 ---------

@@ -11,7 +11,7 @@ the shape fits. It keeps each unit as a module of its own, maps the design to
 the ASAP7 standard cells and times the netlist with OpenSTA. The whole design
 is too large for one layout on the project's machines, so ``make pnr`` lays
 out the units one at a time from the same configuration and constraints.
-``make gls`` runs one job on the synthesized netlist in Icarus Verilog.
+``make gls`` runs two jobs on the synthesized netlist in Icarus Verilog.
 
 Running
 -------
@@ -381,8 +381,9 @@ Synthesis results
 The figures are for the full-size design (four lanes, M up to 16) with every
 array of the storage plan in macros: the matrix store (eight
 ``fakeregfile_32x46``), the calibration table, the two snapshot buffers, the
-covariance group buffer and prep's normalized words (eleven
-``fakeregfile_64x64``). The read tracker of ``ej_dma`` and the other small
+covariance group buffer and prep's normalized words (ten
+``fakeregfile_64x64``), and the snapshot buffers (two ``fakeregfile_128x64``).
+The read tracker of ``ej_dma`` and the other small
 arrays stay in flip-flops.
 
 .. list-table::
@@ -393,16 +394,17 @@ arrays stay in flip-flops.
      - target
      - measured by
    * - standard-cell area, macros excluded
-     - 31,908 µm²
+     - 32,818 µm²
      - at most 35,000 µm²
      - ``make synth``
    * - macros
-     - 19, 3,179 µm² (8 ``fakeregfile_32x46``, 660 µm², and 11
-       ``fakeregfile_64x64``, 2,523 µm²)
+     - 20, 3,503 µm² (8 ``fakeregfile_32x46``, 659 µm², 10
+       ``fakeregfile_64x64``, 2,293 µm², and 2 ``fakeregfile_128x64``,
+       550 µm²)
      -
      - ``make synth``
    * - cells
-     - 251,734 standard cells and 19 macros
+     - 259,853 standard cells and 20 macros
      -
      - ``make synth``
    * - multipliers
@@ -443,60 +445,60 @@ without the macros (``make synth``, ``synth_stat.txt``).
      - area (µm²)
      - macros
    * - ``ej_jac``
-     - 62,680
-     - 8,202
+     - 63,260
+     - 8,232
      -
    * - ``ej_rot``
-     - 66,195
-     - 7,815
+     - 66,100
+     - 7,817
      -
    * - ``ej_cov``
-     - 30,697
-     - 3,734
-     - 5 x 64x64
+     - 32,936
+     - 3,992
+     - 6 x 64x64
    * - ``ej_spec``
-     - 23,786
-     - 3,250
+     - 23,818
+     - 3,258
      -
    * - ``ej_cordic``
-     - 23,910
-     - 3,119
+     - 25,335
+     - 3,275
      -
    * - ``ej_prep``
-     - 9,433
-     - 1,380
+     - 12,505
+     - 1,728
      - 3 x 64x64
    * - ``ej_reg``
      - 7,399
      - 924
      - 1 x 64x64
    * - ``ej_mdl``
-     - 6,449
-     - 850
+     - 6,697
+     - 879
      -
    * - ``ej_mstore``
-     - 10,580
-     - 1,155
+     - 10,445
+     - 1,142
      - 8 x 32x46
    * - ``ej_dma``
-     - 3,150
-     - 454
-     - 2 x 64x64
+     - 3,309
+     - 476
+     - 2 x 128x64
    * - ``ej_jobq``
-     - 3,340
-     - 411
+     - 4,389
+     - 546
      -
    * - ``ej_top`` glue, ``ej_res`` and ``ej_rst_sync``
-     - 4,112
-     - 611
+     - 3,660
+     - 550
      -
    * - total
-     - 251,731
-     - 31,905
-     - 19
+     - 259,853
+     - 32,818
+     - 20
 
-The units add up to 3 µm² and 3 cells less than the totals that ``make synth``
-prints (31,908 µm², 251,734 cells). The difference was not traced.
+The units add up to the totals that ``make synth`` prints. The area of a
+macro wrapper's tie cells is counted with its unit.
 
 Worst paths
 ~~~~~~~~~~~
@@ -512,57 +514,57 @@ point. Paths from an input port start 833 ps into the cycle.
      - levels
      - start point
      - end point
-   * - 602
+   * - 640
      - 23
-     - ``u_jac/jac_state_q[1]``
+     - ``u_jac/jac_state_q[2]``
      - ``u_mstore/g_bank[3].u_ram`` (macro)
+   * - 681
+     - 43
+     - ``u_cov/cov_ctx_o[41]``
+     - ``u_cov/u_scale/scale_high_s1[40]``
    * - 688
      - 13
      - ``paddr[2]``
      - ``u_reg/reg_chmap_o[88]``
-   * - 860
-     - 42
-     - ``u_cov/cov_ctx_o[41]``
-     - ``u_cov/u_scale/scale_low_s1[39]``
-   * - 886
-     - 38
-     - ``u_rot/g_lane[3].mb0_s1[6]``
-     - ``u_rot/g_lane[3].m0_s2[41]``
-   * - 1,146
+   * - 1,030
+     - 35
+     - ``u_rot/g_lane[2].nshift_s3[1]``
+     - ``u_rot/g_lane[2].r1_s4[10]``
+   * - 1,271
      - 33
-     - ``u_cordic/cor_mb_s14[3]``
-     - ``u_cordic/cor_prod_y_s15[41]``
-   * - 1,304
-     - 29
      - ``u_jac/jac_wide_q``
-     - ``u_jac/u_rows/row_rot_a1_o[69]``
-   * - 1,434
-     - 24
-     - ``u_mdl/mdl_index_q[2]``
+     - ``u_jac/u_rows/row_ms_a_wr_data_o[139]``
+   * - 1,392
+     - 26
+     - ``u_cordic/cor_mb_s14[4]``
+     - ``u_cordic/cor_prod_y_s15[38]``
+   * - 1,462
+     - 23
+     - ``u_mdl/mdl_index_q[0]``
      - ``u_mdl/mdl_noise_sum_q[26]``
-   * - 1,549
-     - 8
-     - ``rvalid``
-     - ``u_dma/u_trk_ram.rd_data_o[3]``
-   * - 1,664
-     - 19
-     - ``u_rot/g_lane[1].acc0_q[11]``
-     - ``u_spec/spec_proj_q[123]``
-   * - 1,921
-     - 17
-     - ``u_reg/reg_urg_prod_o[0]``
-     - ``u_jobq/jobq_desc_req_addr_o[19]``
-   * - 1,931
-     - 16
-     - ``u_reg/reg_res_size_o[4]``
-     - ``u_res.res_rec_data_o[100]``
-   * - 2,079
-     - 13
-     - ``u_jac/jac_state_q[1]``
-     - ``u_prep/prep_snap_o[144]``
-   * - 2,153
+   * - 1,586
      - 10
-     - ``u_jac/jac_state_q[1]``
+     - ``rvalid``
+     - ``u_dma/u_trk_ram.rd_data_o[5]``
+   * - 1,734
+     - 20
+     - ``u_rot/g_lane[0].acc0_q[13]``
+     - ``u_spec/spec_proj_q[38]``
+   * - 1,879
+     - 16
+     - ``u_jobq/starve_count_q[1]``
+     - ``u_jobq/jobq_desc_req_addr_o[34]``
+   * - 1,993
+     - 15
+     - ``u_res.res_prod_o[2]``
+     - ``u_res.res_rec_data_o[128]``
+   * - 2,002
+     - 13
+     - ``u_prep/u_zram/g_wide.g_tile[2].u_rf`` (macro)
+     - ``u_prep/prep_norm_sum_v2_q[184]``
+   * - 2,209
+     - 9
+     - ``u_jac/jac_state_q[2]``
      - ``cor_req_op_q[0]`` (``ej_top``)
    * - 2,625
      - 1
@@ -572,9 +574,9 @@ point. Paths from an input port start 833 ps into the cycle.
 The CORDIC request is registered in ``ej_top`` after its owner multiplexer, so
 the path from the Jacobi sequencer into the CORDIC input fold, 1,734 ps over
 34 levels before that register was added, now ends at the register with
-2,153 ps of slack. The parity trees on the write data of the matrix store add
+2,209 ps of slack. The parity trees on the write data of the matrix store add
 nine levels to the path from the Jacobi sequencer into the store macros,
-which keeps 602 ps of slack.
+which keeps 640 ps of slack.
 
 Layout
 ------
@@ -806,17 +808,36 @@ Gate-level check
 
 ``dv/gls/gls_tb.v`` is a plain Verilog testbench for Icarus Verilog. It drives
 the registers over APB, serves the AXI master from a simple memory without
-wait states, and runs the first job of ``dv/tests/cases/smoke_m4.hex``
-(M = 4, L = 4, one source) with the configuration of ``cfg_default.hex``.
-``dv/gls/job.py`` writes the memory image and the register writes of that job
-and takes its expected record from the C model (``ej_model_cli``). Every
-flip-flop and macro word starts unknown. The reset is held for 8 cycles, and
-from 4 cycles after its release on, ``pready``, ``pslverr``, ``irq`` and every
-AXI valid and ready output must be known in every cycle. The test passes when
-the interrupt rises within 5,000 cycles of the doorbell (``+limit`` changes
-this), ``RES_PROD`` reads 1 and the 64-byte record equals the model's. The
-testbench prints the cycle at which each write burst completes, counted from
-time zero.
+wait states, and runs two jobs from the normal ring with the configuration of
+``cfg_default.hex``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - job
+     - snapshots
+   * - 0
+     - job 0 of ``dv/tests/cases/smoke_m4.hex`` (M = 4, L = 4, one source)
+     - one, at 0x2000
+   * - 1
+     - job 5 of the same file (M = 4, L = 4, automatic K)
+     - two, NX = 1 and STRIDE = -512, so snapshot 0 (that of job 5) is at
+       0x4200 and snapshot 1 (that of job 0) at 0x4000
+
+``dv/gls/job.py`` writes the memory image and the register writes of these
+jobs and takes their expected records from the C model (``ej_model_cli``).
+Each ``--job`` names one job of the case file, or a comma-separated list of
+jobs whose snapshots, in that order, form one job with the descriptor fields
+of the first. Every flip-flop and macro word starts unknown. The reset is held
+for 8 cycles, and from 4 cycles after its release on, ``pready``,
+``pslverr``, ``irq`` and every AXI valid and ready output must be known in
+every cycle. ``COAL_COUNT`` is set to the number of jobs, so the interrupt
+rises when the last record is written. The test passes when the interrupt
+rises within 5,000 cycles of the doorbell (``+limit`` changes this),
+``RES_PROD`` reads the number of jobs and every 64-byte record equals the
+model's. The testbench prints the cycle at which each write burst completes,
+counted from time zero.
 
 .. list-table::
    :header-rows: 1
@@ -826,24 +847,32 @@ time zero.
      - run time
      - measured by
    * - RTL, flip-flop arrays
-     - pass, record written in cycle 782 (725 cycles after the doorbell),
-       interrupt 730 cycles after the doorbell
-     - 1 s
+     - pass, records written in cycles 778 and 1,747 (721 and 1,690 cycles
+       after the doorbell), interrupt 1,695 cycles after the doorbell
+     - 7 s
      - ``make gls-rtl-flops``
    * - RTL, macro models
-     - pass, record written in cycle 782 (725 cycles after the doorbell),
-       interrupt 730 cycles after the doorbell
-     - 1 s
+     - pass, records written in cycles 778 and 1,747 (721 and 1,690 cycles
+       after the doorbell), interrupt 1,695 cycles after the doorbell
+     - 5 s
      - ``make gls-rtl``
    * - netlist of ``make synth``
-     - pass, every control output known from 4 cycles after reset, record
-       written in cycle 782 (725 cycles after the doorbell), interrupt 730
-       cycles after the doorbell
-     - 99 s to run 790 cycles on a loaded machine
+     - fails, see below
+     - 411 s to run 5,000 cycles
      - ``make gls``
 
 The netlist is run with the RVT cell models and ``empty.v`` of the platform
-and the project's macro models. It runs the job in the same cycles as the RTL.
+and the project's macro models.
+
+On the netlist of the tree with Doppler-neighbour snapshots the check fails.
+In the first job a few low bits of the A codes that ``ej_cov`` writes into the
+matrix store are unknown. The sums that ``ej_cov`` writes into its group
+buffer are known, but the word read back for the A codes has unknown bits.
+The unknown codes reach the parity report of the store, the Jacobi state and
+from cycle 211 ``awvalid``, ``wvalid`` and ``bready``, and no record is
+written. The same two jobs pass on the RTL from unknown state, so the cause
+is either a design fault that the RTL simulations cannot show or the
+pessimism of the gate models described below, and it is not yet found.
 
 Before the projection sum ``spec_proj_q`` of ``ej_spec`` had a reset, the
 netlist drove ``awvalid``, ``wvalid`` and ``bready`` unknown from cycle 724.

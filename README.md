@@ -2,9 +2,10 @@
 
 Esja-DOA is a unitary-MUSIC direction-of-arrival engine for a 4D imaging-radar
 SoC. It takes job descriptors from two rings in system memory, fetches one
-snapshot of up to 32 complex virtual channels per job, forms a spatially
-smoothed, forward-backward averaged real covariance through the unitary
-transform, diagonalizes it with a cyclic Jacobi eigensolver whose angles come
+snapshot of up to 32 complex virtual channels per job, or up to eight
+snapshots of the same range cell in neighbouring Doppler bins, forms a
+spatially smoothed, forward-backward averaged real covariance through the
+unitary transform, summed over the snapshots, diagonalizes it with a cyclic Jacobi eigensolver whose angles come
 from a shared hybrid CORDIC, picks the model order, scans the MUSIC
 pseudo-spectrum and writes one 64-byte record per job. The block runs on one
 clock (360 MHz in the reference flow) with an APB4 register port and a 128-bit
@@ -12,8 +13,9 @@ AXI4 master.
 
 Release 1.0 of the block (tag v1.0) has every feature of the requirements,
 and its ID register reads 0x454A0100 (block 0x454A, version 1.0). The tree
-since then adds parity on the matrix store with fault reporting, which is not
-yet part of a release, so the ID register still reads 0x454A0100. The known
+since then adds parity on the matrix store with fault reporting and
+Doppler-neighbour snapshots, which are not yet part of a release, so the ID
+register still reads 0x454A0100. The known
 issues at the end list every target that is not met and every check that
 fails.
 
@@ -23,7 +25,8 @@ fails.
             +--------+   config, tables, doorbells     +-------------------------+
             | ej_reg |-------------------------------->|         ej_dma          |
             +--------+<--+ events, ring indices        | descriptors, snapshots, |
-             |  irq       |                            | records, two buffers    |
+             |  irq       |                            | records, two buffers of |
+             |            |                            | eight snapshots each    |
              |        +---------+  descriptor, snapshot +-------------------------+
              |        | ej_jobq |<--------------------->   ^ snapshot       ^ record
              |        +---------+                          |                |
@@ -48,8 +51,14 @@ fails.
   acceptance order, every descriptor check of the interface specification.
 - Channel map, four calibration sets, block-floating normalization.
 - Unitary transform for even and odd M (4 to 16), spatial smoothing over
-  L - M + 1 subarrays (L up to 32), diagonal loading, 44-bit trace, 24-bit A
+  L - M + 1 subarrays (L up to 32), diagonal loading, 47-bit trace, 24-bit A
   with a shared exponent, exactly symmetric.
+- Doppler-neighbour snapshots: a descriptor names up to eight snapshots at
+  `ADDR` + n × `STRIDE` (`NX` extra cells, a signed stride that is a
+  multiple of 16). Every snapshot is calibrated with one block exponent for
+  the job, their covariances are summed exactly in 43 bits, and MDL counts
+  2 (L - M + 1)(NX + 1) observations. A descriptor with `NX` and `STRIDE`
+  zero is a job of one snapshot.
 - Cyclic Jacobi eigensolver in tournament order with a phantom index for odd
   M, angles from CORDIC VECTOR and ROTATE operations, the off-norm test against
   a trace-relative threshold, a 10-sweep cap, a sort that keeps indices.
@@ -68,7 +77,7 @@ fails.
   A or V of the next computed job with inverted parity to test the path.
 - 19 multipliers: 16 in the lanes and 3 in the CORDIC tail.
 - Storage arrays (matrix store, calibration table, snapshot buffers,
-  covariance group buffer, prep's normalized words) in 19 ASAP7
+  covariance group buffer, prep's normalized words) in 20 ASAP7
   register-file macros behind `ej_ram_1r1w`, with flip-flops for any other
   shape or when the define `EJ_RAM_MACRO` is not set.
 
@@ -109,8 +118,8 @@ and SciPy, and the OpenROAD flow with the ASAP7 platform.
 | `make coverage` | line, branch and cover-point coverage over the tests |
 | `make synth` | ASAP7 synthesis and timing of the whole design in the OpenROAD flow (outside CI) |
 | `make pnr`, `make pnr UNIT=<unit>` | layout of the units one at a time, one result line per unit (outside CI) |
-| `make gls`, `make gls-rtl` | the M = 4 job on the synthesized netlist, or on the RTL, in Icarus Verilog (outside CI) |
-| `make mdl-rate`, `make resolution-auto` | model-order figure and resolution with automatic K (outside CI) |
+| `make gls`, `make gls-rtl` | the M = 4 job and a job of two snapshots on the synthesized netlist, or on the RTL, in Icarus Verilog (outside CI) |
+| `make mdl-rate`, `make resolution-auto`, `make resolution-doppler` | model-order figure with one and four snapshots, resolution with automatic K, and resolution with four snapshots (outside CI) |
 
 ## Measured results
 
@@ -121,27 +130,30 @@ RTL with the macro models unless it says model.
 | --- | --- | --- | --- |
 | mean cycles per job, M = 16, L = 32, K = 2, 256 bins, zero-wait memory, 200 jobs | 11,955 (worst 13,769) | at most 20,000 | `make test-top-speed` |
 | cycles per job at the 10-sweep cap (convergence forced false), 12 jobs | worst 21,137 | at most 28,000 | `make test-top-speed_cap_forced` |
+| mean cycles per job with eight snapshots, M = 16, L = 32, K = 2, 256 bins, zero-wait memory, 200 jobs | 13,929 (worst 16,222) | at most 20,000 | `make test-top-speed_n8` |
+| cycles per job with eight snapshots at the 10-sweep cap (convergence forced false), 12 jobs | worst 23,590 | at most 28,000 | `make test-top-speed_n8_cap_forced` |
 | cycles per Jacobi step, M = 16 | mean 122.9, worst 162 | 110 to 127 (plan budget) | `make test-jac` |
 | eigenvalue error against `numpy.linalg.eigh`, 200 jobs, RTL of the eigensolver cluster | worst 2^-15.64, median 2^-17.62 of lambda_max | at most 2^-13 | `make test-jac-accuracy` |
 | max abs(V^T V - I), 200 jobs, RTL of the eigensolver cluster | worst 2^-15.05, median 2^-16.43 | at most 2^-14 | `make test-jac-accuracy` |
 | the same two figures on the bit-exact model | 2^-15.64 and 2^-15.05 | as above | `make test-top-accuracy` |
 | two sources 0.1 apart, 20 dB, L = 32, M = 16, K given as 2, 500 trials through the top level | both found in 100 %, RMS error 1.00 times float64 MUSIC, every record equal to the model | at least 90 %, at most 1.25 times | `make test-top-resolution` |
 | the same with automatic K | both found in 100 %, 1.002 times float64 MUSIC | | `make resolution-auto` |
-| MDL picks the true K, 20 dB, M = 16, L = 32, 200 trials each on the model | 1 source 82.5 %, 2 76.0 %, 3 72.5 %, 4 100 % | figure only | `make mdl-rate` |
+| two sources 0.1 apart, four snapshots of independent amplitudes and noise, L = 32, M = 16, K given as 2, 500 trials through the top level, against float64 MUSIC on the same summed covariance | 20 dB: both found in 100 %, RMS error 1.001 times float64; 10 dB: both found in 100 %, 1.000 times float64; every record equal to the model | figure only | `make resolution-doppler` |
+| MDL picks the true K, 20 dB, M = 16, L = 32, 200 trials each on the model | one snapshot: 1 source 82.5 %, 2 76.0 %, 3 72.5 %, 4 100 %; four snapshots: 93.0 %, 88.5 %, 93.5 %, 100 % | figure only | `make mdl-rate` |
 | abort latency at zero wait with ring space, landings in every phase | worst 149 cycles (a Jacobi step at the forced sweep cap) | at most 512 | `make test-top-abort` |
 | matrix-store parity: one flipped bit in every phase that reads the store at M = 4, 5 and 16, injection of A and V at M = 4, 5, 12 and 16, every M from random store contents | every record, `STORE_FAULT` field, `STORE_COUNT` and interrupt as specified, no error without a fault | | `make test-top-store_flip_m4` (and `_m5`, `_m16`, `store_inject`, `store_power_up`, `store_unread`, `store_rules`, `store_abort`, `store_reset`, `store_race`), `make test-jac` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
 | line and branch coverage | 99.8 % of lines and 99.4 % of branches, 149 of 149 plan cover points | at least 90 %, every plan point | `make coverage` |
-| formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, Jacobi ordering at M = 4, 5, 6 and 16, job path with bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles a record is reported at least every 25 cycles and an abort completes within 20 | proved | `make formal` |
+| formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, Jacobi ordering at M = 4, 5, 6 and 16, job path with every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, and bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 27 cycles and an abort completes within 20 | proved | `make formal` |
 | mutants, 32 live (`doc/mutants.rst`) | 27 killed, 3 proved equivalent (m08, m14, m33), 2 waived (m13, m36); m35 and m36 were run with `dv/mutants/run.sh` after the CI run below, the others in it | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14`, `make mutant-eqy-m33` |
-| standard-cell area, ASAP7, after synthesis, macros excluded | 31,908 um^2 | at most 35,000 um^2 | `make synth` |
-| register-file macros | 19 (8 of 32x46, 11 of 64x64), 3,179 um^2 | | `make synth` |
-| cells | 251,734 standard cells and 19 macros | | `make synth` |
+| standard-cell area, ASAP7, after synthesis, macros excluded | 32,818 um^2 | at most 35,000 um^2 | `make synth` |
+| register-file macros | 20 (8 of 32x46, 10 of 64x64, 2 of 128x64), 3,503 um^2 | | `make synth` |
+| cells | 259,853 standard cells and 20 macros | | `make synth` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
 | worst setup slack at 2,778 ps, WC corner, before placement | +429 ps, no failing endpoint | at least 0 | `make synth` |
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
-| gate-level M = 4 job from unknown state, RTL with macro models in Icarus | record equal to the model | | `make gls-rtl` |
-| gate-level M = 4 job from unknown state, synthesized netlist | every control output known from 4 cycles after reset, record equal to the model, written in cycle 782 as on the RTL | record equal to the model | `make gls` |
+| gate-level check from unknown state, the M = 4 job and a job of two snapshots, RTL with macro models in Icarus | both records equal to the model, written in cycles 778 and 1,747 | | `make gls-rtl` |
+| the same on the synthesized netlist | fails: unknown bits in the A codes of the first job, then unknown AXI write valids (known issues) | records equal to the model | `make gls` |
 | `make ci` wall-clock time, 8 cores, clean clone | 1,676 s (28 minutes), ending "154 passed, 0 failed", while other simulations ran on the same machine | about 30 minutes (aim) | `.ci/run` |
 
 ### Place and route
@@ -172,8 +184,9 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 
 Every unit passes, `ej_jac` and `ej_rot` at reduced size and the others at
 full size. The table is that of release 1.0. Matrix-store parity changed
-`ej_mstore`, `ej_jac`, `ej_cov`, `ej_spec` and `ej_reg`, and those units
-have not been laid out again since.
+`ej_mstore`, `ej_jac`, `ej_cov`, `ej_spec` and `ej_reg`, and
+Doppler-neighbour snapshots changed `ej_jobq`, `ej_dma`, `ej_prep`, `ej_cov`
+and `ej_mdl`. None of these units has been laid out again since.
 
 ## Known issues
 
@@ -189,17 +202,16 @@ that they run in CI without failing it.
   timing are tested with the convergence test forced false
   (`test-top-sweep_cap_forced`, `test-top-speed_cap_forced`, and the cluster
   test).
-- The write data of the five group buffer macros of `ej_cov` come straight
-  from flops, and the macros' 50 ps hold time, with their clock arriving later
-  than that of the flops (65 ps in the layout of `ej_prep`), needs 1,206 hold
-  buffers at BC in the layout that passes. That layout passes only at 40 %
-  utilization and a placement density of 0.60. At 55 %, and at 0.50 with or
-  without a free site beside each cell, the detailed placement after clock
-  tree synthesis found no room for some of the hold buffers beside the
-  macros, and at 40 % and 0.60 the detailed routing needs 13.2 GB and nine
-  iterations. A register change that takes the hold time off those paths,
-  such as launching the write data from the falling clock edge, would remove
-  the buffers and was not made.
+- In the layout of release 1.0 the write data of the group buffer macros of
+  `ej_cov` came straight from flops, and the macros' 50 ps hold time, with
+  their clock arriving later than that of the flops (65 ps in the layout of
+  `ej_prep`), needed 1,206 hold buffers at BC. That layout passed only at
+  40 % utilization and a placement density of 0.60. The clock tree
+  synthesis of the flow matches the macro clock pins to the average latency
+  of the flops, not to the flops that write the macros. The group buffer's
+  write data now come from the adders of its read, add and write, but
+  `ej_cov` has not been laid out since, so the number of hold buffers it
+  needs now is not known.
 - `ej_rot` is laid out with 2 of its 4 lanes and `ej_jac` with M up to 8
   (`doc/synthesis.rst`), not at full size. The reduced `ej_jac` has shallower
   multiplexers than the full one, so its slack is optimistic for the full
@@ -213,9 +225,10 @@ that they run in CI without failing it.
   subarrays as independent observations. With L = M + 1 the criterion picks
   K = 2 for one source in about 1 of 20 noise draws.
 - A Jacobi step at M = 16 takes up to 162 cycles, and the prep and cov phases
-  take 55 and 335 cycles at M = 16, L = 32 (`make test-jac`,
-  `make test-front`), above the plan's budgets of 127, about 40 and about
-  320. The job targets hold.
+  take 51 and 335 cycles at M = 16, L = 32 with one snapshot, and 32 and 319
+  more for each further snapshot (`make test-jac`, `make test-front`), above
+  the plan's budgets of 127, about 40 and about 320 for one snapshot and
+  within those of 40 and 320 for each further one. The job targets hold.
 - The random test checks each ring choice against every reading of the
   doorbells that the interface allows, because the ports do not show when the
   engine saw a doorbell. Only one ring is allowed in 156 of 169 choices on
@@ -223,9 +236,19 @@ that they run in CI without failing it.
   (`make test-top-random-1` to `-4`). The other choices pass if the ring taken
   is allowed by some reading.
 - `ej_mstore`, `ej_jac`, `ej_cov`, `ej_spec` and `ej_reg` changed for
-  matrix-store parity and have not been laid out again. The parity trees add
-  nine logic levels to the path from `ej_jac` into the store macros, which
-  keeps 602 ps of setup slack in `make synth`.
+  matrix-store parity, and `ej_jobq`, `ej_dma`, `ej_prep`, `ej_cov` and
+  `ej_mdl` for Doppler-neighbour snapshots. None of them has been laid out
+  again. The parity trees add nine logic levels to the path from `ej_jac`
+  into the store macros, which keeps 640 ps of setup slack in `make synth`.
+- A descriptor whose snapshot runs past the top of the 40-bit address space
+  is now MALFORMED, also with one snapshot. Release 1.0 read such a snapshot
+  with its address wrapped round to 0, so a descriptor of that release keeps
+  its record bit for bit only if its snapshot lies inside the address space.
+- The job-path proof bounds the gap between records (27 cycles) and the
+  abort (20 cycles) only for jobs of at most two snapshots. With eight
+  snapshots a gap of 39 cycles is reached and no bound is proved
+  (`doc/formal.rst`). The abort bound of 512 cycles is tested at every
+  snapshot count by `make test-top-doppler_abort`.
 - Parity covers the matrix store only. The calibration table, the snapshot
   buffers, the covariance group buffer and prep's normalized words have no
   check.
@@ -234,9 +257,17 @@ that they run in CI without failing it.
 - Mutant m36 is waived: it changes only the report word of the matrix store
   in the second cycle after reset, while the report's valid is low, which no
   port shows, and no miter proof of it was written (`doc/mutants.rst`).
-- Mutant m13 is waived and m08, m14 and m33 are proved equivalent
-  (`doc/mutants.rst`). The proof of m33 starts both copies with their
-  registers without reset at zero, not at any equal value.
+- Mutant m13 is waived and m08 and m14 are proved equivalent
+  (`doc/mutants.rst`).
+- `make gls` fails on the synthesized netlist. In the first job (M = 4) a
+  few low bits of the A codes that `ej_cov` writes are unknown, and the
+  unknown value spreads through the parity report of the store into the
+  Jacobi state and the AXI write valids. The group buffer word of that job
+  is read back with unknown bits although the sums written into it are
+  known. The same two jobs pass on the RTL with every register unknown at
+  the start (`make gls-rtl`, `make gls-rtl-flops`), and every simulation of
+  the RTL passes from random initial state, so the cause is not yet known to
+  be a design fault or the pessimism of unknown values in the gate models.
 - V is held with 21 bits (Q1.20), one more than the 20 bits of the
   requirements, because 20 bits missed the orthogonality target
   (max|V^T V - I| at most 2^-14) in about one job in 400
