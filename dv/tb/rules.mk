@@ -29,10 +29,12 @@ $(TOP_OUT)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
 	$(CC) -std=c99 -O2 -Idv/model -I$(TOP_VLTSTD) -c $< -o $@
 
 # tasks and functions are not inlined eagerly, because eager inlining puts every test into
-# the one process that runs them, and gcc takes three times as long on that function
+# the one process that runs them, and gcc takes three times as long on that function. The
+# C++ is compiled without optimization, because gcc at -Os needed more than an hour for the
+# process that holds the tests.
 $(TOP_OUT)/Vtb_top: $(TOP_SV) $(wildcard dv/tb/*.svh) $(RTL_SRC) $(wildcard $(RTL_INC)/*.vh) $(TOP_MODEL_O)
 	@mkdir -p $(TOP_OUT)
-	$(VERILATOR) $(VFLAGS) -fno-inline-funcs-eager --top-module tb_top -Mdir $(TOP_OUT) -o Vtb_top \
+	$(VERILATOR) $(VFLAGS) -fno-inline-funcs-eager -CFLAGS -O0 --top-module tb_top -Mdir $(TOP_OUT) -o Vtb_top \
 	  -Idv/tb --timescale 1ps/1ps -f $(RTL_F) $(TOP_SV) $(abspath $(TOP_MODEL_O))
 
 top-tb: $(TOP_OUT)/Vtb_top

@@ -154,7 +154,7 @@ RTL with the macro models unless it says model.
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level check from unknown state, the M = 4 job and a job of two snapshots, RTL with macro models in Icarus | both records equal to the model, written in cycles 778 and 1,747 | | `make gls-rtl` |
 | the same on the synthesized netlist | fails: unknown bits in the A codes of the first job, then unknown AXI write valids (known issues) | records equal to the model | `make gls` |
-| `make ci` wall-clock time, 8 cores, clean clone | 1,676 s (28 minutes), ending "154 passed, 0 failed", while other simulations ran on the same machine | about 30 minutes (aim) | `.ci/run` |
+| `make ci` wall-clock time, 8 cores, clean clone | not measured on this tree: the last run, before the top-level testbench was compiled without C++ optimization, stopped both top-level builds at the 3,600 s limit of a check (3,615 s in all, 75 passed, 100 failed, every failure a top-level check without its testbench); the unit tests, proofs, mutants, lint and elab passed in it | about 30 minutes (aim) | `.ci/run` |
 
 ### Place and route
 
@@ -259,6 +259,12 @@ that they run in CI without failing it.
   port shows, and no miter proof of it was written (`doc/mutants.rst`).
 - Mutant m13 is waived and m08 and m14 are proved equivalent
   (`doc/mutants.rst`).
+- `make ci` has not completed on this tree. Its last run stopped the
+  top-level builds at the 3,600 s limit, because gcc at -Os took more than an
+  hour for the testbench process that holds the tests. The top-level
+  testbench is now compiled at -O0 (about 7 minutes on an idle machine), and
+  its tests were run from that build outside CI, but not the whole of
+  `make ci`, so neither its result nor its time is measured.
 - `make gls` fails on the synthesized netlist. In the first job (M = 4) a
   few low bits of the A codes that `ej_cov` writes are unknown, and the
   unknown value spreads through the parity report of the store into the
