@@ -128,8 +128,8 @@ RTL with the macro models unless it says model.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
-| mean cycles per job, M = 16, L = 32, K = 2, 256 bins, zero-wait memory, 200 jobs | 11,955 (worst 13,769) | at most 20,000 | `make test-top-speed` |
-| cycles per job at the 10-sweep cap (convergence forced false), 12 jobs | worst 21,137 | at most 28,000 | `make test-top-speed_cap_forced` |
+| mean cycles per job, M = 16, L = 32, K = 2, 256 bins, zero-wait memory, 200 jobs | 11,951 (worst 13,765) | at most 20,000 | `make test-top-speed` |
+| cycles per job at the 10-sweep cap (convergence forced false), 12 jobs | worst 21,133 | at most 28,000 | `make test-top-speed_cap_forced` |
 | mean cycles per job with eight snapshots, M = 16, L = 32, K = 2, 256 bins, zero-wait memory, 200 jobs | 13,929 (worst 16,222) | at most 20,000 | `make test-top-speed_n8` |
 | cycles per job with eight snapshots at the 10-sweep cap (convergence forced false), 12 jobs | worst 23,590 | at most 28,000 | `make test-top-speed_n8_cap_forced` |
 | cycles per Jacobi step, M = 16 | mean 122.9, worst 162 | 110 to 127 (plan budget) | `make test-jac` |
