@@ -283,7 +283,7 @@ writes.
    * - 0x000
      - ``ID``
      - RO
-     - Identification, 0x454A0100
+     - Identification, 0x454A0101
    * - 0x004
      - ``CTRL``
      - RW
@@ -467,7 +467,7 @@ ID (0x000)
    * - 7:0
      - ``MINOR``
      - RO
-     - 0x00
+     - 0x01
      - Minor version
 
 CTRL (0x004)

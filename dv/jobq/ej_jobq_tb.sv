@@ -8,6 +8,7 @@ module ej_jobq_tb;
   localparam logic [39:0] NrmRegion = 40'h00_8000_2000;
   localparam logic [39:0] ResRegion = 40'h03_0000_0000;
   localparam int CodeW = EJ_CODE_W;
+  localparam logic [31:0] IdValue = 32'h454A_0101;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -809,7 +810,7 @@ module ej_jobq_tb;
 
   // reset values
   task automatic t_reset_values();
-    rd_check(EJ_REG_ID, EJ_ID_VALUE);
+    rd_check(EJ_REG_ID, IdValue);
     rd_check(EJ_REG_CTRL, 0);
     rd_check(EJ_REG_STATUS, 0);
     rd_check(EJ_REG_IRQ_STATUS, 0);
@@ -1441,14 +1442,14 @@ module ej_jobq_tb;
     rst_n = 1'b1;
 
     // an access that starts while the reset is still synchronized waits for it
-    rd_check(EJ_REG_ID, EJ_ID_VALUE);
+    rd_check(EJ_REG_ID, IdValue);
     rd_check(EJ_REG_CTRL, 0);
     rd_check(EJ_REG_URG_SIZE, 0);
     wr(EJ_REG_CTRL, 1, 1);
     rd_check(EJ_REG_CTRL, 0);
 
     // an access in the first cycle after reset
-    rd_first_cycle(EJ_REG_ID, EJ_ID_VALUE);
+    rd_first_cycle(EJ_REG_ID, IdValue);
     rd_first_cycle(EJ_REG_CTRL, 0);
     rd_first_cycle(EJ_REG_STATUS, 0);
     rd_first_cycle(EJ_REG_IRQ_STATUS, 0);

@@ -47,6 +47,9 @@ package ej_tb_pkg;
   typedef byte unsigned rec_t[64];
   typedef int cfg_t[256];
 
+  // identification of release 1.1
+  localparam logic [31:0] IdValue = 32'h454A_0101;
+
   // configuration image, laid out as the model takes it
   localparam int CfgThresh = 0;
   localparam int CfgLoad = 1;

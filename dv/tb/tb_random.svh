@@ -1394,7 +1394,7 @@ task automatic traffic_reset();
   apb(write, addr, data, 4'hF, 3'b000, value, err);
   took = cycle - start;
   if (err) fail($sformatf("access to %h in the first cycle after reset: PSLVERR", addr));
-  if (!write && addr == EJ_REG_ID && value != EJ_ID_VALUE)
+  if (!write && addr == EJ_REG_ID && value != IdValue)
     fail($sformatf("ID read in the first cycle after reset: %h", value));
   if (!write && addr == EJ_REG_STATUS && value != 0)
     fail($sformatf("STATUS read in the first cycle after reset: %h", value));

@@ -146,7 +146,7 @@ task automatic test_apb_in_reset();
   rst_n = 1'b0;
   repeat (2) @(posedge clk);
   access_over_reset(1'b0, EJ_REG_ID, 32'h0, 6, "ID read");
-  if (held_value != EJ_ID_VALUE) fail($sformatf("ID read over reset returned %h", held_value));
+  if (held_value != IdValue) fail($sformatf("ID read over reset returned %h", held_value));
   enter_reset();
   access_over_reset(1'b1, EJ_REG_JOB_CFG, 32'h0212, 3, "JOB_CFG write");
   reg_check(EJ_REG_JOB_CFG, 32'hFFFF_FFFF, 32'h0212, "JOB_CFG written over reset");

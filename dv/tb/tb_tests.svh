@@ -590,7 +590,7 @@ task automatic test_cfg_busy();
       fail($sformatf("read of unmapped %h: PSLVERR %b data %h", unmapped[i], err, value));
   end
   apb(1'b0, EJ_REG_ID, '0, 4'h0, 3'b111, value, err);
-  if (err || value != EJ_ID_VALUE) fail("ID read with PPROT = 7 failed");
+  if (err || value != IdValue) fail("ID read with PPROT = 7 failed");
 
   // index range checks
   reg_write_expect(EJ_REG_NRM_PROD, 64, 1'b1);
@@ -1419,7 +1419,7 @@ task automatic test_reset();
   rst_n <= 1'b1;
   reset_shadow();
   apb(1'b0, EJ_REG_ID, '0, 4'h0, 3'b000, value, err);
-  if (err || value != EJ_ID_VALUE)
+  if (err || value != IdValue)
     fail($sformatf("ID read across the reset release: PSLVERR %b data %h", err, value));
   check_reset_values();
   if (u_mem.rd_pending() != 0 || u_mem.wr_pending() != 0) fail("bursts left in memory after reset");

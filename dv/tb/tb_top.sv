@@ -552,7 +552,7 @@ module tb_top;
     apply_reset(4);
     @(posedge clk);
     @(posedge clk);
-    reg_check(EJ_REG_ID, 32'hFFFF_FFFF, EJ_ID_VALUE, "ID");
+    reg_check(EJ_REG_ID, 32'hFFFF_FFFF, IdValue, "ID");
     setup_ring(RingUrg, UrgBase, urg_size);
     setup_ring(RingNrm, NrmBase, nrm_size);
     setup_ring(RingRes, ResBase, res_size);
