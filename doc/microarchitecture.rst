@@ -48,7 +48,7 @@ and is stable while valid is high. A unit copies every field it does not own.
      - ej_jobq
      - Descriptor fields, ring of origin and index, snapshot buffer number
    * - CODE
-     - ej_jobq, any chain unit (ABORTED)
+     - ej_jobq, any chain unit (ABORTED), ej_jac and ej_spec (STORE_ERROR)
      - Status code (``EJ_CODE_*``)
    * - FLAG
      - ej_jac (SWEEP_CAP), ej_spec (FEWER_PEAKS), ej_cov (ZERO_SIGNAL)
@@ -474,7 +474,7 @@ after the last calibration result has returned, and a job, whose
 calibration writes the array, is taken only when no fill is running, so no
 read meets a write.
 
-.. list-table:: Cycles at L = 32
+.. list-table:: Cycles at M = 16, L = 32 (``make test-front``)
    :header-rows: 1
 
    * - Work
@@ -555,8 +555,14 @@ eight sums of group g (acc0 of lanes 0 to 3, then acc1 of lanes 0 to 3) as
 0. The word of the group is read ``EJ_ROT_LAT`` - 1 cycles after the last
 request of the group, so that its data arrive with the last result. In that
 cycle the eight 40-bit lane sums are sign-extended, added to the word and
-written back. The first snapshot writes the sums without the read, and the
-stale words of the previous job are never read. The write data come from
+written back. The first snapshot writes the sums without adding the read
+data, so the stale words of the previous job are never used. In its capture
+cycles the read port takes the word of a pop or of the writer if either
+reads, and otherwise word 31, which no group uses and which is written with
+zero during reset and in the first cycle after it. The sums do not depend on
+that word, but the gate models pass an unknown macro word through the
+synthesized adder, and the zero word keeps the netlist check free of unknown
+values. The write data come from
 the adders and not straight from flip-flops, which keeps hold buffering on
 the macro inputs low.
 
@@ -604,7 +610,7 @@ An abort is taken at a group boundary, also while cov waits for the next
 window. No group is issued after it, no further pulse is given, and the job
 leaves when its outstanding lane results have returned.
 
-.. list-table:: Cycles at M = 16, L = 32 (18 groups of 17 subarrays)
+.. list-table:: Cycles at M = 16, L = 32, 18 groups of 17 subarrays (``make test-front``)
    :header-rows: 1
 
    * - Job

@@ -112,9 +112,11 @@ The flow settings are in ``syn/config.mk``:
      - ``1``
      - area is reported per unit
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
-     - ``fakeregfile_32x46``, ``fakeregfile_64x64``
+     - ``fakeregfile_32x46``, ``fakeregfile_64x64``, ``fakeregfile_128x64``
      - the macros' abstracts and timing, also added to ``WC_LIB_FILES`` and
-       ``BC_LIB_FILES``
+       ``BC_LIB_FILES``. ``ej_cov`` reads a copy of the ``fakeregfile_64x64``
+       liberty that ``syn/macro_lib.py`` writes with a clock tree path of
+       150 ps on ``rclk`` and ``wclk`` (see Layout)
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - the macros have no layout in the platform
@@ -131,14 +133,15 @@ The flow settings are in ``syn/config.mk``:
      - 55 %, 0.60 by default
      - layout only. ``ej_mdl``, ``ej_res`` and ``ej_prep`` are placed at 20 %
        because they have more ports than a die at 55 % has pin positions.
-       ``ej_cov``, ``ej_jac``, ``ej_spec`` and ``ej_cordic`` are placed at
-       40 % with a density of 0.50 and one free site on each side of a cell
-       (``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``), to ease detailed routing
+       ``ej_jac``, ``ej_spec`` and ``ej_cordic`` are placed at 40 % with a
+       density of 0.50 and one free site on each side of a cell
+       (``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``), to ease detailed routing.
+       ``ej_cov`` is placed at 40 % with a density of 0.60
    * - ``ROUTING_LAYER_ADJUSTMENT``, ``FASTROUTE_TCL``
-     - 0.20 and ``syn/fastroute.tcl`` for ``ej_prep``
+     - 0.20 and ``syn/fastroute.tcl`` for ``ej_prep`` and ``ej_dma``
      - layout only. The platform reduces every routing layer by a fixed 25 %,
-       and the global routing of ``ej_prep`` ended with an overflow of 6
-       there
+       at which the global routing of ``ej_prep`` ended with an overflow of 6
+       and that of ``ej_dma`` with an overflow of 1
    * - ``HOLD_SLACK_MARGIN``
      - 20 ps
      - layout only, see below
@@ -394,7 +397,7 @@ arrays stay in flip-flops.
      - target
      - measured by
    * - standard-cell area, macros excluded
-     - 32,818 µm²
+     - 32,906 µm²
      - at most 35,000 µm²
      - ``make synth``
    * - macros
@@ -404,7 +407,7 @@ arrays stay in flip-flops.
      -
      - ``make synth``
    * - cells
-     - 259,853 standard cells and 20 macros
+     - 260,633 standard cells and 20 macros
      -
      - ``make synth``
    * - multipliers
@@ -416,7 +419,7 @@ arrays stay in flip-flops.
      - 0
      - ``make synth``
    * - worst setup slack, WC, 2,778 ps, data pins
-     - +429 ps
+     - +254 ps (``pwdata`` to ``pslverr`` through ``ej_reg``)
      - at least 0
      - ``make synth``
    * - failing setup endpoints, WC
@@ -445,16 +448,16 @@ without the macros (``make synth``, ``synth_stat.txt``).
      - area (µm²)
      - macros
    * - ``ej_jac``
-     - 63,260
-     - 8,232
+     - 62,227
+     - 8,145
      -
    * - ``ej_rot``
      - 66,100
-     - 7,817
+     - 7,815
      -
    * - ``ej_cov``
-     - 32,936
-     - 3,992
+     - 34,319
+     - 4,122
      - 6 x 64x64
    * - ``ej_spec``
      - 23,818
@@ -469,16 +472,16 @@ without the macros (``make synth``, ``synth_stat.txt``).
      - 1,728
      - 3 x 64x64
    * - ``ej_reg``
-     - 7,399
-     - 924
+     - 7,820
+     - 965
      - 1 x 64x64
    * - ``ej_mdl``
      - 6,697
      - 879
      -
    * - ``ej_mstore``
-     - 10,445
-     - 1,142
+     - 10,454
+     - 1,147
      - 8 x 32x46
    * - ``ej_dma``
      - 3,309
@@ -493,18 +496,20 @@ without the macros (``make synth``, ``synth_stat.txt``).
      - 550
      -
    * - total
-     - 259,853
-     - 32,818
+     - 260,633
+     - 32,906
      - 20
 
-The units add up to the totals that ``make synth`` prints. The area of a
+The units add up to the totals that ``make synth`` prints, within the
+rounding of ``synth_stat.txt``. The area of a
 macro wrapper's tie cells is counted with its unit.
 
 Worst paths
 ~~~~~~~~~~~
 
 The worst setup path at WC that ends in each unit (``make synth``,
-``synth_unit_paths.rpt``). Levels count the cells between start and end
+``synth_unit_paths.rpt``), and first the worst path of the design, which
+ends at an output port (``synth_setup_paths.rpt``). Levels count the cells between start and end
 point. Paths from an input port start 833 ps into the cycle.
 
 .. list-table::
@@ -514,26 +519,30 @@ point. Paths from an input port start 833 ps into the cycle.
      - levels
      - start point
      - end point
-   * - 640
-     - 23
-     - ``u_jac/jac_state_q[2]``
-     - ``u_mstore/g_bank[3].u_ram`` (macro)
-   * - 681
+   * - 254
+     - 20
+     - ``pwdata[8]``
+     - ``pslverr`` (output)
+   * - 648
      - 43
-     - ``u_cov/cov_ctx_o[41]``
+     - ``u_cov/cov_ctx_o[42]``
      - ``u_cov/u_scale/scale_high_s1[40]``
-   * - 688
-     - 13
+   * - 663
+     - 21
+     - ``u_jac/jac_state_q[2]``
+     - ``u_mstore/g_bank[0].u_ram`` (macro)
+   * - 730
+     - 12
      - ``paddr[2]``
-     - ``u_reg/reg_chmap_o[88]``
+     - ``u_reg/reg_chmap_o[120]``
    * - 1,030
      - 35
      - ``u_rot/g_lane[2].nshift_s3[1]``
      - ``u_rot/g_lane[2].r1_s4[10]``
-   * - 1,271
-     - 33
+   * - 1,348
+     - 30
      - ``u_jac/jac_wide_q``
-     - ``u_jac/u_rows/row_ms_a_wr_data_o[139]``
+     - ``u_jac/u_rows/row_rot_a1_o[81]``
    * - 1,392
      - 26
      - ``u_cordic/cor_mb_s14[4]``
@@ -546,17 +555,17 @@ point. Paths from an input port start 833 ps into the cycle.
      - 10
      - ``rvalid``
      - ``u_dma/u_trk_ram.rd_data_o[5]``
-   * - 1,734
-     - 20
-     - ``u_rot/g_lane[0].acc0_q[13]``
+   * - 1,712
+     - 19
+     - ``u_rot/g_lane[0].acc0_q[15]``
      - ``u_spec/spec_proj_q[38]``
    * - 1,879
      - 16
      - ``u_jobq/starve_count_q[1]``
      - ``u_jobq/jobq_desc_req_addr_o[34]``
-   * - 1,993
+   * - 1,986
      - 15
-     - ``u_res.res_prod_o[2]``
+     - ``u_reg/reg_res_size_o[8]``
      - ``u_res.res_rec_data_o[128]``
    * - 2,002
      - 13
@@ -576,7 +585,9 @@ the path from the Jacobi sequencer into the CORDIC input fold, 1,734 ps over
 34 levels before that register was added, now ends at the register with
 2,209 ps of slack. The parity trees on the write data of the matrix store add
 nine levels to the path from the Jacobi sequencer into the store macros,
-which keeps 640 ps of slack.
+which keeps 663 ps of slack. The worst path of the design is the
+range check of an APB write, from ``pwdata`` through ``ej_reg`` to
+``pslverr`` in the same cycle, with 254 ps of slack.
 
 Layout
 ------
@@ -857,22 +868,32 @@ counted from time zero.
      - 5 s
      - ``make gls-rtl``
    * - netlist of ``make synth``
-     - fails, see below
-     - 411 s to run 5,000 cycles
+     - pass, records written in cycles 778 and 1,747 (721 and 1,690 cycles
+       after the doorbell), interrupt 1,695 cycles after the doorbell
+     - 402 s
      - ``make gls``
 
 The netlist is run with the RVT cell models and ``empty.v`` of the platform
 and the project's macro models.
 
-On the netlist of the tree with Doppler-neighbour snapshots the check fails.
-In the first job a few low bits of the A codes that ``ej_cov`` writes into the
-matrix store are unknown. The sums that ``ej_cov`` writes into its group
-buffer are known, but the word read back for the A codes has unknown bits.
-The unknown codes reach the parity report of the store, the Jacobi state and
-from cycle 211 ``awvalid``, ``wvalid`` and ``bready``, and no record is
-written. The same two jobs pass on the RTL from unknown state, so the cause
-is either a design fault that the RTL simulations cannot show or the
-pessimism of the gate models described below, and it is not yet found.
+Every control output of ``ej_top`` (``pready``, ``pslverr``, ``irq`` and the
+AXI valids, readies, IDs, lengths, sizes and bursts) is known from the fourth
+cycle after reset. The AXI addresses, ``awcache``, ``awprot``, ``arcache``,
+``arprot``, ``wdata`` and the low bits of ``arlen`` come from payload
+registers of ``ej_dma`` without reset and are unknown until their first
+transfer, while their valid is low. ``prdata`` is unknown for four cycles
+after reset, while ``psel`` is low.
+
+Before the group buffer of ``ej_cov`` had its zero word, the check failed in
+the first job. The capture of the first snapshot adds nothing to the word it
+reads, but it read no word, so the macro model returned unknown data. The
+synthesized adder computed one sum bit as the product of a data bit and its
+inverse over two cells, which is zero but unknown in the gate models, so
+that bit was written unknown. The unknown A codes reached the parity report
+of the store, the Jacobi state and from cycle 211 ``awvalid``, ``wvalid`` and
+``bready``. The capture now reads word 31, which is written with zero in
+reset, whenever no other read uses the port. A netlist of the tree before
+that change still fails the check in the same way.
 
 Before the projection sum ``spec_proj_q`` of ``ej_spec`` had a reset, the
 netlist drove ``awvalid``, ``wvalid`` and ``bready`` unknown from cycle 724.

@@ -624,11 +624,21 @@ module ej_cov (
   wire cov_pre_end = cov_pend_end_q[PEND_W-1];
   wire cov_cap_rd = cov_pre & (cov_pre_snap_q != {EJ_SNAP_IDX_W{1'b0}});
 
+  // the first snapshot adds nothing to the read data, but the synthesized adder passes an unknown
+  // macro word on in the gate models, so a read port that the writer leaves free in that cycle
+  // reads the zero word
+  localparam [BUF_AW-1:0] ZERO_WORD = {BUF_AW{1'b1}};
+
   wire cov_pop;
   wire cov_hold;
-  wire cov_buf_rd_en = cov_cap_rd | cov_pop | cov_hold;
+  wire cov_buf_rd_en = cov_pre | cov_pop | cov_hold;
   wire [BUF_AW-1:0] cov_buf_rd_addr = cov_cap_rd ? cov_pre_word_q : cov_pop ? cov_pop_word_q :
-      cov_wr_word_q;
+      cov_hold ? cov_wr_word_q : ZERO_WORD;
+
+  // zero word, written during reset and in the first cycle after it
+  wire cov_buf_clear = ~cov_live_q;
+  wire [BUF_AW-1:0] cov_buf_wr_addr = cov_buf_clear ? ZERO_WORD : cov_cap_word_q;
+  wire [SUMS_W-1:0] cov_buf_wr_data = cov_buf_sum & {SUMS_W{cov_live_q}};
 
   always @* begin
     for (i = 0; i < 2 * EJ_LANES; i = i + 1) begin
@@ -648,10 +658,10 @@ module ej_cov (
       .rd_en_i(cov_buf_rd_en),
       .rd_addr_i(cov_buf_rd_addr),
       .rd_data_o(cov_buf_rd_data),
-      .wr_en_i(cov_capture),
-      .wr_addr_i(cov_cap_word_q),
+      .wr_en_i(cov_capture | cov_buf_clear),
+      .wr_addr_i(cov_buf_wr_addr),
       .wr_mask_i({{(BUF_W - SUMS_W) {1'b0}}, {SUMS_W{1'b1}}}),
-      .wr_data_i({{(BUF_W - SUMS_W) {1'b0}}, cov_buf_sum})
+      .wr_data_i({{(BUF_W - SUMS_W) {1'b0}}, cov_buf_wr_data})
   );
 
   always @(posedge clk or negedge rst_n) begin
