@@ -308,7 +308,7 @@ module ej_jac (
   assign vp_end = row_cycles + vp_lead + 8'd2;
   assign vp_done = vp_end + EJ_ROT_LAT + (jac_wide_q ? 8'd5 : 8'd4);
 
-  // Up to M = 8 the V reads wait for the last A write, which would otherwise
+  // up to M = 8 the V reads wait for the last A write, which would otherwise
   // meet a V read of the same macro word.
   assign ap_vp_start = jac_wide_q ? ap_end : ap_done;
 

@@ -259,7 +259,7 @@ module ej_jac_rows (
       localparam SIDE = g % HALVES;
       reg [HALF*EJ_A_W-1:0] half_q;
 
-      // Up to M = 8 only the first half is read, and the second is filled
+      // up to M = 8 only the first half is read, and the second is filled
       // with zeros beside it. The lanes of unused pairs take their operands
       // from it, and unknown data there would add to the saturation count.
       always @(posedge clk) begin

@@ -415,7 +415,7 @@ module ej_jobq (
     end
   end
 
-  // The sum is ADDR + 4L, then NX x STRIDE is added by shift and add. Snapshot
+  // the sum is ADDR + 4L, then NX x STRIDE is added by shift and add. Snapshot
   // NX starts below zero when the final sum is below 4L.
   wire [REACH_W-1:0] reach_len = {{(REACH_W - EJ_D_BYTE_W - 2) {1'b0}}, l_q, 2'b00};
   reg  [REACH_W-1:0] reach_addend;

@@ -565,7 +565,7 @@ module ej_mdl (
     end
   end
 
-  // The sorted eigenvalues are final once jac offers its context, and they are
+  // the sorted eigenvalues are final once jac offers its context, and they are
   // taken with it so that the outgoing context comes from registers only.
   reg [EJ_CTX_W-1:0] mdl_ctx_in;
   integer in_slot;

@@ -153,7 +153,7 @@ module ej_mstore (
           {ms_v_rd_line_i, ms_v_rd_half_i};
       assign v_wr_addr = {ms_v_wr_line_i, ms_v_wr_half_i};
 
-      // One read serves A and V, and a write merges their masks. The units
+      // one read serves A and V, and a write merges their masks. The units
       // never need two words of one bank port in a cycle.
       assign a_wr_hit = ms_a_wr_en_i & a_wr_keep;
       assign v_wr_hit = ms_v_wr_en_i & v_wr_keep;
@@ -232,7 +232,7 @@ module ej_mstore (
     end
   endgenerate
 
-  // Check stages: the request's check bits and place are registered with the
+  // check stages: the request's check bits and place are registered with the
   // macro access, and the per-bank results of the parity trees one cycle later.
   reg [EJ_BANKS-1:0] ms_a_chk_q;
   reg [EJ_BANKS-1:0] ms_v_chk_q;

@@ -251,7 +251,7 @@ module ej_reg (
   wire cal_issue = cal_read & ~cal_issued_q & ~prep_cal_rd_en_i;
   wire cal_stall = apb_access & cal_read & ~cal_issued_q & ~reset_exit_q;
 
-  // The last synchronizer stage gates pready itself, so that an access held
+  // the last synchronizer stage gates pready itself, so that an access held
   // over reset completes on the first edge after reset ends.
   wire apb_ready = rst_live_i & ~cal_stall;
   wire apb_done = apb_access & apb_ready;
@@ -443,7 +443,7 @@ module ej_reg (
         walk_q <= walk_index_q != LAST_CHANNEL;
       end
 
-      // The engine is released for the last step of the walk. A fetch started
+      // the engine is released for the last step of the walk. A fetch started
       // then reads the maximum only in its descriptor check, several cycles
       // after the last entry is written.
       if (walk_q && (walk_index_q == LAST_CHANNEL - 1'b1)) begin
@@ -576,7 +576,7 @@ module ej_reg (
         store_count_q <= store_count_q + 1'b1;
       end
 
-      // An accepted write wins over the end-of-pass clear, because software has
+      // an accepted write wins over the end-of-pass clear, because software has
       // been told that it took effect. Both cannot meet in the engine, since the
       // write is refused while a job is in flight.
       if (write_inject) begin
@@ -750,7 +750,7 @@ module ej_reg (
   reg [EJ_APB_DATA_W-1:0] prdata_q;
   reg cal_select_q;
 
-  // Read data and its source are also taken while in reset, because an access
+  // read data and its source are also taken while in reset, because an access
   // held over the end of reset completes on the next edge. The port is gated
   // to 0 instead.
   always @(posedge clk) begin

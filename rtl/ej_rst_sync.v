@@ -16,7 +16,7 @@ module ej_rst_sync (
     end
   end
 
-  // Copy of the second stage for logic that must see the end of reset on the
+  // copy of the second stage for logic that must see the end of reset on the
   // same edge, so that the reset tree carries no data load. It holds itself
   // once set, which keeps synthesis from merging it into the stage it copies.
   always @(posedge clk or negedge rst_n_i) begin

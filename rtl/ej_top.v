@@ -465,7 +465,7 @@ module ej_top (
       ({EJ_ANG_W{own[EJ_OWN_JAC]}} & jac_cor_z) |
       ({EJ_ANG_W{own[EJ_OWN_SPEC]}} & spec_cor_z);
 
-  // The request is registered after the multiplexer to take the path from a
+  // the request is registered after the multiplexer to take the path from a
   // unit's state through its owner bit out of the input fold. Units match
   // results by tag, so the extra cycle needs no change in them.
   reg cor_req_valid_q;

@@ -29,7 +29,6 @@
 #define EJ_OMC_W 18
 #define EJ_ANG_W 24
 #define EJ_ACC_W 40
-#define EJ_TRACE_W 44
 #define EJ_COV_ACC_W 43
 #define EJ_COV_TRACE_W 47
 #define EJ_STEER_W 18

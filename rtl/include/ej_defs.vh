@@ -73,7 +73,6 @@ localparam EJ_SIN_W = 18;
 localparam EJ_OMC_W = 18;
 localparam EJ_ANG_W = 24;
 localparam EJ_ACC_W = 40;
-localparam EJ_TRACE_W = 44;
 // covariance summed over every snapshot of a job, and its trace
 localparam EJ_COV_ACC_W = 43;
 localparam EJ_COV_TRACE_W = 47;
