@@ -694,3 +694,385 @@ task automatic test_doppler_malformed();
   foreach (probes[i]) probes[i].job.tag = 32'h1D00_0100 + i;
   run_batch(probes, "descriptor limits, second set");
 endtask
+
+// full scale at small and square geometries
+
+function automatic void fill_extreme(ref job_t job, input int n, input int pattern);
+  for (int ch = 0; ch < 32; ch++) begin
+    bit even = ((ch + n) % 2) == 0;
+    case (pattern)
+      0: set_cell_channel(job, n, ch, 32767, 32767);
+      1: set_cell_channel(job, n, ch, -32768, -32768);
+      2: set_cell_channel(job, n, ch, even ? 32767 : -32768, even ? -32768 : 32767);
+      default: set_cell_channel(job, n, ch, (n % 2 == 0) ? 32767 : -32768, -32768);
+    endcase
+  end
+endfunction
+
+task automatic test_doppler_full_scale();
+  probe_t probes[$];
+  job_t job;
+  int shapes[5][2] = '{'{16, 16}, '{4, 5}, '{4, 4}, '{5, 5}, '{16, 17}};
+  int loads[3] = '{0, 1, 4};
+  string names[4] = '{"32767", "-32768", "alternating sign", "32767 and -32768 by snapshot"};
+
+  start_env("cfg_default.hex", 16, 64, 64);
+  load_cases("every_m.hex");
+  enable(1);
+
+  foreach (loads[i]) begin
+    reconfigure(16, loads[i]);
+    probes.delete();
+    foreach (shapes[s]) begin
+      for (int pattern = 0; pattern < 4; pattern++) begin
+        int m = shapes[s][0];
+        int l = shapes[s][1];
+        job = doppler_job(m, l, 7, (pattern % 2 == 0) ? 16 * ((4 * l + 15) / 16) : -128, s);
+        job.calset = 0;
+        job.k = (pattern % 2 == 0) ? 0 : traffic_min(2, m - 1);
+        for (int n = 0; n < 8; n++) fill_extreme(job, n, pattern);
+        overlay_snaps(job);
+        job.tag = 32'h1E00_0000 + 256 * i + 16 * s + pattern;
+        add_job(probes, job, CodeOk, $sformatf("%s, LOAD %0d", names[pattern], loads[i]));
+      end
+    end
+    run_batch(probes, $sformatf("full scale, LOAD %0d", loads[i]));
+  end
+
+  // the largest gains of the calibration table on full-scale inputs
+  reconfigure(16, 1);
+  enable(0);
+  wait_idle(2_000_000);
+  for (int ch = 0; ch < 32; ch++) begin
+    set_cal(2, ch, 32'h7FFF_7FFF);
+    set_cal(3, ch, 32'h8000_8000);
+  end
+  enable(1);
+  probes.delete();
+  for (int set = 2; set < 4; set++) begin
+    foreach (shapes[s]) begin
+      for (int pattern = 0; pattern < 4; pattern += 3) begin
+        job = doppler_job(shapes[s][0], shapes[s][1], 7, 16 * ((4 * shapes[s][1] + 15) / 16), s);
+        job.calset = set;
+        job.k = 0;
+        for (int n = 0; n < 8; n++) fill_extreme(job, n, (set == 2) ? pattern : 1 + pattern / 3);
+        overlay_snaps(job);
+        job.tag = 32'h1E00_1000 + 256 * set + 16 * s + pattern;
+        add_job(probes, job, CodeOk, $sformatf("CALSET %0d at full gain, LOAD 1", set));
+      end
+    end
+  end
+  run_batch(probes, "full gain");
+
+  // observation counts of the model order from 2 to 464
+  reconfigure(16, 0);
+  probes.delete();
+  for (int nx = 0; nx < 8; nx++) begin
+    job = doppler_job(16, 16, nx, (nx == 0) ? 0 : 64, nx);
+    job.k = 0;
+    job.tag = 32'h1E00_2000 + nx;
+    add_job(probes, job, CodeOk, $sformatf("M = L = 16, automatic K, %0d snapshots", nx + 1));
+  end
+  job = doppler_job(4, 5, 7, -64);
+  job.k = 0;
+  job.tag = 32'h1E00_2010;
+  add_job(probes, job, CodeOk, "automatic K, 32 observations");
+  job = doppler_job(4, 32, 7, 128);
+  job.k = 0;
+  job.tag = 32'h1E00_2011;
+  add_job(probes, job, CodeOk, "automatic K, 464 observations");
+  job = doppler_job(5, 32, 7, -4096);
+  job.k = 0;
+  job.tag = 32'h1E00_2012;
+  add_job(probes, job, CodeOk, "automatic K, 448 observations");
+  run_batch(probes, "observation counts");
+endtask
+
+// 4 KB and 4 GB boundaries crossed by snapshots in both directions
+
+function automatic job_t page_job(int m, int l, int nx, int stride, longint unsigned addr, int tag);
+  job_t job = doppler_job(m, l, nx, stride, tag % 3);
+  job.snap_addr = addr;
+  job.tag = 32'h1F00_0000 + tag;
+  return job;
+endfunction
+
+task automatic test_doppler_pages();
+  probe_t probes[$];
+  job_t jobs[$];
+  longint unsigned page = 64'h2_0000_0000;
+
+  start_env("cfg_cal.hex", 16, 64, 64);
+  load_cases("every_m.hex");
+  enable(1);
+
+  // down and up across 4 GB, with overlapping snapshots
+  jobs.push_back(page_job(16, 32, 7, -64, 64'h1_0000_0020, 0));
+  jobs.push_back(page_job(9, 29, 7, 80, 64'h3_FFFF_FF40, 1));
+  jobs.push_back(page_job(10, 32, 2, StrideBottom, 64'h2_8000_0000 - 48, 2));
+  jobs.push_back(page_job(12, 32, 7, -32'h1_0010, 64'h3_0000_0020, 3));
+
+  // ends and starts exactly on a boundary
+  jobs.push_back(page_job(16, 32, 7, -4096, page + 64'h1_0000 - 128, 4));
+  jobs.push_back(page_job(16, 32, 7, 4096, page + 64'h2_0000, 5));
+  jobs.push_back(page_job(8, 28, 7, -32'h2000, page + 64'h5_0000 - 112, 6));
+
+  // a partial last beat alone past the boundary, and splits that move
+  jobs.push_back(page_job(13, 29, 7, -4096, page + 64'h6_0000 - 112, 7));
+  jobs.push_back(page_job(13, 29, 7, 4096, page + 64'h7_0000 - 112, 8));
+  jobs.push_back(page_job(11, 32, 7, -4080, page + 64'h9_0000 - 112, 9));
+  jobs.push_back(page_job(11, 32, 7, 4080, page + 64'hA_0000 - 16, 10));
+  jobs.push_back(page_job(4, 5, 7, -4080, page + 64'hC_0000 - 16, 11));
+  jobs.push_back(page_job(4, 5, 7, 4080, page + 64'hD_0000 - 16, 12));
+
+  // the top of the address space, splits moving down
+  jobs.push_back(page_job(16, 32, 7, -4080, AddrSpan - 128, 13));
+  jobs.push_back(page_job(6, 30, 7, -32'h10_0010, AddrSpan - 64'h8_0000 - 128, 14));
+
+  foreach (jobs[i]) add_job(probes, jobs[i], CodeOk);
+  run_batch(probes, "page boundaries");
+  u_mem.set_waits(tb_rand(), 60, 20);
+  run_batch(probes, "page boundaries under waits");
+endtask
+
+// eight snapshots with waits on every channel and a result ring that holds one record
+
+task automatic test_doppler_waits();
+  probe_t probes[$];
+  job_t job;
+  rec_t first[$];
+  int unsigned base;
+  int shapes[8][3] = '{
+      '{4, 32, 128},
+      '{16, 32, -128},
+      '{5, 32, 4096},
+      '{4, 8, -32},
+      '{12, 30, 4080},
+      '{7, 32, -4112},
+      '{4, 32, 16},
+      '{16, 20, 32'h400}
+  };
+
+  start_env("cfg_cal.hex", 16, 64, 2);
+  load_cases("every_m.hex");
+  enable(1);
+  foreach (shapes[s]) begin
+    for (int x = 0; x < 2; x++) begin
+      job = doppler_job(shapes[s][0], shapes[s][1], 7 - 3 * x, shapes[s][2], s + x);
+      if (s % 3 == 2) job.snap_addr = alloc_split(job.nx, job.stride, job.nx, 1 + s % 7);
+      job.tag = 32'h2000_0000 + 2 * s + x;
+      add_job(probes, job, CodeOk);
+    end
+  end
+
+  u_mem.set_waits(tb_rand(), 85, 60);
+  base = sb.history.size();
+  run_batch(probes, "eight snapshots, 85 % stalls, one result slot");
+  for (int i = base; i < sb.history.size(); i++) first.push_back(sb.history[i]);
+
+  u_mem.set_waits(tb_rand(), 95, 8);
+  base = sb.history.size();
+  run_batch(probes, "eight snapshots, 95 % stalls, one result slot");
+  for (int i = 0; i < first.size() && base + i < sb.history.size(); i++)
+    if (sb.diff(
+            $sformatf("record %0d under two wait patterns", i), first[i], sb.history[base+i]
+        ) != 0)
+      fail("a record differs between wait patterns");
+endtask
+
+// ring choice between jobs of different snapshot counts
+
+task automatic doppler_ring_order(input int limit, input int pattern);
+  job_t urgent[$];
+  job_t normal[$];
+  job_t order[$];
+  int urgent_nx[6] = '{7, 0, 3, 7, 1, 5};
+  int normal_nx[4] = '{0, 7, 2, 6};
+  int streak = 0;
+  int u = 0;
+  int n = 0;
+  int unsigned taken;
+  int unsigned from;
+  probe_t probes[$];
+
+  enable(0);
+  wait_idle(2_000_000);
+  reg_write(EJ_REG_STARVE_LIMIT, limit);
+  u_mem.set_waits(tb_rand(), 20 * pattern, 10 * pattern);
+  foreach (urgent_nx[i]) begin
+    job_t job = doppler_job(4 + 2 * i, 32 - i, urgent_nx[i], (i % 2 == 0) ? -144 : 4096, i);
+    job.tag = 32'h2100_0000 + 256 * limit + 16 * pattern + i;
+    place_job(job, 1'b1);
+    urgent.push_back(job);
+  end
+  foreach (normal_nx[i]) begin
+    job_t job = doppler_job(5 + 3 * i, 31 - i, normal_nx[i], (i % 2 == 0) ? 128 : -4080, i);
+    job.tag = 32'h2100_0008 + 256 * limit + 16 * pattern + i;
+    place_job(job, 1'b0);
+    normal.push_back(job);
+  end
+
+  // both rings hold descriptors from the first choice on
+  while (u < urgent.size() || n < normal.size()) begin
+    bit waiting = n < normal.size();
+    if (u < urgent.size() && !(limit != 0 && waiting && streak >= limit)) begin
+      order.push_back(urgent[u++]);
+      streak = waiting ? streak + 1 : 0;
+    end else begin
+      order.push_back(normal[n++]);
+      streak = 0;
+    end
+  end
+  foreach (order[i]) begin
+    sb.expect_record(order[i].expect_rec, $sformatf(
+                     "STARVE_LIMIT %0d, choice %0d, %s NX %0d, tag %h",
+                     limit,
+                     i,
+                     order[i].urgent ? "urgent" : "normal",
+                     order[i].nx,
+                     order[i].tag
+                     ));
+    add_job(probes, order[i], CodeOk);
+  end
+  from = u_mem.ar_count();
+  doorbell(1'b1);
+  doorbell(1'b0);
+  enable(1);
+  collect(order.size(), 4_000_000, taken);
+  check_snap_reads(probes, from, $sformatf("ring order, STARVE_LIMIT %0d", limit));
+endtask
+
+task automatic test_doppler_rings();
+  int limits[4] = '{0, 1, 2, 3};
+  start_env("cfg_cal.hex", 16, 16, 64);
+  load_cases("every_m.hex");
+  foreach (limits[i]) doppler_ring_order(limits[i], i % 3);
+endtask
+
+// reset in the middle of a multi-snapshot fetch and of its compute
+
+localparam int ResetAtRead = 0;
+localparam int ResetAtOwn = 1;
+localparam int ResetAtSwitch = 2;
+
+task automatic doppler_reset_at(input string what, input int kind, input longint unsigned arg,
+                                input int delay, input job_t first_job, input job_t second_job,
+                                input int pattern);
+  job_t jobs[$];
+  probe_t probes[$];
+  logic [31:0] value;
+  logic err;
+  longint unsigned start;
+  longint unsigned took;
+  string parts[$];
+  int switches = 0;
+
+  enable(0);
+  wait_idle(4_000_000);
+  restart_env();
+  u_mem.set_waits(32'hA5 + pattern, 30 * pattern, 8 * pattern);
+  enable(1);
+  place_job(first_job, 1'b0);
+  place_job(second_job, 1'b0);
+  doorbell(1'b0);
+
+  // the event, seen at a falling edge
+  start = cycle;
+  forever begin
+    @(negedge clk);
+    if (cycle - start > 2_000_000) begin
+      fail($sformatf("%s: the reset event never came", what));
+      break;
+    end
+    if (kind == ResetAtRead && arvalid && araddr == arg[EJ_ADDR_W-1:0]) break;
+    if (kind == ResetAtOwn && u_dut.own[arg]) break;
+    if (kind == ResetAtSwitch && u_dut.u_cov.cov_snap_next_o) begin
+      switches++;
+      if (switches == int'(arg)) break;
+    end
+  end
+  repeat (delay) @(posedge clk);
+  #(HalfPeriod / 3);
+  phase_parts(parts);
+  $display("%s: reset with %s", what, join_parts(parts));
+  rst_n = 1'b0;
+  repeat (3) @(posedge clk);
+  if (u_mem.rd_pending() != 0 || u_mem.wr_pending() != 0)
+    fail($sformatf("%s: bursts left in memory in reset", what));
+  #(HalfPeriod / 2);
+  rst_n = 1'b1;
+  reset_shadow();
+  sb.pending.delete();
+  b_okay  = 0;
+  b_error = 0;
+
+  // an access whose setup phase is the first cycle after reset
+  @(posedge clk);
+  @(posedge clk);
+  start = cycle;
+  apb(1'b0, EJ_REG_STATUS, '0, 4'h0, 3'b000, value, err);
+  took = cycle - start;
+  if (err || value != 0)
+    fail($sformatf("%s: STATUS after reset reads %h, PSLVERR %b", what, value, err));
+  start = cycle;
+  apb(1'b0, EJ_REG_STATUS, '0, 4'h0, 3'b000, value, err);
+  if (cycle - start != took)
+    fail($sformatf(
+         "%s: first access after reset took %0d cycles, the next %0d", what, took, cycle - start));
+  reg_check(EJ_REG_IRQ_STATUS, 32'hFFFF_FFFF, 0, {what, ": IRQ_STATUS after reset"});
+  reg_check(EJ_REG_URG_CONS, 32'hFFFF_FFFF, 0, {what, ": URG_CONS after reset"});
+  reg_check(EJ_REG_NRM_CONS, 32'hFFFF_FFFF, 0, {what, ": NRM_CONS after reset"});
+
+  // the same jobs and a single snapshot against the model
+  restart_env();
+  u_mem.set_waits(32'h5A + pattern, 20 * pattern, 4 * pattern);
+  enable(1);
+  first_job.tag  = first_job.tag + 32'h100;
+  second_job.tag = second_job.tag + 32'h100;
+  add_job(probes, first_job, CodeOk, what);
+  add_job(probes, second_job, CodeOk, what);
+  jobs.push_back(find_case(8, pattern % 3));
+  jobs[0].tag = first_job.tag + 32'h1000;
+  jobs[0].snap_addr = 0;
+  add_job(probes, jobs[0], CodeOk, {what, ", one snapshot"});
+  run_batch(probes, {what, ", after the reset"});
+endtask
+
+task automatic test_doppler_reset();
+  job_t first_job;
+  job_t second_job;
+  int reads[3] = '{0, 3, 7};
+
+  start_env("cfg_default.hex", 16, 64, 64);
+  load_cases("every_m.hex");
+  first_job = doppler_job(16, 32, 7, 128);
+  first_job.k = 2;
+  first_job.tag = 32'h2200_0000;
+  second_job = doppler_job(12, 28, 7, -4096);
+  second_job.snap_addr = alloc_split(7, -4096, 3, 2);
+  second_job.k = 1;
+  second_job.tag = 32'h2200_0001;
+
+  // every event at zero wait, the fetch and the snapshot changes under waits too
+  for (int pattern = 0; pattern < 2; pattern++) begin
+    foreach (reads[i]) begin
+      string what = $sformatf("reset at the read of snapshot %0d, pattern %0d", reads[i], pattern);
+      if (pattern == 1 && reads[i] != 3) continue;
+      doppler_reset_at(what, ResetAtRead, longint'(snap_addr_of(first_job, reads[i])), 1, first_job,
+                       second_job, pattern);
+    end
+    doppler_reset_at($sformatf("reset at the split read of the next job, pattern %0d", pattern),
+                     ResetAtRead, (longint'(snap_addr_of(second_job, 3)) + 4095) / 4096 * 4096, 0,
+                     first_job, second_job, pattern);
+    if (pattern == 0)
+      doppler_reset_at("reset in prep, pattern 0", ResetAtOwn, EJ_OWN_PREP, 120, first_job,
+                       second_job, pattern);
+    doppler_reset_at($sformatf("reset at the third snapshot switch, pattern %0d", pattern),
+                     ResetAtSwitch, 3, 0, first_job, second_job, pattern);
+    doppler_reset_at($sformatf("reset in cov, pattern %0d", pattern), ResetAtOwn, EJ_OWN_COV, 1700,
+                     first_job, second_job, pattern);
+    if (pattern == 0)
+      doppler_reset_at("reset in jac, pattern 0", ResetAtOwn, EJ_OWN_JAC, 10, first_job, second_job,
+                       pattern);
+  end
+endtask

@@ -1424,3 +1424,347 @@ task automatic test_store_reset();
   store_set_inject(InjectV);
   store_inject_job(4, InjectV, 1'b1);
 endtask
+
+// injection into jobs of several snapshots
+
+// model record of an injected job, and its report against the injection rules
+task automatic store_model_inject(inout job_t job, input logic [31:0] bits, input string what,
+                                  output logic [31:0] report, output int unsigned reads);
+  desc_t desc = job.desc;
+  snaps_t snaps = job_snaps(job);
+  rec_t rec;
+  int taken;
+  int fault;
+  int count;
+  bit field_v = !bits[EJ_STORE_INJECT_A];
+  ej_dpi_job_inject(cfg, desc, snaps, int'(job.urgent), int'(job.index), 0, 0, int'(bits), rec,
+                    taken, fault, count);
+  job.expect_rec = rec;
+  report = store_fault_value(field_v, 0, 0, field_v ? EJ_MS_PHASE_VPASS : EJ_MS_PHASE_APASS);
+  reads = (job.m <= 8) ? job.m : 2 * job.m;
+  if (taken == 0) fail($sformatf("%s: the model does not take the injection", what));
+  if (rec_code(rec) == CodeStoreError && (32'(fault) != report || count != int'(reads)))
+    fail($sformatf(
+         "%s: the model reports %h after %0d reads, the injection rules %h after %0d",
+         what,
+         fault,
+         count,
+         report,
+         reads
+         ));
+endtask
+
+// one injected job on its own, with the report and STORE_INJECT checked after it
+task automatic store_doppler_inject(inout job_t job, input logic [31:0] bits, input bit set,
+                                    input string what);
+  logic [31:0] report;
+  logic [31:0] status;
+  int unsigned reads;
+  int unsigned taken;
+  bit cause_before;
+  bit error;
+  longint unsigned rise_before;
+  longint unsigned written;
+
+  if (set) store_set_inject(bits);
+  else enable(1);
+  job.tag = store_tag++;
+  place_job(job, 1'b0);
+  store_model_inject(job, bits, what, report, reads);
+  error = rec_code(job.expect_rec) == CodeStoreError;
+  sb.expect_record(job.expect_rec, what);
+  reg_read(EJ_REG_IRQ_STATUS, status);
+  cause_before = status[EJ_IRQ_STORE_FAULT];
+  rise_before = store_irq_rise_at;
+  written = cycle;
+  doorbell(1'b0);
+  collect(1, 4_000_000, taken);
+  if (error) begin
+    if (!cause_before) store_check_latency(what, rise_before, written);
+    store_expect_error(report, reads);
+  end
+  store_check_regs(what, error);
+  reg_check(EJ_REG_STORE_INJECT, 32'hFFFF_FFFF, 0, {what, ": STORE_INJECT after the job"});
+  if (error) store_clear(1'b0);
+endtask
+
+task automatic store_doppler_clean(input job_t job, input string what);
+  job_t jobs[$];
+  job.tag = store_tag++;
+  jobs.push_back(job);
+  run_jobs(jobs, 1'b0, 4_000_000);
+  store_check_regs(what, 1'b0);
+endtask
+
+// ABORT written at a snapshot change of cov, counted from the first
+task automatic store_abort_at_switch(input job_t job, input int switch_count, input string what);
+  rec_t bare;
+  int switches = 0;
+  int unsigned taken;
+  longint unsigned took;
+  longint unsigned start;
+
+  job.tag = store_tag++;
+  place_job(job, 1'b0);
+  bare_record(bare, job.tag, CodeAborted);
+  sb.expect_record(bare, what);
+  doorbell(1'b0);
+  start = cycle;
+  forever begin
+    @(negedge clk);
+    if (u_dut.u_cov.cov_snap_next_o) begin
+      switches++;
+      if (switches == switch_count) break;
+    end
+    if (cycle - start > 2_000_000) begin
+      fail($sformatf("%s: cov never changed snapshot %0d times", what, switch_count));
+      break;
+    end
+  end
+  reg_write(EJ_REG_CTRL, CtrlEnable | CtrlAbort);
+  wait_abort_done(100_000, took);
+  collect(1, 1_000_000, taken);
+  enable(1);
+endtask
+
+task automatic test_store_doppler();
+  job_t job;
+  job_t jobs[$];
+  longint unsigned at;
+  bit elsewhere;
+  logic [31:0] value;
+  logic [31:0] bits[3] = '{InjectA, InjectV, InjectA | InjectV};
+  int shapes[5][4] = '{
+      '{16, 32, 7, 128},
+      '{4, 32, 7, -144},
+      '{5, 9, 7, 4096},
+      '{12, 20, 3, -4096},
+      '{8, 8, 1, 32}
+  };
+
+  watchdog_limit = 64'd16_000_000;
+  store_env("cfg_cal.hex");
+
+  // each field and both at several sizes, each followed by a clean job
+  foreach (shapes[s]) begin
+    job = doppler_job(shapes[s][0], shapes[s][1], shapes[s][2], shapes[s][3], s);
+    if (shapes[s][3] == 4096) job.snap_addr = alloc_split(job.nx, job.stride, job.nx, 2);
+    store_doppler_inject(job, bits[s%3], 1'b1, $sformatf(
+                         "inject %0d, %s", bits[s%3], doppler_name(job)));
+    store_doppler_clean(doppler_job(shapes[s][0], shapes[s][1], 7, -128, s + 1), $sformatf(
+                        "eight snapshots after inject %0d at M = %0d", bits[s%3], shapes[s][0]));
+  end
+
+  // pending over a snapshot error on the last snapshot and a malformed NX
+  store_set_inject(InjectV);
+  job = doppler_job(16, 32, 7, 128);
+  at = snap_addr_of(job, 7) + 16 * 7;
+  u_mem.add_error(at, at + 16, EJ_AXI_RESP_SLVERR, 1, 0, 1);
+  job.snap_err = 1'b1;
+  job.tag = store_tag++;
+  jobs.delete();
+  jobs.push_back(job);
+  run_jobs(jobs, 1'b0, 1_000_000);
+  if (rec_code(jobs[0].expect_rec) != CodeSnapError) fail("the model does not give SNAP_ERROR");
+  reg_check(EJ_REG_STORE_INJECT, 32'hFFFF_FFFF, InjectV,
+            "STORE_INJECT after an error on snapshot 7");
+  job = raw_job(doppler_job(8, 16, 7, 64), 22, 8);
+  job.tag = store_tag++;
+  jobs.delete();
+  jobs.push_back(job);
+  run_jobs(jobs, 1'b0, 1_000_000);
+  if (rec_code(jobs[0].expect_rec) != CodeMalformed) fail("the model does not give MALFORMED");
+  reg_check(EJ_REG_STORE_INJECT, 32'hFFFF_FFFF, InjectV, "STORE_INJECT after NX 8");
+  store_check_regs("after SNAP_ERROR and MALFORMED jobs of eight snapshots", 1'b0);
+  job = doppler_job(14, 32, 7, -4112);
+  store_doppler_inject(job, InjectV, 1'b0, "inject V kept over two failed jobs");
+
+  // every snapshot zero takes the injection, the last alone non-zero does not skip it
+  job = doppler_job(16, 32, 7, 128);
+  for (int n = 0; n < 8; n++) fill_snaps(job, n, 0, 0);
+  store_doppler_inject(job, InjectA | InjectV, 1'b1, "inject A and V, every snapshot zero");
+  if (rec_code(job.expect_rec) != CodeOk || (rec_flags(job.expect_rec) & FlagZeroSignal) == 0)
+    fail("the model gives no ZERO_SIGNAL record for eight zero snapshots with injection");
+  random_snap(job, 7, 3);
+  store_doppler_inject(job, InjectA, 1'b1, "inject A, every snapshot zero but the last");
+  store_doppler_clean(doppler_job(16, 32, 7, 128, 2), "eight snapshots after the zero jobs");
+
+  // an abort in prep leaves the injection for the next job
+  store_set_inject(InjectA);
+  enable(0);
+  reg_write(EJ_REG_IRQ_ENABLE, IrqAbortDone);
+  job = doppler_job(16, 32, 7, 128);
+  job.tag = store_tag++;
+  jobs.delete();
+  jobs.push_back(job);
+  land_abort("inject A, abort in prep of eight snapshots", jobs, EvOwn, EJ_OWN_PREP, 100, 0);
+  elsewhere = 1'b0;
+  foreach (land_parts[i]) if (land_parts[i] != "prep") elsewhere = 1'b1;
+  reg_write(EJ_REG_IRQ_ENABLE, IrqStoreFault);
+  reg_read(EJ_REG_STORE_INJECT, value);
+  if (elsewhere)
+    $display("abort meant for prep landed in %s, STORE_INJECT %h", join_parts(land_parts), value);
+  else if (value != InjectA)
+    fail($sformatf("STORE_INJECT reads %h after an abort in prep, expected %h", value, InjectA));
+  store_check_regs("after an abort in prep with injection", 1'b0);
+  if (value == InjectA) begin
+    job = doppler_job(16, 32, 7, -128, 1);
+    store_doppler_inject(job, InjectA, 1'b0, "inject A kept over an abort in prep");
+  end
+
+  // an abort at a change of snapshot in cov uses the injection up
+  for (int switch_count = 1; switch_count <= 7; switch_count += 6) begin
+    string what = $sformatf("inject V, abort at snapshot change %0d", switch_count);
+    store_set_inject(InjectV);
+    store_abort_at_switch(doppler_job(12, 32, 7, 4096, switch_count), switch_count, what);
+    reg_check(EJ_REG_STORE_INJECT, 32'hFFFF_FFFF, 0, {what, ": STORE_INJECT"});
+    store_check_regs(what, 1'b0);
+    store_doppler_clean(doppler_job(12, 32, 7, 4096, switch_count + 1), {
+                        "eight snapshots after ", what});
+  end
+endtask
+
+// a parity error while the next job prefetches its snapshots, then ABORT
+
+// the number of bursts read at the end of each snapshot of a placed job
+function automatic void snap_ends(input job_t job, input int offset, ref int ends[$]);
+  int beats = (4 * int'(job.desc[12]) + 15) / 16;
+  int total = offset;
+  for (int n = 0; n <= desc_nx(job); n++) begin
+    longint unsigned first = longint'(snap_at(job, n)) & (AddrSpan - 1);
+    total += (beats > 256 - int'(first[11:4])) ? 2 : 1;
+    ends.push_back(total);
+  end
+endfunction
+
+task automatic store_prefetch_abort(input int variant, input int delay, output bit reading);
+  job_t short_job;
+  job_t long_job;
+  job_t jobs[$];
+  probe_t probes[$];
+  longint unsigned want_addr[$];
+  int unsigned want_len[$];
+  int ends[$];
+  logic [31:0] report;
+  logic [31:0] bits;
+  logic [31:0] value;
+  int unsigned reads;
+  int unsigned taken;
+  int unsigned accepted;
+  int unsigned from;
+  int unsigned next = 0;
+  int unsigned prod_start;
+  longint unsigned rise_before;
+  longint unsigned start;
+  longint unsigned took;
+  rec_t bare;
+  string what;
+
+  if (variant == 0) begin
+    short_job = find_case(4, 1);
+    short_job.l = 4;
+    short_job.snap_addr = 0;
+    bits = InjectA;
+  end else begin
+    short_job = doppler_job(4, 8, 7, -32, variant);
+    bits = InjectV;
+  end
+  long_job = doppler_job(16, 32, 7, 4080);
+  long_job.snap_addr = alloc_split(7, 4080, 2, 3);
+  what = $sformatf("parity error of %s N %0d while the next job prefetches, ABORT at +%0d",
+                   (variant == 0) ? "A" : "V", short_job.nx + 1, delay);
+
+  store_set_inject(bits);
+  u_mem.set_waits(32'h3C + delay, 92, 4);
+  prod_start = nrm_prod;
+  short_job.tag = store_tag++;
+  place_job(short_job, 1'b0);
+  store_model_inject(short_job, bits, what, report, reads);
+  if (rec_code(short_job.expect_rec) != CodeStoreError)
+    fail($sformatf("%s: the model gives code %0d", what, rec_code(short_job.expect_rec)));
+  sb.expect_record(short_job.expect_rec, {what, ", injected job"});
+  long_job.tag = store_tag++;
+  place_job(long_job, 1'b0);
+
+  from = u_mem.ar_count();
+  rise_before = store_irq_rise_at;
+  doorbell(1'b0);
+  start = cycle;
+  while (store_irq_rise_at == rise_before && cycle - start < 1_000_000) @(posedge clk);
+  if (store_irq_rise_at == rise_before) begin
+    fail($sformatf("%s: no STORE_FAULT interrupt", what));
+    return;
+  end
+  repeat (delay) @(posedge clk);
+  reg_write(EJ_REG_CTRL, CtrlEnable | CtrlAbort);
+  reading = snap_out != 0;
+  $display("%s: ABORT written %0d cycles after the interrupt, %0d snapshot bursts outstanding",
+           what, cycle - store_irq_rise_at, snap_out);
+  wait_abort_done(200_000, took);
+  reg_read(EJ_REG_NRM_CONS, value);
+  accepted = (value[9:0] + ring_size[RingNrm] - prod_start) % ring_size[RingNrm];
+  if (accepted == 2) begin
+    bare_record(bare, long_job.tag, CodeAborted);
+    sb.expect_record(bare, {what, ", job fetched behind it"});
+  end
+  collect(accepted, 1_000_000, taken);
+
+  // the bursts of the job behind stop at the end of a snapshot
+  snap_bursts(short_job, want_addr, want_len);
+  snap_ends(short_job, 0, ends);
+  if (accepted == 2) begin
+    snap_bursts(long_job, want_addr, want_len);
+    snap_ends(long_job, ends[$], ends);
+  end
+  for (int unsigned n = from; n < u_mem.ar_count(); n++) begin
+    longint unsigned addr = u_mem.ar_addr(n);
+    if (is_desc_addr(addr)) continue;
+    if (next >= want_addr.size() || addr != want_addr[next] || u_mem.ar_len(n) != want_len[next])
+    begin
+      fail($sformatf("%s: burst %0d at %h len %0d out of order", what, next, addr, u_mem.ar_len(n)
+           ));
+      break;
+    end
+    next++;
+  end
+  if (next < ends[0]) fail($sformatf("%s: the injected job read %0d of its bursts", what, next));
+  else begin
+    bit whole = 1'b0;
+    foreach (ends[i]) if (ends[i] == next) whole = 1'b1;
+    if (!whole) fail($sformatf("%s: the reads stopped after burst %0d, inside a snapshot", what, next));
+  end
+  $display("%s: %0d jobs accepted, %0d of %0d snapshot bursts read", what, accepted, next,
+           want_addr.size());
+
+  store_expect_error(report, reads);
+  store_check_regs(what, 1'b1);
+  reg_check(EJ_REG_STORE_INJECT, 32'hFFFF_FFFF, 0, {what, ": STORE_INJECT"});
+  store_clear(1'b1);
+
+  // the job left in the ring, then the same snapshots once more
+  u_mem.set_waits(32'h77 + delay, 30, 4);
+  enable(1);
+  if (accepted < 2) begin
+    sb.expect_record(long_job.expect_rec, {what, ", job left in the ring"});
+    collect(1, 2_000_000, taken);
+  end
+  long_job.tag = store_tag++;
+  add_job(probes, long_job, CodeOk, {what, ", after the abort"});
+  add_job(probes, doppler_job(4, 8, 7, -32, variant + 1), CodeOk, {what, ", after the abort"});
+  run_batch(probes, what);
+  store_check_regs({what, ", after the abort"}, 1'b0);
+endtask
+
+task automatic test_store_prefetch_abort();
+  int delays[3] = '{0, 12, 60};
+  int landed = 0;
+  bit reading;
+  watchdog_limit = 64'd16_000_000;
+  store_env("cfg_default.hex");
+  for (int variant = 0; variant < 2; variant++)
+    foreach (delays[i]) begin
+      store_prefetch_abort(variant, delays[i], reading);
+      if (reading) landed++;
+    end
+  if (landed == 0) fail("no ABORT landed while snapshot bursts were outstanding");
+endtask
