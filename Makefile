@@ -10,7 +10,7 @@ RTL_F := rtl/ej_top.f
 RTL_SRC := $(filter %.v,$(shell cat $(RTL_F)))
 
 # options shared by every testbench
-VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-UNUSEDPARAM \
+VFLAGS := --binary --timing --assert -j $(JOBS) --output-groups 0 -Wno-fatal -Wno-UNUSEDPARAM \
   -I$(RTL_INC) --x-assign unique --x-initial unique
 VRUN := +verilator+rand+reset+2
 
@@ -26,6 +26,7 @@ MUTANTS :=
 all: lint test elab
 
 include $(sort $(wildcard dv/*/rules.mk))
+include dv/scen/compat.mk
 
 test: $(TESTS)
 
@@ -55,16 +56,20 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 	$(YOSYS) -q -l $(BUILD)/elab/elab_macro.log -s syn/elab_macro.ys
 
-# testbenches that several checks share are built first, and no check rebuilds them
+# testbenches that several checks share are built first, and no check rebuilds them. The
+# cordic and rot testbenches are rebuilt by their tests, and are built here only to fill the
+# object cache before their mutants start.
 CI_LONG_BUILDS = build-top cover-build-top
-CI_BUILDS = build-jac build-front build-back build-dma build-jobq model-lib \
+CI_BUILDS = build-jac build-front build-back build-dma build-jobq build-cordic build-rot model-lib \
   $(filter-out $(CI_LONG_BUILDS),$(COVER_BUILDS))
 CI_BUILT = $(TOP_OUT)/Vtb_top $(JAC_OUT)/Vtb_jac $(FRONT_DIR)/Vtb_front $(BACK_OUT)/Vej_back_tb \
   $(DMA_OUT)/Vej_dma_tb $(JOBQ_OUT)/Vej_jobq_tb $(BUILD)/model/libejmodel.so
-CI_CHECKS = $(MUTANTS) $(COVER_RUN_TARGETS) $(TESTS) lint elab
-CI_TOP_LONGEST = cover-run-test-top-speed test-top-resolution test-top-speed test-top-speed_n8 \
-  test-top-doppler_abort
-CI_TOP_CHECKS = $(filter $(CI_TOP_LONGEST),$(CI_CHECKS)) \
+CI_OWN_BUILDS = test-jac-layout test-rot-layout cover-run-test-cordic cover-run-test-rot test-chain-chk
+CI_CHECKS = $(CI_OWN_BUILDS) elab lint \
+  $(filter-out $(CI_OWN_BUILDS),$(MUTANTS) $(COVER_RUN_TARGETS) $(TESTS))
+CI_TOP_LONGEST = test-top-resolution cover-run-test-top-speed_n8 cover-run-test-top-speed \
+  test-top-speed_n8 test-top-speed $(addprefix cover-run-,$(TOP_RANDOM_TARGETS)) $(TOP_RANDOM_TARGETS)
+CI_TOP_CHECKS = $(filter $(CI_CHECKS),$(CI_TOP_LONGEST)) \
   $(filter-out $(CI_TOP_LONGEST),$(filter test-top-% cover-run-test-top-%,$(CI_CHECKS)))
 
 # longest checks first; the proofs need no shared build and start at once, and checks of

@@ -9,6 +9,23 @@ jobs=${CI_JOBS:-$(nproc)}
 rm -rf "$log_dir"
 mkdir -p "$log_dir"
 
+# objects are cached by content, with paths below the clone hashed relative to the compile
+# folder, so a mutant in its copy of the tree reuses the objects of the unit builds and
+# recompiles only the files that its line changes
+if command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  CCACHE_DIR=$(cd "${BUILD:-build}" && pwd)/ccache
+  export CCACHE_DIR
+  export CCACHE_BASEDIR=$PWD
+  export CCACHE_NOHASHDIR=true
+  # Verilator writes the headers just before they are compiled, and ccache would otherwise
+  # not cache a file that includes a header that new or a precompiled header
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  echo "C++ objects cached in $CCACHE_DIR ($(ccache --version | head -n 1))"
+else
+  echo "ccache not found, so every build compiles in full"
+fi
+
 early=()
 long=()
 builds=()
@@ -74,10 +91,11 @@ fi
 
 # the --long builds set the length of the run, so they start at once. The builds and checks
 # that do not need them run beside them at a lower priority, which leaves them their cores.
-# Two compile jobs are enough, because one generated file takes most of each long build.
+# The file that holds the top-level test process takes one compile job for most of each
+# long build, and two more compile the rest of the testbench beside it.
 long_pid=
 if [ "${#long[@]}" -gt 0 ]; then
-  make_args=(JOBS=2)
+  make_args=(JOBS=3)
   stage long "${#long[@]}" "${long[@]}" &
   long_pid=$!
 fi

@@ -57,11 +57,11 @@ cover-report:
 
 # the whole design, run for no time, lists the points of every RTL file and cover point,
 # so a file or cover point that no test reaches is counted as missed; the summary fails
-# without it
+# without it. The inventory runs no cycle, so its C++ is compiled without optimization.
 cover-inventory:
 	@rm -f $(COVER_OUT)/inventory.dat
 	@mkdir -p $(COVER_OUT)/inventory
-	$(VERILATOR) $(COVER_VFLAGS) --top-module ej_top -Mdir $(COVER_OUT)/inventory -o Vej_top \
-	  -f $(RTL_F) >$(COVER_OUT)/inventory.log 2>&1
+	$(VERILATOR) $(COVER_VFLAGS) -MAKEFLAGS OPT_FAST=-O0 --top-module ej_top -Mdir $(COVER_OUT)/inventory \
+	  -o Vej_top -f $(RTL_F) >$(COVER_OUT)/inventory.log 2>&1
 	$(COVER_OUT)/inventory/Vej_top +verilator+coverage+file+$(COVER_OUT)/inventory.dat \
 	  >>$(COVER_OUT)/inventory.log 2>&1

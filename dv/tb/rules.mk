@@ -7,7 +7,8 @@ TOP_CHK := dv/chain/ej_chain_chk.sv dv/dma/ej_dma_chk.sv dv/dma/ej_res_chk.sv \
   dv/jobq/ej_reg_chk.sv dv/jobq/ej_jobq_chk.sv dv/front/ej_prep_chk.sv dv/front/ej_cov_chk.sv \
   dv/jac/ej_jac_chk.sv dv/jac/ej_mstore_chk.sv dv/back/ej_mdl_chk.sv dv/back/ej_spec_chk.sv \
   dv/rot/ej_rot_chk.sv dv/cordic/ej_cordic_chk.sv dv/formal/ej_cordic_tag_chk.sv \
-  dv/formal/ej_mstore_map_chk.sv dv/formal/ej_jac_order_chk.sv dv/formal/ej_job_flow_chk.sv
+  dv/formal/ej_mstore_map_chk.sv dv/formal/ej_mstore_keep_chk.sv dv/formal/ej_jac_order_chk.sv \
+  dv/formal/ej_job_flow_chk.sv
 TOP_SV := dv/vip/ej_axi_mem.sv dv/vip/ej_apb_drv.sv dv/vip/ej_bus_chk.sv $(TOP_CHK) \
   dv/tb/ej_tb_pkg.sv dv/tb/tb_top.sv
 TOP_NAMES := smoke_m4 smoke_m4_waits desc_checks bus_errors priority res_full coalesce \
@@ -16,7 +17,8 @@ TOP_NAMES := smoke_m4 smoke_m4_waits desc_checks bus_errors priority res_full co
   equal_eigenvalues edge_bins res_size_zero exokay res_cons_race store_flip_m4 store_flip_m5 \
   store_flip_m16 store_unread store_inject store_power_up store_rules store_abort store_reset \
   store_race doppler_basic doppler_stride doppler_corners doppler_errors doppler_abort \
-  doppler_malformed speed_n8 speed_n8_cap_forced
+  doppler_malformed doppler_full_scale doppler_pages doppler_waits doppler_rings doppler_reset \
+  store_doppler store_prefetch_abort speed_n8 speed_n8_cap_forced compat10
 TOP_TARGETS := $(addprefix test-top-,$(TOP_NAMES))
 
 TESTS += $(TOP_TARGETS)
@@ -29,13 +31,19 @@ $(TOP_OUT)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
 	$(CC) -std=c99 -O2 -Idv/model -I$(TOP_VLTSTD) -c $< -o $@
 
 # tasks and functions are not inlined eagerly, because eager inlining puts every test into
-# the one process that runs them, and gcc takes three times as long on that function. The
-# C++ is compiled without optimization, because gcc at -Os needed more than an hour for the
-# process that holds the tests.
+# the one process that runs them, and gcc takes three times as long on that function. gcc at
+# -Os needed more than an hour for the file that holds that process, the only generated file
+# over 8 MB, so that file alone is compiled at -O0. It includes the plain header instead of
+# the precompiled one, which is built for -Os. Every other file keeps -Os, so the tests run
+# about seven times faster than with the whole testbench at -O0.
+TOP_HUGE = \$$(shell find \$$< -size +8M)
+TOP_CXX_OPT = 'OPT_FAST=\$$(if $(TOP_HUGE),-O0,-Os)' \
+  'VK_PCH_I_FAST=-include \$$(VM_PREFIX)__pch.h\$$(if $(TOP_HUGE),,.fast)'
+
 $(TOP_OUT)/Vtb_top: $(TOP_SV) $(wildcard dv/tb/*.svh) $(RTL_SRC) $(wildcard $(RTL_INC)/*.vh) $(TOP_MODEL_O)
 	@mkdir -p $(TOP_OUT)
-	$(VERILATOR) $(VFLAGS) -fno-inline-funcs-eager -CFLAGS -O0 --top-module tb_top -Mdir $(TOP_OUT) -o Vtb_top \
-	  -Idv/tb --timescale 1ps/1ps -f $(RTL_F) $(TOP_SV) $(abspath $(TOP_MODEL_O))
+	$(VERILATOR) $(VFLAGS) -fno-inline-funcs-eager -MAKEFLAGS "$(TOP_CXX_OPT)" --top-module tb_top \
+	  -Mdir $(TOP_OUT) -o Vtb_top -Idv/tb --timescale 1ps/1ps -f $(RTL_F) $(TOP_SV) $(abspath $(TOP_MODEL_O))
 
 top-tb: $(TOP_OUT)/Vtb_top
 
