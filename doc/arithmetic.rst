@@ -31,11 +31,14 @@ Formats
    * - Unitary subarray vector y
      - 2 x 17
      - signed integer
-   * - Covariance accumulation
+   * - Covariance of one snapshot
      - 40
      - signed integer, lane accumulator
+   * - Covariance summed over the snapshots
+     - 43
+     - signed integer
    * - Trace and loaded diagonal
-     - 44
+     - 47
      - unsigned integer
    * - A
      - 24
@@ -1554,9 +1557,9 @@ and V to the fields of the context, for the unit testbench:
 
 .. code-block:: systemverilog
 
-   import "DPI-C" function void ej_dpi_back(
-     input int m, input int l, input int kreq, input int flags,
-     input int start, input int step, input int count,
+   import "DPI-C" function void ej_dpi_back_nx(
+     input int m, input int l, input int nx, input int kreq,
+     input int flags, input int start, input int step, input int count,
      input int eig[16], input int idx[16], input int v[256],
      output int k, output int noise, output int eig_out[4],
      output int eigidx[4], output int angle[4], output int peakm[4],
@@ -1567,14 +1570,18 @@ linkage:
 
 .. code-block:: c
 
-   void ej_dpi_back(int m, int l, int kreq, int flags, int start, int step,
-                    int count, const int *eig, const int *idx, const int *v,
-                    int *k, int *noise, int *eig_out, int *eigidx, int *angle,
-                    int *peakm, int *peake, int *flags_out);
+   void ej_dpi_back_nx(int m, int l, int nx, int kreq, int flags, int start,
+                       int step, int count, const int *eig, const int *idx,
+                       const int *v, int *k, int *noise, int *eig_out,
+                       int *eigidx, int *angle, int *peakm, int *peake,
+                       int *flags_out);
 
 eig and idx are the 16 entries of ``jac_eig_i`` and ``jac_eig_idx_i`` (entries
 at and above M are ignored), and v[16 i + j] is the Q1.20 code of element
-(i, j) of V. start, step and count are the descriptor codes, and flags is the
-FLAG field on entry, of which only ZERO_SIGNAL is read. The outputs are the
-context fields as integers (angle and peake sign-extended from 16 and 8
-bits), and flags_out is flags with FEWER_PEAKS set when it applies.
+(i, j) of V. nx is the ``NX`` field of the context (0 to 7), which enters
+the observation count of the model order. start, step and count are the
+descriptor codes, and flags is the FLAG field on entry, of which only
+ZERO_SIGNAL is read. The outputs are the context fields as integers (angle
+and peake sign-extended from 16 and 8 bits), and flags_out is flags with
+FEWER_PEAKS set when it applies. ``ej_dpi_back`` takes the same arguments
+without nx and computes the job of one snapshot.

@@ -62,7 +62,8 @@ matrix-store parity and Doppler-neighbour snapshots.
        which overflows a 40-bit accumulation, and loading makes it worse.
      - serious
      - The trace and the loaded diagonal are carried in 44 bits, and the
-       exponent is taken from them.
+       exponent is taken from them. Doppler-neighbour snapshots widen them to
+       47 bits.
      - ``make test-front`` (every input at -32768 and at +32767 with loading fields 0, 1 and 4) and ``make test-top-corners``
    * - 7
      - ABORT written three cycles after a descriptor read is issued. The record
@@ -164,9 +165,9 @@ matrix-store parity and Doppler-neighbour snapshots.
        best.
      - serious
      - The covariance group buffer and prep's normalized words move into
-       macros as well, for 19 macros in all.
-     - ``make synth``: 31,274 µm² of standard cells without the macros,
-       against 35,000 µm²
+       macros as well.
+     - ``make synth`` (standard-cell area without the macros against
+       35,000 µm², in the synthesis document)
    * - 19
      - Units laid out one at a time with the block's port delays on every
        unit port give a path from one unit to the next 1,945 ps on each side
@@ -200,6 +201,8 @@ matrix-store parity and Doppler-neighbour snapshots.
      - ``make test-top-doppler_basic`` (N = 1 to 8 at several M and L),
        ``make test-top-doppler_corners`` (every input at -32768 and at
        +32767 with N = 8 and loading 0, 1 and 4, M = L with N = 8),
+       ``make test-top-doppler_full_scale`` (full-scale patterns and the
+       largest gains with N = 8 at small and square geometries),
        ``make test-front`` (every window and pulse against the model),
        ``make test-top-speed_n8`` and ``make synth``
    * - 21
@@ -214,7 +217,8 @@ matrix-store parity and Doppler-neighbour snapshots.
      - ``make test-top-store_power_up`` (every M from 4 to 16 from random
        store contents, no error), ``make test-jac`` (the same in the cluster,
        and flips at index M and above), the no-false-error assertion of
-       ``ej_mstore_chk`` in every simulation, and ``make formal`` (every
+       ``ej_mstore_chk`` in every simulation, and
+       ``make formal-mstore-sched4`` to ``make formal-mstore-sched6`` (every
        checked element of A and V was written in the job before it is read,
        at M = 4, 5 and 6)
    * - 22
@@ -230,8 +234,10 @@ matrix-store parity and Doppler-neighbour snapshots.
        aborted in the pass use the injection up.
      - ``make test-top-store_inject`` (A, V and both at M = 4, 5, 12 and 16,
        after a ZERO_SIGNAL job and after a MALFORMED job, and an abort in the
-       covariance pass), ``make test-front`` (every write of the field carries
-       the inversion) and ``make test-jac``
+       covariance pass), ``make test-top-store_doppler`` (the same on jobs
+       of two to eight snapshots, and an abort at a change of snapshot),
+       ``make test-front`` (every write of the field carries the inversion)
+       and ``make test-jac``
    * - 23
      - M = L = 16, seven extra snapshots, stride 0. C is eight times the
        single-snapshot C, but MDL counts 16 observations instead of 2, so the
@@ -281,10 +287,12 @@ Departures from the plan
        the eigenvector as an 18-bit Q1.17 operand, so one lane serves two
        eigenvectors and the squares are exact.
    * - Prep in about 40 cycles, covariance in 17 groups
-     - Prep takes 55 cycles at L = 32 because the calibration table gives one
-       word a cycle. The covariance takes 18 groups (335 cycles at
-       M = 16, L = 32) because column pairs are aligned, which keeps the
-       operand multiplexers at 8 to 1. The job budget still holds.
+     - Prep takes more than 40 cycles at L = 32 because the calibration
+       table gives one word a cycle. The covariance takes 18 groups because
+       column pairs are aligned, which keeps the operand multiplexers at 8
+       to 1. The cycles of both phases, for one snapshot and for each
+       further one, are given in the microarchitecture document and measured
+       by ``make test-front``. The job budget still holds.
    * - The sweep cap reached by hard matrices
      - With exact zeros in the diagonal blocks every matrix tried converged
        before the cap (random matrices within 8 sweeps, the slowest found by

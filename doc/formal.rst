@@ -460,7 +460,8 @@ record gap of 27 cycles at step 30 and an abort of 20 cycles at step 24,
 which shows that the assumptions leave traces and that both bounds are exact.
 The bound was 25 cycles while a job had one snapshot. With up to eight
 snapshots a job, the cover task reaches a record gap of 39 cycles at step 42,
-and no bound is proved for that case.
+and no bound is proved for that case. That cover run is not a make target,
+because ``progress_cover`` limits ``NX`` to 0 or 1 and stops at depth 40.
 
 The bounds of the store schedule come from the pass counts of ``ej_jac``.
 Up to M = 8 an A pass covers one group of 16 row-pair slots, 5 cycles of
@@ -492,8 +493,13 @@ descriptor response, which ``ej_job_flow_chk`` checks in simulation. The
 outcome of the descriptor checks of ``ej_jobq`` is not proved.
 
 The written rule of the store rests on the covariance pass writing every
-element below M before it hands a job on. The harness assumes this, and only
-the simulation checker ``ej_mstore_keep_chk`` checks it, in tb_top. The
+element below M before it hands a job on. The harness assumes this, and no
+checker asserts it for ``ej_cov``. ``ej_mstore_keep_chk`` asserts the rule
+only in tb_jac, whose loader plays the covariance pass, because the
+top-level source list does not include it. In tb_top an unwritten element
+that a read checks shows only through its parity, as an error that fails
+the record and ``no_false_error``, and ``test-top-store_power_up`` gives
+every A word wrong parity before its jobs. The
 column reads of V by ``ej_spec`` are outside the harness and are also checked
 in simulation only, as is the rule above M = 6. The parity bits themselves
 (their generation, the checks, the error report and the inject path) are not
@@ -520,7 +526,7 @@ adding the file to its source list.
      - tb_jac, ej_back_tb, tb_top
    * - ``ej_mstore_chk.sv`` (dv/jac)
      - ej_mstore
-     - tb_jac, tb_top
+     - tb_jac, tb_front, ej_back_tb, tb_top
    * - ``ej_jac_order_chk.sv``
      - ej_jac_order
      - tb_jac, tb_top
@@ -535,11 +541,11 @@ adding the file to its source list.
      - tb_jac, tb_top
 
 The checkers were run with seed 1 without a failure in tb_cordic, tb_jac and
-ej_back_tb, and all of them in tb_top with the smoke_m4, abort, every_m,
-res_full, reset, speed, priority, abort_rules, abort_scan_end, coalesce,
-rerun and corners tests and the random test on seeds 1 to 4. Every top-level
-test runs them in ``make ci``. Each
-checker was also shown to fire on a one-line fault in its unit. Column
+ej_back_tb, and all of them but ``ej_mstore_keep_chk`` in tb_top with the
+smoke_m4, abort, every_m, res_full, reset, speed, priority, abort_rules,
+abort_scan_end, coalesce, rerun and corners tests and the random test on
+seeds 1 to 4. Every top-level test runs them in ``make ci``. Each checker
+was also shown to fire on a one-line fault in its unit. Column
 accesses of the matrix store come only from the spectrum scan, because the
 Jacobi sequencer reads and writes whole rows, so tb_jac checks the row path
 alone. The rule that no bank reads and writes one word in a cycle runs in
@@ -555,8 +561,8 @@ the cycle after the A reads end. It ran in tb_jac with seed 1
 (``make test-jac``) without a failure, and with its V pass bound lowered by
 one cycle it fires in tb_jac. The bounded-response assertions of
 ``ej_job_flow_chk`` (``job_fetch_prompt``, ``job_record_prompt``,
-``job_res_ready``, ``job_abort_idle`` and ``job_abort_offer``) have not been
-run in tb_top. Slang elaborates them with the whole design without an error.
+``job_res_ready``, ``job_abort_idle`` and ``job_abort_offer``) are bound
+into tb_top with the rest of the checker and run in every top-level test.
 The record gap and abort bounds of the ``progress`` task have no simulation
 form, because they hold only for the waits that its harness assumes.
 
@@ -576,9 +582,11 @@ computed in 42 bits so that a request outside the 40-bit space fires as well
 (``job_snap_request``), the code and request count of each context
 (``job_snap_complete``, ``job_snap_ok``), and that no burst is pending or
 outstanding when a context leaves (``job_snap_landed``) or an abort completes
-(``job_abort_drained``). These assertions have not run in tb_top yet,
-because the top-level build had not finished compiling. Verilator
-elaborates them with tb_top and slang with ej_top without an error.
+(``job_abort_drained``). Every assertion of the checker was run with seed 1
+in ``make test-top-smoke_m4`` and in the top-level tests doppler_basic,
+doppler_malformed, doppler_full_scale, doppler_pages, doppler_waits,
+doppler_rings, doppler_reset, store_doppler and store_prefetch_abort, and
+none fired. The other top-level tests run them as well.
 
 ``ej_mstore_keep_chk`` is the simulation form of the written rule. It keeps
 a written flag for every element of A and V and clears them all at the first
@@ -599,13 +607,15 @@ check after a flip in that bank, until the element is written again, and
 ``ej_jac_pass_chk`` expects no new step after a boundary at which a parity
 error has marked the job.
 
-These three checkers were run with seed 1 in tb_jac (both runs of
-``make test-jac``, and the parity run with every checker of tb_jac included)
-and in tb_top with the every_m, smoke_m4, corners, abort, reset, rerun,
-abort_rules and store_* tests and the random test on seeds 1 to 4, and none
-of them fired. With keep bits in ``ej_jac`` that test only the column,
-``a_kept_written`` fires in tb_jac in the power-up job at M = 5, on the read
-of the phantom's row.
+These three checkers were run with seed 1 in tb_jac (the runs of
+``make test-jac``, the parity run with every checker of tb_jac included),
+and ``ej_mstore_map_chk`` and ``ej_jac_pass_chk`` also in tb_top with the
+every_m, smoke_m4, corners, abort, reset, rerun, abort_rules and store_*
+tests and the random test on seeds 1 to 4, and none of them fired.
+``ej_mstore_keep_chk`` was added to tb_top after those runs and runs in every
+top-level test of ``make ci``. With
+keep bits in ``ej_jac`` that test only the column, ``a_kept_written`` fires
+in tb_jac in the power-up job at M = 5, on the read of the phantom's row.
 
 The simulation form of the sweep rule also checks that ``ej_jac`` steps
 through 0 to n - 1 in order, which the ordering proof takes as given. The job

@@ -470,6 +470,23 @@ ID (0x000)
      - 0x01
      - Minor version
 
+.. list-table:: ID values of the releases
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - ID
+     - Release
+     - Added
+   * - 0x454A0100
+     - 1.0
+     - The first release
+   * - 0x454A0101
+     - 1.1
+     - Matrix-store parity (``STORE_FAULT``, ``STORE_COUNT``,
+       ``STORE_INJECT``, the interrupt cause ``STORE_FAULT`` and the record
+       code STORE_ERROR) and Doppler-neighbour snapshots (the descriptor
+       fields ``NX`` and ``STRIDE``)
+
 CTRL (0x004)
 ~~~~~~~~~~~~
 
@@ -1015,6 +1032,14 @@ check is made for the first and the last snapshot, which bound the others. It
 also applies to a job of one snapshot, so a snapshot that would run past the
 top of the 40-bit address space is malformed.
 
+A descriptor written for release 1.0 has ``NX``, ``STRIDE`` and every
+reserved byte zero, and it gives the record of release 1.0 bit for bit, with
+one exception. Release 1.0 read a snapshot whose last byte lies above
+2^40 - 1 with its address wrapped round to 0, and release 1.1 ends that job
+MALFORMED. Bytes 22 and 24 to 27 were reserved in release 1.0, so a
+descriptor that release 1.0 found malformed only because one of them was not
+zero is now checked as a job of ``NX`` + 1 snapshots.
+
 Record
 ------
 
@@ -1398,8 +1423,8 @@ Concurrent requests
    * - A record write error during an abort
      - The record is lost as for any write error. The abort completes once
        all other records have been written.
-   * - A write of 1 to ``ERROR`` or ``ABORT_DONE`` in the cycle of a new
-       event of the same cause
+   * - A write of 1 to ``ERROR``, ``ABORT_DONE`` or ``STORE_FAULT`` of
+       ``IRQ_STATUS`` in the cycle of a new event of the same cause
      - The cause stays set.
    * - A record write error in the cycle in which ``ERROR`` is cleared
      - ``ERROR`` stays set and ``FAULT.INDEX`` takes the new index.

@@ -32,10 +32,25 @@ Testbenches
    * - ``test-rot-layout``
      - ej_rot with ``LANES`` = 2
      - The same tests at the reduced size of its layout
+   * - ``test-model``
+     - reference model
+     - The model alone: CORDIC and lanes against double precision and
+       directed codes, Jacobi steps and runs, whole jobs, the descriptor
+       checks with those of ``NX`` and ``STRIDE``, parity and injection, and
+       jobs of one to eight snapshots. The DPI wrappers are compiled, and the
+       model sources are checked as C++.
+   * - ``test-chain-chk``
+     - ``ej_chain_chk``
+     - The chain checker bound to a behavioral chain, once clean and once
+       with each of ten faults that it must catch (two owners, a stray
+       request, a lost, swapped or forged job, an early handoff, a second
+       record, a stray done, work on an error job, a changed context)
    * - ``test-front``
      - ej_prep, ej_cov, ej_rot, ej_mstore
      - Channel map, calibration, normalization, smoothing, unitary transform,
-       loading, directed corners, abort and reset in mid-job
+       loading, jobs of one to eight snapshots with the window handshake and
+       the summed group buffer, directed corners, parity injection, abort
+       and reset in mid-job
    * - ``test-jac``
      - ej_jac and its submodules, ej_rot, ej_cordic, ej_mstore
      - Every M with random matrices, symmetry of A after every step, skipped
@@ -50,17 +65,21 @@ Testbenches
        model
    * - ``test-back``
      - ej_mdl, ej_spec and its submodules, ej_rot, ej_cordic, ej_mstore
-     - Model order, spectrum scan, minima and refinement on random and
-       directed jobs, abort in either unit
+     - Model order at every observation count of one to eight snapshots,
+       spectrum scan, minima and refinement on random and directed jobs,
+       abort in either unit
    * - ``test-dma``
      - ej_dma, ej_res
-     - Descriptor, snapshot and record transfers under random waits, bus
-       errors, 4 KB splits, abort drain, result ring limits, reset in
-       mid-traffic
+     - Descriptor, snapshot and record transfers under random waits, jobs
+       of one to eight snapshot requests into buffer words {buffer, snapshot,
+       beat}, bus errors, 4 KB splits, abort drain, result ring limits, reset
+       in mid-traffic
    * - ``test-jobq``
      - ej_reg, ej_jobq
      - Register reset values and access rules, calibration port, channel
-       map maximum, descriptor checks, ring choice, abort, random traffic
+       map maximum, descriptor checks with those of ``NX``, ``STRIDE`` and the
+       snapshot addresses, snapshot requests, ring choice, abort, random
+       traffic
    * - ``test-top-<name>``
      - ej_top
      - One top-level test per name in ``TOP_NAMES``, selected with
@@ -169,7 +188,14 @@ own and prints its wall-clock time, ``nproc`` targets at a time in each stage
    ``cover-run-test-top-*`` target, longest first;
 #. the coverage report (``cover-report``).
 
-No check rebuilds a shared testbench. The formal proofs and the eqy proofs of
+No check rebuilds a shared testbench. Every Verilator build compiles through
+ccache when it is installed, with the cache in ``build/ccache``, and Verilator
+writes one C++ file per generated group (``--output-groups 0``), so a mutant
+recompiles only the files that its line changes. ``build-cordic`` and
+``build-rot`` run in the build stage to fill the cache before their mutants
+start. The top-level testbench compiles its test process, the one generated
+file over 8 MB, at -O0 and every other file at -Os, because gcc at -Os needed
+more than an hour for that file. The formal proofs and the eqy proofs of
 mutants need no shared build. They start at once and run beside all stages on
 half of the slots, because the longest of them would otherwise set the length
 of the whole run.
@@ -477,18 +503,19 @@ is a top-level one is not covered until that test passes.
      - ``cg_record_ok.m``, ``cg_jac.m``
    * - Matrix-store parity errors found by the A pass, the V pass, the
        off-norm pass and the spectrum, the STORE_ERROR record, an error and
-       an abort in one job, and the saturated error count
+       an abort in one job, also while the next job fetches its snapshots,
+       and the saturated error count
      - ``test-top-store_flip_m4``, ``test-top-store_flip_m5``,
        ``test-top-store_flip_m16``, ``test-top-store_abort``,
-       ``test-top-store_rules``, ``test-top-random-1`` to
-       ``test-top-random-4``
+       ``test-top-store_prefetch_abort``, ``test-top-store_rules``,
+       ``test-top-random-1`` to ``test-top-random-4``
      - ``cp_ms_perr_a_apass``, ``cp_ms_perr_v_vpass``,
        ``cp_ms_perr_a_off``, ``cp_ms_perr_v_spec``, ``cg_record.code``,
        ``cp_top_store_error_abort``, ``cp_top_store_count_saturated``
    * - Parity injection of A, of V and of both, taken by a ZERO_SIGNAL job
-       and passed over by a MALFORMED one
-     - ``test-top-store_inject``, ``test-top-random-1`` to
-       ``test-top-random-4``
+       and passed over by a MALFORMED one, also on jobs of several snapshots
+     - ``test-top-store_inject``, ``test-top-store_doppler``,
+       ``test-top-random-1`` to ``test-top-random-4``
      - ``cp_ms_inject_a``, ``cp_ms_inject_v``, ``cp_ms_inject_both``,
        ``cp_top_inject_zero_signal``, ``cp_top_inject_malformed``
    * - No parity error from a word that no read checks: elements at index M
@@ -506,16 +533,24 @@ is a top-level one is not covered until that test passes.
      - ``test-top-store_race``
      - None
    * - Doppler-neighbour snapshots: N from 1 to 8 at ``ADDR`` + n ×
-       ``STRIDE`` with either sign, reads split at 4 KB, bus errors and
-       abort on any snapshot
+       ``STRIDE`` with either sign, reads split at 4 KB, bus errors, abort
+       and reset on any snapshot, full-scale sums, ring choice and records
+       independent of bus timing
      - ``test-top-doppler_basic``, ``test-top-doppler_stride``,
-       ``test-top-doppler_errors``, ``test-top-doppler_abort``,
-       ``test-top-random-1`` to ``test-top-random-4``
+       ``test-top-doppler_corners``, ``test-top-doppler_full_scale``,
+       ``test-top-doppler_pages``, ``test-top-doppler_waits``,
+       ``test-top-doppler_rings``, ``test-top-doppler_errors``,
+       ``test-top-doppler_abort``, ``test-top-doppler_reset``,
+       ``test-top-random-1`` to ``test-top-random-4``, ``test-front``,
+       ``test-dma``, ``test-back``
      - ``cg_record_ok.n``, ``cp_top_stride_negative``,
        ``cp_top_snap_split``, ``cp_top_snap_error_later``
+   * - Records of release 1.0 descriptors kept bit for bit
+     - ``test-top-compat10``
+     - None
    * - Descriptor checks of ``NX``, ``STRIDE`` and the snapshot addresses
      - ``test-top-doppler_malformed``, ``test-top-random-1`` to
-       ``test-top-random-4``
+       ``test-top-random-4``, ``test-jobq``
      - None
 
 Corner cases
@@ -766,6 +801,31 @@ abort latency.
        counted, ``STORE_FAULT`` must hold the report of the n-th error from
        the end and the cause must be set, and with none counted ``VALID``
        and the cause must be clear.
+   * - ``test-top-store_doppler``
+     - ``STORE_INJECT`` A, V or both on jobs of eight snapshots (M = 16 and
+       M = 4 at L = 32, and M = 5, L = 9 with every snapshot split at 4 KB),
+       of four (M = 12, L = 20) and of two (M = 8, L = 8), each followed by
+       a clean job of eight snapshots. The model gives the record,
+       ``STORE_FAULT`` and the ``STORE_COUNT`` increment, which are checked
+       as in ``test-top-store_inject``, with the record within 512 cycles of
+       the cause. V stays pending over a job of eight snapshots with SLVERR
+       on the last beat of the last one and over a job with ``NX`` 8, and
+       the next job takes it. Eight zero snapshots take A and V with a
+       ZERO_SIGNAL record, and zero snapshots but the last take A. An abort
+       in prep leaves A pending for the next job, and an abort at the first
+       and at the seventh change of snapshot in cov uses V up with an
+       ABORTED record.
+   * - ``test-top-store_prefetch_abort``
+     - An injected job (A at M = L = 4 with one snapshot, or V at M = 4,
+       L = 8 with eight) ends STORE_ERROR while a job of eight snapshots
+       (M = 16, L = 32, stride 4,080, snapshot 2 split) is fetched behind
+       it, with every AXI channel stalling in 92 % of cycles. ABORT is
+       written 0, 12 and 60 cycles after ``irq`` rises for the cause. The
+       injected job's record and registers must follow the model, the job
+       behind it must end ABORTED if it was accepted, and its snapshot
+       bursts must be in order and stop at the end of a snapshot. Both jobs
+       then run again and must match the model. The test fails if no ABORT
+       was written while snapshot bursts were outstanding.
 
 Doppler-neighbour snapshots
 ---------------------------
@@ -836,12 +896,68 @@ the bytes they share.
        31. ``ADDR`` 0 with a positive stride, and one-beat snapshots (L = 4)
        that end at 2^40 - 1 with N = 1 and 2. The model must give the code
        of the specification for each job.
+   * - ``test-top-doppler_full_scale``
+     - N = 8 with every snapshot at full scale in four patterns (every part
+       at 32767, every part at -32768, the sign alternating by channel, and
+       the real part alternating by snapshot), at M and L of 16 and 16, 4
+       and 5, 4 and 4, 5 and 5, and 16 and 17, with K automatic or given,
+       each with ``LOAD`` 0, 1 and 4. Calibration sets of the largest gains,
+       0x7FFF + 0x7FFFj and -0x8000 - 0x8000j, on full-scale snapshots with
+       ``LOAD`` 1. Automatic K at observation counts 2 to 16 (M = L = 16,
+       N = 1 to 8), 32, 448 and 464.
+   * - ``test-top-doppler_pages``
+     - Jobs of three and eight snapshots that cross 4 GB boundaries upwards
+       and downwards, some overlapping, that start or end exactly on a 4 KB
+       boundary, that leave only a partial last beat past it, whose split
+       moves from snapshot to snapshot with strides of ±4,080 and ±4,096
+       bytes, and that end at the top of the 40-bit address space with the
+       splits moving down. The jobs run again with stalls in 60 % of cycles.
+   * - ``test-top-doppler_waits``
+     - Sixteen jobs of five or eight snapshots over eight geometries and
+       strides, some split at 4 KB, with a result ring of two slots, once
+       with 85 % stalls and write responses delayed by up to 60 cycles and
+       once with 95 % and up to 8. The records of the two runs must be
+       identical.
+   * - ``test-top-doppler_rings``
+     - Six urgent descriptors of 8, 1, 4, 8, 2 and 6 snapshots and four
+       normal ones of 1, 8, 3 and 7 are rung before ``ENABLE`` is set, with
+       ``STARVE_LIMIT`` 0, 1, 2 and 3. The records must follow the ring
+       choice rule of the interface specification.
+   * - ``test-top-doppler_reset``
+     - A reset of a job of eight snapshots with a second one fetched behind
+       it, at the read of snapshot 0, 3 and 7, at the second burst of a
+       split snapshot of the second job, 120 cycles into prep, at the third
+       change of snapshot in cov, 1,700 cycles into cov and 10 cycles into
+       jac, at zero wait, and again with 30 % stalls at the read of
+       snapshot 3, the split burst, the third change of snapshot and in cov.
+       No burst may stay open in the memory model through the reset.
+       ``STATUS`` read with its setup phase in the first cycle after reset
+       must take as many cycles as the next read, and it, ``IRQ_STATUS``,
+       ``URG_CONS`` and ``NRM_CONS`` must return zero without PSLVERR. The
+       two jobs and a job of one snapshot must then match the model.
    * - ``test-top-speed_n8``, ``test-top-speed_n8_cap_forced``
      - As ``test-top-speed`` and ``test-top-speed_cap_forced``, with N = 8
        and the geometry of the speed target: the mean over the 200 jobs of
        ``speed_doppler.hex`` must be at most 20,000 cycles, and the worst of
        the first 12 jobs of ``speed_doppler_cap.hex``, with the convergence
        test forced false, at most 28,000.
+
+Release 1.0 descriptors
+-----------------------
+
+``test-top-compat10`` runs the descriptors of
+``dv/tests/cases/compat10.hex`` through the top level. The file holds seven
+groups, each a register image and a set of descriptors on one ring, drawn
+over every field of release 1.0: every M and L, K given and automatic, the
+grid, the threshold and loading, channel maps, calibration sets, extreme and
+zero snapshots, descriptors that release 1.0 finds malformed, and SLVERR or
+DECERR on a descriptor or snapshot beat. ``NX``, ``STRIDE`` and every
+reserved byte are zero, and no snapshot runs past 2^40 - 1. Each job
+carries the record that the model of release 1.0 gave, which
+``dv/scen/compat.py`` takes from the git history to write the file. The odd
+groups run with every AXI channel stalling in 30 % of cycles. Every record
+that the engine writes, and every record of the current model, must equal
+that of release 1.0.
 
 Resolution
 ----------
@@ -923,7 +1039,7 @@ The numbers are those of the design review table.
      - ``make synth``
      - None
    * - 13
-     - ``test-top-speed``, ``test-top-speed_cap``
+     - ``test-jac``, ``test-top-speed``, ``test-top-speed_cap_forced``
      - None
    * - 14
      - ``test-top-corners``, ``test-back``
@@ -931,19 +1047,34 @@ The numbers are those of the design review table.
    * - 15
      - ``test-back``
      - ``cp_min_wrap``
-   * - 21
-     - ``test-top-store_power_up``, ``test-top-store_unread``
+   * - 16
+     - ``formal-mstore-sched4`` to ``formal-mstore-sched6``, ``test-jac``,
+       ``test-top-every_m``
+     - ``cg_jac.m``
+   * - 17
+     - ``test-front``, and every top-level test with the macro models
+     - None
+   * - 18
+     - ``make synth``
+     - None
+   * - 19
+     - ``make synth``, ``make pnr``
      - None
    * - 20
      - ``test-top-doppler_basic``, ``test-top-doppler_corners``,
+       ``test-top-doppler_full_scale``, ``test-front``,
        ``test-top-speed_n8``, ``make synth``
      - ``cg_record_ok.n``
+   * - 21
+     - ``test-top-store_power_up``, ``test-top-store_unread``, ``test-jac``,
+       ``formal-mstore-sched4`` to ``formal-mstore-sched6``
+     - None
    * - 22
-     - ``test-top-store_inject``
+     - ``test-top-store_inject``, ``test-top-store_doppler``, ``test-front``
      - ``cp_ms_inject_a``, ``cp_ms_inject_v``, ``cp_top_inject_zero_signal``,
        ``cp_top_inject_malformed``
    * - 23
-     - ``test-top-doppler_malformed``
+     - ``test-top-doppler_malformed``, ``test-jobq``
      - None
    * - 24
      - ``test-top-speed_n8``, ``test-top-speed_n8_cap_forced``

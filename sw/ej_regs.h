@@ -131,6 +131,7 @@
 #define EJ_K_MAX 4u
 #define EJ_BIN_MAX 512u
 #define EJ_SPAN_LIMIT 65536u
+#define EJ_ADDR_BITS 40u
 
 /* descriptor, 32 bytes, little-endian */
 #define EJ_DESC_BYTES 32u
