@@ -631,7 +631,7 @@ full-size design.
      - ``M_MAX``
      - 16
      - 8
-     - 34,339 (``ej_jac_rows`` 23,326)
+     - 34,423 (``ej_jac_rows`` 23,360)
      - ``make test-jac-layout``
 
 The lanes of ``ej_rot`` are identical, so two lanes have the paths of four,
@@ -650,9 +650,13 @@ on its own with ``EJ_UNIT`` set to the unit.
 
 The table gives the line that ``syn/pnr_report.py`` printed for each unit
 after ``make pnr UNIT=<unit>``. The cells include the buffers, tap and filler
-cells of the layout. Each line comes from a layout of the unit's RTL and the
+cells of the layout. A line marked current comes from a layout of the RTL and
 constraints of this tree, with the settings that ``syn/config.mk`` now holds
-for the unit.
+for the unit. A line marked release 1.0 is the layout of release 1.0.
+``ej_rot``, ``ej_cordic`` and ``ej_res`` have not changed since then.
+``ej_cov``, ``ej_spec``, ``ej_mstore``, ``ej_reg``, ``ej_prep`` and
+``ej_mdl`` have changed, and their layouts of this tree have not yet
+completed, so their lines do not describe the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -667,16 +671,18 @@ for the unit.
      - DRC
      - routed
      - result
+     - RTL
    * - ``ej_jac``
      - M up to 8
-     - 38,210
-     - 4,987
+     - 38,666
+     - 5,033
      - 43 %
-     - +34 / +170
-     - +24 / +19
+     - +19 / +156
+     - +24 / +17
      - 0
      - yes
      - pass
+     - current
    * - ``ej_rot``
      - 2 lanes
      - 32,835
@@ -687,6 +693,7 @@ for the unit.
      - 0
      - yes
      - pass
+     - release 1.0
    * - ``ej_cov``
      - full
      - 33,192
@@ -697,6 +704,7 @@ for the unit.
      - 0
      - yes
      - pass
+     - release 1.0
    * - ``ej_spec``
      - full
      - 25,443
@@ -707,6 +715,7 @@ for the unit.
      - 0
      - yes
      - pass
+     - release 1.0
    * - ``ej_cordic``
      - full
      - 23,674
@@ -717,6 +726,7 @@ for the unit.
      - 0
      - yes
      - pass
+     - release 1.0
    * - ``ej_mstore``
      - full
      - 8,032
@@ -727,6 +737,7 @@ for the unit.
      - 0
      - yes
      - pass
+     - release 1.0
    * - ``ej_reg``
      - full
      - 8,931
@@ -737,6 +748,7 @@ for the unit.
      - 0
      - yes
      - pass
+     - release 1.0
    * - ``ej_prep``
      - full
      - 14,997
@@ -747,16 +759,18 @@ for the unit.
      - 0
      - yes
      - pass
+     - release 1.0
    * - ``ej_dma``
      - full
-     - 5,057
-     - 584
+     - 5,197
+     - 612
      - 63 %
-     - +151 / +220
-     - +38 / +16
+     - +148 / +218
+     - +34 / +14
      - 0
      - yes
      - pass
+     - current
    * - ``ej_mdl``
      - full
      - 8,201
@@ -767,16 +781,18 @@ for the unit.
      - 0
      - yes
      - pass
+     - release 1.0
    * - ``ej_jobq``
      - full
-     - 4,132
-     - 443
-     - 63 %
-     - +55 / +176
-     - +29 / +22
+     - 5,355
+     - 602
+     - 61 %
+     - +5 / +150
+     - +33 / +24
      - 0
      - yes
      - pass
+     - current
    * - ``ej_res``
      - full
      - 2,799
@@ -787,6 +803,7 @@ for the unit.
      - 0
      - yes
      - pass
+     - release 1.0
 
 The units built around wide arithmetic (``ej_jac``, ``ej_spec`` and
 ``ej_cordic``) are placed at 40 % with a density of 0.50 and a free site on
@@ -801,18 +818,53 @@ overflow of 6 with the platform's 25 % capacity reduction, which
 write-data bit of its macros missed hold by 6 ps at BC with a repair margin
 of 20 ps, so its margin is 40 ps.
 
-The write data of the five group buffer macros of ``ej_cov`` come straight
-from flops. The macros have a hold time of 50 ps and their clock arrives
-later than that of the flops (65 ps in the layout of ``ej_prep``), so the
-write data need 1,206 hold buffers at BC in the layout that passes, at 40 %
-and a density of 0.60. At 55 % utilization, and at 40 % with a density of
-0.50 with or without the free sites, the detailed placement after clock tree
-synthesis found no room for some of them beside the macros (2,396 and 2,617
-buffers at 0.50). The detailed routing at 40 % and 0.60 needs 13.2 GB with
-eight threads and nine iterations, and an earlier run of it was stopped by the machine's memory
-limit while other layouts shared the machine. A register change that takes
-the hold time off those paths, such as launching the write data from the
-falling clock edge, would remove the buffers and was not made.
+The worst setup path of ``ej_jobq`` (+5 ps at WC) runs from
+``dma_snap_req_ready_i``, which arrives at 90 % of the period, into the
+snapshot request address ``jobq_snap_req_addr_o``.
+
+The two snapshot buffers of ``ej_dma`` are ``fakeregfile_128x64`` macros.
+With them its global routing at 55 % ended with an overflow of 1 on M6 at the
+platform's 25 % capacity reduction, so ``ej_dma`` takes the 20 % of
+``ej_prep``.
+
+The group buffer of ``ej_cov`` is six ``fakeregfile_64x64`` macros. A word is
+read one cycle before the last result of its group arrives and written back in
+the result cycle with the lane sums of ``rot_acc0_i`` and ``rot_acc1_i``
+added, so the write data come from those input ports through one adder. The
+macros have a hold time of 50 ps, and the minimum input delay is 20 ps after
+the clock at the reference flop. Clock tree synthesis balances the macro clock
+pins against the average flop. With the platform's liberty the macro clocks
+arrived at 191 to 259 ps at BC, up to 49 ps after the reference flop
+(210 ps), and the hold repair of clock tree synthesis inserted 898 buffers.
+431 of them delayed the group buffer write data (on ``rot_acc0_i``,
+``rot_acc1_i`` and the adder outputs) and 465 the inputs ``prep_snap_i`` and
+``prep_ctx_i``, which go straight into flops.
+
+``ej_cov`` is therefore laid out with a copy of the macro liberty that
+``syn/macro_lib.py`` writes with a clock tree path of 150 ps on ``rclk`` and
+``wclk``. Clock tree synthesis subtracts the path when it balances the macros,
+so they are clocked about 150 ps before the average flop at WC. At BC the
+macro clocks then arrive at 181 to 237 ps against 240 ps at the reference flop
+and 237 to 266 ps at the other flops. Static timing does not add the path to
+the clock arrival, because the liberty does not mark the cell as a macro. The
+hold repair then inserted 649 buffers, 12 of them on the write data and 634
+on ``prep_snap_i`` and ``prep_ctx_i``, whose flops are clocked up to 26 ps
+after the reference flop. ``ej_cov`` keeps 40 % and a density of 0.60,
+the only setting at which the clock tree synthesis of the earlier group buffer,
+which needed 1,206 hold buffers, found room for them beside the macros.
+
+The layout of ``ej_cov`` with these settings has run through global routing,
+not through detailed routing. After global routing its worst setup slack at WC
+is -674 ps, on the path from ``jac_ctx_ready_i`` to ``cov_inject_done_o``.
+Matrix-store parity added that path. ``cov_inject_done_o`` is the injection
+flag of the job ANDed with its handoff to ``ej_jac``, so the path passes
+``ej_cov`` without a register on its way from ``ej_jac`` into ``ej_reg``, and
+``syn/constraint.sdc`` does not list it with the feed-throughs, so both of its
+ends take the default port delays. With a budget that lets
+``cov_inject_done_o`` leave by 70 % of the period and arrive in ``ej_reg`` at
+90 %, as for the snapshot request ready from ``ej_dma`` into ``ej_jobq``, the
+path has +100 ps after global routing. Neither that budget nor a register on
+the output is in this tree, so ``ej_cov`` does not pass its layout yet.
 
 Gate-level check
 ----------------

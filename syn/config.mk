@@ -26,10 +26,31 @@ export ADDER_MAP_FILE :=
 export SYNTH_HIERARCHICAL = 1
 
 # register-file macros behind ej_ram_1r1w
+MACRO_LIB_64X64 = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+
+# Clock tree synthesis balances the macro clock pins against the average flop.
+# The group buffer of ej_cov takes its write data from the input ports through
+# one adder, and its clock then arrived up to 49 ps after that of the flop the
+# port delays refer to, so 431 of the 898 hold buffers at BC went into the
+# write data. ej_cov therefore reads a copy of the macro liberty with a clock
+# tree path of 150 ps on rclk and wclk, so clock tree synthesis clocks its
+# macros that much earlier at WC, and 12 of 649 remain there. Timing does not
+# read the path. The copy is written while the makefile is read, because
+# synthesis already needs it.
+ifeq ($(EJ_UNIT),ej_cov)
+MACRO_LIB_64X64 := $(WORK_HOME)/fakeregfile_64x64_early.lib
+MACRO_LIB_STATUS := $(shell mkdir -p $(WORK_HOME) && $(EJ_ROOT)/syn/macro_lib.py \
+  $(abspath $(dir $(firstword $(MAKEFILE_LIST))))/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib \
+  $(MACRO_LIB_64X64) 0.150 && echo written)
+ifneq ($(MACRO_LIB_STATUS),written)
+$(error syn/macro_lib.py could not write $(MACRO_LIB_64X64))
+endif
+endif
+
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
   $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
-  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+  $(MACRO_LIB_64X64) $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
@@ -75,10 +96,12 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 
 # The global routing of ej_prep at 20 % ended with an overflow of 6 on M3, M5
-# and M7, and the router proposed a capacity reduction of 22 % instead of the
-# platform's 25 %. syn/fastroute.tcl is the platform's setup with the value
-# from ROUTING_LAYER_ADJUSTMENT.
-ifeq ($(EJ_UNIT),ej_prep)
+# and M7, and that of ej_dma at 55 % with an overflow of 1 on M6 once its
+# snapshot buffers moved into two 128x64 macros. For both the router proposed
+# a capacity reduction of 22 % instead of the platform's 25 %.
+# syn/fastroute.tcl is the platform's setup with the value from
+# ROUTING_LAYER_ADJUSTMENT.
+ifneq ($(filter ej_prep ej_dma,$(EJ_UNIT)),)
 export ROUTING_LAYER_ADJUSTMENT = 0.20
 export FASTROUTE_TCL = $(EJ_ROOT)/syn/fastroute.tcl
 endif
