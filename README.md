@@ -5,19 +5,19 @@ SoC. It takes job descriptors from two rings in system memory, fetches one
 snapshot of up to 32 complex virtual channels per job, or up to eight
 snapshots of the same range cell in neighbouring Doppler bins, forms a
 spatially smoothed, forward-backward averaged real covariance through the
-unitary transform, summed over the snapshots, diagonalizes it with a cyclic Jacobi eigensolver whose angles come
-from a shared hybrid CORDIC, picks the model order, scans the MUSIC
-pseudo-spectrum and writes one 64-byte record per job. The block runs on one
+unitary transform, summed over the snapshots, diagonalizes it with a cyclic
+Jacobi eigensolver whose angles come from a shared hybrid CORDIC, picks the
+model order, scans the MUSIC pseudo-spectrum and writes one 64-byte record per job. The block runs on one
 clock (360 MHz in the reference flow) with an APB4 register port and a 128-bit
 AXI4 master.
 
-Release 1.0 of the block (tag v1.0) has every feature of the requirements,
-and its ID register reads 0x454A0100 (block 0x454A, version 1.0). The tree
-since then adds parity on the matrix store with fault reporting and
-Doppler-neighbour snapshots, which are not yet part of a release, so the ID
-register still reads 0x454A0100. The known
-issues at the end list every target that is not met and every check that
-fails.
+Release 1.1 of the block, whose ID register reads 0x454A0101, adds parity on
+the matrix store with fault reporting and Doppler-neighbour snapshots to
+release 1.0 (ID 0x454A0100, commit 1e57bb0), which had every feature of the
+requirements. A descriptor of release 1.0 whose reserved bytes are zero gives
+the same record on release 1.1 bit for bit, unless its snapshot runs past the
+top of the 40-bit address space. The known issues at the end list every target that is not met and
+every check that fails.
 
 ```
             APB4 slave                                   AXI4 master (128-bit)
@@ -110,7 +110,7 @@ and SciPy, and the OpenROAD flow with the ASAP7 platform.
 
 | command | what it does |
 | --- | --- |
-| `make ci` | the test command: lint, elab, every test and the active mutants, ending with `N passed, N failed` (this is what `.ci/run` calls) |
+| `make ci` | the test command: lint, elab, every test, the proofs, coverage and the active mutants, ending with `N passed, N failed` (this is what `.ci/run` calls) |
 | `make lint` | Verilator `-Wall` and slang on the shipped file list, and on `ej_jac` and `ej_rot` at the sizes of their layouts |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test |
@@ -143,18 +143,18 @@ RTL with the macro models unless it says model.
 | abort latency at zero wait with ring space, landings in every phase | worst 149 cycles (a Jacobi step at the forced sweep cap) | at most 512 | `make test-top-abort` |
 | matrix-store parity: one flipped bit in every phase that reads the store at M = 4, 5 and 16, injection of A and V at M = 4, 5, 12 and 16, every M from random store contents | every record, `STORE_FAULT` field, `STORE_COUNT` and interrupt as specified, no error without a fault | | `make test-top-store_flip_m4` (and `_m5`, `_m16`, `store_inject`, `store_power_up`, `store_unread`, `store_rules`, `store_abort`, `store_reset`, `store_race`), `make test-jac` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
-| line and branch coverage | 99.8 % of lines and 99.4 % of branches, 149 of 149 plan cover points | at least 90 %, every plan point | `make coverage` |
+| line and branch coverage | 99.7 % of lines (3,720 of 3,731) and 99.4 % of branches (1,849 of 1,860), 160 of 160 plan cover points | at least 90 %, every plan point | `make coverage` (in `make ci`) |
 | formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, Jacobi ordering at M = 4, 5, 6 and 16, job path with every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, and bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 27 cycles and an abort completes within 20 | proved | `make formal` |
-| mutants, 32 live (`doc/mutants.rst`) | 27 killed, 3 proved equivalent (m08, m14, m33), 2 waived (m13, m36); m35 and m36 were run with `dv/mutants/run.sh` after the CI run below, the others in it | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14`, `make mutant-eqy-m33` |
-| standard-cell area, ASAP7, after synthesis, macros excluded | 32,818 um^2 | at most 35,000 um^2 | `make synth` |
+| mutants, 34 live (`doc/mutants.rst`) | 30 killed, 2 proved equivalent (m08, m14), 2 waived (m13, m36) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14` |
+| standard-cell area, ASAP7, after synthesis, macros excluded | 32,906 um^2 | at most 35,000 um^2 | `make synth` |
 | register-file macros | 20 (8 of 32x46, 10 of 64x64, 2 of 128x64), 3,503 um^2 | | `make synth` |
-| cells | 259,853 standard cells and 20 macros | | `make synth` |
+| cells | 260,633 standard cells and 20 macros | | `make synth` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
-| worst setup slack at 2,778 ps, WC corner, before placement | +429 ps, no failing endpoint | at least 0 | `make synth` |
+| worst setup slack at 2,778 ps, WC corner, before placement | +254 ps, no failing endpoint | at least 0 | `make synth` |
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level check from unknown state, the M = 4 job and a job of two snapshots, RTL with macro models in Icarus | both records equal to the model, written in cycles 778 and 1,747 | | `make gls-rtl` |
-| the same on the synthesized netlist | fails: unknown bits in the A codes of the first job, then unknown AXI write valids (known issues) | records equal to the model | `make gls` |
-| `make ci` wall-clock time, 8 cores, clean clone | not measured on this tree: the last run, before the top-level testbench was compiled without C++ optimization, stopped both top-level builds at the 3,600 s limit of a check (3,615 s in all, 75 passed, 100 failed, every failure a top-level check without its testbench); the unit tests, proofs, mutants, lint and elab passed in it | about 30 minutes (aim) | `.ci/run` |
+| the same on the synthesized netlist | both records equal to the model, written in cycles 778 and 1,747, every control output known from the fourth cycle after reset | records equal to the model | `make gls` |
+| `.ci/run` wall-clock time, 8 cores, clean clone | 1,616 s (26.9 minutes, of which `make ci` 1,608 s), 193 passed, 0 failed, the 6 known failures run and not counted | about 30 minutes (aim) | `.ci/run` |
 
 ### Place and route
 
@@ -167,26 +167,20 @@ not timed after placement; those paths are timed only in `make synth`. Each
 line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 (slack in ps at 2,778 ps).
 
-| unit | size | cells | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | routed | result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ej_jac` | M up to 8 | 38,210 | 4,987 | 43 % | +34 / +170 | +24 / +19 | 0 | yes | pass |
-| `ej_rot` | 2 lanes | 32,835 | 3,945 | 55 % | +63 / +182 | +25 / +22 | 0 | yes | pass |
-| `ej_cov` | full | 33,192 | 3,887 | 43 % | +84 / +190 | +32 / +14 | 0 | yes | pass |
-| `ej_spec` | full | 25,443 | 3,410 | 43 % | +36 / +176 | +33 / +22 | 0 | yes | pass |
-| `ej_cordic` | full | 23,674 | 3,121 | 41 % | +9 / +600 | +21 / +18 | 0 | yes | pass |
-| `ej_mstore` | full | 8,032 | 771 | 56 % | +124 / +606 | +47 / +22 | 0 | yes | pass |
-| `ej_reg` | full | 8,931 | 1,010 | 60 % | +63 / +184 | +42 / +19 | 0 | yes | pass |
-| `ej_prep` | full | 14,997 | 1,766 | 24 % | +37 / +171 | +64 / +20 | 0 | yes | pass |
-| `ej_dma` | full | 5,057 | 584 | 63 % | +151 / +220 | +38 / +16 | 0 | yes | pass |
-| `ej_mdl` | full | 8,201 | 976 | 23 % | +80 / +191 | +35 / +24 | 0 | yes | pass |
-| `ej_jobq` | full | 4,132 | 443 | 63 % | +55 / +176 | +29 / +22 | 0 | yes | pass |
-| `ej_res` | full | 2,799 | 343 | 24 % | +87 / +195 | +22 / +19 | 0 | yes | pass |
+| unit | size | cells | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | routed | result | RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `ej_jac` | M up to 8 | 38,666 | 5,033 | 43 % | +19 / +156 | +24 / +17 | 0 | yes | pass | release 1.1 |
+| `ej_dma` | full | 5,197 | 612 | 63 % | +148 / +218 | +34 / +14 | 0 | yes | pass | release 1.1 |
+| `ej_jobq` | full | 5,355 | 602 | 61 % | +5 / +150 | +33 / +24 | 0 | yes | pass | release 1.1 |
+| `ej_rot` | 2 lanes | 32,835 | 3,945 | 55 % | +63 / +182 | +25 / +22 | 0 | yes | pass | unchanged since release 1.0 |
+| `ej_cordic` | full | 23,674 | 3,121 | 41 % | +9 / +600 | +21 / +18 | 0 | yes | pass | unchanged since release 1.0 |
+| `ej_res` | full | 2,799 | 343 | 24 % | +87 / +195 | +22 / +19 | 0 | yes | pass | unchanged since release 1.0 |
 
-Every unit passes, `ej_jac` and `ej_rot` at reduced size and the others at
-full size. The table is that of release 1.0. Matrix-store parity changed
-`ej_mstore`, `ej_jac`, `ej_cov`, `ej_spec` and `ej_reg`, and
-Doppler-neighbour snapshots changed `ej_jobq`, `ej_dma`, `ej_prep`, `ej_cov`
-and `ej_mdl`. None of these units has been laid out again since.
+`ej_jac`, `ej_dma` and `ej_jobq` pass with the RTL of release 1.1, and
+`ej_rot`, `ej_cordic` and `ej_res` have not changed since their layout in
+release 1.0. The other six units changed for release 1.1 and have no passing
+layout of it (known issues). Their release 1.0 lines are in
+`doc/synthesis.rst`.
 
 ## Known issues
 
@@ -202,16 +196,26 @@ that they run in CI without failing it.
   timing are tested with the convergence test forced false
   (`test-top-sweep_cap_forced`, `test-top-speed_cap_forced`, and the cluster
   test).
-- In the layout of release 1.0 the write data of the group buffer macros of
-  `ej_cov` came straight from flops, and the macros' 50 ps hold time, with
-  their clock arriving later than that of the flops (65 ps in the layout of
-  `ej_prep`), needed 1,206 hold buffers at BC. That layout passed only at
-  40 % utilization and a placement density of 0.60. The clock tree
-  synthesis of the flow matches the macro clock pins to the average latency
-  of the flops, not to the flops that write the macros. The group buffer's
-  write data now come from the adders of its read, add and write, but
-  `ej_cov` has not been laid out since, so the number of hold buffers it
-  needs now is not known.
+- `ej_cov` has no passing layout of release 1.1. Its layout has run through
+  global routing only. After global routing the worst setup slack at WC is
+  -674 ps, on the path from `jac_ctx_ready_i` to `cov_inject_done_o` that
+  matrix-store parity added. That path passes `ej_cov` without a register
+  on its way from `ej_jac` into `ej_reg`, and `syn/constraint.sdc` does not
+  budget it as a feed-through, so both of its ends take the default port
+  delays. A budget as for the snapshot request ready of `ej_dma` (leave by
+  70 %, arrive at 90 %) gives +100 ps after global routing, but neither it
+  nor a register on the output is in this tree (`doc/synthesis.rst`).
+- The hold buffers of `ej_cov` (1,206 in the layout of release 1.0) are now
+  649. Of the 898 that its clock tree synthesis inserted with the
+  platform's macro liberty, 431 delayed the group buffer write data, because
+  clock tree synthesis balances the macro clock pins against the average
+  flop and clocked the macros up to 49 ps late. `syn/config.mk` now gives
+  `ej_cov` a copy of the macro liberty with a clock tree path of 150 ps
+  (`syn/macro_lib.py`), so the macros are clocked earlier, which leaves 12
+  buffers on the write data. The other 634 are on the inputs `prep_snap_i`
+  and `prep_ctx_i`, whose flops are clocked up to 26 ps after the flop that
+  the port delays refer to. The cause was fixed in the clock-tree settings,
+  not in the RTL, and is measured after clock tree synthesis only.
 - `ej_rot` is laid out with 2 of its 4 lanes and `ej_jac` with M up to 8
   (`doc/synthesis.rst`), not at full size. The reduced `ej_jac` has shallower
   multiplexers than the full one, so its slack is optimistic for the full
@@ -235,11 +239,14 @@ that they run in CI without failing it.
   seed 1, and in 151 of 164, 158 of 178 and 137 of 147 on seeds 2 to 4
   (`make test-top-random-1` to `-4`). The other choices pass if the ring taken
   is allowed by some reading.
-- `ej_mstore`, `ej_jac`, `ej_cov`, `ej_spec` and `ej_reg` changed for
-  matrix-store parity, and `ej_jobq`, `ej_dma`, `ej_prep`, `ej_cov` and
-  `ej_mdl` for Doppler-neighbour snapshots. None of them has been laid out
-  again. The parity trees add nine logic levels to the path from `ej_jac`
-  into the store macros, which keeps 640 ps of setup slack in `make synth`.
+- `ej_spec`, `ej_mstore`, `ej_reg`, `ej_prep` and `ej_mdl` changed for
+  release 1.1 and have no finished layout of it. The layouts of `ej_reg` and
+  `ej_mstore` were paused in detailed routing while `.ci/run` was measured,
+  those of `ej_prep` and `ej_mdl` started after it, and that of `ej_spec`
+  was not started, because the machine holds one large detailed routing at
+  a time and `ej_jac` took 2 h 10 min of it. The parity trees add nine logic levels to
+  the path from `ej_jac` into the store macros, which keeps 663 ps of setup
+  slack in `make synth`, and `ej_jac` passes its layout with them.
 - A descriptor whose snapshot runs past the top of the 40-bit address space
   is now MALFORMED, also with one snapshot. Release 1.0 read such a snapshot
   with its address wrapped round to 0, so a descriptor of that release keeps
@@ -252,28 +259,31 @@ that they run in CI without failing it.
 - Parity covers the matrix store only. The calibration table, the snapshot
   buffers, the covariance group buffer and prep's normalized words have no
   check.
-- `ej_reg` holds about 680 lines of logic with the parity registers, past the
-  split at about 600 lines that the coding rules set.
+- Six modules are past the split at about 600 lines of logic that the
+  coding rules set. Counted as non-blank, non-comment lines after the port
+  list: `ej_top` 971 (mostly instances and wiring), `ej_cov` 851, `ej_spec`
+  779, `ej_jac` 752, `ej_reg` 637 and `ej_jac_rows` 613. The group buffer
+  of `ej_cov` with its read, add and write would split out as
+  `ej_cov_scale` did, but no module was split for this release, because
+  every split moves lines that the mutant table names and changes units
+  whose layout was in progress.
+- A few pipeline flags that travel beside a valid have no reset of their
+  own (for example `cov_seq_end_q`, `cov_end_q1` and `cov_end_q2` in
+  `ej_cov`, and `prep_rd_last_s1` and `prep_norm_last_v1_q` in `ej_prep`).
+  Every one is read only while its valid, which is reset, is high, but the
+  coding rules ask for control state to be reset.
+- The ring slot and record addresses are formed in 40 bits, so a ring whose
+  base lies within its own size of the top of the address space wraps round
+  to address 0. The interface specification does not forbid such a base,
+  while a snapshot past the top is MALFORMED.
+- Parity covers the data of the matrix store, not its addresses. A fault on
+  a bank's address lines returns another element with good parity, which no
+  check catches.
 - Mutant m36 is waived: it changes only the report word of the matrix store
   in the second cycle after reset, while the report's valid is low, which no
   port shows, and no miter proof of it was written (`doc/mutants.rst`).
 - Mutant m13 is waived and m08 and m14 are proved equivalent
   (`doc/mutants.rst`).
-- `make ci` has not completed on this tree. Its last run stopped the
-  top-level builds at the 3,600 s limit, because gcc at -Os took more than an
-  hour for the testbench process that holds the tests. The top-level
-  testbench is now compiled at -O0 (about 7 minutes on an idle machine), and
-  its tests were run from that build outside CI, but not the whole of
-  `make ci`, so neither its result nor its time is measured.
-- `make gls` fails on the synthesized netlist. In the first job (M = 4) a
-  few low bits of the A codes that `ej_cov` writes are unknown, and the
-  unknown value spreads through the parity report of the store into the
-  Jacobi state and the AXI write valids. The group buffer word of that job
-  is read back with unknown bits although the sums written into it are
-  known. The same two jobs pass on the RTL with every register unknown at
-  the start (`make gls-rtl`, `make gls-rtl-flops`), and every simulation of
-  the RTL passes from random initial state, so the cause is not yet known to
-  be a design fault or the pessimism of unknown values in the gate models.
 - V is held with 21 bits (Q1.20), one more than the 20 bits of the
   requirements, because 20 bits missed the orthogonality target
   (max|V^T V - I| at most 2^-14) in about one job in 400
