@@ -562,9 +562,10 @@ reads, and otherwise word 31, which no group uses and which is written with
 zero during reset and in the first cycle after it. The sums do not depend on
 that word, but the gate models pass an unknown macro word through the
 synthesized adder, and the zero word keeps the netlist check free of unknown
-values. The write data come from
-the adders and not straight from flip-flops, which keeps hold buffering on
-the macro inputs low.
+values. The write data come from the adders and not straight from
+flip-flops. Their hold time against the macro clock depends on how the clock
+tree places that clock, which ``doc/synthesis.rst`` describes for the layout
+of ``ej_cov``.
 
 The diagonal sums of every snapshot are added into the 47-bit trace as their
 groups end, because the trace of C is the sum of the traces of the
