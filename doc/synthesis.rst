@@ -654,9 +654,11 @@ cells of the layout. A line marked current comes from a layout of the RTL and
 constraints of this tree, with the settings that ``syn/config.mk`` now holds
 for the unit. A line marked release 1.0 is the layout of release 1.0.
 ``ej_rot``, ``ej_cordic`` and ``ej_res`` have not changed since then.
-``ej_cov``, ``ej_spec``, ``ej_mstore``, ``ej_reg``, ``ej_prep`` and
-``ej_mdl`` have changed, and their layouts of this tree have not yet
-completed, so their lines do not describe the current RTL.
+``ej_cov``, ``ej_spec``, ``ej_mstore``, ``ej_prep`` and ``ej_mdl`` have
+changed, and their layouts of this tree have not completed, so their lines
+do not describe the current RTL. ``ej_reg`` was laid out with
+``cov_inject_done_i`` arriving at 70 % of the period, which is later than the
+default of 60 % in ``syn/constraint.sdc`` and so stricter.
 
 .. list-table::
    :header-rows: 1
@@ -740,15 +742,15 @@ completed, so their lines do not describe the current RTL.
      - release 1.0
    * - ``ej_reg``
      - full
-     - 8,931
-     - 1,010
+     - 9,015
+     - 1,020
      - 60 %
-     - +63 / +184
-     - +42 / +19
+     - +88 / +197
+     - +35 / +17
      - 0
      - yes
      - pass
-     - release 1.0
+     - current
    * - ``ej_prep``
      - full
      - 14,997
