@@ -654,8 +654,8 @@ cells of the layout. A line marked current comes from a layout of the RTL and
 constraints of this tree, with the settings that ``syn/config.mk`` now holds
 for the unit. A line marked release 1.0 is the layout of release 1.0.
 ``ej_rot``, ``ej_cordic`` and ``ej_res`` have not changed since then.
-``ej_cov``, ``ej_spec``, ``ej_mstore``, ``ej_prep`` and ``ej_mdl`` have
-changed, and their layouts of this tree have not completed, so their lines
+``ej_cov``, ``ej_spec``, ``ej_mstore`` and ``ej_prep`` have changed, and
+their layouts of this tree have not completed, so their lines
 do not describe the current RTL. ``ej_reg`` was laid out with
 ``cov_inject_done_i`` arriving at 70 % of the period, which is later than the
 default of 60 % in ``syn/constraint.sdc`` and so stricter.
@@ -775,15 +775,15 @@ default of 60 % in ``syn/constraint.sdc`` and so stricter.
      - current
    * - ``ej_mdl``
      - full
-     - 8,201
-     - 976
+     - 8,269
+     - 987
      - 23 %
-     - +80 / +191
-     - +35 / +24
+     - +73 / +185
+     - +32 / +25
      - 0
      - yes
      - pass
-     - release 1.0
+     - current
    * - ``ej_jobq``
      - full
      - 5,355

@@ -173,15 +173,16 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 | `ej_dma` | full | 5,197 | 612 | 63 % | +148 / +218 | +34 / +14 | 0 | yes | pass | release 1.1 |
 | `ej_jobq` | full | 5,355 | 602 | 61 % | +5 / +150 | +33 / +24 | 0 | yes | pass | release 1.1 |
 | `ej_reg` | full | 9,015 | 1,020 | 60 % | +88 / +197 | +35 / +17 | 0 | yes | pass | release 1.1 |
+| `ej_mdl` | full | 8,269 | 987 | 23 % | +73 / +185 | +32 / +25 | 0 | yes | pass | release 1.1 |
 | `ej_rot` | 2 lanes | 32,835 | 3,945 | 55 % | +63 / +182 | +25 / +22 | 0 | yes | pass | unchanged since release 1.0 |
 | `ej_cordic` | full | 23,674 | 3,121 | 41 % | +9 / +600 | +21 / +18 | 0 | yes | pass | unchanged since release 1.0 |
 | `ej_res` | full | 2,799 | 343 | 24 % | +87 / +195 | +22 / +19 | 0 | yes | pass | unchanged since release 1.0 |
 
-`ej_jac`, `ej_dma`, `ej_jobq` and `ej_reg` pass with the RTL of release
-1.1, and `ej_rot`, `ej_cordic` and `ej_res` have not changed since their
+`ej_jac`, `ej_dma`, `ej_jobq`, `ej_reg` and `ej_mdl` pass with the RTL of
+release 1.1, and `ej_rot`, `ej_cordic` and `ej_res` have not changed since their
 layout in release 1.0. `ej_reg` was laid out with `cov_inject_done_i`
 arriving at 70 % of the period, later and so stricter than the default (60 %)
-arrival that `syn/constraint.sdc` gives it. The other five units changed for
+arrival that `syn/constraint.sdc` gives it. The other four units changed for
 release 1.1 and have no passing layout of it (known issues). Their release
 1.0 lines are in `doc/synthesis.rst`.
 
@@ -242,14 +243,14 @@ that they run in CI without failing it.
   seed 1, and in 151 of 164, 158 of 178 and 137 of 147 on seeds 2 to 4
   (`make test-top-random-1` to `-4`). The other choices pass if the ring taken
   is allowed by some reading.
-- `ej_spec`, `ej_mstore`, `ej_prep` and `ej_mdl` changed for release 1.1
-  and have no finished layout of it. The layout of `ej_mstore` was paused in
-  detailed routing while `.ci/run` was measured, those of `ej_prep` and
-  `ej_mdl` started after it, and that of `ej_spec` was not started, because
-  the machine holds one large detailed routing at a time and `ej_jac` took
-  2 h 10 min of it. The parity trees add nine logic levels to
-  the path from `ej_jac` into the store macros, which keeps 663 ps of setup
-  slack in `make synth`, and `ej_jac` passes its layout with them.
+- `ej_spec`, `ej_mstore` and `ej_prep` changed for release 1.1 and have no
+  finished layout of it. The layout of `ej_mstore` was paused in detailed
+  routing while `.ci/run` was measured, that of `ej_prep` started after it,
+  and that of `ej_spec` was not started, because the machine holds one large
+  detailed routing at a time and `ej_jac` took 2 h 10 min of it. The parity
+  trees add nine logic levels to the path from `ej_jac` into the store
+  macros, which keeps 663 ps of setup slack in `make synth`, and `ej_jac`
+  passes its layout with them.
 - A descriptor whose snapshot runs past the top of the 40-bit address space
   is now MALFORMED, also with one snapshot. Release 1.0 read such a snapshot
   with its address wrapped round to 0, so a descriptor of that release keeps
