@@ -452,20 +452,12 @@ m32 and m33 replace m16 and m24 and survived their tests in their first run:
   reset value, so ``ej_jobq_tb`` now resets the block once for each of
   ``ID``, ``CTRL``, ``STATUS``, ``IRQ_STATUS``, ``FAULT`` and ``JOB_CFG``
   and reads it with such an access.
-* m33 changes the reset value of ``prep_res_cnt_q``, which is cleared when
-  a job is accepted and again in ``ST_SCALE``, before any lane result reads
-  it. ``make mutant-eqy-m33`` proves the mutated ``ej_prep`` equivalent to
-  the unchanged one by k-induction (``smtbmc`` with Bitwuzla), unbounded.
-  The miter (``dv/formal/ej_prep_miter.sv``) drives both copies from the
-  same inputs, holds reset in the first cycle and asserts that every output
-  is equal. It also asserts that every register and RAM word is equal in
-  both copies, except that the result count may differ in ``ST_IDLE``,
-  which makes the proof a single induction step. With the outputs alone,
-  ``abc pdr`` had proved 17 of the 23 output assertions after 8 minutes
-  and was stopped. Both copies start from the same state, with the
-  registers that have no reset and the RAM cleared, because otherwise their
-  differing power-up contents would show at the outputs regardless of the
-  fault. ``ej_ram_1r1w`` is read as its flip-flop array.
+* m33 changed the reset value of ``prep_res_cnt_q``, which was cleared when
+  a job was accepted and again in ``ST_SCALE``, before any lane result read
+  it. A miter of the mutated and the unchanged ``ej_prep`` proved them
+  equivalent by k-induction, unbounded. Doppler-neighbour snapshots removed
+  the result count, so the row, its proof and its miter left the tree, and
+  m39 took its place.
 
 ``make mutant-eqy-m14`` proves the mutated ``ej_cov`` equivalent to the
 unchanged one by k-induction at depth 1 (``smtbmc`` with Bitwuzla),
