@@ -247,10 +247,12 @@ that they run in CI without failing it.
   finished layout of it. The layout of `ej_mstore` was paused in detailed
   routing while `.ci/run` was measured, that of `ej_prep` started after it,
   and that of `ej_spec` was not started, because the machine holds one large
-  detailed routing at a time and `ej_jac` took 2 h 10 min of it. The parity
-  trees add nine logic levels to the path from `ej_jac` into the store
-  macros, which keeps 663 ps of setup slack in `make synth`, and `ej_jac`
-  passes its layout with them.
+  detailed routing at a time and `ej_jac` took 2 h 10 min of it. When the
+  layouts were stopped for this release, `ej_mstore` and `ej_prep` were both
+  in their second detailed routing iteration, with about 1,600 and 3,200
+  violations left. The parity trees add nine logic levels to the path from
+  `ej_jac` into the store macros, which keeps 663 ps of setup slack in `make
+  synth`, and `ej_jac` passes its layout with them.
 - A descriptor whose snapshot runs past the top of the 40-bit address space
   is now MALFORMED, also with one snapshot. Release 1.0 read such a snapshot
   with its address wrapped round to 0, so a descriptor of that release keeps
