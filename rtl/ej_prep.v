@@ -374,17 +374,36 @@ module ej_prep (
     if (prep_state_q == ST_CAL) begin
       prep_snap_addr_q <= {prep_buf, prep_cal_snap_q, prep_map_entry[EJ_CH_W-1:2]};
       prep_cal_addr_q  <= {prep_calset, prep_chan_q[EJ_CH_W-1:0]};
-      prep_rd_sel_s1   <= prep_map_entry[1:0];
-      prep_rd_lane_s1  <= prep_chan_q[1:0];
-      prep_rd_live_s1  <= prep_chan_live;
-      prep_rd_word_s1  <= {prep_cal_snap_q, prep_chan_q[WORD_W+1:2]};
-      prep_rd_last_s1  <= prep_cal_last;
     end
-    prep_rd_sel_s2  <= prep_rd_sel_s1;
-    prep_rd_lane_s2 <= prep_rd_lane_s1;
-    prep_rd_live_s2 <= prep_rd_live_s1;
-    prep_rd_word_s2 <= prep_rd_word_s1;
-    prep_rd_last_s2 <= prep_rd_last_s1;
+  end
+
+  // read tags beside the read valid
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_rd_sel_s1  <= 2'd0;
+      prep_rd_lane_s1 <= 2'd0;
+      prep_rd_live_s1 <= 1'b0;
+      prep_rd_word_s1 <= {ZADDR_W{1'b0}};
+      prep_rd_last_s1 <= 1'b0;
+      prep_rd_sel_s2  <= 2'd0;
+      prep_rd_lane_s2 <= 2'd0;
+      prep_rd_live_s2 <= 1'b0;
+      prep_rd_word_s2 <= {ZADDR_W{1'b0}};
+      prep_rd_last_s2 <= 1'b0;
+    end else begin
+      if (prep_state_q == ST_CAL) begin
+        prep_rd_sel_s1  <= prep_map_entry[1:0];
+        prep_rd_lane_s1 <= prep_chan_q[1:0];
+        prep_rd_live_s1 <= prep_chan_live;
+        prep_rd_word_s1 <= {prep_cal_snap_q, prep_chan_q[WORD_W+1:2]};
+        prep_rd_last_s1 <= prep_cal_last;
+      end
+      prep_rd_sel_s2  <= prep_rd_sel_s1;
+      prep_rd_lane_s2 <= prep_rd_lane_s1;
+      prep_rd_live_s2 <= prep_rd_live_s1;
+      prep_rd_word_s2 <= prep_rd_word_s1;
+      prep_rd_last_s2 <= prep_rd_last_s1;
+    end
   end
 
   assign prep_snap_rd_en_o   = prep_rd_en_q;
@@ -534,11 +553,22 @@ module ej_prep (
     end
   end
 
+  // fill tags beside the fill valids
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_norm_word_v1_q <= {WORD_W{1'b0}};
+      prep_norm_last_v1_q <= 1'b0;
+      prep_norm_word_v2_q <= {WORD_W{1'b0}};
+      prep_norm_last_v2_q <= 1'b0;
+    end else begin
+      prep_norm_word_v1_q <= prep_norm_cnt_q;
+      prep_norm_last_v1_q <= prep_norm_cnt_q == prep_word_last;
+      prep_norm_word_v2_q <= prep_norm_word_v1_q;
+      prep_norm_last_v2_q <= prep_norm_last_v1_q;
+    end
+  end
+
   always @(posedge clk) begin
-    prep_norm_word_v1_q <= prep_norm_cnt_q;
-    prep_norm_last_v1_q <= prep_norm_cnt_q == prep_word_last;
-    prep_norm_word_v2_q <= prep_norm_word_v1_q;
-    prep_norm_last_v2_q <= prep_norm_last_v1_q;
     if (prep_norm_v1_q) begin
       prep_norm_sum_v2_q <= prep_norm_sum;
     end
