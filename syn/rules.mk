@@ -14,7 +14,7 @@ PNR_UNITS := ej_jac ej_rot ej_cov ej_spec ej_cordic ej_mstore ej_reg ej_prep ej_
   ej_jobq ej_res
 UNIT ?= $(PNR_UNITS)
 
-.PHONY: synth pnr pnr-report gls gls-rtl gls-rtl-flops gls-job
+.PHONY: synth pnr pnr-report gls gls-rtl gls-rtl-flops gls-job feedthrough
 synth:
 	$(FLOW) WORK_HOME=$(SYN_WORK) synth
 	$(FLOW) WORK_HOME=$(SYN_WORK) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=1_3_sta
@@ -37,6 +37,20 @@ pnr:
 
 pnr-report:
 	syn/pnr_report.py $(BUILD)/pnr $(UNIT)
+
+# input ports joined to output ports of a unit by logic alone, at the size of
+# its layout, one line per group of inputs that reach the same outputs
+FEEDTHROUGH_OUT := $(BUILD)/feedthrough
+FEEDTHROUGH_PARAMS_ej_jac = M_MAX $(JAC_LAYOUT_M_MAX)
+FEEDTHROUGH_PARAMS_ej_rot = LANES $(ROT_LAYOUT_LANES)
+
+feedthrough: $(addprefix $(FEEDTHROUGH_OUT)/,$(addsuffix .txt,$(UNIT)))
+	@cat $^
+
+$(FEEDTHROUGH_OUT)/%.txt: syn/feedthrough.tcl $(RTL_SRC) $(wildcard $(RTL_INC)/*.vh) $(MACRO_MODELS)
+	@mkdir -p $(@D)
+	EJ_UNIT=$* EJ_PARAMS="$(FEEDTHROUGH_PARAMS_$*)" EJ_REPORT=$@ $(YOSYS) -q -l $(@D)/$*.log \
+	  -c syn/feedthrough.tcl
 
 # gate-level check of the synthesized netlist, started from unknown state
 GLS_OUT := $(BUILD)/gls
