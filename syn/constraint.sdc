@@ -59,11 +59,12 @@ if { [llength $unit_outputs] > 0 } {
 
 # Feed-through paths. Each path below runs from an input port to an output port
 # of a unit without a flop, because its same-cycle behaviour is specified, so
-# the period is split along the whole path. The sending ends are flops behind
-# a gate or two and get 10 percent, every glue hop keeps its 20 percent, and
-# the rest goes to the unit that the path passes through and to the receiving
-# unit. Each value is the arrival of an input or the departure of an output as
-# a fraction of the period.
+# the period is split along the whole path. make feedthrough lists every such
+# path of the units. The sending ends are flops behind a gate or two and get
+# 10 percent, every glue hop keeps its 20 percent, and the rest goes to the
+# unit that the path passes through and to the receiving unit. Each value is
+# the arrival of an input or the departure of an output as a fraction of the
+# period.
 #   reg_enable_i, reg_abort_i to jobq_desc_req_valid_o: no descriptor is
 #     accepted after the cycle in which a write of ENABLE as 0 or of ABORT
 #     completes.
@@ -78,6 +79,13 @@ if { [llength $unit_outputs] > 0 } {
 #     seen from the cycle after the RES_CONS write.
 #   own_i to prep_ctx_ready_o: prep takes a job in the cycle in which the chain
 #     becomes free, and the fetch timing of later descriptors follows from it.
+#   rst_live_i to pready_o, pslverr_o, prdata_o: the APB response is held at 0
+#     in reset, and an access held over reset completes in the first cycle
+#     after it.
+# The APB paths of ej_reg (psel_i, penable_i, pwrite_i, paddr_i to pready_o and
+# pslverr_o, pstrb_i and pwdata_i to pslverr_o) keep the bus delays, which let
+# them arrive at 30 percent and leave by 70. An access completes without wait
+# states, and a refused write has pslverr high in that cycle.
 # Two inputs come straight from flops of the sending unit with no glue
 # logic but a wire, so they arrive at 30 percent like the sending ends above
 # and leave their long receiving paths the rest: rot_acc0_i and rot_acc1_i
