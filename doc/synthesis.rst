@@ -37,6 +37,9 @@ Running
        result line per unit
    * - ``make pnr-report``
      - the result lines again, from the reports already written
+   * - ``make feedthrough``
+     - the paths from an input port to an output port of each unit that pass
+       no flop (see Feed-through paths)
    * - ``make gls-rtl``
      - the gate-level testbench on the RTL with the macro models
    * - ``make gls-rtl-flops``
@@ -201,13 +204,22 @@ Feed-through paths
 ~~~~~~~~~~~~~~~~~~
 
 A path that runs through a unit from an input port to an output port without a
-flop would get no share of the period in a unit run. Such paths were listed by
-synthesizing each unit with the configuration of ``make pnr`` (its synthesis
-step only) and timing the netlist with OpenSTA from each input port to every
-output port. ``ej_cov``
-(with ``ej_cov_scale``), ``ej_spec``, ``ej_cordic``, ``ej_mstore``, ``ej_rot``
-and ``ej_jac`` have none. The others are in the table, with the logic levels
-and delay of the worst path at WC before the change.
+flop would get no share of the period in a unit run, because both of its ends
+take the default port delays. ``make feedthrough`` lists these paths. It reads
+each unit of ``make pnr`` with the slang frontend of Yosys, at the size of its
+layout and with the macros as cells without contents, maps it to single-bit
+gates, and follows the output cone of every input port through combinational
+cells only, so that a flop or a macro ends it. It prints one line per unit and
+group of inputs that reach the same outputs, or ``none``, and leaves the lines
+in ``$(BUILD)/feedthrough/<unit>.txt``. The twelve units take about 12 s one
+after the other (``make feedthrough``). The list is structural, like static
+timing, so a path that logic never sensitizes is still listed.
+
+``ej_jac``, ``ej_rot``, ``ej_cov``, ``ej_spec``, ``ej_cordic``, ``ej_mstore``
+and ``ej_mdl`` have no such path. Every remaining path is specified to act in
+the cycle of its input and has a budget in ``syn/constraint.sdc``. The budget
+gives the latest arrival of the input and the latest departure of the output,
+as shares of the period from the clock at the reference flop.
 
 .. list-table::
    :header-rows: 1
@@ -215,82 +227,72 @@ and delay of the worst path at WC before the change.
    * - unit
      - from
      - to
-     - levels
-     - delay (ps)
-     - outcome
+     - budget
+     - why same-cycle
    * - ``ej_jobq``
      - ``reg_enable_i``, ``reg_abort_i``
      - ``jobq_desc_req_valid_o``
-     - 3
-     - 94
-     - Split. No descriptor is accepted after the cycle in which a write of
+     - arrive at 30 %, leave by 40 %
+     - No descriptor is accepted after the cycle in which a write of
        ``ENABLE`` as 0 or of ``ABORT`` completes, so the request must drop in
        the next cycle.
    * - ``ej_dma``
      - ``jobq_desc_req_valid_i``
      - ``dma_snap_req_ready_o``
-     - 3
-     - 129
-     - Split. A descriptor request takes the AR register ahead of a snapshot
-       request in the same cycle.
+     - arrive at 60 %, leave by 70 %
+     - A descriptor request takes the AR register ahead of a snapshot request
+       in the same cycle.
+   * - ``ej_reg``
+     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``
+     - ``pready_o``, ``pslverr_o``
+     - arrive at 30 %, leave by 70 % (bus delays)
+     - Every access completes without wait states, and a refused write has
+       ``pslverr`` high in the cycle in which it completes.
+   * - ``ej_reg``
+     - ``pstrb_i``, ``pwdata_i``
+     - ``pslverr_o``
+     - arrive at 30 %, leave by 70 % (bus delays)
+     - A write that its strobes or data make invalid (a partial write, a ring
+       size or an index out of range) is refused in the cycle in which it
+       completes.
    * - ``ej_reg``
      - ``res_prod_i``
      - ``pslverr_o``
-     - 17
-     - 832
-     - Split. The range check of a ``RES_CONS`` write uses the producer index
-       of the cycle in which the write completes.
+     - arrive at 30 %, leave by 70 %
+     - The range check of a ``RES_CONS`` write uses the producer index of the
+       cycle in which the write completes.
    * - ``ej_reg``
      - ``jobq_busy_i``, ``jobq_abort_i``
      - ``pslverr_o``
-     - 7
-     - 291
-     - Split. A configuration write in the cycle after the last descriptor
-       accepted before ``ENABLE`` cleared must already be refused.
-   * - ``ej_reg``
-     - ``psel_i``, ``penable_i``, ``paddr_i``, ``pwrite_i``, ``pstrb_i``,
-       ``pwdata_i``
-     - ``pready_o``, ``pslverr_o``
-     - 2 to 18
-     - 60 to 856
-     - Kept. These are the APB response of the access phase, and they meet
-       the bus delays with at least 255 ps of slack.
+     - arrive at 30 %, leave by 70 %
+     - A configuration write is refused while ``BUSY`` or ``ABORTING`` is set,
+       also in the cycle after the last descriptor accepted before ``ENABLE``
+       cleared.
    * - ``ej_reg``
      - ``rst_live_i``
      - ``pready_o``, ``pslverr_o``, ``prdata_o``
-     - 1 to 2
-     - not measured
-     - Split. The live flag is a copy of the last synchronizer stage, so an
-       APB access held over reset completes in the first cycle after reset
-       ends while ``pready`` and ``prdata`` stay low in reset.
+     - arrive at 30 %, leave by 70 %
+     - The APB outputs are 0 in reset, and an access held over reset completes
+       in the first cycle after it. The live flag is a copy of the last
+       synchronizer stage.
    * - ``ej_res``
      - ``reg_res_cons_i``, ``reg_res_size_i``
      - ``res_ctx_ready_o``
-     - 8
-     - 333
-     - Split. Freed result slots are seen from the cycle after the
-       ``RES_CONS`` write.
+     - arrive at 30 %, leave by 50 %
+     - Freed result slots are seen from the cycle after the ``RES_CONS``
+       write.
    * - ``ej_prep``
      - ``own_i``
      - ``prep_ctx_ready_o``
-     - 5
-     - 241
-     - Split. A job is taken in the cycle in which the chain becomes free,
-       and the fetch timing of later descriptors follows from it. A registered
-       ready would start every job one cycle later and shift the ring
-       choices that the random traffic tests cover.
-   * - ``ej_mdl``
-     - ``jac_eig_i``, ``jac_eig_idx_i``
-     - ``mdl_ctx_o``
-     - 1
-     - 26
-     - Registered. The first four eigenvalues and indices are taken into the
-       context with the handshake from ``ej_jac``, whose sort is complete by
-       then.
+     - arrive at 30 %, leave by 50 %
+     - A job is taken in the cycle in which the chain becomes free, and the
+       fetch timing of later descriptors follows from it. A registered ready
+       would start every job one cycle later and shift the ring choices that
+       the random traffic tests cover.
 
-A split path keeps its logic and is given the period along its whole length
-in ``syn/constraint.sdc``. Its sending ends are flops behind a gate or two and
-get 10 % of the period, every hop through ``ej_top`` keeps its 20 %, and
+The APB paths keep the bus delays of their ports. The other paths are split
+in ``syn/constraint.sdc``. Their sending ends are flops behind a gate or two
+and get 10 % of the period, every hop through ``ej_top`` keeps its 20 %, and
 the rest is shared between the unit that the path runs through and the unit
 that receives it. The affected ports have these delays in their unit runs
 (maximum delays, from the reference pin):
@@ -855,18 +857,8 @@ after the reference flop. ``ej_cov`` keeps 40 % and a density of 0.60,
 the only setting at which the clock tree synthesis of the earlier group buffer,
 which needed 1,206 hold buffers, found room for them beside the macros.
 
-The layout of ``ej_cov`` with these settings has run through global routing,
-not through detailed routing. After global routing its worst setup slack at WC
-is -674 ps, on the path from ``jac_ctx_ready_i`` to ``cov_inject_done_o``.
-Matrix-store parity added that path. ``cov_inject_done_o`` is the injection
-flag of the job ANDed with its handoff to ``ej_jac``, so the path passes
-``ej_cov`` without a register on its way from ``ej_jac`` into ``ej_reg``, and
-``syn/constraint.sdc`` does not list it with the feed-throughs, so both of its
-ends take the default port delays. With a budget that lets
-``cov_inject_done_o`` leave by 70 % of the period and arrive in ``ej_reg`` at
-90 %, as for the snapshot request ready from ``ej_dma`` into ``ej_jobq``, the
-path has +100 ps after global routing. Neither that budget nor a register on
-the output is in this tree, so ``ej_cov`` does not pass its layout yet.
+The path from ``jac_ctx_ready_i`` through ``ej_cov`` to ``cov_inject_done_o`` is
+now registered.
 
 Gate-level check
 ----------------
