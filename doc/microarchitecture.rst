@@ -92,7 +92,10 @@ which tell theirs apart by ownership and tag.
 ``ej_prep`` accepts a new context only while ``own_i`` is zero, so the compute
 chain holds one job at a time and the side buses between units
 (``prep_snap_o``, ``jac_eig_o``) stay stable until the next job reaches their
-writer. ``ej_res`` is outside the chain: it can format and write one record
+writer. ``prep_ctx_ready_o`` follows ``own_i`` in the same cycle, so prep takes
+a waiting job in the first cycle in which the chain is free. The cycle counts
+of back-to-back jobs and the fetch timing of later descriptors depend on it,
+which is why this path has a budget of its own in ``syn/constraint.sdc``. ``ej_res`` is outside the chain: it can format and write one record
 while the next job runs.
 
 ``ej_prep`` pulses ``prep_sat_clear_o`` when it starts a job with code OK,
