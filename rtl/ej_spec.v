@@ -51,6 +51,7 @@ module ej_spec (
 
   `include "ej_defs.vh"
   `include "ej_layout.vh"
+  `include "ej_spec_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -120,45 +121,10 @@ module ej_spec (
   localparam [STATE_W-1:0] SPEC_OUT = 4'd8;
 
   // number widths
-  localparam SPEC_D_W = 22;
-  localparam SPEC_P_W = EJ_ACC_W + 2;
-  localparam SPEC_DLT_W = EJ_LANE_B_W;
-  localparam SPEC_ELEM_W = 3;
-  localparam SPEC_ITEM_W = EJ_K_W;
-  localparam SPEC_PEND_W = 6;
   localparam SPEC_SLOT_W = EJ_K_MAX;
-  localparam [SPEC_DLT_W-1:0] SPEC_DLT_MAX = 18'h10000;
-  localparam [EJ_ROT_SHIFT_W-1:0] SPEC_VTX_SHIFT = 6'd19;
-  localparam [EJ_ROT_SHIFT_W-1:0] SPEC_DLT_BIAS = 6'd6;
-
-  // cordic tag
-  localparam COR_TAG_FIRST = 3;
-  localparam COR_TAG_LAST = 4;
-  localparam COR_TAG_KIND = 5;
-  localparam [1:0] COR_KIND_STEER = 2'd0;
-  localparam [1:0] COR_KIND_RCP = 2'd1;
-  localparam [1:0] COR_KIND_PEAK = 2'd2;
-
-  // lane tag
-  localparam ROT_TAG_DOT = 0;
-  localparam ROT_TAG_FIRST = 1;
-  localparam ROT_TAG_LAST = 2;
-  localparam ROT_TAG_SQ = 3;
-  localparam ROT_TAG_OP = 4;
-  localparam ROT_TAG_ITEM = 6;
-  localparam [1:0] ROT_PEAK_DLT = 2'd1;
-  localparam [1:0] ROT_PEAK_VTX = 2'd2;
 
   // loop indices
-  integer column;
-  integer column_2;
-  integer column_3;
-  integer item;
-  integer item_2;
-  integer item_3;
-  integer item_4;
   integer order;
-  integer pair;
   integer slot;
 
   reg [STATE_W-1:0] spec_state_q;
@@ -215,66 +181,6 @@ module ej_spec (
     end
   end
 
-  // phase of the innermost element
-  function automatic [EJ_ANG_W-1:0] first_phase;
-    input [EJ_Q15_W-1:0] sine;
-    input odd;
-    begin
-      if (odd) begin
-        first_phase = {EJ_ANG_W{1'b0}} - {sine, 8'd0};
-      end else begin
-        first_phase = {EJ_ANG_W{1'b0}} - {sine[EJ_Q15_W-1], sine, 7'd0};
-      end
-    end
-  endfunction
-
-  // scan issue
-  reg [EJ_BIN_W-1:0] spec_bins_q;
-  reg [SPEC_ELEM_W-1:0] spec_elem_q;
-  reg [EJ_Q15_W-1:0] spec_u_q;
-  reg [EJ_Q15_W-1:0] spec_u_next_q;
-  reg [EJ_ANG_W-1:0] spec_phase_q;
-  wire spec_bin_end;
-  wire spec_last_bin;
-  wire [SPEC_ELEM_W-1:0] spec_elem_top;
-
-  assign spec_elem_top = spec_half_q - {{(SPEC_ELEM_W - 1) {1'b0}}, 1'b1};
-  assign spec_bin_end  = (spec_state_q == SPEC_SCAN) && (spec_elem_q == {SPEC_ELEM_W{1'b0}});
-  assign spec_last_bin = (spec_bins_q == spec_count - {{(EJ_BIN_W - 1) {1'b0}}, 1'b1});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spec_bins_q <= {EJ_BIN_W{1'b0}};
-      spec_elem_q <= {SPEC_ELEM_W{1'b0}};
-    end else if (spec_accept) begin
-      spec_bins_q <= {EJ_BIN_W{1'b0}};
-      spec_elem_q <= spec_in_m[SPEC_ELEM_W:1] - {{(SPEC_ELEM_W - 1) {1'b0}}, 1'b1};
-    end else if (spec_state_q == SPEC_SCAN) begin
-      if (spec_bin_end) begin
-        spec_bins_q <= spec_bins_q + {{(EJ_BIN_W - 1) {1'b0}}, 1'b1};
-        spec_elem_q <= spec_elem_top;
-      end else begin
-        spec_elem_q <= spec_elem_q - {{(SPEC_ELEM_W - 1) {1'b0}}, 1'b1};
-      end
-    end
-  end
-
-  // phase accumulator
-  always @(posedge clk) begin
-    if (spec_accept) begin
-      spec_u_q <= spec_in_start;
-      spec_phase_q <= first_phase(spec_in_start, spec_in_m[0]);
-    end else if (spec_state_q == SPEC_SCAN) begin
-      spec_u_next_q <= spec_u_q + spec_step;
-      if (spec_bin_end) begin
-        spec_u_q <= spec_u_next_q;
-        spec_phase_q <= first_phase(spec_u_next_q, spec_odd_q);
-      end else begin
-        spec_phase_q <= spec_phase_q - {spec_u_q, 8'd0};
-      end
-    end
-  end
-
   // peak items
   reg [SPEC_ITEM_W-1:0] spec_item_q;
   reg [SPEC_ITEM_W-1:0] spec_back_q;
@@ -285,133 +191,12 @@ module ej_spec (
       ((spec_state_q == SPEC_RCP) || (spec_state_q == SPEC_DLT) ||
        (spec_state_q == SPEC_VTX) || (spec_state_q == SPEC_PEAK));
 
-  // kept minima
-  wire spec_min_done;
-  wire [EJ_K_MAX*SPEC_D_W-1:0] spec_min_d0;
-  wire [EJ_K_MAX*EJ_LANE_A_W-1:0] spec_min_num;
-  wire [EJ_K_MAX*EJ_LANE_A_W-1:0] spec_min_den;
-  wire [EJ_K_MAX*EJ_Q15_W-1:0] spec_min_u;
-  wire [EJ_K_MAX*EJ_BIN_W-1:0] spec_min_bin;
-
-  // per-item refinement values
-  reg [EJ_K_MAX*EJ_COR_W-1:0] spec_quot_q;
-  reg [EJ_K_MAX*EJ_COR_SHIFT_W-1:0] spec_expo_q;
-  reg [EJ_K_MAX*SPEC_DLT_W-1:0] spec_delta_q;
-  reg [EJ_K_MAX*EJ_Q15_W-1:0] spec_angle_q;
-  reg [EJ_K_MAX*EJ_COR_W-1:0] spec_vertex_q;
-
-  reg [EJ_LANE_A_W-1:0] spec_item_num;
-  reg [EJ_LANE_A_W-1:0] spec_item_den;
-  reg [EJ_COR_W-1:0] spec_item_quot;
-  reg [EJ_COR_SHIFT_W-1:0] spec_item_expo;
-  reg [SPEC_DLT_W-1:0] spec_item_delta;
-  reg [EJ_COR_W-1:0] spec_item_vertex;
-
-  always @(*) begin
-    spec_item_num = {EJ_LANE_A_W{1'b0}};
-    spec_item_den = {EJ_LANE_A_W{1'b0}};
-    spec_item_quot = {EJ_COR_W{1'b0}};
-    spec_item_expo = {EJ_COR_SHIFT_W{1'b0}};
-    spec_item_delta = {SPEC_DLT_W{1'b0}};
-    spec_item_vertex = {EJ_COR_W{1'b0}};
-    for (item = 0; item < EJ_K_MAX; item = item + 1) begin
-      if (spec_item_q == item[SPEC_ITEM_W-1:0]) begin
-        spec_item_num = spec_min_num[item*EJ_LANE_A_W+:EJ_LANE_A_W];
-        spec_item_den = spec_min_den[item*EJ_LANE_A_W+:EJ_LANE_A_W];
-        spec_item_quot = spec_quot_q[item*EJ_COR_W+:EJ_COR_W];
-        spec_item_expo = spec_expo_q[item*EJ_COR_SHIFT_W+:EJ_COR_SHIFT_W];
-        spec_item_delta = spec_delta_q[item*SPEC_DLT_W+:SPEC_DLT_W];
-        spec_item_vertex = spec_vertex_q[item*EJ_COR_W+:EJ_COR_W];
-      end
-    end
-  end
-
-  // cordic requests
-  reg spec_cor_valid_q;
-  reg [EJ_COR_OP_W-1:0] spec_cor_op_q;
-  reg [EJ_COR_TAG_W-1:0] spec_cor_tag_q;
-  reg spec_cor_gain_q;
-  reg [EJ_COR_W-1:0] spec_cor_x_q;
-  reg [EJ_COR_W-1:0] spec_cor_y_q;
-  reg [EJ_ANG_W-1:0] spec_cor_z_q;
-  wire spec_steer_issue;
-
-  assign spec_steer_issue = (spec_state_q == SPEC_SCAN);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spec_cor_valid_q <= 1'b0;
-    end else begin
-      spec_cor_valid_q <= spec_steer_issue ||
-          (spec_item_issue && ((spec_state_q == SPEC_RCP) || (spec_state_q == SPEC_PEAK)));
-    end
-  end
-
-  // operands are rewritten every cycle and reach the cordic only while spec owns it
-  always @(posedge clk) begin
-    spec_cor_op_q <= spec_steer_issue ? EJ_COR_OP_ROTATE : EJ_COR_OP_RECIP;
-    spec_cor_gain_q <= spec_steer_issue;
-    spec_cor_x_q <= {EJ_COR_W{1'b0}};
-    spec_cor_y_q <= {EJ_COR_W{1'b0}};
-    spec_cor_z_q <= {EJ_ANG_W{1'b0}};
-    spec_cor_tag_q <= {EJ_COR_TAG_W{1'b0}};
-    if (spec_steer_issue) begin
-      spec_cor_z_q <= spec_phase_q;
-      spec_cor_tag_q[COR_TAG_KIND+:2] <= COR_KIND_STEER;
-      spec_cor_tag_q[COR_TAG_LAST] <= (spec_elem_q == {SPEC_ELEM_W{1'b0}});
-      spec_cor_tag_q[COR_TAG_FIRST] <= (spec_elem_q == spec_elem_top);
-      spec_cor_tag_q[SPEC_ELEM_W-1:0] <= spec_elem_q;
-    end else if (spec_item_issue && (spec_state_q == SPEC_RCP)) begin
-      spec_cor_x_q <= spec_item_den;
-      spec_cor_y_q <= spec_item_num;
-      spec_cor_tag_q[COR_TAG_KIND+:2] <= COR_KIND_RCP;
-      spec_cor_tag_q[SPEC_ITEM_W-1:0] <= spec_item_q;
-    end else if (spec_item_issue && (spec_state_q == SPEC_PEAK)) begin
-      spec_cor_x_q <= spec_item_vertex;
-      spec_cor_y_q <= {{(EJ_COR_W - 1) {1'b0}}, 1'b1};
-      spec_cor_tag_q[COR_TAG_KIND+:2] <= COR_KIND_PEAK;
-      spec_cor_tag_q[SPEC_ITEM_W-1:0] <= spec_item_q;
-    end
-  end
-
-  // steering values back from the cordic
-  wire spec_cor_back;
-  wire [1:0] spec_cor_kind;
-  reg spec_steer_q;
-  reg spec_steer_first_q;
-  reg spec_steer_last_q;
-  reg [SPEC_ELEM_W-1:0] spec_steer_elem_q;
-  reg [EJ_LANE_A_W-1:0] spec_cos_q;
-  reg [EJ_LANE_A_W-1:0] spec_sin_q;
-
-  assign spec_cor_back = cor_valid_i && spec_own_q;
-  assign spec_cor_kind = cor_tag_i[COR_TAG_KIND+:2];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spec_steer_q <= 1'b0;
-    end else begin
-      spec_steer_q <= spec_cor_back && (spec_cor_kind == COR_KIND_STEER);
-    end
-  end
-
-  always @(posedge clk) begin
-    spec_steer_first_q <= cor_tag_i[COR_TAG_FIRST];
-    spec_steer_last_q <= cor_tag_i[COR_TAG_LAST];
-    spec_steer_elem_q <= cor_tag_i[SPEC_ELEM_W-1:0];
-    spec_cos_q <= {cor_x_i[EJ_COR_W-1], cor_x_i[EJ_COR_W-1:1]};
-    spec_sin_q <= {cor_y_i[EJ_COR_W-1], cor_y_i[EJ_COR_W-1:1]};
-  end
-
   // signal eigenvector columns
   wire spec_loaded;
+  wire [SPEC_ELEM_W-1:0] spec_steer_elem;
   wire [EJ_K_MAX*EJ_LANE_B_W-1:0] spec_w_cos;
   wire [EJ_K_MAX*EJ_LANE_B_W-1:0] spec_w_sin;
   wire [EJ_K_MAX*EJ_LANE_B_W-1:0] spec_w_mid;
-  wire spec_rd_en;
-  wire [EJ_IDX_W-1:0] spec_rd_line;
-  wire spec_rd_half;
-  wire [EJ_BANKS-1:0] spec_rd_keep;
 
   ej_spec_vbuf u_vbuf (
       .clk(clk),
@@ -423,11 +208,11 @@ module ej_spec (
       .vbuf_eigidx_i(spec_ctx_q[EJ_X_EIGIDX_LSB+:EJ_K_MAX*EJ_IDX_W]),
       .vbuf_half_i(spec_half_q),
       .vbuf_odd_i(spec_odd_q),
-      .vbuf_elem_i(spec_steer_elem_q),
-      .vbuf_rd_en_o(spec_rd_en),
-      .vbuf_rd_line_o(spec_rd_line),
-      .vbuf_rd_half_o(spec_rd_half),
-      .vbuf_rd_keep_o(spec_rd_keep),
+      .vbuf_elem_i(spec_steer_elem),
+      .vbuf_rd_en_o(spec_ms_v_rd_en_o),
+      .vbuf_rd_line_o(spec_ms_v_rd_line_o),
+      .vbuf_rd_half_o(spec_ms_v_rd_half_o),
+      .vbuf_rd_keep_o(spec_ms_v_rd_keep_o),
       .ms_v_rd_data_i(ms_v_rd_data_i),
       .vbuf_loaded_o(spec_loaded),
       .vbuf_cos_o(spec_w_cos),
@@ -435,189 +220,67 @@ module ej_spec (
       .vbuf_mid_o(spec_w_mid)
   );
 
-  // projections e_j^T a(u), summed over the requests of a bin
-  wire spec_rot_back;
-  wire spec_dot_back;
+  // scan
+  wire spec_bin_end;
+  wire spec_last_bin;
+  wire [EJ_ANG_W-1:0] spec_scan_cor_z;
+  wire [EJ_COR_TAG_W-1:0] spec_scan_cor_tag;
+  wire spec_scan_rot_valid;
+  wire [EJ_ROT_TAG_W-1:0] spec_scan_rot_tag;
+  wire [EJ_LANES*EJ_LANE_A_W-1:0] spec_scan_rot_a0;
+  wire [EJ_LANES*EJ_LANE_A_W-1:0] spec_scan_rot_a1;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] spec_scan_rot_b0;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] spec_scan_rot_b1;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] spec_scan_rot_b2;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] spec_scan_rot_b3;
   wire spec_sq_back;
-  wire [1:0] spec_rot_kind;
-  wire [SPEC_ITEM_W-1:0] spec_rot_item;
-  reg [EJ_K_MAX*SPEC_P_W-1:0] spec_proj_q;
-  reg spec_complete_q;
-  wire [EJ_K_MAX*EJ_ACC_W-1:0] spec_terms;
 
-  assign spec_rot_back = rot_valid_i && spec_own_q;
-  assign spec_dot_back = spec_rot_back && rot_tag_i[ROT_TAG_DOT];
-  assign spec_sq_back = spec_rot_back && rot_tag_i[ROT_TAG_SQ];
-  assign spec_rot_kind = rot_tag_i[ROT_TAG_OP+:2];
-  assign spec_rot_item = {1'b0, rot_tag_i[ROT_TAG_ITEM+:2]};
-  assign spec_terms = {
-    rot_acc1_i[EJ_ACC_W+:EJ_ACC_W],
-    rot_acc0_i[EJ_ACC_W+:EJ_ACC_W],
-    rot_acc1_i[0+:EJ_ACC_W],
-    rot_acc0_i[0+:EJ_ACC_W]
-  };
+  ej_spec_scan u_scan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scan_start_i(spec_accept),
+      .scan_run_i(spec_state_q == SPEC_SCAN),
+      .scan_in_m_i(spec_in_m),
+      .scan_in_start_i(spec_in_start),
+      .scan_step_i(spec_step),
+      .scan_count_i(spec_count),
+      .scan_half_i(spec_half_q),
+      .scan_odd_i(spec_odd_q),
+      .scan_own_i(spec_own_q),
+      .cor_valid_i(cor_valid_i),
+      .cor_tag_i(cor_tag_i),
+      .cor_x_i(cor_x_i),
+      .cor_y_i(cor_y_i),
+      .rot_valid_i(rot_valid_i),
+      .rot_tag_i(rot_tag_i),
+      .rot_acc0_i(rot_acc0_i[0+:SPEC_DOT_LANES*EJ_ACC_W]),
+      .rot_acc1_i(rot_acc1_i[0+:SPEC_DOT_LANES*EJ_ACC_W]),
+      .vbuf_cos_i(spec_w_cos),
+      .vbuf_sin_i(spec_w_sin),
+      .vbuf_mid_i(spec_w_mid),
+      .scan_bin_end_o(spec_bin_end),
+      .scan_last_bin_o(spec_last_bin),
+      .scan_elem_o(spec_steer_elem),
+      .scan_cor_z_o(spec_scan_cor_z),
+      .scan_cor_tag_o(spec_scan_cor_tag),
+      .scan_rot_valid_o(spec_scan_rot_valid),
+      .scan_rot_tag_o(spec_scan_rot_tag),
+      .scan_rot_a0_o(spec_scan_rot_a0),
+      .scan_rot_a1_o(spec_scan_rot_a1),
+      .scan_rot_b0_o(spec_scan_rot_b0),
+      .scan_rot_b1_o(spec_scan_rot_b1),
+      .scan_rot_b2_o(spec_scan_rot_b2),
+      .scan_rot_b3_o(spec_scan_rot_b3),
+      .scan_sq_valid_o(spec_sq_back)
+  );
 
-  // the center element of odd M adds its own value exactly
-  reg [EJ_K_MAX*SPEC_P_W-1:0] spec_proj_init_q;
-
-  always @(posedge clk) begin
-    for (column = 0; column < EJ_K_MAX; column = column + 1) begin
-      spec_proj_init_q[column*SPEC_P_W+:SPEC_P_W] <= {
-        {(SPEC_P_W - EJ_LANE_B_W - 21) {spec_w_mid[column*EJ_LANE_B_W+EJ_LANE_B_W-1]}},
-        spec_w_mid[column*EJ_LANE_B_W+:EJ_LANE_B_W],
-        21'd0
-      };
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spec_complete_q <= 1'b0;
-    end else begin
-      spec_complete_q <= spec_dot_back && rot_tag_i[ROT_TAG_LAST];
-    end
-  end
-
-  // the first request of a bin starts from the center element
-  // the sum has a reset although no bin reads the value left before it, because
-  // synthesis selects on that old value inside the adder, and an unknown
-  // power-up value would reach the lane operands in gate-level simulation
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spec_proj_q <= {(EJ_K_MAX * SPEC_P_W) {1'b0}};
-    end else if (spec_dot_back) begin
-      for (column_2 = 0; column_2 < EJ_K_MAX; column_2 = column_2 + 1) begin
-        spec_proj_q[column_2*SPEC_P_W+:SPEC_P_W] <=
-              (rot_tag_i[ROT_TAG_FIRST] ? spec_proj_init_q[column_2*SPEC_P_W+:SPEC_P_W] :
-                                          spec_proj_q[column_2*SPEC_P_W+:SPEC_P_W]) +
-              {{(SPEC_P_W - EJ_ACC_W) {spec_terms[column_2*EJ_ACC_W+EJ_ACC_W-1]}},
-               spec_terms[column_2*EJ_ACC_W+:EJ_ACC_W]};
-      end
-    end
-  end
-
-  // rounded projections, split for an exact square
-  reg [EJ_K_MAX*EJ_LANE_A_W-1:0] spec_proj_round;
-
-  always @(*) begin
-    for (column_3 = 0; column_3 < EJ_K_MAX; column_3 = column_3 + 1) begin
-      spec_proj_round[column_3*EJ_LANE_A_W+:EJ_LANE_A_W] =
-          spec_proj_q[column_3*SPEC_P_W+18+:EJ_LANE_A_W] +
-          {{(EJ_LANE_A_W - 1) {1'b0}}, spec_proj_q[column_3*SPEC_P_W+17]};
-    end
-  end
-
-  // lane requests
-  reg spec_req_valid_q;
-  reg [EJ_ROT_OP_W-1:0] spec_req_op_q;
-  reg [EJ_ROT_TAG_W-1:0] spec_req_tag_q;
-  reg [EJ_ROT_SHIFT_W-1:0] spec_req_shift_q;
-  reg [EJ_LANES*EJ_LANE_A_W-1:0] spec_req_a0_q;
-  reg [EJ_LANES*EJ_LANE_A_W-1:0] spec_req_a1_q;
-  reg [EJ_LANES*EJ_LANE_B_W-1:0] spec_req_b0_q;
-  reg [EJ_LANES*EJ_LANE_B_W-1:0] spec_req_b1_q;
-  reg [EJ_LANES*EJ_LANE_B_W-1:0] spec_req_b2_q;
-  reg [EJ_LANES*EJ_LANE_B_W-1:0] spec_req_b3_q;
-  wire spec_lane_peak;
-  wire [EJ_LANE_A_W-1:0] spec_step_four;
-
-  assign spec_lane_peak = spec_item_issue &&
-      ((spec_state_q == SPEC_DLT) || (spec_state_q == SPEC_VTX));
-  assign spec_step_four = {{(EJ_LANE_A_W - EJ_Q15_W - 2) {1'b0}}, spec_step, 2'b00};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spec_req_valid_q <= 1'b0;
-    end else begin
-      spec_req_valid_q <= spec_steer_q || spec_complete_q || spec_lane_peak;
-    end
-  end
-
-  always @(posedge clk) begin
-    spec_req_op_q <= spec_lane_peak ? EJ_ROT_OP_CMUL : EJ_ROT_OP_DOT;
-    spec_req_shift_q <= {EJ_ROT_SHIFT_W{1'b0}};
-    spec_req_tag_q <= {EJ_ROT_TAG_W{1'b0}};
-    spec_req_a0_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
-    spec_req_a1_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
-    spec_req_b0_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-    spec_req_b1_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-    spec_req_b2_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-    spec_req_b3_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-    if (spec_lane_peak) begin
-      spec_req_tag_q[ROT_TAG_ITEM+:2] <= spec_item_q[1:0];
-      if (spec_state_q == SPEC_DLT) begin
-        spec_req_tag_q[ROT_TAG_OP+:2] <= ROT_PEAK_DLT;
-        spec_req_shift_q <= SPEC_DLT_BIAS - spec_item_expo;
-        spec_req_a0_q[0+:EJ_LANE_A_W] <= spec_item_quot;
-        spec_req_b0_q[0+:EJ_LANE_B_W] <= {{(EJ_LANE_B_W - 1) {1'b0}}, 1'b1};
-      end else begin
-        spec_req_tag_q[ROT_TAG_OP+:2] <= ROT_PEAK_VTX;
-        spec_req_shift_q <= SPEC_VTX_SHIFT;
-        spec_req_a0_q[0+:EJ_LANE_A_W] <= spec_step_four;
-        spec_req_b0_q[0+:EJ_LANE_B_W] <= spec_item_delta;
-        spec_req_a0_q[EJ_LANE_A_W+:EJ_LANE_A_W] <= spec_item_num;
-        spec_req_b0_q[EJ_LANE_B_W+:EJ_LANE_B_W] <= spec_item_delta;
-      end
-    end else begin
-      spec_req_tag_q[ROT_TAG_DOT] <= spec_steer_q;
-      spec_req_tag_q[ROT_TAG_FIRST] <= spec_steer_first_q;
-      spec_req_tag_q[ROT_TAG_LAST] <= spec_steer_last_q;
-      spec_req_tag_q[ROT_TAG_SQ] <= spec_complete_q;
-      if (spec_steer_q) begin
-        for (pair = 0; pair < 2; pair = pair + 1) begin
-          spec_req_a0_q[pair*EJ_LANE_A_W+:EJ_LANE_A_W] <= spec_cos_q;
-          spec_req_a1_q[pair*EJ_LANE_A_W+:EJ_LANE_A_W] <= spec_sin_q;
-          spec_req_b0_q[pair*EJ_LANE_B_W+:EJ_LANE_B_W] <=
-                spec_w_cos[(2*pair)*EJ_LANE_B_W+:EJ_LANE_B_W];
-          spec_req_b1_q[pair*EJ_LANE_B_W+:EJ_LANE_B_W] <=
-                spec_w_sin[(2*pair)*EJ_LANE_B_W+:EJ_LANE_B_W];
-          spec_req_b2_q[pair*EJ_LANE_B_W+:EJ_LANE_B_W] <=
-                spec_w_cos[(2*pair+1)*EJ_LANE_B_W+:EJ_LANE_B_W];
-          spec_req_b3_q[pair*EJ_LANE_B_W+:EJ_LANE_B_W] <=
-                spec_w_sin[(2*pair+1)*EJ_LANE_B_W+:EJ_LANE_B_W];
-        end
-      end
-      if (spec_complete_q) begin
-        for (pair = 0; pair < 2; pair = pair + 1) begin
-          spec_req_a0_q[(pair+2)*EJ_LANE_A_W+:EJ_LANE_A_W] <=
-                spec_proj_round[(2*pair)*EJ_LANE_A_W+:EJ_LANE_A_W];
-          spec_req_a1_q[(pair+2)*EJ_LANE_A_W+:EJ_LANE_A_W] <=
-                spec_proj_round[(2*pair+1)*EJ_LANE_A_W+:EJ_LANE_A_W];
-          spec_req_b0_q[(pair+2)*EJ_LANE_B_W+:EJ_LANE_B_W] <=
-                spec_proj_round[(2*pair)*EJ_LANE_A_W+6+:EJ_LANE_B_W];
-          spec_req_b1_q[(pair+2)*EJ_LANE_B_W+:EJ_LANE_B_W] <=
-                spec_proj_round[(2*pair+1)*EJ_LANE_A_W+6+:EJ_LANE_B_W];
-          spec_req_b2_q[(pair+2)*EJ_LANE_B_W+:EJ_LANE_B_W] <= {
-            12'd0, spec_proj_round[(2*pair)*EJ_LANE_A_W+:6]
-          };
-          spec_req_b3_q[(pair+2)*EJ_LANE_B_W+:EJ_LANE_B_W] <= {
-            12'd0, spec_proj_round[(2*pair+1)*EJ_LANE_A_W+:6]
-          };
-        end
-      end
-    end
-  end
-
-  // outstanding results
-  reg [SPEC_PEND_W-1:0] spec_cor_pend_q;
-  reg [SPEC_PEND_W-1:0] spec_rot_pend_q;
-  wire spec_scan_busy;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spec_cor_pend_q <= {SPEC_PEND_W{1'b0}};
-      spec_rot_pend_q <= {SPEC_PEND_W{1'b0}};
-    end else begin
-      spec_cor_pend_q <= spec_cor_pend_q + {{(SPEC_PEND_W - 1) {1'b0}}, spec_cor_valid_q} -
-          {{(SPEC_PEND_W - 1) {1'b0}}, spec_cor_back};
-      spec_rot_pend_q <= spec_rot_pend_q + {{(SPEC_PEND_W - 1) {1'b0}}, spec_req_valid_q} -
-          {{(SPEC_PEND_W - 1) {1'b0}}, spec_rot_back};
-    end
-  end
-
-  assign spec_scan_busy = (spec_cor_pend_q != {SPEC_PEND_W{1'b0}}) ||
-      (spec_rot_pend_q != {SPEC_PEND_W{1'b0}}) || spec_cor_valid_q || spec_req_valid_q ||
-      spec_steer_q || spec_complete_q;
+  // kept minima
+  wire spec_min_done;
+  wire [EJ_K_MAX*SPEC_D_W-1:0] spec_min_d0;
+  wire [EJ_K_MAX*EJ_LANE_A_W-1:0] spec_min_num;
+  wire [EJ_K_MAX*EJ_LANE_A_W-1:0] spec_min_den;
+  wire [EJ_K_MAX*EJ_Q15_W-1:0] spec_min_u;
+  wire [EJ_K_MAX*EJ_BIN_W-1:0] spec_min_bin;
 
   ej_spec_min u_min (
       .clk(clk),
@@ -641,116 +304,117 @@ module ej_spec (
       .min_bin_o(spec_min_bin)
   );
 
-  // refinement results
-  wire spec_rcp_back;
-  wire spec_peak_back;
-  wire spec_dlt_back;
-  wire spec_vtx_back;
-  wire [EJ_A_W-1:0] spec_r0_lane0;
-  wire [EJ_A_W-1:0] spec_r0_lane1;
-  reg [SPEC_DLT_W-1:0] spec_delta_clamp;
-  reg [SPEC_D_W-1:0] spec_back_d0;
-  reg [EJ_Q15_W-1:0] spec_back_u;
-  reg [EJ_BIN_W-1:0] spec_back_bin;
-  reg [EJ_A_W+1:0] spec_vertex_diff;
-
-  assign spec_rcp_back  = spec_cor_back && (spec_cor_kind == COR_KIND_RCP);
-  assign spec_peak_back = spec_cor_back && (spec_cor_kind == COR_KIND_PEAK);
-  assign spec_dlt_back  = spec_rot_back && (spec_rot_kind == ROT_PEAK_DLT);
-  assign spec_vtx_back  = spec_rot_back && (spec_rot_kind == ROT_PEAK_VTX);
-  assign spec_r0_lane0  = rot_r0_i[0+:EJ_A_W];
-  assign spec_r0_lane1  = rot_r0_i[EJ_A_W+:EJ_A_W];
-
-  always @(*) begin
-    if ($signed(spec_r0_lane0) > $signed({{(EJ_A_W - SPEC_DLT_W) {1'b0}}, SPEC_DLT_MAX})) begin
-      spec_delta_clamp = SPEC_DLT_MAX;
-    end else if ($signed(
-            spec_r0_lane0
-        ) < -$signed(
-            {{(EJ_A_W - SPEC_DLT_W) {1'b0}}, SPEC_DLT_MAX}
-        )) begin
-      spec_delta_clamp = {SPEC_DLT_W{1'b0}} - SPEC_DLT_MAX;
-    end else begin
-      spec_delta_clamp = spec_r0_lane0[SPEC_DLT_W-1:0];
-    end
-  end
-
-  always @(*) begin
-    spec_back_d0  = {SPEC_D_W{1'b0}};
-    spec_back_u   = {EJ_Q15_W{1'b0}};
-    spec_back_bin = {EJ_BIN_W{1'b0}};
-    for (item_2 = 0; item_2 < EJ_K_MAX; item_2 = item_2 + 1) begin
-      if (spec_rot_item == item_2[SPEC_ITEM_W-1:0]) begin
-        spec_back_d0 = spec_min_d0[item_2*SPEC_D_W+:SPEC_D_W];
-        spec_back_u  = spec_min_u[item_2*EJ_Q15_W+:EJ_Q15_W];
-      end
-      if (cor_tag_i[SPEC_ITEM_W-1:0] == item_2[SPEC_ITEM_W-1:0]) begin
-        spec_back_bin = spec_min_bin[item_2*EJ_BIN_W+:EJ_BIN_W];
-      end
-    end
-    spec_vertex_diff = {{(EJ_A_W + 2 - SPEC_D_W) {1'b0}}, spec_back_d0} -
-        {{2{spec_r0_lane1[EJ_A_W-1]}}, spec_r0_lane1};
-  end
-
-  always @(posedge clk) begin
-    for (item_3 = 0; item_3 < EJ_K_MAX; item_3 = item_3 + 1) begin
-      if (spec_rcp_back && (cor_tag_i[SPEC_ITEM_W-1:0] == item_3[SPEC_ITEM_W-1:0])) begin
-        spec_quot_q[item_3*EJ_COR_W+:EJ_COR_W] <= cor_y_i;
-        spec_expo_q[item_3*EJ_COR_SHIFT_W+:EJ_COR_SHIFT_W] <= cor_shift_i;
-      end
-      if (spec_dlt_back && (spec_rot_item == item_3[SPEC_ITEM_W-1:0])) begin
-        spec_delta_q[item_3*SPEC_DLT_W+:SPEC_DLT_W] <= spec_delta_clamp;
-      end
-      if (spec_vtx_back && (spec_rot_item == item_3[SPEC_ITEM_W-1:0])) begin
-        spec_angle_q[item_3*EJ_Q15_W+:EJ_Q15_W] <= spec_back_u + spec_r0_lane0[EJ_Q15_W-1:0];
-        if (spec_vertex_diff[EJ_A_W+1]) begin
-          spec_vertex_q[item_3*EJ_COR_W+:EJ_COR_W] <= {EJ_COR_W{1'b0}};
-        end else if (spec_vertex_diff[EJ_A_W:EJ_A_W-1] != 2'b00) begin
-          spec_vertex_q[item_3*EJ_COR_W+:EJ_COR_W] <= {1'b0, {(EJ_COR_W - 1) {1'b1}}};
-        end else begin
-          spec_vertex_q[item_3*EJ_COR_W+:EJ_COR_W] <= spec_vertex_diff[EJ_COR_W-1:0];
-        end
-      end
-    end
-  end
-
-  // reported peaks
-  reg [EJ_Q15_W-1:0] spec_back_angle;
+  // refinement, reciprocal peaks and their ranking
+  wire [EJ_COR_W-1:0] spec_peak_cor_x;
+  wire [EJ_COR_W-1:0] spec_peak_cor_y;
+  wire [EJ_COR_TAG_W-1:0] spec_peak_cor_tag;
+  wire [EJ_ROT_TAG_W-1:0] spec_peak_rot_tag;
+  wire [EJ_ROT_SHIFT_W-1:0] spec_peak_rot_shift;
+  wire [EJ_LANES*EJ_LANE_A_W-1:0] spec_peak_rot_a0;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] spec_peak_rot_b0;
+  wire spec_item_back;
   wire [SPEC_SLOT_W-1:0] spec_out_used;
   wire [EJ_K_MAX*EJ_Q15_W-1:0] spec_out_angle;
   wire [EJ_K_MAX*EJ_PEAK_W-1:0] spec_out_mant;
   wire [EJ_K_MAX*EJ_PEAK_EXP_W-1:0] spec_out_expo;
 
-  always @(*) begin
-    spec_back_angle = {EJ_Q15_W{1'b0}};
-    for (item_4 = 0; item_4 < EJ_K_MAX; item_4 = item_4 + 1) begin
-      if (cor_tag_i[SPEC_ITEM_W-1:0] == item_4[SPEC_ITEM_W-1:0]) begin
-        spec_back_angle = spec_angle_q[item_4*EJ_Q15_W+:EJ_Q15_W];
-      end
-    end
-  end
-
-  ej_spec_rank u_rank (
+  ej_spec_peak u_peak (
       .clk(clk),
       .rst_n(rst_n),
-      .rank_clear_i(spec_accept),
-      .rank_valid_i(spec_peak_back),
-      .rank_quot_i(cor_y_i),
-      .rank_expo_i(cor_shift_i),
-      .rank_angle_i(spec_back_angle),
-      .rank_bin_i(spec_back_bin),
-      .rank_used_o(spec_out_used),
-      .rank_angle_o(spec_out_angle),
-      .rank_mant_o(spec_out_mant),
-      .rank_expo_o(spec_out_expo)
+      .peak_clear_i(spec_accept),
+      .peak_own_i(spec_own_q),
+      .peak_item_i(spec_item_q),
+      .peak_rcp_i(spec_state_q == SPEC_RCP),
+      .peak_dlt_i(spec_state_q == SPEC_DLT),
+      .peak_step_i(spec_step),
+      .min_d0_i(spec_min_d0),
+      .min_num_i(spec_min_num),
+      .min_den_i(spec_min_den),
+      .min_u_i(spec_min_u),
+      .min_bin_i(spec_min_bin),
+      .cor_valid_i(cor_valid_i),
+      .cor_tag_i(cor_tag_i),
+      .cor_y_i(cor_y_i),
+      .cor_shift_i(cor_shift_i),
+      .rot_valid_i(rot_valid_i),
+      .rot_tag_i(rot_tag_i),
+      .rot_r0_i(rot_r0_i[0+:SPEC_DOT_LANES*EJ_A_W]),
+      .peak_cor_x_o(spec_peak_cor_x),
+      .peak_cor_y_o(spec_peak_cor_y),
+      .peak_cor_tag_o(spec_peak_cor_tag),
+      .peak_rot_tag_o(spec_peak_rot_tag),
+      .peak_rot_shift_o(spec_peak_rot_shift),
+      .peak_rot_a0_o(spec_peak_rot_a0),
+      .peak_rot_b0_o(spec_peak_rot_b0),
+      .peak_back_o(spec_item_back),
+      .peak_used_o(spec_out_used),
+      .peak_angle_o(spec_out_angle),
+      .peak_mant_o(spec_out_mant),
+      .peak_expo_o(spec_out_expo)
+  );
+
+  // shared lane and cordic requests
+  wire spec_steer_issue;
+  wire spec_recip_issue;
+  wire spec_lane_peak;
+  wire spec_issue_busy;
+
+  assign spec_steer_issue = (spec_state_q == SPEC_SCAN);
+  assign spec_recip_issue = spec_item_issue &&
+      ((spec_state_q == SPEC_RCP) || (spec_state_q == SPEC_PEAK));
+  assign spec_lane_peak = spec_item_issue &&
+      ((spec_state_q == SPEC_DLT) || (spec_state_q == SPEC_VTX));
+
+  ej_spec_issue u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .issue_own_i(spec_own_q),
+      .issue_steer_i(spec_steer_issue),
+      .issue_recip_i(spec_recip_issue),
+      .issue_peak_i(spec_lane_peak),
+      .scan_cor_z_i(spec_scan_cor_z),
+      .scan_cor_tag_i(spec_scan_cor_tag),
+      .scan_rot_valid_i(spec_scan_rot_valid),
+      .scan_rot_tag_i(spec_scan_rot_tag),
+      .scan_rot_a0_i(spec_scan_rot_a0),
+      .scan_rot_a1_i(spec_scan_rot_a1),
+      .scan_rot_b0_i(spec_scan_rot_b0),
+      .scan_rot_b1_i(spec_scan_rot_b1),
+      .scan_rot_b2_i(spec_scan_rot_b2),
+      .scan_rot_b3_i(spec_scan_rot_b3),
+      .peak_cor_x_i(spec_peak_cor_x),
+      .peak_cor_y_i(spec_peak_cor_y),
+      .peak_cor_tag_i(spec_peak_cor_tag),
+      .peak_rot_tag_i(spec_peak_rot_tag),
+      .peak_rot_shift_i(spec_peak_rot_shift),
+      .peak_rot_a0_i(spec_peak_rot_a0),
+      .peak_rot_b0_i(spec_peak_rot_b0),
+      .cor_valid_i(cor_valid_i),
+      .rot_valid_i(rot_valid_i),
+      .issue_cor_valid_o(spec_cor_valid_o),
+      .issue_cor_op_o(spec_cor_op_o),
+      .issue_cor_tag_o(spec_cor_tag_o),
+      .issue_cor_gain_o(spec_cor_gain_o),
+      .issue_cor_x_o(spec_cor_x_o),
+      .issue_cor_y_o(spec_cor_y_o),
+      .issue_cor_z_o(spec_cor_z_o),
+      .issue_rot_valid_o(spec_rot_valid_o),
+      .issue_rot_op_o(spec_rot_op_o),
+      .issue_rot_tag_o(spec_rot_tag_o),
+      .issue_rot_shift_o(spec_rot_shift_o),
+      .issue_rot_a0_o(spec_rot_a0_o),
+      .issue_rot_a1_o(spec_rot_a1_o),
+      .issue_rot_b0_o(spec_rot_b0_o),
+      .issue_rot_b1_o(spec_rot_b1_o),
+      .issue_rot_b2_o(spec_rot_b2_o),
+      .issue_rot_b3_o(spec_rot_b3_o),
+      .issue_busy_o(spec_issue_busy)
   );
 
   // control
-  wire spec_item_back;
   wire spec_phase_done;
   wire [EJ_CODE_W-1:0] spec_stop_code;
 
-  assign spec_item_back  = spec_rcp_back || spec_dlt_back || spec_vtx_back || spec_peak_back;
   assign spec_phase_done = (spec_item_q == spec_found) && (spec_back_q == spec_found);
   assign spec_stop_code  = spec_perr_q ? EJ_CODE_STORE_ERROR : EJ_CODE_ABORTED;
 
@@ -818,7 +482,7 @@ module ej_spec (
         end
         SPEC_DRAIN: begin
           if (spec_abort_q) begin
-            if (!spec_scan_busy) begin
+            if (!spec_issue_busy) begin
               spec_state_q <= SPEC_OUT;
             end
           end else if (spec_min_done) begin
@@ -853,24 +517,36 @@ module ej_spec (
   end
 
   // job context and code
-  always @(posedge clk) begin
-    if (spec_accept) begin
-      spec_ctx_q  <= mdl_ctx_i;
-      spec_code_q <= spec_in_code;
-      spec_half_q <= spec_in_m[SPEC_ELEM_W:1];
-      spec_odd_q  <= spec_in_m[0];
-      spec_wrap_q <= spec_in_wrap;
-      if ((spec_in_code == EJ_CODE_OK) && jobq_abort_i) begin
-        spec_code_q <= EJ_CODE_ABORTED;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_code_q <= EJ_CODE_OK;
+      spec_half_q <= {SPEC_ELEM_W{1'b0}};
+      spec_odd_q  <= 1'b0;
+      spec_wrap_q <= 1'b0;
+    end else begin
+      if (spec_accept) begin
+        spec_code_q <= spec_in_code;
+        spec_half_q <= spec_in_m[SPEC_ELEM_W:1];
+        spec_odd_q  <= spec_in_m[0];
+        spec_wrap_q <= spec_in_wrap;
+        if ((spec_in_code == EJ_CODE_OK) && jobq_abort_i) begin
+          spec_code_q <= EJ_CODE_ABORTED;
+        end
+      end
+      if ((spec_state_q == SPEC_DRAIN) && spec_abort_q && !spec_issue_busy) begin
+        spec_code_q <= spec_stop_code;
+      end
+
+      // an abort that arrives after the last bin ends the job at the peaks
+      if ((spec_state_q == SPEC_PEAK) && spec_phase_done && (jobq_abort_i || spec_perr_q)) begin
+        spec_code_q <= spec_stop_code;
       end
     end
-    if ((spec_state_q == SPEC_DRAIN) && spec_abort_q && !spec_scan_busy) begin
-      spec_code_q <= spec_stop_code;
-    end
+  end
 
-    // an abort that arrives after the last bin ends the job at the peaks
-    if ((spec_state_q == SPEC_PEAK) && spec_phase_done && (jobq_abort_i || spec_perr_q)) begin
-      spec_code_q <= spec_stop_code;
+  always @(posedge clk) begin
+    if (spec_accept) begin
+      spec_ctx_q <= mdl_ctx_i;
     end
     if (((spec_state_q != SPEC_OUT) && (spec_state_q != SPEC_IDLE)) || spec_accept) begin
       spec_sat_q <= rot_sat_count_i;
@@ -913,30 +589,7 @@ module ej_spec (
   assign spec_ctx_o = spec_ctx_out;
   assign spec_own_o = spec_own_q;
 
-  assign spec_rot_valid_o = spec_req_valid_q;
-  assign spec_rot_op_o = spec_req_op_q;
-  assign spec_rot_tag_o = spec_req_tag_q;
-  assign spec_rot_shift_o = spec_req_shift_q;
   assign spec_rot_vsat_o = 1'b0;
-  assign spec_rot_a0_o = spec_req_a0_q;
-  assign spec_rot_a1_o = spec_req_a1_q;
-  assign spec_rot_b0_o = spec_req_b0_q;
-  assign spec_rot_b1_o = spec_req_b1_q;
-  assign spec_rot_b2_o = spec_req_b2_q;
-  assign spec_rot_b3_o = spec_req_b3_q;
-
-  assign spec_cor_valid_o = spec_cor_valid_q;
-  assign spec_cor_op_o = spec_cor_op_q;
-  assign spec_cor_tag_o = spec_cor_tag_q;
-  assign spec_cor_gain_o = spec_cor_gain_q;
-  assign spec_cor_x_o = spec_cor_x_q;
-  assign spec_cor_y_o = spec_cor_y_q;
-  assign spec_cor_z_o = spec_cor_z_q;
-
-  assign spec_ms_v_rd_en_o = spec_rd_en;
-  assign spec_ms_v_rd_col_o = spec_rd_en;
-  assign spec_ms_v_rd_line_o = spec_rd_line;
-  assign spec_ms_v_rd_half_o = spec_rd_half;
-  assign spec_ms_v_rd_keep_o = spec_rd_keep;
+  assign spec_ms_v_rd_col_o = spec_ms_v_rd_en_o;
 
 endmodule

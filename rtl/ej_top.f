@@ -19,6 +19,9 @@ rtl/ej_mdl.v
 rtl/ej_spec_min.v
 rtl/ej_spec_vbuf.v
 rtl/ej_spec_rank.v
+rtl/ej_spec_scan.v
+rtl/ej_spec_peak.v
+rtl/ej_spec_issue.v
 rtl/ej_spec.v
 rtl/ej_res.v
 rtl/ej_top.v

@@ -1,6 +1,7 @@
 BACK_OUT := $(BUILD)/back
 BACK_RTL := rtl/ej_ram_1r1w.v rtl/ej_mstore.v rtl/ej_rot.v rtl/ej_cordic.v rtl/ej_spec_min.v \
-  rtl/ej_spec_vbuf.v rtl/ej_spec_rank.v \
+  rtl/ej_spec_vbuf.v rtl/ej_spec_rank.v rtl/ej_spec_scan.v rtl/ej_spec_peak.v \
+  rtl/ej_spec_issue.v \
   rtl/ej_spec.v rtl/ej_mdl.v rtl/ej_res.v
 BACK_TB := dv/formal/ej_cordic_tag_chk.sv dv/formal/ej_mstore_map_chk.sv dv/jac/ej_mstore_chk.sv dv/back/ej_mdl_chk.sv dv/back/ej_spec_chk.sv \
   dv/dma/ej_res_chk.sv dv/back/ej_back_tb.sv

@@ -892,7 +892,7 @@ bind ej_mdl ej_cover_mdl u_cover (
     .automatic_k(mdl_automatic_q)
 );
 
-bind ej_spec ej_cover_spec u_cover (
+bind ej_spec_peak ej_cover_spec u_cover (
     .clk(clk),
     .rst_n(rst_n),
     .vertex_back(spec_vtx_back),
