@@ -268,13 +268,14 @@ module ej_spec_min (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       min_cand_q <= 1'b0;
+      min_fine_q <= 1'b0;
     end else begin
       min_cand_q <= min_cand_d && !min_clear_i;
+      min_fine_q <= min_fine_d;
     end
   end
 
   always @(posedge clk) begin
-    min_fine_q <= min_fine_d;
     min_dc_q   <= min_dc_d;
     min_dm_q   <= min_dm_d;
     min_dp_q   <= min_dp_d;

@@ -112,8 +112,11 @@ module ej_spec_vbuf (
       vbuf_load_q <= {LOAD_W{1'b0}};
       vbuf_loaded_q <= {LOAD_W{1'b0}};
       vbuf_rd_en_q <= 1'b0;
+      vbuf_rd_line_q <= {EJ_IDX_W{1'b0}};
+      vbuf_rd_half_q <= 1'b0;
       vbuf_rd_keep_q <= {EJ_BANKS{1'b0}};
       vbuf_rd_pipe_q <= {(EJ_MS_LAT + 1) {1'b0}};
+      vbuf_rd_slot_q <= {((EJ_MS_LAT + 1) * LOAD_W) {1'b0}};
     end else begin
       if (vbuf_clear_i) begin
         vbuf_load_q   <= {LOAD_W{1'b0}};
@@ -127,15 +130,12 @@ module ej_spec_vbuf (
         end
       end
       vbuf_rd_en_q   <= vbuf_rd_issue;
+      vbuf_rd_line_q <= vbuf_load_line;
+      vbuf_rd_half_q <= vbuf_load_q[0];
       vbuf_rd_keep_q <= {EJ_BANKS{vbuf_rd_issue}} & vbuf_load_keep;
       vbuf_rd_pipe_q <= {vbuf_rd_pipe_q[EJ_MS_LAT-1:0], vbuf_rd_issue};
+      vbuf_rd_slot_q <= {vbuf_rd_slot_q[EJ_MS_LAT*LOAD_W-1:0], vbuf_load_q};
     end
-  end
-
-  always @(posedge clk) begin
-    vbuf_rd_line_q <= vbuf_load_line;
-    vbuf_rd_half_q <= vbuf_load_q[0];
-    vbuf_rd_slot_q <= {vbuf_rd_slot_q[EJ_MS_LAT*LOAD_W-1:0], vbuf_load_q};
   end
 
   // signal eigenvectors, 18 bits per element, only the loaded columns are read
