@@ -669,6 +669,38 @@ machines, counters, pointers and valid bits keep their reset.
 Spectrum (ej_spec)
 ------------------
 
+``ej_spec`` is a sequencer. Its state machine takes a job through the column
+load, the scan, the drain, the reciprocal, offset and vertex passes and the
+peak pass, and it holds the job context, the code and the parity mark. Each
+phase does its work in a submodule of its own, and the requests of all phases
+reach the shared lanes and CORDIC through one issue stage.
+
+.. list-table:: Submodules of ej_spec
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ej_spec_vbuf``
+     - Column reads of V and the buffer of the K signal columns, 18 bits an
+       element
+   * - ``ej_spec_scan``
+     - Bin and element counters, phase accumulator, steering results from
+       the CORDIC, projection sums, and the operands of the dot-product and
+       square requests
+   * - ``ej_spec_min``
+     - D(u) from the squares, the window over the last bins, and the K
+       smallest minima with their parabola terms
+   * - ``ej_spec_peak``
+     - Quotient, offset, angle and vertex of each minimum, the operands of
+       the reciprocal, offset, vertex and peak requests, and ``ej_spec_rank``,
+       which orders the reported peaks
+   * - ``ej_spec_issue``
+     - Request registers of the lanes and the CORDIC and the counts of
+       outstanding results
+
+The scan and the refinement each decode their own results from the returning
+tags. Both tag layouts are defined in ``rtl/include/ej_spec_defs.vh``.
+
 Before the scan, spec loads the K signal columns of V into its own buffer
 with two reads a column, one for each half, in column order. Each read
 carries ``spec_ms_v_rd_keep_o``, registered with the request, in which bit t
@@ -700,6 +732,17 @@ after the load, so no report arrives for a job that has moved on.
    * - ``a_store_error_reported``, ``a_reported_not_ok``
      - A job ends STORE_ERROR only if it arrived so or a parity report
        marked it, and every marked job that spec computes ends so
+
+State, counters, valid bits and every flag or tag that travels beside a valid
+have an asynchronous reset. In spec these are also the opcodes, tags and gain
+flag of the lane and CORDIC requests, the first, last and element fields of a
+steering result, the line, half and slot of a column read, the fine flag of a
+candidate minimum, and the code, half, odd and wrap flags of the job. The
+request opcodes reset to those that spec drives between requests (RECIP and
+DOT), and the others to zero. The job context, the saturation count, the phase
+accumulator, the request operands, the buffered columns and the window,
+minimum and peak values are always written before they are read and have no
+reset.
 
 Snapshot fetch
 --------------
