@@ -112,15 +112,6 @@ module ej_cov (
   localparam DESC_W = EJ_LANES * SLOT_W;
   localparam YC_W = 2 * EJ_Y_W;
   localparam CEN_W = EJ_SNAP_W + 18;
-  localparam GROUP_W = 5;
-  // 18 words hold the groups of M = 16, and the array spans the whole address so that
-  // no read can fall outside it
-  localparam BUF_DEPTH = 32;
-  localparam BUF_AW = 5;
-  localparam SUMS_W = 2 * EJ_LANES * EJ_COV_ACC_W;
-  // padded to whole 64-bit macro slices
-  localparam BUF_W = (SUMS_W + 63) / 64 * 64;
-  localparam PEND_W = EJ_ROT_LAT - 1;
   localparam FLIGHT_W = 4;
   localparam SH_W = 5;
   localparam [EJ_V_W-1:0] V_ONE = 21'h0f_ffff;
@@ -150,8 +141,6 @@ module ej_cov (
   wire [SUB_W-1:0] cov_sub_last = cov_subs[SUB_W-1:0] - 1'b1;
   wire [EJ_M_W-2:0] cov_half = cov_m[EJ_M_W-1:1];
   wire cov_odd = cov_m[0];
-  wire [EJ_M_W-1:0] cov_m_round = cov_m + 5'd3;
-  wire [GROUP_W-1:0] cov_diag_groups = {2'b00, cov_m_round[EJ_M_W-1:2]};
 
   // next group of four slots
   wire cov_slot_valid;
@@ -445,13 +434,22 @@ module ej_cov (
   end
 
   // descriptor fill
-  always @(posedge clk) begin
-    if (cov_next_fill) begin
-      for (i = 0; i < EJ_LANES; i = i + 1) begin
-        if (cov_next_lane_q == i[1:0]) begin
-          cov_next_desc_q[i*SLOT_W+:SLOT_W] <= {cov_slot_valid, cov_slot_row, cov_slot_pair};
-        end
+  reg [DESC_W-1:0] cov_next_desc_d;
+
+  always @* begin
+    cov_next_desc_d = cov_next_desc_q;
+    for (i = 0; i < EJ_LANES; i = i + 1) begin
+      if (cov_next_lane_q == i[1:0]) begin
+        cov_next_desc_d[i*SLOT_W+:SLOT_W] = {cov_slot_valid, cov_slot_row, cov_slot_pair};
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_next_desc_q <= {DESC_W{1'b0}};
+    end else if (cov_next_fill) begin
+      cov_next_desc_q <= cov_next_desc_d;
     end
   end
 
@@ -471,8 +469,12 @@ module ej_cov (
   end
 
   // subarray sequence of the current group
-  always @(posedge clk) begin
-    if (cov_group_go) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_seq_desc_q <= {DESC_W{1'b0}};
+      cov_seq_end_q  <= 1'b0;
+      cov_seq_next_q <= 1'b0;
+    end else if (cov_group_go) begin
       cov_seq_desc_q <= cov_next_desc_q;
       cov_seq_end_q  <= cov_issue_end;
       cov_seq_next_q <= cov_issue_end & cov_issue_more_snaps;
@@ -527,31 +529,33 @@ module ej_cov (
       cov_valid_q1 <= 1'b0;
       cov_first_q1 <= 1'b0;
       cov_last_q1  <= 1'b0;
+      cov_end_q1   <= 1'b0;
+      cov_next_q1  <= 1'b0;
+      cov_sub_q1   <= {SUB_W{1'b0}};
+      cov_desc_q1  <= {DESC_W{1'b0}};
       cov_valid_q2 <= 1'b0;
       cov_first_q2 <= 1'b0;
       cov_last_q2  <= 1'b0;
+      cov_end_q2   <= 1'b0;
+      cov_desc_q2  <= {DESC_W{1'b0}};
     end else begin
       cov_valid_q1 <= cov_seq_active_q;
       cov_first_q1 <= cov_seq_sub_q == {SUB_W{1'b0}};
       cov_last_q1  <= cov_seq_last;
+      cov_end_q1   <= cov_seq_end_q;
+      cov_next_q1  <= cov_seq_next_q;
+      cov_sub_q1   <= cov_seq_sub_q;
+      cov_desc_q1  <= cov_seq_desc_q;
       cov_valid_q2 <= cov_valid_q1;
       cov_first_q2 <= cov_first_q1;
       cov_last_q2  <= cov_last_q1;
+      cov_end_q2   <= cov_end_q1;
+      cov_desc_q2  <= cov_desc_q1;
     end
   end
 
   always @(posedge clk) begin
-    cov_end_q1  <= cov_seq_end_q;
-    cov_next_q1 <= cov_seq_next_q;
-    cov_end_q2  <= cov_end_q1;
-  end
-
-  always @(posedge clk) begin
-    cov_sub_q1   <= cov_seq_sub_q;
-    cov_desc_q1  <= cov_seq_desc_q;
     cov_cen_x_q1 <= cov_cen_pick;
-
-    cov_desc_q2  <= cov_desc_q1;
     cov_cen_q2   <= {cov_cen_im[16+:EJ_Y_W], cov_cen_re[16+:EJ_Y_W]};
     // the window slides one channel a subarray and reloads at each group
     if (cov_first_q1) begin
@@ -598,164 +602,77 @@ module ej_cov (
   assign cov_rot_b2_o = cov_req_b2_q;
   assign cov_rot_b3_o = cov_req_b3_q;
 
-  // group buffer, one word of sums for each group
+  // lane results in flight
   wire cov_res = rot_valid_i & cov_own_o;
-  wire cov_capture = cov_res & rot_tag_i[0];
-  reg [PEND_W-1:0] cov_pend_last_q;
-  reg [PEND_W-1:0] cov_pend_end_q;
-  reg [GROUP_W-1:0] cov_pre_word_q;
-  reg [EJ_SNAP_IDX_W-1:0] cov_pre_snap_q;
-  reg cov_cap_first_q;
-  reg cov_cap_final_q;
-  reg [GROUP_W-1:0] cov_cap_word_q;
-  reg [GROUP_W-1:0] cov_final_q;
-  reg [GROUP_W-1:0] cov_pop_word_q;
-  reg [GROUP_W-1:0] cov_wr_word_q;
-  reg cov_wr_read_q;
-  reg [SUMS_W-1:0] cov_buf_sum;
-  wire [2*EJ_LANES*EJ_ACC_W-1:0] cov_lane_sums = {rot_acc1_i, rot_acc0_i};
-  wire [BUF_W-1:0] cov_buf_rd_data;
-  wire [SUMS_W-1:0] cov_buf_vals = cov_buf_rd_data[SUMS_W-1:0];
-  reg cov_v_done_q;
-
-  // the word is read one cycle before the last result of its group arrives, so that the sums
-  // are added and written in the result cycle straight from the lane outputs
-  wire cov_pre = cov_pend_last_q[PEND_W-1];
-  wire cov_pre_end = cov_pend_end_q[PEND_W-1];
-  wire cov_cap_rd = cov_pre & (cov_pre_snap_q != {EJ_SNAP_IDX_W{1'b0}});
-
-  // the first snapshot adds nothing to the read data, but the synthesized adder passes an unknown
-  // macro word on in the gate models, so a read port that the writer leaves free in that cycle
-  // reads the zero word
-  localparam [BUF_AW-1:0] ZERO_WORD = {BUF_AW{1'b1}};
-
-  wire cov_pop;
-  wire cov_hold;
-  wire cov_buf_rd_en = cov_pre | cov_pop | cov_hold;
-  wire [BUF_AW-1:0] cov_buf_rd_addr = cov_cap_rd ? cov_pre_word_q : cov_pop ? cov_pop_word_q :
-      cov_hold ? cov_wr_word_q : ZERO_WORD;
-
-  // zero word, written during reset and in the first cycle after it
-  wire cov_buf_clear = ~cov_live_q;
-  wire [BUF_AW-1:0] cov_buf_wr_addr = cov_buf_clear ? ZERO_WORD : cov_cap_word_q;
-  wire [SUMS_W-1:0] cov_buf_wr_data = cov_buf_sum & {SUMS_W{cov_live_q}};
-
-  always @* begin
-    for (i = 0; i < 2 * EJ_LANES; i = i + 1) begin
-      cov_buf_sum[i*EJ_COV_ACC_W+:EJ_COV_ACC_W] = {
-        {(EJ_COV_ACC_W - EJ_ACC_W) {cov_lane_sums[i*EJ_ACC_W+EJ_ACC_W-1]}},
-        cov_lane_sums[i*EJ_ACC_W+:EJ_ACC_W]
-      } + (cov_cap_first_q ? {EJ_COV_ACC_W{1'b0}} : cov_buf_vals[i*EJ_COV_ACC_W+:EJ_COV_ACC_W]);
-    end
-  end
-
-  ej_ram_1r1w #(
-      .DEPTH (BUF_DEPTH),
-      .WIDTH (BUF_W),
-      .ADDR_W(BUF_AW)
-  ) u_group_buf (
-      .clk(clk),
-      .rd_en_i(cov_buf_rd_en),
-      .rd_addr_i(cov_buf_rd_addr),
-      .rd_data_o(cov_buf_rd_data),
-      .wr_en_i(cov_capture | cov_buf_clear),
-      .wr_addr_i(cov_buf_wr_addr),
-      .wr_mask_i({{(BUF_W - SUMS_W) {1'b0}}, {SUMS_W{1'b1}}}),
-      .wr_data_i({{(BUF_W - SUMS_W) {1'b0}}, cov_buf_wr_data})
-  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cov_pend_last_q <= {PEND_W{1'b0}};
-      cov_pend_end_q  <= {PEND_W{1'b0}};
-      cov_pre_word_q  <= {GROUP_W{1'b0}};
-      cov_pre_snap_q  <= {EJ_SNAP_IDX_W{1'b0}};
-      cov_final_q     <= {GROUP_W{1'b0}};
-      cov_pop_word_q  <= {GROUP_W{1'b0}};
-      cov_flight_q    <= {FLIGHT_W{1'b0}};
+      cov_flight_q <= {FLIGHT_W{1'b0}};
     end else if (cov_start_q) begin
-      cov_pend_last_q <= {PEND_W{1'b0}};
-      cov_pend_end_q  <= {PEND_W{1'b0}};
-      cov_pre_word_q  <= {GROUP_W{1'b0}};
-      cov_pre_snap_q  <= {EJ_SNAP_IDX_W{1'b0}};
-      cov_final_q     <= {GROUP_W{1'b0}};
-      cov_pop_word_q  <= {GROUP_W{1'b0}};
-      cov_flight_q    <= {FLIGHT_W{1'b0}};
+      cov_flight_q <= {FLIGHT_W{1'b0}};
     end else begin
       cov_flight_q <= cov_flight_q + {{(FLIGHT_W - 1) {1'b0}}, cov_req_valid_q} -
           {{(FLIGHT_W - 1) {1'b0}}, cov_res};
-      cov_pend_last_q <= {cov_pend_last_q[PEND_W-2:0], cov_req_last_q};
-      cov_pend_end_q <= {cov_pend_end_q[PEND_W-2:0], cov_req_end_q};
-      if (cov_pre && cov_pre_end) begin
-        cov_pre_word_q <= {GROUP_W{1'b0}};
-        cov_pre_snap_q <= cov_pre_snap_q + 1'b1;
-      end else if (cov_pre) begin
-        cov_pre_word_q <= cov_pre_word_q + 1'b1;
-      end
-      if (cov_capture && cov_cap_final_q) begin
-        cov_final_q <= cov_final_q + 1'b1;
-      end
-      if (cov_pop) begin
-        cov_pop_word_q <= cov_pop_word_q + 1'b1;
-      end
     end
   end
 
-  always @(posedge clk) begin
-    cov_cap_word_q  <= cov_pre_word_q;
-    cov_cap_first_q <= cov_pre_snap_q == {EJ_SNAP_IDX_W{1'b0}};
-    cov_cap_final_q <= cov_pre_snap_q == cov_nx;
-  end
+  // group buffer and its writer
+  wire cov_diag_valid;
+  wire cov_diag_last;
+  wire [EJ_LANES*EJ_ACC_W-1:0] cov_diag_vals;
+  wire cov_wr_take;
+  wire cov_wr_odd;
+  wire cov_wr_step;
+  wire [EJ_COV_ACC_W-1:0] cov_wr_pick;
+  wire cov_group_busy;
+  wire cov_group_drained;
+  wire cov_exp_valid;
+  reg cov_v_done_q;
 
-  // diagonal entries of every snapshot, for the trace
-  reg [EJ_LANES*EJ_ACC_W-1:0] cov_diag_vals;
-  wire cov_cap_diag = cov_capture & (cov_cap_word_q < cov_diag_groups);
-  wire cov_cap_diag_last = cov_cap_final_q & (cov_cap_word_q == cov_diag_groups - 1'b1);
+  // V and A share the write port of a bank, so no A word leaves before the identity is written
+  wire cov_pop_ok = cov_run & cov_exp_valid & cov_v_done_q & ~cov_abort_q;
 
-  always @* begin
-    cov_diag_vals = {EJ_LANES * EJ_ACC_W{1'b0}};
-    for (i = 0; i < EJ_LANES; i = i + 1) begin
-      if ({cov_cap_word_q, i[1:0]} < {2'b00, cov_m}) begin
-        cov_diag_vals[i*EJ_ACC_W+:EJ_ACC_W] = i[0] ? rot_acc1_i[i*EJ_ACC_W+:EJ_ACC_W] :
-            rot_acc0_i[i*EJ_ACC_W+:EJ_ACC_W];
-      end
-    end
-  end
+  ej_cov_group u_group (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cov_start_i(cov_start_q),
+      .cov_live_i(cov_live_q),
+      .cov_m_i(cov_m),
+      .cov_nx_i(cov_nx),
+      .cov_req_last_i(cov_req_last_q),
+      .cov_req_end_i(cov_req_end_q),
+      .cov_res_i(cov_res),
+      .cov_res_last_i(rot_tag_i[0]),
+      .rot_acc0_i(rot_acc0_i),
+      .rot_acc1_i(rot_acc1_i),
+      .cov_pop_ok_i(cov_pop_ok),
+      .group_diag_valid_o(cov_diag_valid),
+      .group_diag_last_o(cov_diag_last),
+      .group_diag_o(cov_diag_vals),
+      .group_val_valid_o(cov_wr_take),
+      .group_val_odd_o(cov_wr_odd),
+      .group_val_step_o(cov_wr_step),
+      .group_val_o(cov_wr_pick),
+      .group_busy_o(cov_group_busy),
+      .group_drained_o(cov_group_drained)
+  );
 
-  // writer, two values per lane
+  // writer slot, two values per lane
   wire cov_wr_slot_valid;
   wire [EJ_IDX_W-1:0] cov_wr_slot_row;
   wire [PAIR_W-1:0] cov_wr_slot_pair;
   wire cov_wr_slot_diag;
-  wire cov_exp_valid;
   wire [SH_W-1:0] cov_sh;
   wire cov_zero;
   wire cov_scale_busy;
   wire [EJ_X_TRACE_W-1:0] cov_a_trace;
-  reg cov_wr_active_q;
-  reg [2:0] cov_wr_idx_q;
-  reg [GROUP_W-1:0] cov_written_q;
   reg [SLOT_ST_W-1:0] cov_write_slot_q;
-  reg [EJ_COV_ACC_W-1:0] cov_wr_pick;
+  wire [EJ_IDX_W-1:0] cov_wr_col = {cov_wr_slot_pair, cov_wr_odd};
 
-  // the macro gives unknown data after a cycle without a read enable, so the word is read again
-  // in every cycle that takes one of its values; a capture read takes the port for a cycle and
-  // the writer then waits for its word
-  wire cov_wr_take = cov_wr_active_q & cov_wr_read_q;
-  wire cov_wr_last = cov_wr_take & (cov_wr_idx_q == 3'd7);
-  wire cov_wr_free = ~cov_wr_active_q | cov_wr_last;
-  wire cov_wr_step = cov_wr_take & cov_wr_idx_q[0];
-  wire [EJ_IDX_W-1:0] cov_wr_col = {cov_wr_slot_pair, cov_wr_idx_q[0]};
-
-  assign cov_hold = cov_wr_active_q & ~cov_wr_last & ~cov_cap_rd;
-
-  // V and A share the write port of a bank, so no A word leaves before the identity is written
-  assign cov_pop = cov_run & cov_exp_valid & cov_v_done_q & ~cov_abort_q & cov_wr_free &
-      ~cov_cap_rd & (cov_pop_word_q < cov_final_q);
   assign cov_wr_slot_valid = ~cov_write_slot_q[SLOT_ST_W-1];
-  assign cov_wr_slot_diag = cov_write_slot_q[SLOT_ST_W-2];
-  assign cov_wr_slot_row = cov_write_slot_q[PAIR_W+:EJ_IDX_W];
-  assign cov_wr_slot_pair = cov_write_slot_q[PAIR_W-1:0];
+  assign cov_wr_slot_diag  = cov_write_slot_q[SLOT_ST_W-2];
+  assign cov_wr_slot_row   = cov_write_slot_q[PAIR_W+:EJ_IDX_W];
+  assign cov_wr_slot_pair  = cov_write_slot_q[PAIR_W-1:0];
 
   // both slot walks restart with the job and step in the same order
   always @(posedge clk or negedge rst_n) begin
@@ -777,47 +694,6 @@ module ej_cov (
     end
   end
 
-  always @* begin
-    cov_wr_pick = {EJ_COV_ACC_W{1'b0}};
-    for (i = 0; i < 2 * EJ_LANES; i = i + 1) begin
-      if ({cov_wr_idx_q[0], cov_wr_idx_q[2:1]} == i[2:0]) begin
-        cov_wr_pick = cov_buf_vals[i*EJ_COV_ACC_W+:EJ_COV_ACC_W];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cov_pop) begin
-      cov_wr_word_q <= cov_pop_word_q;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cov_wr_active_q <= 1'b0;
-      cov_wr_read_q <= 1'b0;
-      cov_wr_idx_q <= 3'd0;
-      cov_written_q <= {GROUP_W{1'b0}};
-    end else if (cov_start_q) begin
-      cov_wr_active_q <= 1'b0;
-      cov_wr_read_q <= 1'b0;
-      cov_wr_idx_q <= 3'd0;
-      cov_written_q <= {GROUP_W{1'b0}};
-    end else begin
-      cov_wr_read_q <= cov_pop | cov_hold;
-      if (cov_wr_last) begin
-        cov_written_q <= cov_written_q + 1'b1;
-      end
-      if (cov_pop) begin
-        cov_wr_active_q <= 1'b1;
-        cov_wr_idx_q <= 3'd0;
-      end else if (cov_wr_take) begin
-        cov_wr_active_q <= cov_wr_idx_q != 3'd7;
-        cov_wr_idx_q <= cov_wr_idx_q + 1'b1;
-      end
-    end
-  end
-
   wire cov_wr_diag = cov_wr_slot_diag && cov_wr_col == cov_wr_slot_row;
   wire cov_wr_live = cov_wr_slot_valid && {1'b0, cov_wr_col} < cov_m;
 
@@ -827,11 +703,11 @@ module ej_cov (
       .cov_start_i(cov_start_q),
       .cov_m_i(cov_m),
       .cov_load_i(cov_load_q),
-      .cov_diag_valid_i(cov_cap_diag),
-      .cov_diag_last_i(cov_cap_diag_last),
+      .cov_diag_valid_i(cov_diag_valid),
+      .cov_diag_last_i(cov_diag_last),
       .cov_diag_i(cov_diag_vals),
       .cov_val_valid_i(cov_wr_take),
-      .cov_val_odd_i(cov_wr_idx_q[0]),
+      .cov_val_odd_i(cov_wr_odd),
       .cov_val_diag_i(cov_wr_diag),
       .cov_val_live_i(cov_wr_live),
       .cov_val_slot_i(cov_wr_slot_valid),
@@ -871,9 +747,14 @@ module ej_cov (
     end
   end
 
-  always @(posedge clk) begin
-    cov_v_wr_line_q <= cov_v_row_q;
-    cov_v_wr_half_q <= cov_v_half_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_v_wr_line_q <= {EJ_IDX_W{1'b0}};
+      cov_v_wr_half_q <= 1'b0;
+    end else begin
+      cov_v_wr_line_q <= cov_v_row_q;
+      cov_v_wr_half_q <= cov_v_half_q;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -919,21 +800,19 @@ module ej_cov (
     rot_r0_i,
     rot_r1_i,
     cov_subs[EJ_L_W-1],
-    cov_m_round[1:0],
     cov_cen_re[CEN_W-1],
     cov_cen_re[15:0],
     cov_cen_im[CEN_W-1],
-    cov_cen_im[15:0],
-    cov_buf_rd_data[BUF_W-1:SUMS_W]
+    cov_cen_im[15:0]
   };
 
   // completion
   wire cov_pipe_busy = cov_valid_q1 | cov_valid_q2 | cov_req_valid_q |
       (cov_flight_q != {FLIGHT_W{1'b0}});
-  wire cov_wr_busy = cov_wr_active_q | cov_scale_busy;
+  wire cov_wr_busy = cov_group_busy | cov_scale_busy;
   wire cov_quiet = ~cov_start_q & ~cov_seq_active_q & ~cov_pipe_busy & ~cov_wr_busy;
   wire cov_finish = cov_run & cov_quiet & cov_issue_done & cov_v_done_q & cov_exp_valid &
-      (cov_pop_word_q == cov_final_q) & (cov_written_q == cov_final_q);
+      cov_group_drained;
   wire cov_stop = cov_run & cov_quiet & cov_abort_q;
   wire [EJ_EXP_W-1:0] cov_exp = cov_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] +
       {{(EJ_EXP_W - SH_W) {1'b0}}, cov_sh};
@@ -1005,14 +884,28 @@ module ej_cov (
   // parity injection, taken once by a job that starts the pass
   reg cov_inject_job_q;
   reg [EJ_INJ_W-1:0] cov_inject_q;
+  reg cov_inject_done_q;
+  wire cov_inject_take = cov_in_ok & ~jobq_abort_i;
+
+  // ej_reg clears the field in the cycle after the done flag, so a job taken while the flag is
+  // high still sees the old field and must not inject it a second time
+  wire cov_inject_pending = cov_inject_take & ~cov_inject_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_inject_done_q <= 1'b0;
+    end else begin
+      cov_inject_done_q <= cov_inject_job_q & cov_handoff;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cov_inject_job_q <= 1'b0;
       cov_inject_q <= {EJ_INJ_W{1'b0}};
     end else if (cov_accept) begin
-      cov_inject_job_q <= cov_in_ok & ~jobq_abort_i;
-      cov_inject_q <= {EJ_INJ_W{cov_in_ok & ~jobq_abort_i}} & reg_inject_i;
+      cov_inject_job_q <= cov_inject_take;
+      cov_inject_q <= {EJ_INJ_W{cov_inject_pending}} & reg_inject_i;
     end else if (cov_handoff) begin
       cov_inject_job_q <= 1'b0;
       cov_inject_q <= {EJ_INJ_W{1'b0}};
@@ -1021,6 +914,6 @@ module ej_cov (
 
   assign cov_ms_a_wr_inject_o = cov_inject_q[EJ_INJ_A];
   assign cov_ms_v_wr_inject_o = cov_inject_q[EJ_INJ_V];
-  assign cov_inject_done_o = cov_inject_job_q & cov_handoff;
+  assign cov_inject_done_o = cov_inject_done_q;
 
 endmodule

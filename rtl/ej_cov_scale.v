@@ -217,8 +217,15 @@ module ej_cov_scale (
 
     // shift that places the loaded trace in [2^21, 2^22)
     if (scale_stage_q[1]) begin
+      scale_sh_q <= scale_lead < A_TOP ? {SH_W{1'b0}} : scale_sh_wide[SH_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_zero_q <= 1'b0;
+    end else if (scale_stage_q[1]) begin
       scale_zero_q <= scale_loaded_q == NONE;
-      scale_sh_q   <= scale_lead < A_TOP ? {SH_W{1'b0}} : scale_sh_wide[SH_W-1:0];
     end
   end
 
@@ -258,35 +265,53 @@ module ej_cov_scale (
     scale_wb_val_q  <= scale_val_wide + (cov_val_diag_i ? scale_delta_q : NONE);
     scale_wc_val_q  <= scale_wb_val_q + scale_bias - {{(EJ_COV_TRACE_W - 1) {1'b0}}, scale_wb_neg};
     scale_wd_code_q <= scale_wc_shifted[EJ_A_W-1:0];
-    scale_wb_row_q  <= cov_val_row_i;
-    scale_wb_pair_q <= cov_val_pair_i;
-    scale_wc_row_q  <= scale_wb_row_q;
-    scale_wc_pair_q <= scale_wb_pair_q;
-    scale_wd_row_q  <= scale_wc_row_q;
-    scale_wd_pair_q <= scale_wc_pair_q;
-    scale_wb_odd_q  <= cov_val_odd_i;
-    scale_wb_diag_q <= cov_val_diag_i;
-    scale_wb_live_q <= cov_val_live_i;
-    scale_wb_slot_q <= cov_val_slot_i;
-    scale_wc_odd_q  <= scale_wb_odd_q;
-    scale_wc_diag_q <= scale_wb_diag_q;
-    scale_wc_live_q <= scale_wb_live_q;
-    scale_wc_slot_q <= scale_wb_slot_q;
-    scale_wd_odd_q  <= scale_wc_odd_q;
-    scale_wd_diag_q <= scale_wc_diag_q;
-    scale_wd_live_q <= scale_wc_live_q;
-    scale_wd_slot_q <= scale_wc_slot_q;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scale_wb_valid_q <= 1'b0;
+      scale_wb_odd_q   <= 1'b0;
+      scale_wb_diag_q  <= 1'b0;
+      scale_wb_live_q  <= 1'b0;
+      scale_wb_slot_q  <= 1'b0;
+      scale_wb_row_q   <= {EJ_IDX_W{1'b0}};
+      scale_wb_pair_q  <= {PAIR_W{1'b0}};
       scale_wc_valid_q <= 1'b0;
+      scale_wc_odd_q   <= 1'b0;
+      scale_wc_diag_q  <= 1'b0;
+      scale_wc_live_q  <= 1'b0;
+      scale_wc_slot_q  <= 1'b0;
+      scale_wc_row_q   <= {EJ_IDX_W{1'b0}};
+      scale_wc_pair_q  <= {PAIR_W{1'b0}};
       scale_wd_valid_q <= 1'b0;
+      scale_wd_odd_q   <= 1'b0;
+      scale_wd_diag_q  <= 1'b0;
+      scale_wd_live_q  <= 1'b0;
+      scale_wd_slot_q  <= 1'b0;
+      scale_wd_row_q   <= {EJ_IDX_W{1'b0}};
+      scale_wd_pair_q  <= {PAIR_W{1'b0}};
     end else begin
       scale_wb_valid_q <= cov_val_valid_i;
+      scale_wb_odd_q   <= cov_val_odd_i;
+      scale_wb_diag_q  <= cov_val_diag_i;
+      scale_wb_live_q  <= cov_val_live_i;
+      scale_wb_slot_q  <= cov_val_slot_i;
+      scale_wb_row_q   <= cov_val_row_i;
+      scale_wb_pair_q  <= cov_val_pair_i;
       scale_wc_valid_q <= scale_wb_valid_q;
+      scale_wc_odd_q   <= scale_wb_odd_q;
+      scale_wc_diag_q  <= scale_wb_diag_q;
+      scale_wc_live_q  <= scale_wb_live_q;
+      scale_wc_slot_q  <= scale_wb_slot_q;
+      scale_wc_row_q   <= scale_wb_row_q;
+      scale_wc_pair_q  <= scale_wb_pair_q;
       scale_wd_valid_q <= scale_wc_valid_q;
+      scale_wd_odd_q   <= scale_wc_odd_q;
+      scale_wd_diag_q  <= scale_wc_diag_q;
+      scale_wd_live_q  <= scale_wc_live_q;
+      scale_wd_slot_q  <= scale_wc_slot_q;
+      scale_wd_row_q   <= scale_wc_row_q;
+      scale_wd_pair_q  <= scale_wc_pair_q;
     end
   end
 
@@ -310,18 +335,32 @@ module ej_cov_scale (
   always @(posedge clk) begin
     if (scale_wd_valid_q && !scale_wd_odd_q) begin
       scale_even_code_q <= scale_wd_code_q;
-      scale_even_live_q <= scale_wd_live_q;
     end
     if (scale_row_write) begin
-      scale_wr_line_q  <= scale_wd_row_q;
-      scale_wr_half_q  <= scale_wd_pair_q[PAIR_W-1];
-      scale_wr_mask_q  <= scale_mask;
       scale_wr_codes_q <= {scale_wd_code_q, scale_even_code_q};
     end
     if (cov_start_i) begin
       scale_a_trace_q <= {EJ_X_TRACE_W{1'b0}};
     end else if (scale_wd_valid_q && scale_wd_diag_q) begin
       scale_a_trace_q <= scale_a_trace_q + {{(EJ_X_TRACE_W - EJ_A_W) {1'b0}}, scale_wd_code_q};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_even_live_q <= 1'b0;
+      scale_wr_line_q   <= {EJ_IDX_W{1'b0}};
+      scale_wr_half_q   <= 1'b0;
+      scale_wr_mask_q   <= {EJ_BANKS{1'b0}};
+    end else begin
+      if (scale_wd_valid_q && !scale_wd_odd_q) begin
+        scale_even_live_q <= scale_wd_live_q;
+      end
+      if (scale_row_write) begin
+        scale_wr_line_q <= scale_wd_row_q;
+        scale_wr_half_q <= scale_wd_pair_q[PAIR_W-1];
+        scale_wr_mask_q <= scale_mask;
+      end
     end
   end
 

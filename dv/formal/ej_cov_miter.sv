@@ -211,21 +211,7 @@ module ej_cov_miter (
       assume (!rst_n);
       assume (u_gold.cov_ctx_q == u_mutant.cov_ctx_q);
       assume (u_gold.cov_load_q == u_mutant.cov_load_q);
-      assume (u_gold.cov_next_desc_q == u_mutant.cov_next_desc_q);
-      assume (u_gold.cov_seq_desc_q == u_mutant.cov_seq_desc_q);
-      assume (u_gold.cov_seq_end_q == u_mutant.cov_seq_end_q);
-      assume (u_gold.cov_seq_next_q == u_mutant.cov_seq_next_q);
-      assume (u_gold.cov_end_q1 == u_mutant.cov_end_q1);
-      assume (u_gold.cov_next_q1 == u_mutant.cov_next_q1);
-      assume (u_gold.cov_end_q2 == u_mutant.cov_end_q2);
-      assume (u_gold.cov_cap_word_q == u_mutant.cov_cap_word_q);
-      assume (u_gold.cov_cap_first_q == u_mutant.cov_cap_first_q);
-      assume (u_gold.cov_cap_final_q == u_mutant.cov_cap_final_q);
-      assume (u_gold.cov_wr_word_q == u_mutant.cov_wr_word_q);
-      assume (u_gold.cov_sub_q1 == u_mutant.cov_sub_q1);
-      assume (u_gold.cov_desc_q1 == u_mutant.cov_desc_q1);
       assume (u_gold.cov_cen_x_q1 == u_mutant.cov_cen_x_q1);
-      assume (u_gold.cov_desc_q2 == u_mutant.cov_desc_q2);
       assume (u_gold.cov_cen_q2 == u_mutant.cov_cen_q2);
       assume (u_gold.cov_win_q2 == u_mutant.cov_win_q2);
       assume (u_gold.cov_req_a0_q == u_mutant.cov_req_a0_q);
@@ -234,9 +220,8 @@ module ej_cov_miter (
       assume (u_gold.cov_req_b1_q == u_mutant.cov_req_b1_q);
       assume (u_gold.cov_req_b2_q == u_mutant.cov_req_b2_q);
       assume (u_gold.cov_req_b3_q == u_mutant.cov_req_b3_q);
-      assume (u_gold.cov_v_wr_line_q == u_mutant.cov_v_wr_line_q);
-      assume (u_gold.cov_v_wr_half_q == u_mutant.cov_v_wr_half_q);
-      assume (u_gold.u_group_buf.g_flop.rd_data_q == u_mutant.u_group_buf.g_flop.rd_data_q);
+      assume (u_gold.u_group.u_group_buf.g_flop.rd_data_q ==
+              u_mutant.u_group.u_group_buf.g_flop.rd_data_q);
       assume (u_gold.u_scale.scale_low_s1 == u_mutant.u_scale.scale_low_s1);
       assume (u_gold.u_scale.scale_high_s1 == u_mutant.u_scale.scale_high_s1);
       assume (u_gold.u_scale.scale_sum_s2 == u_mutant.u_scale.scale_sum_s2);
@@ -244,37 +229,15 @@ module ej_cov_miter (
       assume (u_gold.u_scale.scale_delta_q == u_mutant.u_scale.scale_delta_q);
       assume (u_gold.u_scale.scale_loaded_q == u_mutant.u_scale.scale_loaded_q);
       assume (u_gold.u_scale.scale_sh_q == u_mutant.u_scale.scale_sh_q);
-      assume (u_gold.u_scale.scale_zero_q == u_mutant.u_scale.scale_zero_q);
-      assume (u_gold.u_scale.scale_wb_odd_q == u_mutant.u_scale.scale_wb_odd_q);
-      assume (u_gold.u_scale.scale_wb_diag_q == u_mutant.u_scale.scale_wb_diag_q);
-      assume (u_gold.u_scale.scale_wb_live_q == u_mutant.u_scale.scale_wb_live_q);
-      assume (u_gold.u_scale.scale_wb_slot_q == u_mutant.u_scale.scale_wb_slot_q);
-      assume (u_gold.u_scale.scale_wb_row_q == u_mutant.u_scale.scale_wb_row_q);
-      assume (u_gold.u_scale.scale_wb_pair_q == u_mutant.u_scale.scale_wb_pair_q);
       assume (u_gold.u_scale.scale_wb_val_q == u_mutant.u_scale.scale_wb_val_q);
-      assume (u_gold.u_scale.scale_wc_odd_q == u_mutant.u_scale.scale_wc_odd_q);
-      assume (u_gold.u_scale.scale_wc_diag_q == u_mutant.u_scale.scale_wc_diag_q);
-      assume (u_gold.u_scale.scale_wc_live_q == u_mutant.u_scale.scale_wc_live_q);
-      assume (u_gold.u_scale.scale_wc_slot_q == u_mutant.u_scale.scale_wc_slot_q);
-      assume (u_gold.u_scale.scale_wc_row_q == u_mutant.u_scale.scale_wc_row_q);
-      assume (u_gold.u_scale.scale_wc_pair_q == u_mutant.u_scale.scale_wc_pair_q);
       assume (u_gold.u_scale.scale_wc_val_q == u_mutant.u_scale.scale_wc_val_q);
-      assume (u_gold.u_scale.scale_wd_odd_q == u_mutant.u_scale.scale_wd_odd_q);
-      assume (u_gold.u_scale.scale_wd_diag_q == u_mutant.u_scale.scale_wd_diag_q);
-      assume (u_gold.u_scale.scale_wd_live_q == u_mutant.u_scale.scale_wd_live_q);
-      assume (u_gold.u_scale.scale_wd_slot_q == u_mutant.u_scale.scale_wd_slot_q);
-      assume (u_gold.u_scale.scale_wd_row_q == u_mutant.u_scale.scale_wd_row_q);
-      assume (u_gold.u_scale.scale_wd_pair_q == u_mutant.u_scale.scale_wd_pair_q);
       assume (u_gold.u_scale.scale_wd_code_q == u_mutant.u_scale.scale_wd_code_q);
       assume (u_gold.u_scale.scale_even_code_q == u_mutant.u_scale.scale_even_code_q);
-      assume (u_gold.u_scale.scale_even_live_q == u_mutant.u_scale.scale_even_live_q);
       assume (u_gold.u_scale.scale_a_trace_q == u_mutant.u_scale.scale_a_trace_q);
-      assume (u_gold.u_scale.scale_wr_line_q == u_mutant.u_scale.scale_wr_line_q);
-      assume (u_gold.u_scale.scale_wr_half_q == u_mutant.u_scale.scale_wr_half_q);
-      assume (u_gold.u_scale.scale_wr_mask_q == u_mutant.u_scale.scale_wr_mask_q);
       assume (u_gold.u_scale.scale_wr_codes_q == u_mutant.u_scale.scale_wr_codes_q);
-      for (int word = 0; word < u_gold.BUF_DEPTH; word++) begin
-        assume (u_gold.u_group_buf.g_flop.mem[word] == u_mutant.u_group_buf.g_flop.mem[word]);
+      for (int word = 0; word < u_gold.u_group.BUF_DEPTH; word++) begin
+        assume (u_gold.u_group.u_group_buf.g_flop.mem[word] ==
+                u_mutant.u_group.u_group_buf.g_flop.mem[word]);
       end
     end
   end
@@ -339,20 +302,21 @@ module ej_cov_miter (
     assert (u_gold.cov_req_valid_q == u_mutant.cov_req_valid_q);
     assert (u_gold.cov_req_last_q == u_mutant.cov_req_last_q);
     assert (u_gold.cov_req_end_q == u_mutant.cov_req_end_q);
-    assert (u_gold.cov_pend_last_q == u_mutant.cov_pend_last_q);
-    assert (u_gold.cov_pend_end_q == u_mutant.cov_pend_end_q);
-    assert (u_gold.cov_pre_word_q == u_mutant.cov_pre_word_q);
-    assert (u_gold.cov_pre_snap_q == u_mutant.cov_pre_snap_q);
-    assert (u_gold.cov_final_q == u_mutant.cov_final_q);
-    assert (u_gold.cov_pop_word_q == u_mutant.cov_pop_word_q);
-    assert (u_gold.cov_wr_read_q == u_mutant.cov_wr_read_q);
+    assert (u_gold.u_group.group_pend_last_q == u_mutant.u_group.group_pend_last_q);
+    assert (u_gold.u_group.group_pend_end_q == u_mutant.u_group.group_pend_end_q);
+    assert (u_gold.u_group.group_pre_word_q == u_mutant.u_group.group_pre_word_q);
+    assert (u_gold.u_group.group_pre_snap_q == u_mutant.u_group.group_pre_snap_q);
+    assert (u_gold.u_group.group_final_q == u_mutant.u_group.group_final_q);
+    assert (u_gold.u_group.group_pop_word_q == u_mutant.u_group.group_pop_word_q);
+    assert (u_gold.u_group.group_wr_read_q == u_mutant.u_group.group_wr_read_q);
     assert (u_gold.cov_flight_q == u_mutant.cov_flight_q);
     assert (u_gold.cov_inject_job_q == u_mutant.cov_inject_job_q);
     assert (u_gold.cov_inject_q == u_mutant.cov_inject_q);
+    assert (u_gold.cov_inject_done_q == u_mutant.cov_inject_done_q);
     assert (u_gold.cov_write_slot_q == u_mutant.cov_write_slot_q);
-    assert (u_gold.cov_wr_active_q == u_mutant.cov_wr_active_q);
-    assert (u_gold.cov_wr_idx_q == u_mutant.cov_wr_idx_q);
-    assert (u_gold.cov_written_q == u_mutant.cov_written_q);
+    assert (u_gold.u_group.group_wr_active_q == u_mutant.u_group.group_wr_active_q);
+    assert (u_gold.u_group.group_wr_idx_q == u_mutant.u_group.group_wr_idx_q);
+    assert (u_gold.u_group.group_written_q == u_mutant.u_group.group_written_q);
     assert (u_gold.cov_v_active_q == u_mutant.cov_v_active_q);
     assert (u_gold.cov_v_done_q == u_mutant.cov_v_done_q);
     assert (u_gold.cov_v_row_q == u_mutant.cov_v_row_q);
@@ -367,10 +331,10 @@ module ej_cov_miter (
     assert (u_gold.cov_end_q1 == u_mutant.cov_end_q1);
     assert (u_gold.cov_next_q1 == u_mutant.cov_next_q1);
     assert (u_gold.cov_end_q2 == u_mutant.cov_end_q2);
-    assert (u_gold.cov_cap_word_q == u_mutant.cov_cap_word_q);
-    assert (u_gold.cov_cap_first_q == u_mutant.cov_cap_first_q);
-    assert (u_gold.cov_cap_final_q == u_mutant.cov_cap_final_q);
-    assert (u_gold.cov_wr_word_q == u_mutant.cov_wr_word_q);
+    assert (u_gold.u_group.group_cap_word_q == u_mutant.u_group.group_cap_word_q);
+    assert (u_gold.u_group.group_cap_first_q == u_mutant.u_group.group_cap_first_q);
+    assert (u_gold.u_group.group_cap_final_q == u_mutant.u_group.group_cap_final_q);
+    assert (u_gold.u_group.group_wr_word_q == u_mutant.u_group.group_wr_word_q);
     assert (u_gold.cov_sub_q1 == u_mutant.cov_sub_q1);
     assert (u_gold.cov_desc_q1 == u_mutant.cov_desc_q1);
     assert (u_gold.cov_cen_x_q1 == u_mutant.cov_cen_x_q1);
@@ -385,7 +349,8 @@ module ej_cov_miter (
     assert (u_gold.cov_req_b3_q == u_mutant.cov_req_b3_q);
     assert (u_gold.cov_v_wr_line_q == u_mutant.cov_v_wr_line_q);
     assert (u_gold.cov_v_wr_half_q == u_mutant.cov_v_wr_half_q);
-    assert (u_gold.u_group_buf.g_flop.rd_data_q == u_mutant.u_group_buf.g_flop.rd_data_q);
+    assert (u_gold.u_group.u_group_buf.g_flop.rd_data_q ==
+            u_mutant.u_group.u_group_buf.g_flop.rd_data_q);
     assert (u_gold.u_scale.scale_valid_s1 == u_mutant.u_scale.scale_valid_s1);
     assert (u_gold.u_scale.scale_last_s1 == u_mutant.u_scale.scale_last_s1);
     assert (u_gold.u_scale.scale_valid_s2 == u_mutant.u_scale.scale_valid_s2);
@@ -435,8 +400,9 @@ module ej_cov_miter (
     assert (u_gold.u_scale.scale_wr_half_q == u_mutant.u_scale.scale_wr_half_q);
     assert (u_gold.u_scale.scale_wr_mask_q == u_mutant.u_scale.scale_wr_mask_q);
     assert (u_gold.u_scale.scale_wr_codes_q == u_mutant.u_scale.scale_wr_codes_q);
-    for (int word = 0; word < u_gold.BUF_DEPTH; word++) begin
-      assert (u_gold.u_group_buf.g_flop.mem[word] == u_mutant.u_group_buf.g_flop.mem[word]);
+    for (int word = 0; word < u_gold.u_group.BUF_DEPTH; word++) begin
+      assert (u_gold.u_group.u_group_buf.g_flop.mem[word] ==
+              u_mutant.u_group.u_group_buf.g_flop.mem[word]);
     end
   end
 

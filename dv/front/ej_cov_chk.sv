@@ -26,22 +26,7 @@ module ej_cov_chk (
     input logic [191:0] cov_ms_a_wr_data_o,
     input logic cov_ms_v_wr_en_o,
     input logic cov_ms_v_wr_col_o,
-    input logic [4:0] cov_final_q,
-    input logic [4:0] cov_pop_word_q,
-    input logic [4:0] cov_wr_word_q,
-    input logic [4:0] cov_cap_word_q,
-    input logic cov_cap_first_q,
-    input logic cov_pre,
-    input logic cov_cap_rd,
     input logic [3:0] cov_flight_q,
-    input logic cov_capture,
-    input logic cov_pop,
-    input logic cov_hold,
-    input logic cov_buf_rd_en,
-    input logic [4:0] cov_buf_rd_addr,
-    input logic cov_wr_active_q,
-    input logic cov_wr_take,
-    input logic [2:0] cov_wr_idx_q,
     input logic cov_group_go,
     input logic cov_abort_q,
     input logic prep_snap_valid_i,
@@ -64,8 +49,6 @@ module ej_cov_chk (
   `include "ej_defs.vh"
   `include "ej_layout.vh"
 
-  localparam logic [4:0] BufGroups = 5'd18;
-
   a_ctx_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     cov_ctx_valid_o && !jac_ctx_ready_i |=> cov_ctx_valid_o && $stable(
@@ -87,43 +70,6 @@ module ej_cov_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     !cov_own_o |-> !cov_ms_a_wr_en_o && !cov_ms_a_wr_col_o && !cov_ms_v_wr_en_o &&
         !cov_ms_v_wr_col_o);
-
-  // group buffer
-  a_buf_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cov_final_q <= BufGroups && cov_pop_word_q <= cov_final_q);
-
-  a_buf_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) cov_capture |-> cov_cap_word_q < BufGroups);
-
-  a_buf_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) cov_pop |-> cov_pop_word_q < cov_final_q);
-
-  // the word of a group is read in the cycle before its sums arrive, except in the first snapshot
-  a_buf_capture_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) cov_capture == $past(cov_pre));
-
-  a_buf_sum_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cov_capture && !cov_cap_first_q |-> $past(cov_buf_rd_en && cov_buf_rd_addr == cov_cap_word_q));
-
-  // the macro word is read again in every cycle that takes one of its values
-  a_buf_read_held :
-  assert property (@(posedge clk) disable iff (!rst_n) cov_wr_take |-> $past(cov_buf_rd_en));
-
-  a_buf_same_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cov_wr_take |-> $past(cov_buf_rd_addr) == cov_wr_word_q);
-
-  a_buf_hold_not_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cov_hold && cov_pop));
-
-  a_buf_capture_read_first :
-  assert property (@(posedge clk) disable iff (!rst_n) cov_cap_rd |-> !cov_hold && !cov_pop);
-
-  a_buf_no_write_to_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cov_capture && cov_buf_rd_en |-> cov_cap_word_q != cov_buf_rd_addr);
 
   // window protocol with prep
   logic [2:0] pulses_q;
@@ -208,11 +154,18 @@ module ej_cov_chk (
   a_inject_v_from_register :
   assert property (@(posedge clk) disable iff (!rst_n) cov_ms_v_wr_inject_o |-> reg_inject_i[1]);
 
-  a_inject_done_at_handoff :
-  assert property (@(posedge clk) disable iff (!rst_n) cov_inject_done_o |-> cov_handoff);
+  // the done flag is registered, so it is high in the cycle after the handoff
+  a_inject_done_after_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_inject_done_o |-> $past(cov_handoff));
 
   a_inject_done_every_ok_job :
-  assert property (@(posedge clk) disable iff (!rst_n) cov_handoff |-> cov_inject_done_o == took_ok_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_handoff |=> cov_inject_done_o == $past(took_ok_q));
+
+  // STORE_INJECT is still set while the done flag is high, and the job taken then must not use it
+  a_inject_not_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_accept && cov_inject_done_o |=> !cov_ms_a_wr_inject_o && !cov_ms_v_wr_inject_o);
 
   a_shift_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -221,3 +174,66 @@ module ej_cov_chk (
 endmodule
 
 bind ej_cov ej_cov_chk u_cov_chk (.*);
+
+module ej_cov_group_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [4:0] group_final_q,
+    input logic [4:0] group_pop_word_q,
+    input logic [4:0] group_wr_word_q,
+    input logic [4:0] group_cap_word_q,
+    input logic group_cap_first_q,
+    input logic group_pre,
+    input logic group_cap_rd,
+    input logic group_capture,
+    input logic group_pop,
+    input logic group_hold,
+    input logic group_buf_rd_en,
+    input logic [4:0] group_buf_rd_addr,
+    input logic group_wr_take
+);
+
+  localparam logic [4:0] BufGroups = 5'd18;
+
+  a_buf_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_final_q <= BufGroups && group_pop_word_q <= group_final_q);
+
+  a_buf_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_capture |-> group_cap_word_q < BufGroups);
+
+  a_buf_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_pop |-> group_pop_word_q < group_final_q);
+
+  // the word of a group is read in the cycle before its sums arrive, except in the first snapshot
+  a_buf_capture_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) group_capture == $past(group_pre));
+
+  a_buf_sum_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_capture && !group_cap_first_q |->
+        $past(group_buf_rd_en && group_buf_rd_addr == group_cap_word_q));
+
+  // the macro word is read again in every cycle that takes one of its values
+  a_buf_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n) group_wr_take |-> $past(group_buf_rd_en));
+
+  a_buf_same_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_wr_take |-> $past(group_buf_rd_addr) == group_wr_word_q);
+
+  a_buf_hold_not_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(group_hold && group_pop));
+
+  a_buf_capture_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n) group_cap_rd |-> !group_hold && !group_pop);
+
+  a_buf_no_write_to_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_capture && group_buf_rd_en |-> group_cap_word_q != group_buf_rd_addr);
+
+endmodule
+
+bind ej_cov_group ej_cov_group_chk u_group_chk (.*);

@@ -636,6 +636,7 @@ module tb_front;
     if (job.set_inject >= 0) begin
       while (cov_own || jac_own || cov_ctx_valid) @(negedge clk);
       reg_inject = job.set_inject[EJ_INJ_W-1:0];
+      inject_used = 1'b0;
     end
     for (int m = 0; m < 32; m++) reg_chmap[m*EJ_CH_W+:EJ_CH_W] = job.map[m][EJ_CH_W-1:0];
     for (int set = 0; set < 4; set++)
@@ -684,15 +685,19 @@ module tb_front;
     int a_marked;
     int v_writes;
     int v_marked;
-    int done;
     int stray;
   } inject_t;
 
   inject_t inject_now;
   inject_t inject_log[$];
   int unsigned perr_seen = 0;
+  // the field stays set until the cycle after the done flag, but only one job takes it
+  bit inject_used = 1'b0;
+  bit handoff_q = 1'b0;
+  bit handoff_taken_q = 1'b0;
+  logic [31:0] handoff_tag_q;
 
-  // ej_reg clears STORE_INJECT on the done pulse
+  // ej_reg clears STORE_INJECT on the done flag
   always @(posedge clk) begin
     if (rst_n && cov_inject_done) reg_inject <= '0;
   end
@@ -701,12 +706,23 @@ module tb_front;
     if (!rst_n) begin
       inject_now = '{default: 0};
       inject_log.delete();
+      handoff_q = 1'b0;
     end else begin
+      // the done flag follows the handoff of every job taken with code OK by one cycle
+      if (handoff_q) begin
+        checks++;
+        if (cov_inject_done != handoff_taken_q)
+          fail($sformatf("tag %h: inject done flag %0d after the handoff, expected %0d",
+                         handoff_tag_q, cov_inject_done, handoff_taken_q));
+      end else if (cov_inject_done) begin
+        fail("inject done flag without a handoff in the cycle before");
+      end
       // a job reaching cov with code OK and no abort takes the pending injection
       if (prep_ctx_valid && cov_ctx_ready) begin
         inject_now = '{default: 0};
         inject_now.taken = prep_ctx[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK && !jobq_abort;
-        inject_now.want = inject_now.taken ? reg_inject : '0;
+        inject_now.want = inject_now.taken && !inject_used ? reg_inject : '0;
+        if (inject_now.want != '0) inject_used = 1'b1;
       end
       if (ms_a_wr_en) begin
         inject_now.a_writes++;
@@ -716,12 +732,11 @@ module tb_front;
         inject_now.v_writes++;
         if (cov_ms_v_wr_inject) inject_now.v_marked++;
       end
-      if (cov_inject_done) begin
-        inject_now.done++;
-        if (!(cov_ctx_valid && jac_ctx_ready)) inject_now.stray++;
-      end
       if (!cov_own && (cov_ms_a_wr_inject || cov_ms_v_wr_inject)) inject_now.stray++;
-      if (cov_ctx_valid && jac_ctx_ready) inject_log.push_back(inject_now);
+      handoff_q = cov_ctx_valid && jac_ctx_ready;
+      handoff_taken_q = inject_now.taken;
+      handoff_tag_q = cov_ctx[EJ_X_TAG_LSB+:32];
+      if (handoff_q) inject_log.push_back(inject_now);
       if (ms_perr_valid) perr_seen++;
     end
   end
@@ -737,7 +752,6 @@ module tb_front;
     end
     seen = inject_log.pop_front();
     taken = seen.want;
-    expect_eq($sformatf("%s inject done pulses", job.name), seen.done, seen.taken);
     expect_eq($sformatf("%s inject outside the handoff or ownership", job.name), seen.stray, 0);
     expect_eq($sformatf("%s A writes with inverted parity", job.name), seen.a_marked,
               seen.want[EJ_INJ_A] ? seen.a_writes : 0);
