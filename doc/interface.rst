@@ -819,9 +819,11 @@ STORE_INJECT (0x034)
      - 0
      - Store V of the next computed job with inverted parity
 
-Both bits are cleared by the engine when the job that uses them leaves the
-covariance pass, and a read shows whether an injection is still pending. See
-Matrix-store faults for the job that takes the injection.
+Both bits are cleared by the engine one cycle after the job that uses them
+leaves the covariance pass. When the job leaves in cycle H, the field keeps
+its value through cycle H + 1 and is zero from cycle H + 2, and a read returns
+it as the access rules state. A read shows whether an injection is still
+pending. See Matrix-store faults for the job that takes the injection.
 
 Rings
 ~~~~~
@@ -1327,11 +1329,13 @@ Injection
 
 ``STORE_INJECT`` tests the detection path. While a bit of it is set, every
 write of that field (A or V) in the covariance pass of the next computed job
-stores the inverted parity bit, and the engine clears both bits when that
-job leaves the covariance pass. A computed job is one whose descriptor and
-snapshot read succeeded and which reached the covariance pass with no abort,
-so MALFORMED, DESC_ERROR and SNAP_ERROR jobs, and jobs aborted before that
-pass, leave the injection pending for a later job.
+stores the inverted parity bit, and the engine clears both bits one cycle
+after that job leaves the covariance pass. No later job takes the same
+injection, also one that enters the covariance pass before the bits are
+clear. A computed job is one whose descriptor and snapshot read succeeded and
+which reached the covariance pass with no abort, so MALFORMED, DESC_ERROR and
+SNAP_ERROR jobs, and jobs aborted before that pass, leave the injection
+pending for a later job.
 
 The job that takes the injection ends as follows:
 
@@ -1396,8 +1400,9 @@ Concurrent requests
        which the write completes.
    * - A configuration write while the engine is enabled, busy or aborting
      - The write completes with ``pslverr`` high and changes nothing.
-   * - An accepted ``STORE_INJECT`` write in the cycle in which the job that
-       took the injection leaves the covariance pass
+   * - An accepted ``STORE_INJECT`` write in the cycle in which the engine
+       clears the field, one cycle after the job that took the injection
+       leaves the covariance pass
      - The written value is kept. The two cannot meet while a job is in
        flight, because the write is refused then.
    * - A ring base or size write while the engine is enabled

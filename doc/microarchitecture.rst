@@ -285,9 +285,9 @@ interrupt cause.
 ``ej_reg`` drives the ``STORE_INJECT`` field on ``reg_inject_o[1:0]``.
 ``ej_cov`` raises ``cov_ms_a_wr_inject_o`` or ``cov_ms_v_wr_inject_o`` with
 every write of the chosen field while it holds a job that it took with code
-OK, and pulses ``cov_inject_done_o`` when it hands that job on, which clears
-the field. ``ej_jac`` never injects, so ``ej_top`` multiplexes the inject bits
-with the other write request fields.
+OK, and pulses ``cov_inject_done_o`` in the cycle after it hands that job on,
+which clears the field. ``ej_jac`` never injects, so ``ej_top`` multiplexes
+the inject bits with the other write request fields.
 
 The simulation model of the 32 x 46 macro has a task
 ``flip_bit(addr, bit_index)`` that inverts one stored bit at once and counts
@@ -546,7 +546,9 @@ group of the next snapshot is issued when ``prep_snap_valid_i`` is high
 again. The change of snapshot costs 13 cycles at L = 32. A job with NX = 0
 gives no pulse.
 
-The group buffer is an ``ej_ram_1r1w`` of 384 bits, six
+The group buffer, its capture, pop and writer are placed in
+``ej_cov_group``, which ``ej_cov`` instances beside ``ej_cov_scale``. The
+buffer is an ``ej_ram_1r1w`` of 384 bits, six
 ``fakeregfile_64x64`` side by side in the macro build. It spans the 32 words
 of its 5-bit address, so that no read falls outside it, and the 18 groups of
 M = 16 use words 0 to 17. Word g holds the
@@ -601,11 +603,22 @@ A job that cov takes with code OK while ``jobq_abort_i`` is low latches
 ``cov_ms_v_wr_inject_o`` until the handoff. Every A and V write of the pass,
 the second write of each diagonal block included, therefore stores the
 inverted parity bit of the chosen field. Both outputs come straight from
-flip-flops, so they add nothing to the write path. ``cov_inject_done_o`` is
-high in the handoff cycle of every such job, also when it ends ZERO_SIGNAL or
-ABORTED, and ``ej_reg`` clears ``STORE_INJECT`` on it. A job taken with
-another code, or in a cycle with ``jobq_abort_i`` high, writes nothing, gives
-no pulse and leaves the injection pending.
+flip-flops, so they add nothing to the write path. ``cov_inject_done_o`` is a
+flip-flop that is high in the cycle after the handoff of every such job, also
+when it ends ZERO_SIGNAL or ABORTED, and ``ej_reg`` clears ``STORE_INJECT`` at
+the end of that cycle. A job taken with another code, or in a cycle with
+``jobq_abort_i`` high, writes nothing, gives no pulse and leaves the
+injection pending.
+
+The done flag is registered because the path from ``jac_ctx_ready_i``
+through the handoff into ``ej_reg`` did not meet the clock. ``STORE_INJECT``
+therefore still holds its bits in the cycle after the handoff, in which cov
+is idle again and could take a job. In the engine no job reaches cov in that
+cycle, because prep takes a job only while no unit owns the chain, and cov
+owns its job up to the handoff and jac from the next cycle. Cov still masks
+``reg_inject_i`` with its done flag when it takes a job, so that the
+injection stays with one job without relying on that rule. The mask changes
+no handshake and no job timing.
 
 An abort is taken at a group boundary, also while cov waits for the next
 window. No group is issued after it, no further pulse is given, and the job
@@ -656,15 +669,24 @@ leaves when its outstanding lane results have returned.
        ``a_inject_v_from_register``
      - The inject outputs are high only for a job taken with code OK and no
        abort, and only with their ``reg_inject_i`` bit
-   * - ``a_inject_done_at_handoff``, ``a_inject_done_every_ok_job``
-     - ``cov_inject_done_o`` pulses at the handoff of exactly those jobs
+   * - ``a_inject_done_after_handoff``, ``a_inject_done_every_ok_job``
+     - ``cov_inject_done_o`` pulses in the cycle after the handoff of exactly
+       those jobs
+   * - ``a_inject_not_after_done``
+     - A job taken while ``cov_inject_done_o`` is high injects nothing
    * - ``a_shift_range``
      - sh lies in 7 .. 25 for a job that is not a zero signal
 
+The checks of the group buffer (``a_buf_*``) are bound into
+``ej_cov_group``, in the same checker file.
+
 Data-path registers of prep and cov that are always written before they are
-read, such as the contexts, the lane operands, the shifter sums, the snapshot
-flags of the operand pipeline and the scaling pipeline, have no reset. State
-machines, counters, pointers and valid bits keep their reset.
+read, such as the contexts, the lane operands, the shifter sums and the
+values of the scaling pipeline, have no reset. State machines, counters,
+pointers and valid bits keep their reset. In cov, every flag, slot, index and
+address that travels beside a valid is reset as well (the slot descriptors,
+the snapshot flags of the operand pipeline, the capture word and flags of the
+group buffer, and the flags, rows and write mask of the scaling pipeline).
 
 Spectrum (ej_spec)
 ------------------
