@@ -1788,6 +1788,7 @@ task automatic run_test(input string name);
     "compat10": test_compat("compat10.hex");
     "speed_n8": test_speed("speed_doppler.hex");
     "speed_n8_cap_forced": test_sweep_cap_forced(1'b1, "speed_doppler_cap.hex");
+    "ring_reach": test_ring_reach();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

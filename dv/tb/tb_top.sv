@@ -899,6 +899,7 @@ module tb_top;
   `include "tb_rules.svh"
   `include "tb_store.svh"
   `include "tb_compat.svh"
+  `include "tb_reach.svh"
 
   initial begin
     int unsigned seed;
