@@ -1789,6 +1789,7 @@ task automatic run_test(input string name);
     "speed_n8": test_speed("speed_doppler.hex");
     "speed_n8_cap_forced": test_sweep_cap_forced(1'b1, "speed_doppler_cap.hex");
     "ring_reach": test_ring_reach();
+    "store_inject_back": test_store_inject_back();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -900,6 +900,7 @@ module tb_top;
   `include "tb_store.svh"
   `include "tb_compat.svh"
   `include "tb_reach.svh"
+  `include "tb_inject_back.svh"
 
   initial begin
     int unsigned seed;
