@@ -20,11 +20,16 @@ module ej_cover_top (
     input logic [11:0] paddr,
     input logic penable,
     input logic pwrite,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
     input logic pready,
     input logic pslverr,
     input logic perr_valid,
     input logic inject_write,
     input logic [1:0] inject_pending,
+    input logic inject_done,
+    input logic cov_take,
+    input logic [2:0] cov_take_code,
     input logic [2:0] nx,
     input logic snap_req,
     input logic [39:0] snap_req_addr,
@@ -71,6 +76,54 @@ module ej_cover_top (
     if (!rst_n) store_count <= '0;
     else if (count_write) store_count <= {{(EJ_STORE_COUNT_W - 1) {1'b0}}, perr_valid};
     else if (perr_valid && store_count != {EJ_STORE_COUNT_W{1'b1}}) store_count <= store_count + 1'b1;
+  end
+
+  // ring bases and sizes from the accepted writes, and whether the last byte
+  // of each ring lies above 2^40 - 1
+  logic apb_write_ok;
+  logic [2:0] ring_past;
+  logic enable_refused;
+
+  assign apb_write_ok = psel && penable && pready && pwrite && !pslverr;
+
+  for (genvar r = 0; r < 3; r++) begin : g_ring
+    localparam logic [EJ_APB_ADDR_W-1:0] Lo = (r == 0) ? EJ_REG_URG_BASE_LO :
+        (r == 1) ? EJ_REG_NRM_BASE_LO : EJ_REG_RES_BASE_LO;
+    localparam int Shift = (r == 2) ? EJ_RES_RING_ALIGN : EJ_DESC_RING_ALIGN;
+    logic [39:0] base;
+    logic [10:0] size;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        base <= '0;
+        size <= '0;
+      end else if (apb_write_ok) begin
+        if (paddr[EJ_APB_ADDR_W-1:2] == Lo[EJ_APB_ADDR_W-1:2])
+          base[31:0] <= pwdata & (32'hFFFF_FFFF << Shift);
+        if (paddr[EJ_APB_ADDR_W-1:2] == Lo[EJ_APB_ADDR_W-1:2] + 10'd1) base[39:32] <= pwdata[7:0];
+        if (paddr[EJ_APB_ADDR_W-1:2] == Lo[EJ_APB_ADDR_W-1:2] + 10'd2) size <= pwdata[10:0];
+      end
+    end
+
+    assign ring_past[r] = size != 0 &&
+        {2'b0, base} + ({31'd0, size} << Shift) > 42'h100_0000_0000;
+  end
+
+  assign enable_refused = psel && penable && pready && pwrite && pslverr && pstrb == 4'hF &&
+      paddr[EJ_APB_ADDR_W-1:2] == EJ_REG_CTRL[EJ_APB_ADDR_W-1:2] && pwdata[EJ_CTRL_ENABLE] &&
+      g_ring[2].size != 0;
+
+  // The next job that cov takes after the handoff of an injected job. The
+  // field is still pending in the cycle of the pulse, whichever cycle clears it.
+  logic inject_exit;
+  logic inject_left;
+
+  assign inject_exit = inject_done && inject_pending != 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) inject_left <= 1'b0;
+    else if (cov_take) inject_left <= 1'b0;
+    else if (inject_exit) inject_left <= 1'b1;
   end
 
   // snapshot requests and the read bursts that serve them
@@ -222,6 +275,16 @@ module ej_cover_top (
       record && code == EJ_CODE_STORE_ERROR && abort_req);
   cp_top_store_count_saturated : cover property (@(posedge clk)
       perr_valid && store_count == {EJ_STORE_COUNT_W{1'b1}});
+  cp_top_cov_after_inject : cover property (@(posedge clk) disable iff (!rst_n)
+      cov_take && (inject_left || inject_exit) && cov_take_code == EJ_CODE_OK);
+
+  // ENABLE refused by the reach of one ring alone
+  cp_top_reach_urgent : cover property (@(posedge clk) disable iff (!rst_n)
+      enable_refused && ring_past == 3'b001);
+  cp_top_reach_normal : cover property (@(posedge clk) disable iff (!rst_n)
+      enable_refused && ring_past == 3'b010);
+  cp_top_reach_result : cover property (@(posedge clk) disable iff (!rst_n)
+      enable_refused && ring_past == 3'b100);
 
   // doppler-neighbour snapshots
   cp_top_stride_negative : cover property (@(posedge clk) disable iff (!rst_n) stride_negative);
@@ -717,12 +780,17 @@ bind ej_top ej_cover_top u_cover (
     .paddr(paddr),
     .penable(penable),
     .pwrite(pwrite),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
     .pready(pready),
     .pslverr(pslverr),
     .perr_valid(u_mstore.ms_perr_valid_o),
     .inject_write((u_mstore.ms_a_wr_en_i && u_mstore.ms_a_wr_inject_i) ||
                   (u_mstore.ms_v_wr_en_i && u_mstore.ms_v_wr_inject_i)),
     .inject_pending(u_reg.reg_inject_o),
+    .inject_done(u_cov.cov_inject_done_o),
+    .cov_take(u_cov.prep_ctx_valid_i && u_cov.cov_ctx_ready_o),
+    .cov_take_code(u_cov.prep_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W]),
     .nx(spec_ctx[EJ_X_NX_LSB+:EJ_SNAP_IDX_W]),
     .snap_req(jobq_snap_req_valid && dma_snap_req_ready),
     .snap_req_addr(jobq_snap_req_addr),
