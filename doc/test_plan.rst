@@ -518,6 +518,10 @@ is a top-level one is not covered until that test passes.
        ``test-top-random-1`` to ``test-top-random-4``
      - ``cp_ms_inject_a``, ``cp_ms_inject_v``, ``cp_ms_inject_both``,
        ``cp_top_inject_zero_signal``, ``cp_top_inject_malformed``
+   * - Parity injection taken by the first computed job alone, with the
+       next job entering the covariance pass as early as the chain allows
+     - ``test-top-store_inject_back``
+     - ``cp_top_cov_after_inject``
    * - No parity error from a word that no read checks: elements at index M
        or above, words rewritten before their next read, words corrupted
        after the last off-norm pass, and random words in every bank at
@@ -545,6 +549,11 @@ is a top-level one is not covered until that test passes.
        ``test-dma``, ``test-back``
      - ``cg_record_ok.n``, ``cp_top_stride_negative``,
        ``cp_top_snap_split``, ``cp_top_snap_error_later``
+   * - ``ENABLE`` refused while the last slot of a ring ends above
+       2^40 - 1, and rings that end exactly at the top
+     - ``test-top-ring_reach``
+     - ``cp_top_reach_urgent``, ``cp_top_reach_normal``,
+       ``cp_top_reach_result``
    * - Records of release 1.0 descriptors kept bit for bit
      - ``test-top-compat10``
      - None
@@ -826,6 +835,44 @@ abort latency.
        bursts must be in order and stop at the end of a snapshot. Both jobs
        then run again and must match the model. The test fails if no ABORT
        was written while snapshot bursts were outstanding.
+   * - ``test-top-ring_reach``
+     - Each ring alone is placed so that the last byte of its last slot is
+       2^40 - 1, with the other rings at their usual bases: the urgent ring
+       with 4 and 2 slots, the normal ring with 4 and 1,024, and the result
+       ring with 4 and 1,024. ``ENABLE`` must be accepted, and jobs (M = 4,
+       some of them malformed) must run through the top slot and round to
+       slot 0, with every record equal to the model, every descriptor read
+       (ARLEN 1) at its slot and every record written to its slot. Each ring
+       is then moved one slot up, and every ring below 1,024 slots also gets
+       one slot more. The urgent and result rings with 1,024 slots are also
+       placed at the highest base, where their end wraps round in 40 bits.
+       Every base and size write must be accepted and read back, with both
+       indices 0. A descriptor is rung, and ``ENABLE``, and then ``ENABLE``
+       with ``ABORT``, must complete with PSLVERR, leave ``CTRL`` and
+       ``STATUS`` at 0, set no ``ABORT_DONE`` and start no AXI transfer in
+       300 and 100 cycles. ``ABORT`` alone must complete as from idle. With
+       the ring corrected, ``ENABLE`` must be accepted and two jobs must
+       run. Two rings past the top keep ``ENABLE`` refused until both are
+       corrected. A descriptor ring of size 0, left at its reset value, at
+       base 2^40 - 32 has no reach, so ``ENABLE`` must be accepted and jobs
+       must run on the other ring.
+   * - ``test-top-store_inject_back``
+     - ``STORE_INJECT`` A, V or both is written while disabled, then two to
+       five descriptors are rung and ``ENABLE`` is set, so that each job is
+       fetched while the one before it runs. The first job that is not
+       malformed takes the injection, and the model gives its record, its
+       ``STORE_FAULT`` and its ``STORE_COUNT`` increment. Every later job
+       must match the model without the injection, ``STORE_INJECT`` must
+       read 0 once the injected job's record has been taken, and no write
+       of the matrix store with inverted parity may follow the first pulse
+       of ``cov_inject_done_o``. The sequences are computed jobs of M = 4,
+       5, 12 and 16, malformed jobs before, after and around the injected
+       one, and an injected job of zero snapshots (ZERO_SIGNAL record) at
+       M = 4 and 16, at zero wait and with 30 % and 60 % stalls. The test
+       prints the fewest cycles from the pulse to the next job taken by
+       cov. Because ``ej_prep`` takes a job only while no chain unit owns
+       one, the next job reaches cov at the earliest after the injected job
+       has passed ``ej_spec``, never in the cycle after the pulse.
 
 Doppler-neighbour snapshots
 ---------------------------
