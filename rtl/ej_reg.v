@@ -114,14 +114,14 @@ module ej_reg (
 
   localparam ALIGN_DESC = EJ_DESC_RING_ALIGN;
   localparam ALIGN_RES = EJ_RES_RING_ALIGN;
+  localparam DESC_SLOT_W = EJ_ADDR_W - ALIGN_DESC;
+  localparam RES_SLOT_W = EJ_ADDR_W - ALIGN_RES;
   localparam CAL_ADDR_W = EJ_CALSET_W + EJ_CH_W;
   localparam CAL_ENTRY_W = 2 * EJ_CAL_W;
   localparam CAL_WORD_W = 2 * CAL_ENTRY_W;
   localparam CAL_RAM_ADDR_W = CAL_ADDR_W - 1;
   localparam CAL_RAM_DEPTH = 1 << CAL_RAM_ADDR_W;
   localparam [EJ_CH_W-1:0] LAST_CHANNEL = {EJ_CH_W{1'b1}};
-  localparam [EJ_COAL_TIMEOUT_W-1:0] TIMER_MAX = {EJ_COAL_TIMEOUT_W{1'b1}};
-  localparam [EJ_STORE_COUNT_W-1:0] STORE_COUNT_MAX = {EJ_STORE_COUNT_W{1'b1}};
 
   // pprot_i and paddr_i[1:0] have no meaning in this slave
   /* verilator lint_off UNUSEDSIGNAL */
@@ -197,16 +197,7 @@ module ej_reg (
   reg [EJ_RING_IDX_W-1:0] res_cons_q;
   reg [2:0] ring_clear_q;
   reg res_cons_write_q;
-  reg [EJ_IRQ_W-1:0] irq_enable_q;
-  reg error_q;
-  reg abort_done_q;
-  reg done_q;
-  reg irq_q;
-  reg [EJ_COAL_COUNT_W-1:0] coal_count_q;
-  reg [EJ_COAL_TIMEOUT_W-1:0] coal_timeout_q;
-  reg [EJ_COAL_TIMEOUT_W-1:0] coal_timer_q;
-  reg [EJ_RING_IDX_W-1:0] pending_q;
-  reg [EJ_RING_IDX_W-1:0] fault_index_q;
+  reg reach_bad_q;
 
   wire abort_active = abort_q | jobq_abort_i;
   wire config_locked = enable_q | jobq_busy_i | abort_active;
@@ -233,9 +224,10 @@ module ej_reg (
   wire res_cons_bad = index_high || (wdata_index >= res_size_q) || (cons_dist > prod_dist);
 
   // ENABLE is refused while RES_SIZE is still 0, because a job accepted then
-  // would find the result ring always full and never write its record.
+  // would find the result ring always full and never write its record. It is
+  // also refused while the last slot of a ring ends above the address space.
   wire res_size_zero = res_size_q == {EJ_RING_SIZE_W{1'b0}};
-  wire enable_bad = wdata[EJ_CTRL_ENABLE] & res_size_zero;
+  wire enable_bad = wdata[EJ_CTRL_ENABLE] & (res_size_zero | reach_bad_q);
 
   wire write_bad = (pstrb_i != {(EJ_APB_DATA_W / 8) {1'b1}}) || hit_read_only ||
       (hit_config && config_locked) ||
@@ -281,6 +273,11 @@ module ej_reg (
   // write strobes
   wire write_ctrl = apb_write & hit_ctrl;
   wire write_irq_status = apb_write & hit_irq_status;
+  wire write_irq_enable = apb_write & hit_irq_enable;
+  wire write_coal_count = apb_write & hit_coal_count;
+  wire write_coal_timeout = apb_write & hit_coal_timeout;
+  wire write_store_fault = apb_write & hit_store_fault;
+  wire write_store_count = apb_write & hit_store_count;
   wire write_map = apb_write & hit_map;
   wire write_cal = apb_write & hit_cal;
   wire write_urg_ring = apb_write & hit_urg_ring;
@@ -396,6 +393,27 @@ module ej_reg (
     end
   end
 
+  // ring reach, one past the last slot in slot units against 2^40
+  wire [DESC_SLOT_W:0] urg_end = {1'b0, urg_base_q} +
+      {{(DESC_SLOT_W + 1 - EJ_RING_SIZE_W) {1'b0}}, urg_size_q};
+  wire [DESC_SLOT_W:0] nrm_end = {1'b0, nrm_base_q} +
+      {{(DESC_SLOT_W + 1 - EJ_RING_SIZE_W) {1'b0}}, nrm_size_q};
+  wire [RES_SLOT_W:0] res_end = {1'b0, res_base_q} +
+      {{(RES_SLOT_W + 1 - EJ_RING_SIZE_W) {1'b0}}, res_size_q};
+  wire urg_past_top = urg_end[DESC_SLOT_W] & (|urg_end[DESC_SLOT_W-1:0]);
+  wire nrm_past_top = nrm_end[DESC_SLOT_W] & (|nrm_end[DESC_SLOT_W-1:0]);
+  wire res_past_top = res_end[RES_SLOT_W] & (|res_end[RES_SLOT_W-1:0]);
+
+  // the flag lags the ring registers by a cycle, which no CTRL write sees,
+  // because the access after a ring write spends that cycle in its setup phase
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reach_bad_q <= 1'b0;
+    end else begin
+      reach_bad_q <= urg_past_top | nrm_past_top | res_past_top;
+    end
+  end
+
   // channel map, reset to identity
   reg [EJ_CH_MAX*EJ_CH_W-1:0] map_q;
   reg [EJ_CH_MAX*EJ_CH_W-1:0] pmax_q;
@@ -484,6 +502,8 @@ module ej_reg (
     end
   end
 
+  // no reset, because the table read of an access held over reset loads on
+  // the edge that ends it
   always @(posedge clk) begin
     if (cal_rd_en) begin
       cal_written_rd_q <= cal_written_q[cal_rd_addr];
@@ -495,148 +515,74 @@ module ej_reg (
       cal_ram_data[CAL_ENTRY_W-1:0];
   wire [CAL_ENTRY_W-1:0] cal_word = cal_written_rd_q ? cal_entry : EJ_CAL_UNITY;
 
-  // pending count and coalescing
-  wire [EJ_RING_IDX_W-1:0] pending = prod_dist[EJ_RING_IDX_W-1:0];
-  wire pending_any = pending_q != 0;
-  wire timeout_hit = (coal_timeout_q != 0) && (coal_timer_q >= coal_timeout_q);
-  wire count_hit = {1'b0, pending_q} >= coal_count_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      coal_count_q <= {EJ_COAL_COUNT_W{1'b0}};
-      coal_timeout_q <= {EJ_COAL_TIMEOUT_W{1'b0}};
-      coal_timer_q <= {EJ_COAL_TIMEOUT_W{1'b0}};
-      pending_q <= {EJ_RING_IDX_W{1'b0}};
-      done_q <= 1'b0;
-    end else begin
-      if (apb_write & hit_coal_count) begin
-        coal_count_q <= wdata[EJ_COAL_COUNT_W-1:0];
-      end
-      if (apb_write & hit_coal_timeout) begin
-        coal_timeout_q <= wdata[EJ_COAL_TIMEOUT_W-1:0];
-      end
-
-      // the producer clears a cycle after the consumer, so mask that cycle
-      if (ring_clear_q[EJ_RING_CLR_RES]) begin
-        pending_q <= {EJ_RING_IDX_W{1'b0}};
-      end else begin
-        pending_q <= pending;
-      end
-
-      if (!pending_any || res_cons_write_q) begin
-        coal_timer_q <= {EJ_COAL_TIMEOUT_W{1'b0}};
-      end else if (coal_timer_q != TIMER_MAX) begin
-        coal_timer_q <= coal_timer_q + 1'b1;
-      end
-
-      done_q <= pending_any & (count_hit | timeout_hit);
-    end
-  end
-
-  // matrix-store faults
-  reg store_valid_q;
-  reg store_field_q;
-  reg [BANK_W-1:0] store_bank_q;
-  reg [EJ_BANK_ADDR_W-1:0] store_word_q;
-  reg [EJ_MS_PHASE_W-1:0] store_phase_q;
-  reg [EJ_STORE_COUNT_W-1:0] store_count_q;
+  // store injection
   reg [EJ_INJ_W-1:0] inject_q;
-
-  wire store_valid_clear = apb_write & hit_store_fault & wdata[EJ_STORE_FAULT_VALID];
-  wire store_latch = ms_perr_valid_i & (~store_valid_q | store_valid_clear);
-  wire write_store_count = apb_write & hit_store_count;
   wire write_inject = apb_write & hit_store_inject;
 
+  // an accepted write wins over the end-of-pass clear, because software has
+  // been told that it took effect. Both cannot meet in the engine, since the
+  // write is refused while a job is in flight.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      store_valid_q <= 1'b0;
-      store_field_q <= 1'b0;
-      store_bank_q <= {BANK_W{1'b0}};
-      store_word_q <= {EJ_BANK_ADDR_W{1'b0}};
-      store_phase_q <= {EJ_MS_PHASE_W{1'b0}};
-      store_count_q <= {EJ_STORE_COUNT_W{1'b0}};
       inject_q <= {EJ_INJ_W{1'b0}};
-    end else begin
-      if (ms_perr_valid_i) begin
-        store_valid_q <= 1'b1;
-      end else if (store_valid_clear) begin
-        store_valid_q <= 1'b0;
-      end
-      if (store_latch) begin
-        store_field_q <= ms_perr_field_i;
-        store_bank_q  <= ms_perr_bank_i;
-        store_word_q  <= ms_perr_word_i;
-        store_phase_q <= ms_perr_phase_i;
-      end
-
-      // an error in the cycle of the clearing write is counted after it
-      if (write_store_count) begin
-        store_count_q <= {{(EJ_STORE_COUNT_W - 1) {1'b0}}, ms_perr_valid_i};
-      end else if (ms_perr_valid_i && (store_count_q != STORE_COUNT_MAX)) begin
-        store_count_q <= store_count_q + 1'b1;
-      end
-
-      // an accepted write wins over the end-of-pass clear, because software has
-      // been told that it took effect. Both cannot meet in the engine, since the
-      // write is refused while a job is in flight.
-      if (write_inject) begin
-        inject_q[EJ_INJ_A] <= wdata[EJ_STORE_INJECT_A];
-        inject_q[EJ_INJ_V] <= wdata[EJ_STORE_INJECT_V];
-      end else if (cov_inject_done_i) begin
-        inject_q <= {EJ_INJ_W{1'b0}};
-      end
+    end else if (write_inject) begin
+      inject_q[EJ_INJ_A] <= wdata[EJ_STORE_INJECT_A];
+      inject_q[EJ_INJ_V] <= wdata[EJ_STORE_INJECT_V];
+    end else if (cov_inject_done_i) begin
+      inject_q <= {EJ_INJ_W{1'b0}};
     end
   end
 
-  // interrupt causes
-  wire error_clear = write_irq_status & wdata[EJ_IRQ_ERROR];
-  wire abort_done_clear = write_irq_status & wdata[EJ_IRQ_ABORT_DONE];
-  wire store_cause_clear = write_irq_status & wdata[EJ_IRQ_STORE_FAULT];
-  reg store_cause_q;
+  // interrupts, coalescing and store faults
+  wire irq;
   wire [EJ_IRQ_W-1:0] irq_cause;
+  wire [EJ_IRQ_W-1:0] irq_enable;
+  wire [EJ_COAL_COUNT_W-1:0] coal_count;
+  wire [EJ_COAL_TIMEOUT_W-1:0] coal_timeout;
+  wire [EJ_RING_IDX_W-1:0] pending_count;
+  wire [EJ_RING_IDX_W-1:0] fault_index;
+  wire store_valid;
+  wire store_field;
+  wire [BANK_W-1:0] store_bank;
+  wire [EJ_BANK_ADDR_W-1:0] store_word;
+  wire [EJ_MS_PHASE_W-1:0] store_phase;
+  wire [EJ_STORE_COUNT_W-1:0] store_count;
 
-  assign irq_cause[EJ_IRQ_DONE] = done_q;
-  assign irq_cause[EJ_IRQ_ERROR] = error_q;
-  assign irq_cause[EJ_IRQ_ABORT_DONE] = abort_done_q;
-  assign irq_cause[EJ_IRQ_STORE_FAULT] = store_cause_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_enable_q <= {EJ_IRQ_W{1'b0}};
-      error_q <= 1'b0;
-      abort_done_q <= 1'b0;
-      store_cause_q <= 1'b0;
-      fault_index_q <= {EJ_RING_IDX_W{1'b0}};
-      irq_q <= 1'b0;
-    end else begin
-      if (apb_write & hit_irq_enable) begin
-        irq_enable_q <= wdata[EJ_IRQ_W-1:0];
-      end
-
-      if (res_wr_err_i) begin
-        error_q <= 1'b1;
-      end else if (error_clear) begin
-        error_q <= 1'b0;
-      end
-      if (res_wr_err_i && (!error_q || error_clear)) begin
-        fault_index_q <= res_wr_err_index_i;
-      end
-
-      if (jobq_abort_done_i) begin
-        abort_done_q <= 1'b1;
-      end else if (abort_done_clear) begin
-        abort_done_q <= 1'b0;
-      end
-
-      if (ms_perr_valid_i) begin
-        store_cause_q <= 1'b1;
-      end else if (store_cause_clear) begin
-        store_cause_q <= 1'b0;
-      end
-
-      irq_q <= |(irq_cause & irq_enable_q);
-    end
-  end
+  ej_reg_irq u_irq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_wdata_i(wdata),
+      .reg_write_irq_status_i(write_irq_status),
+      .reg_write_irq_enable_i(write_irq_enable),
+      .reg_write_coal_count_i(write_coal_count),
+      .reg_write_coal_timeout_i(write_coal_timeout),
+      .reg_write_store_fault_i(write_store_fault),
+      .reg_write_store_count_i(write_store_count),
+      .reg_pending_i(prod_dist[EJ_RING_IDX_W-1:0]),
+      .reg_res_clear_i(ring_clear_q[EJ_RING_CLR_RES]),
+      .reg_res_cons_write_i(res_cons_write_q),
+      .res_wr_err_i(res_wr_err_i),
+      .res_wr_err_index_i(res_wr_err_index_i),
+      .jobq_abort_done_i(jobq_abort_done_i),
+      .ms_perr_valid_i(ms_perr_valid_i),
+      .ms_perr_field_i(ms_perr_field_i),
+      .ms_perr_bank_i(ms_perr_bank_i),
+      .ms_perr_word_i(ms_perr_word_i),
+      .ms_perr_phase_i(ms_perr_phase_i),
+      .irq_o(irq),
+      .irq_cause_o(irq_cause),
+      .irq_enable_o(irq_enable),
+      .irq_coal_count_o(coal_count),
+      .irq_coal_timeout_o(coal_timeout),
+      .irq_pending_o(pending_count),
+      .irq_fault_index_o(fault_index),
+      .irq_store_valid_o(store_valid),
+      .irq_store_field_o(store_field),
+      .irq_store_bank_o(store_bank),
+      .irq_store_word_o(store_word),
+      .irq_store_phase_o(store_phase),
+      .irq_store_count_o(store_count)
+  );
 
   // read data
   wire [EJ_CH_W+2:0] map_read_base = map_write_base;
@@ -655,22 +601,22 @@ module ej_reg (
       read_value[EJ_STATUS_BUSY] = jobq_busy_i;
       read_value[EJ_STATUS_ABORTING] = abort_active;
       read_value[EJ_STATUS_STOPPED] = jobq_stopped_i;
-      read_value[EJ_STATUS_PENDING_LSB+:EJ_RING_IDX_W] = pending_q;
+      read_value[EJ_STATUS_PENDING_LSB+:EJ_RING_IDX_W] = pending_count;
     end
     if (hit_irq_status) begin
       read_value[EJ_IRQ_W-1:0] = irq_cause;
     end
     if (hit_irq_enable) begin
-      read_value[EJ_IRQ_W-1:0] = irq_enable_q;
+      read_value[EJ_IRQ_W-1:0] = irq_enable;
     end
     if (hit_coal_count) begin
-      read_value[EJ_COAL_COUNT_W-1:0] = coal_count_q;
+      read_value[EJ_COAL_COUNT_W-1:0] = coal_count;
     end
     if (hit_coal_timeout) begin
-      read_value[EJ_COAL_TIMEOUT_W-1:0] = coal_timeout_q;
+      read_value[EJ_COAL_TIMEOUT_W-1:0] = coal_timeout;
     end
     if (hit_fault) begin
-      read_value[EJ_RING_IDX_W-1:0] = fault_index_q;
+      read_value[EJ_RING_IDX_W-1:0] = fault_index;
     end
     if (hit_job_cfg) begin
       read_value[EJ_JOB_CFG_THRESH_LSB+:EJ_THRESH_W] = thresh_q;
@@ -684,14 +630,14 @@ module ej_reg (
       read_value[EJ_AXI_ATTR_PROT_LSB+:3]  = axi_prot_q;
     end
     if (hit_store_fault) begin
-      read_value[EJ_STORE_FAULT_VALID] = store_valid_q;
-      read_value[EJ_STORE_FAULT_FIELD] = store_field_q;
-      read_value[EJ_STORE_FAULT_BANK_LSB+:BANK_W] = store_bank_q;
-      read_value[EJ_STORE_FAULT_WORD_LSB+:EJ_BANK_ADDR_W] = store_word_q;
-      read_value[EJ_STORE_FAULT_PHASE_LSB+:EJ_MS_PHASE_W] = store_phase_q;
+      read_value[EJ_STORE_FAULT_VALID] = store_valid;
+      read_value[EJ_STORE_FAULT_FIELD] = store_field;
+      read_value[EJ_STORE_FAULT_BANK_LSB+:BANK_W] = store_bank;
+      read_value[EJ_STORE_FAULT_WORD_LSB+:EJ_BANK_ADDR_W] = store_word;
+      read_value[EJ_STORE_FAULT_PHASE_LSB+:EJ_MS_PHASE_W] = store_phase;
     end
     if (hit_store_count) begin
-      read_value[EJ_STORE_COUNT_W-1:0] = store_count_q;
+      read_value[EJ_STORE_COUNT_W-1:0] = store_count;
     end
     if (hit_store_inject) begin
       read_value[EJ_STORE_INJECT_A] = inject_q[EJ_INJ_A];
@@ -764,7 +710,7 @@ module ej_reg (
   assign prdata_o = !rst_live_i ? {EJ_APB_DATA_W{1'b0}} : cal_select_q ? cal_word : prdata_q;
   assign pready_o = apb_ready;
   assign pslverr_o = apb_done & access_bad;
-  assign irq_o = irq_q;
+  assign irq_o = irq;
   assign reg_enable_o = enable_q & ~walk_hold_q;
   assign reg_abort_o = abort_q;
   assign reg_thresh_o = thresh_q;

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/ej_ram_1r1w.v
 rtl/ej_rst_sync.v
+rtl/ej_reg_irq.v
 rtl/ej_reg.v
 rtl/ej_jobq.v
 rtl/ej_dma.v

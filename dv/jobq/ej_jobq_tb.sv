@@ -898,6 +898,11 @@ module ej_jobq_tb;
     wr(EJ_REG_JOB_CFG, 32'd16);
     wr(EJ_REG_AXI_ATTR, 0);
 
+    // the urgent ring runs past 2^40 - 1 until its base moves down
+    wr(EJ_REG_CTRL, 1, 1);
+    rd_check(EJ_REG_CTRL, 0);
+    wr(EJ_REG_URG_BASE_HI, 0);
+
     // configuration is refused while enabled
     wr(EJ_REG_CTRL, 1);
     rd_check(EJ_REG_CTRL, 1);
@@ -924,6 +929,123 @@ module ej_jobq_tb;
     rd_check(EJ_REG_IRQ_ENABLE, 7);
     wr(EJ_REG_IRQ_ENABLE, 0);
     wr(EJ_REG_COAL_COUNT, 0);
+  endtask
+
+  // ring reach, the last byte of the last slot against 2^40 - 1
+  localparam logic [11:0] RingOffset[3] = '{EJ_REG_URG_BASE_LO, EJ_REG_NRM_BASE_LO, EJ_REG_RES_BASE_LO};
+  localparam int SlotBytes[3] = '{32, 32, 64};
+
+  task automatic wr_base(input int ring, input logic [39:0] base);
+    logic err;
+    u_apb.write(RingOffset[ring], base[31:0], 4'hF, 3'b000, err);
+    if (err) fail($sformatf("ring %0d base low write refused", ring));
+    u_apb.write(RingOffset[ring] + 12'h4, 32'(base[39:32]), 4'hF, 3'b000, err);
+    if (err) fail($sformatf("ring %0d base high write refused", ring));
+  endtask
+
+  // the CTRL write is the access right after the ring write, with no idle cycle between
+  task automatic enable_now(input logic [31:0] value, input bit expect_err);
+    logic err;
+    u_apb.write(EJ_REG_CTRL, value, 4'hF, 3'b000, err);
+    if (err != expect_err)
+      fail($sformatf("CTRL = %h right after a ring write: PSLVERR %0d, expected %0d", value, err,
+                     expect_err));
+  endtask
+
+  task automatic reach_case(input int ring, input int size, input longint over);
+    longint slot = SlotBytes[ring];
+    longint base = (longint'(1) << 40) - slot * size + slot * over;
+    bit past_top = base + slot * size - 1 > (longint'(1) << 40) - 1;
+    logic [31:0] data;
+    if (base < 0 || base > (longint'(1) << 40) - slot) return;
+
+    // base first, then size, each followed at once by ENABLE
+    wr_base(ring, 40'(base));
+    begin
+      logic err;
+      u_apb.write(RingOffset[ring] + 12'h8, 32'(size), 4'hF, 3'b000, err);
+      if (err) fail($sformatf("ring %0d size %0d refused", ring, size));
+    end
+    enable_now(32'h1, past_top);
+    rd_check(EJ_REG_CTRL, 32'(!past_top));
+    rd_check(RingOffset[ring], base[31:0]);
+    rd_check(RingOffset[ring] + 12'h4, 32'(base[39:32]));
+    rd_check(RingOffset[ring] + 12'h8, 32'(size));
+    if (!past_top) begin
+      wr(EJ_REG_CTRL, 0);
+      rd_check(EJ_REG_CTRL, 0);
+      return;
+    end
+
+    // the whole write is refused, so the ABORT bit in it starts nothing
+    enable_now(32'h3, 1'b1);
+    rd_check(EJ_REG_CTRL, 0);
+    rd(EJ_REG_STATUS, data);
+    if (data[EJ_STATUS_ABORTING]) fail($sformatf("ring %0d: abort started by a refused write", ring));
+    idle(4);
+    rd(EJ_REG_IRQ_STATUS, data);
+    if (data[EJ_IRQ_ABORT_DONE]) fail($sformatf("ring %0d: ABORT_DONE after a refused write", ring));
+
+    // a write of ABORT alone is still taken
+    wr(EJ_REG_CTRL, 32'h2);
+    wait_abort_done(100);
+    wr(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_ABORT_DONE));
+  endtask
+
+  task automatic t_ring_reach();
+    logic [31:0] saved[3][3];
+    int sizes[3] = '{2, 1024, 2 + $urandom_range(1021)};
+    for (int r = 0; r < 3; r++)
+      for (int w = 0; w < 3; w++) rd(RingOffset[r] + 12'(4 * w), saved[r][w]);
+
+    // every ring low in the space first, so that only the ring under test can be past the top
+    for (int r = 0; r < 3; r++) wr_base(r, 40'h0);
+    wr(EJ_REG_RES_SIZE, 2);
+
+    // a descriptor ring of size 0 has no slot, whatever its base
+    if (saved[1][2] == 0) begin
+      wr_base(1, 40'hFF_FFFF_FFE0);
+      enable_now(32'h1, 1'b0);
+      wr(EJ_REG_CTRL, 0);
+      wr_base(1, 40'h0);
+    end
+
+    for (int r = 0; r < 3; r++) begin
+      foreach (sizes[k]) begin
+        reach_case(r, sizes[k], 0);
+        reach_case(r, sizes[k], 1);
+        reach_case(r, sizes[k], -1);
+      end
+
+      // one slot more moves the same base past the top
+      begin
+        longint base = (longint'(1) << 40) - longint'(SlotBytes[r]) * 8;
+        logic err;
+        wr_base(r, 40'(base));
+        u_apb.write(RingOffset[r] + 12'h8, 32'd9, 4'hF, 3'b000, err);
+        enable_now(32'h1, 1'b1);
+        u_apb.write(RingOffset[r] + 12'h8, 32'd8, 4'hF, 3'b000, err);
+        enable_now(32'h1, 1'b0);
+        wr(EJ_REG_CTRL, 0);
+
+        // the low base word written last, with ENABLE right after it
+        u_apb.write(RingOffset[r], 32'(base + SlotBytes[r]), 4'hF, 3'b000, err);
+        enable_now(32'h1, 1'b1);
+        u_apb.write(RingOffset[r], 32'(base), 4'hF, 3'b000, err);
+        enable_now(32'h1, 1'b0);
+        wr(EJ_REG_CTRL, 0);
+      end
+      wr_base(r, 40'h0);
+      wr(RingOffset[r] + 12'h8, 2);
+    end
+
+    // rings as they were
+    for (int r = 0; r < 3; r++) begin
+      wr(RingOffset[r], saved[r][0]);
+      wr(RingOffset[r] + 12'h4, saved[r][1]);
+    end
+    wr(EJ_REG_RES_SIZE, saved[2][2]);
+    wr(EJ_REG_URG_SIZE, saved[0][2]);
   endtask
 
   // calibration table through both ports
@@ -2040,6 +2162,7 @@ module ej_jobq_tb;
     do_reset();
     t_reset_values();
     t_access_rules();
+    t_ring_reach();
     t_calibration();
     t_map();
     t_store_fault();

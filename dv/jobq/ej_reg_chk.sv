@@ -135,6 +135,25 @@ module ej_reg_chk #(
   assert property (reg_enable_o |-> reg_res_size_o != 0)
   else $error("ej_reg_chk: engine enabled while RES_SIZE is 0");
 
+  // the last byte of every ring lies inside the 40-bit space while enabled
+  logic [ADDR_W:0] urg_end;
+  logic [ADDR_W:0] nrm_end;
+  logic [ADDR_W:0] res_end;
+  assign urg_end = (ADDR_W + 1)'(reg_urg_base_o) + (ADDR_W + 1)'(reg_urg_size_o) * 32;
+  assign nrm_end = (ADDR_W + 1)'(reg_nrm_base_o) + (ADDR_W + 1)'(reg_nrm_size_o) * 32;
+  assign res_end = (ADDR_W + 1)'(reg_res_base_o) + (ADDR_W + 1)'(reg_res_size_o) * 64;
+  localparam logic [ADDR_W:0] SpaceEnd = {1'b1, {ADDR_W{1'b0}}};
+  wire ring_past_top = urg_end > SpaceEnd || nrm_end > SpaceEnd || res_end > SpaceEnd;
+
+  a_enable_reach_refused :
+  assert property (apb_done && pwrite_i && paddr_i == 12'h004 && pwdata_i[0] && ring_past_top
+                   |-> pslverr_o)
+  else $error("ej_reg_chk: ENABLE accepted while a ring runs past 2^40 - 1");
+
+  a_enable_in_reach :
+  assert property (reg_enable_o |-> !ring_past_top)
+  else $error("ej_reg_chk: engine enabled while a ring runs past 2^40 - 1");
+
   a_config_stable_enabled :
   assert property (reg_enable_o || jobq_busy_i |-> $stable({job_config, ring_config, reg_chmap_o}))
   else $error("ej_reg_chk: configuration changed while the engine runs");
@@ -276,6 +295,9 @@ module ej_reg_chk #(
   cover property (apb_done && pwrite_i && config_addr && pslverr_o);
   c_enable_refused :
   cover property (apb_done && pwrite_i && paddr_i == 12'h004 && pwdata_i[0] && reg_res_size_o == 0);
+  c_enable_reach_refused :
+  cover property (apb_done && pwrite_i && paddr_i == 12'h004 && pwdata_i[0] && ring_past_top &&
+                  reg_res_size_o != 0);
   c_table_wait :
   cover property (psel_i && penable_i && !pready_o && $past(rst_n));
   c_store_clear_race :
@@ -338,12 +360,12 @@ bind ej_reg ej_reg_chk #(
     .jobq_abort_i(jobq_abort_i),
     .jobq_abort_done_i(jobq_abort_done_i),
     .irq_cause(irq_cause),
-    .irq_enable(irq_enable_q),
+    .irq_enable(irq_enable),
     .ms_perr_valid_i(ms_perr_valid_i),
     .perr_report({ms_perr_field_i, ms_perr_bank_i, ms_perr_word_i, ms_perr_phase_i}),
-    .store_valid(store_valid_q),
-    .fault_report({store_field_q, store_bank_q, store_word_q, store_phase_q}),
-    .store_count(store_count_q),
+    .store_valid(store_valid),
+    .fault_report({store_field, store_bank, store_word, store_phase}),
+    .store_count(store_count),
     .cov_inject_done_i(cov_inject_done_i),
     .reg_inject_o(reg_inject_o)
 );
