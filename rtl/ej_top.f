@@ -22,4 +22,7 @@ rtl/ej_spec_vbuf.v
 rtl/ej_spec_rank.v
 rtl/ej_spec.v
 rtl/ej_res.v
+rtl/ej_top_rot_mux.v
+rtl/ej_top_cor_mux.v
+rtl/ej_top_ms_mux.v
 rtl/ej_top.v

@@ -378,165 +378,170 @@ module ej_top (
   // chain owners
   assign own = {spec_own, mdl_own, jac_own, cov_own, prep_own};
 
-  // lanes
-  assign rot_req_valid =
-      (own[EJ_OWN_PREP] & prep_rot_valid) |
-      (own[EJ_OWN_COV] & cov_rot_valid) |
-      (own[EJ_OWN_JAC] & jac_rot_valid) |
-      (own[EJ_OWN_MDL] & mdl_rot_valid) |
-      (own[EJ_OWN_SPEC] & spec_rot_valid);
-  assign rot_req_op =
-      ({EJ_ROT_OP_W{own[EJ_OWN_PREP]}} & prep_rot_op) |
-      ({EJ_ROT_OP_W{own[EJ_OWN_COV]}} & cov_rot_op) |
-      ({EJ_ROT_OP_W{own[EJ_OWN_JAC]}} & jac_rot_op) |
-      ({EJ_ROT_OP_W{own[EJ_OWN_MDL]}} & mdl_rot_op) |
-      ({EJ_ROT_OP_W{own[EJ_OWN_SPEC]}} & spec_rot_op);
-  assign rot_req_tag =
-      ({EJ_ROT_TAG_W{own[EJ_OWN_PREP]}} & prep_rot_tag) |
-      ({EJ_ROT_TAG_W{own[EJ_OWN_COV]}} & cov_rot_tag) |
-      ({EJ_ROT_TAG_W{own[EJ_OWN_JAC]}} & jac_rot_tag) |
-      ({EJ_ROT_TAG_W{own[EJ_OWN_MDL]}} & mdl_rot_tag) |
-      ({EJ_ROT_TAG_W{own[EJ_OWN_SPEC]}} & spec_rot_tag);
-  assign rot_req_shift =
-      ({EJ_ROT_SHIFT_W{own[EJ_OWN_PREP]}} & prep_rot_shift) |
-      ({EJ_ROT_SHIFT_W{own[EJ_OWN_COV]}} & cov_rot_shift) |
-      ({EJ_ROT_SHIFT_W{own[EJ_OWN_JAC]}} & jac_rot_shift) |
-      ({EJ_ROT_SHIFT_W{own[EJ_OWN_MDL]}} & mdl_rot_shift) |
-      ({EJ_ROT_SHIFT_W{own[EJ_OWN_SPEC]}} & spec_rot_shift);
-  assign rot_req_vsat =
-      (own[EJ_OWN_PREP] & prep_rot_vsat) |
-      (own[EJ_OWN_COV] & cov_rot_vsat) |
-      (own[EJ_OWN_JAC] & jac_rot_vsat) |
-      (own[EJ_OWN_MDL] & mdl_rot_vsat) |
-      (own[EJ_OWN_SPEC] & spec_rot_vsat);
-  assign rot_req_a0 =
-      ({EJ_LANES*EJ_LANE_A_W{own[EJ_OWN_PREP]}} & prep_rot_a0) |
-      ({EJ_LANES*EJ_LANE_A_W{own[EJ_OWN_COV]}} & cov_rot_a0) |
-      ({EJ_LANES*EJ_LANE_A_W{own[EJ_OWN_JAC]}} & jac_rot_a0) |
-      ({EJ_LANES*EJ_LANE_A_W{own[EJ_OWN_MDL]}} & mdl_rot_a0) |
-      ({EJ_LANES*EJ_LANE_A_W{own[EJ_OWN_SPEC]}} & spec_rot_a0);
-  assign rot_req_a1 =
-      ({EJ_LANES*EJ_LANE_A_W{own[EJ_OWN_PREP]}} & prep_rot_a1) |
-      ({EJ_LANES*EJ_LANE_A_W{own[EJ_OWN_COV]}} & cov_rot_a1) |
-      ({EJ_LANES*EJ_LANE_A_W{own[EJ_OWN_JAC]}} & jac_rot_a1) |
-      ({EJ_LANES*EJ_LANE_A_W{own[EJ_OWN_MDL]}} & mdl_rot_a1) |
-      ({EJ_LANES*EJ_LANE_A_W{own[EJ_OWN_SPEC]}} & spec_rot_a1);
-  assign rot_req_b0 =
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_PREP]}} & prep_rot_b0) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_COV]}} & cov_rot_b0) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_JAC]}} & jac_rot_b0) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_MDL]}} & mdl_rot_b0) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_SPEC]}} & spec_rot_b0);
-  assign rot_req_b1 =
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_PREP]}} & prep_rot_b1) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_COV]}} & cov_rot_b1) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_JAC]}} & jac_rot_b1) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_MDL]}} & mdl_rot_b1) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_SPEC]}} & spec_rot_b1);
-  assign rot_req_b2 =
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_PREP]}} & prep_rot_b2) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_COV]}} & cov_rot_b2) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_JAC]}} & jac_rot_b2) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_MDL]}} & mdl_rot_b2) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_SPEC]}} & spec_rot_b2);
-  assign rot_req_b3 =
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_PREP]}} & prep_rot_b3) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_COV]}} & cov_rot_b3) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_JAC]}} & jac_rot_b3) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_MDL]}} & mdl_rot_b3) |
-      ({EJ_LANES*EJ_LANE_B_W{own[EJ_OWN_SPEC]}} & spec_rot_b3);
+  // owner multiplexers of the lanes, the CORDIC and the matrix store
+  ej_top_rot_mux u_rot_mux (
+      .own_i(own),
+      .prep_rot_valid_i(prep_rot_valid),
+      .prep_rot_op_i(prep_rot_op),
+      .prep_rot_tag_i(prep_rot_tag),
+      .prep_rot_shift_i(prep_rot_shift),
+      .prep_rot_vsat_i(prep_rot_vsat),
+      .prep_rot_a0_i(prep_rot_a0),
+      .prep_rot_a1_i(prep_rot_a1),
+      .prep_rot_b0_i(prep_rot_b0),
+      .prep_rot_b1_i(prep_rot_b1),
+      .prep_rot_b2_i(prep_rot_b2),
+      .prep_rot_b3_i(prep_rot_b3),
+      .cov_rot_valid_i(cov_rot_valid),
+      .cov_rot_op_i(cov_rot_op),
+      .cov_rot_tag_i(cov_rot_tag),
+      .cov_rot_shift_i(cov_rot_shift),
+      .cov_rot_vsat_i(cov_rot_vsat),
+      .cov_rot_a0_i(cov_rot_a0),
+      .cov_rot_a1_i(cov_rot_a1),
+      .cov_rot_b0_i(cov_rot_b0),
+      .cov_rot_b1_i(cov_rot_b1),
+      .cov_rot_b2_i(cov_rot_b2),
+      .cov_rot_b3_i(cov_rot_b3),
+      .jac_rot_valid_i(jac_rot_valid),
+      .jac_rot_op_i(jac_rot_op),
+      .jac_rot_tag_i(jac_rot_tag),
+      .jac_rot_shift_i(jac_rot_shift),
+      .jac_rot_vsat_i(jac_rot_vsat),
+      .jac_rot_a0_i(jac_rot_a0),
+      .jac_rot_a1_i(jac_rot_a1),
+      .jac_rot_b0_i(jac_rot_b0),
+      .jac_rot_b1_i(jac_rot_b1),
+      .jac_rot_b2_i(jac_rot_b2),
+      .jac_rot_b3_i(jac_rot_b3),
+      .mdl_rot_valid_i(mdl_rot_valid),
+      .mdl_rot_op_i(mdl_rot_op),
+      .mdl_rot_tag_i(mdl_rot_tag),
+      .mdl_rot_shift_i(mdl_rot_shift),
+      .mdl_rot_vsat_i(mdl_rot_vsat),
+      .mdl_rot_a0_i(mdl_rot_a0),
+      .mdl_rot_a1_i(mdl_rot_a1),
+      .mdl_rot_b0_i(mdl_rot_b0),
+      .mdl_rot_b1_i(mdl_rot_b1),
+      .mdl_rot_b2_i(mdl_rot_b2),
+      .mdl_rot_b3_i(mdl_rot_b3),
+      .spec_rot_valid_i(spec_rot_valid),
+      .spec_rot_op_i(spec_rot_op),
+      .spec_rot_tag_i(spec_rot_tag),
+      .spec_rot_shift_i(spec_rot_shift),
+      .spec_rot_vsat_i(spec_rot_vsat),
+      .spec_rot_a0_i(spec_rot_a0),
+      .spec_rot_a1_i(spec_rot_a1),
+      .spec_rot_b0_i(spec_rot_b0),
+      .spec_rot_b1_i(spec_rot_b1),
+      .spec_rot_b2_i(spec_rot_b2),
+      .spec_rot_b3_i(spec_rot_b3),
+      .rot_req_valid_o(rot_req_valid),
+      .rot_req_op_o(rot_req_op),
+      .rot_req_tag_o(rot_req_tag),
+      .rot_req_shift_o(rot_req_shift),
+      .rot_req_vsat_o(rot_req_vsat),
+      .rot_req_a0_o(rot_req_a0),
+      .rot_req_a1_o(rot_req_a1),
+      .rot_req_b0_o(rot_req_b0),
+      .rot_req_b1_o(rot_req_b1),
+      .rot_req_b2_o(rot_req_b2),
+      .rot_req_b3_o(rot_req_b3)
+  );
 
-  // cordic
-  assign cor_req_valid = (own[EJ_OWN_JAC] & jac_cor_valid) | (own[EJ_OWN_SPEC] & spec_cor_valid);
-  assign cor_req_op =
-      ({EJ_COR_OP_W{own[EJ_OWN_JAC]}} & jac_cor_op) |
-      ({EJ_COR_OP_W{own[EJ_OWN_SPEC]}} & spec_cor_op);
-  assign cor_req_tag =
-      ({EJ_COR_TAG_W{own[EJ_OWN_JAC]}} & jac_cor_tag) |
-      ({EJ_COR_TAG_W{own[EJ_OWN_SPEC]}} & spec_cor_tag);
-  assign cor_req_gain = (own[EJ_OWN_JAC] & jac_cor_gain) | (own[EJ_OWN_SPEC] & spec_cor_gain);
-  assign cor_req_x =
-      ({EJ_COR_W{own[EJ_OWN_JAC]}} & jac_cor_x) |
-      ({EJ_COR_W{own[EJ_OWN_SPEC]}} & spec_cor_x);
-  assign cor_req_y =
-      ({EJ_COR_W{own[EJ_OWN_JAC]}} & jac_cor_y) |
-      ({EJ_COR_W{own[EJ_OWN_SPEC]}} & spec_cor_y);
-  assign cor_req_z =
-      ({EJ_ANG_W{own[EJ_OWN_JAC]}} & jac_cor_z) |
-      ({EJ_ANG_W{own[EJ_OWN_SPEC]}} & spec_cor_z);
+  ej_top_cor_mux u_cor_mux (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .own_i(own),
+      .jac_cor_valid_i(jac_cor_valid),
+      .jac_cor_op_i(jac_cor_op),
+      .jac_cor_tag_i(jac_cor_tag),
+      .jac_cor_gain_i(jac_cor_gain),
+      .jac_cor_x_i(jac_cor_x),
+      .jac_cor_y_i(jac_cor_y),
+      .jac_cor_z_i(jac_cor_z),
+      .spec_cor_valid_i(spec_cor_valid),
+      .spec_cor_op_i(spec_cor_op),
+      .spec_cor_tag_i(spec_cor_tag),
+      .spec_cor_gain_i(spec_cor_gain),
+      .spec_cor_x_i(spec_cor_x),
+      .spec_cor_y_i(spec_cor_y),
+      .spec_cor_z_i(spec_cor_z),
+      .cor_req_valid_o(cor_req_valid),
+      .cor_req_op_o(cor_req_op),
+      .cor_req_tag_o(cor_req_tag),
+      .cor_req_gain_o(cor_req_gain),
+      .cor_req_x_o(cor_req_x),
+      .cor_req_y_o(cor_req_y),
+      .cor_req_z_o(cor_req_z)
+  );
 
-  // the request is registered after the multiplexer to take the path from a
-  // unit's state through its owner bit out of the input fold. Units match
-  // results by tag, so the extra cycle needs no change in them.
-  reg cor_req_valid_q;
-  reg [EJ_COR_OP_W-1:0] cor_req_op_q;
-  reg [EJ_COR_TAG_W-1:0] cor_req_tag_q;
-  reg cor_req_gain_q;
-  reg [EJ_COR_W-1:0] cor_req_x_q;
-  reg [EJ_COR_W-1:0] cor_req_y_q;
-  reg [EJ_ANG_W-1:0] cor_req_z_q;
-
-  always @(posedge clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) begin
-      cor_req_valid_q <= 1'b0;
-    end else begin
-      cor_req_valid_q <= cor_req_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    cor_req_op_q   <= cor_req_op;
-    cor_req_tag_q  <= cor_req_tag;
-    cor_req_gain_q <= cor_req_gain;
-    cor_req_x_q    <= cor_req_x;
-    cor_req_y_q    <= cor_req_y;
-    cor_req_z_q    <= cor_req_z;
-  end
-
-  // matrix store
-  assign ms_a_rd_keep = {EJ_BANKS{own[EJ_OWN_JAC]}} & jac_ms_a_rd_keep;
-  assign ms_a_rd_off = own[EJ_OWN_JAC] & jac_ms_a_rd_off;
-  assign ms_v_rd_keep =
-      ({EJ_BANKS{own[EJ_OWN_JAC]}} & jac_ms_v_rd_keep) |
-      ({EJ_BANKS{own[EJ_OWN_SPEC]}} & spec_ms_v_rd_keep);
-  assign ms_a_wr_inject = own[EJ_OWN_COV] & cov_ms_a_wr_inject;
-  assign ms_v_wr_inject = own[EJ_OWN_COV] & cov_ms_v_wr_inject;
-  assign ms_a_rd_en = (own[EJ_OWN_JAC] & jac_ms_a_rd_en);
-  assign ms_a_rd_col = 1'b0;
-  assign ms_a_rd_line = ({EJ_IDX_W{own[EJ_OWN_JAC]}} & jac_ms_a_rd_line);
-  assign ms_a_rd_half = (own[EJ_OWN_JAC] & jac_ms_a_rd_half);
-  assign ms_a_wr_en = (own[EJ_OWN_COV] & cov_ms_a_wr_en) | (own[EJ_OWN_JAC] & jac_ms_a_wr_en);
-  assign ms_a_wr_col = own[EJ_OWN_COV] & cov_ms_a_wr_col;
-  assign ms_a_wr_line =
-      ({EJ_IDX_W{own[EJ_OWN_COV]}} & cov_ms_a_wr_line) |
-      ({EJ_IDX_W{own[EJ_OWN_JAC]}} & jac_ms_a_wr_line);
-  assign ms_a_wr_half = (own[EJ_OWN_COV] & cov_ms_a_wr_half) | (own[EJ_OWN_JAC] & jac_ms_a_wr_half);
-  assign ms_a_wr_mask =
-      ({EJ_BANKS{own[EJ_OWN_COV]}} & cov_ms_a_wr_mask) |
-      ({EJ_BANKS{own[EJ_OWN_JAC]}} & jac_ms_a_wr_mask);
-  assign ms_a_wr_data =
-      ({EJ_BANKS*EJ_A_W{own[EJ_OWN_COV]}} & cov_ms_a_wr_data) |
-      ({EJ_BANKS*EJ_A_W{own[EJ_OWN_JAC]}} & jac_ms_a_wr_data);
-  assign ms_v_rd_en = (own[EJ_OWN_JAC] & jac_ms_v_rd_en) | (own[EJ_OWN_SPEC] & spec_ms_v_rd_en);
-  assign ms_v_rd_col = own[EJ_OWN_SPEC] & spec_ms_v_rd_col;
-  assign ms_v_rd_line =
-      ({EJ_IDX_W{own[EJ_OWN_JAC]}} & jac_ms_v_rd_line) |
-      ({EJ_IDX_W{own[EJ_OWN_SPEC]}} & spec_ms_v_rd_line);
-  assign ms_v_rd_half =
-      (own[EJ_OWN_JAC] & jac_ms_v_rd_half) |
-      (own[EJ_OWN_SPEC] & spec_ms_v_rd_half);
-  assign ms_v_wr_en = (own[EJ_OWN_COV] & cov_ms_v_wr_en) | (own[EJ_OWN_JAC] & jac_ms_v_wr_en);
-  assign ms_v_wr_col = own[EJ_OWN_COV] & cov_ms_v_wr_col;
-  assign ms_v_wr_line =
-      ({EJ_IDX_W{own[EJ_OWN_COV]}} & cov_ms_v_wr_line) |
-      ({EJ_IDX_W{own[EJ_OWN_JAC]}} & jac_ms_v_wr_line);
-  assign ms_v_wr_half = (own[EJ_OWN_COV] & cov_ms_v_wr_half) | (own[EJ_OWN_JAC] & jac_ms_v_wr_half);
-  assign ms_v_wr_mask =
-      ({EJ_BANKS{own[EJ_OWN_COV]}} & cov_ms_v_wr_mask) |
-      ({EJ_BANKS{own[EJ_OWN_JAC]}} & jac_ms_v_wr_mask);
-  assign ms_v_wr_data =
-      ({EJ_BANKS*EJ_V_W{own[EJ_OWN_COV]}} & cov_ms_v_wr_data) |
-      ({EJ_BANKS*EJ_V_W{own[EJ_OWN_JAC]}} & jac_ms_v_wr_data);
+  ej_top_ms_mux u_ms_mux (
+      .own_i(own),
+      .cov_ms_a_wr_inject_i(cov_ms_a_wr_inject),
+      .cov_ms_v_wr_inject_i(cov_ms_v_wr_inject),
+      .cov_ms_a_wr_en_i(cov_ms_a_wr_en),
+      .cov_ms_a_wr_col_i(cov_ms_a_wr_col),
+      .cov_ms_a_wr_line_i(cov_ms_a_wr_line),
+      .cov_ms_a_wr_half_i(cov_ms_a_wr_half),
+      .cov_ms_a_wr_mask_i(cov_ms_a_wr_mask),
+      .cov_ms_a_wr_data_i(cov_ms_a_wr_data),
+      .cov_ms_v_wr_en_i(cov_ms_v_wr_en),
+      .cov_ms_v_wr_col_i(cov_ms_v_wr_col),
+      .cov_ms_v_wr_line_i(cov_ms_v_wr_line),
+      .cov_ms_v_wr_half_i(cov_ms_v_wr_half),
+      .cov_ms_v_wr_mask_i(cov_ms_v_wr_mask),
+      .cov_ms_v_wr_data_i(cov_ms_v_wr_data),
+      .jac_ms_a_rd_keep_i(jac_ms_a_rd_keep),
+      .jac_ms_a_rd_off_i(jac_ms_a_rd_off),
+      .jac_ms_v_rd_keep_i(jac_ms_v_rd_keep),
+      .jac_ms_a_rd_en_i(jac_ms_a_rd_en),
+      .jac_ms_a_rd_line_i(jac_ms_a_rd_line),
+      .jac_ms_a_rd_half_i(jac_ms_a_rd_half),
+      .jac_ms_a_wr_en_i(jac_ms_a_wr_en),
+      .jac_ms_a_wr_line_i(jac_ms_a_wr_line),
+      .jac_ms_a_wr_half_i(jac_ms_a_wr_half),
+      .jac_ms_a_wr_mask_i(jac_ms_a_wr_mask),
+      .jac_ms_a_wr_data_i(jac_ms_a_wr_data),
+      .jac_ms_v_rd_en_i(jac_ms_v_rd_en),
+      .jac_ms_v_rd_line_i(jac_ms_v_rd_line),
+      .jac_ms_v_rd_half_i(jac_ms_v_rd_half),
+      .jac_ms_v_wr_en_i(jac_ms_v_wr_en),
+      .jac_ms_v_wr_line_i(jac_ms_v_wr_line),
+      .jac_ms_v_wr_half_i(jac_ms_v_wr_half),
+      .jac_ms_v_wr_mask_i(jac_ms_v_wr_mask),
+      .jac_ms_v_wr_data_i(jac_ms_v_wr_data),
+      .spec_ms_v_rd_keep_i(spec_ms_v_rd_keep),
+      .spec_ms_v_rd_en_i(spec_ms_v_rd_en),
+      .spec_ms_v_rd_col_i(spec_ms_v_rd_col),
+      .spec_ms_v_rd_line_i(spec_ms_v_rd_line),
+      .spec_ms_v_rd_half_i(spec_ms_v_rd_half),
+      .ms_a_rd_keep_o(ms_a_rd_keep),
+      .ms_a_rd_off_o(ms_a_rd_off),
+      .ms_v_rd_keep_o(ms_v_rd_keep),
+      .ms_a_wr_inject_o(ms_a_wr_inject),
+      .ms_v_wr_inject_o(ms_v_wr_inject),
+      .ms_a_rd_en_o(ms_a_rd_en),
+      .ms_a_rd_col_o(ms_a_rd_col),
+      .ms_a_rd_line_o(ms_a_rd_line),
+      .ms_a_rd_half_o(ms_a_rd_half),
+      .ms_a_wr_en_o(ms_a_wr_en),
+      .ms_a_wr_col_o(ms_a_wr_col),
+      .ms_a_wr_line_o(ms_a_wr_line),
+      .ms_a_wr_half_o(ms_a_wr_half),
+      .ms_a_wr_mask_o(ms_a_wr_mask),
+      .ms_a_wr_data_o(ms_a_wr_data),
+      .ms_v_rd_en_o(ms_v_rd_en),
+      .ms_v_rd_col_o(ms_v_rd_col),
+      .ms_v_rd_line_o(ms_v_rd_line),
+      .ms_v_rd_half_o(ms_v_rd_half),
+      .ms_v_wr_en_o(ms_v_wr_en),
+      .ms_v_wr_col_o(ms_v_wr_col),
+      .ms_v_wr_line_o(ms_v_wr_line),
+      .ms_v_wr_half_o(ms_v_wr_half),
+      .ms_v_wr_mask_o(ms_v_wr_mask),
+      .ms_v_wr_data_o(ms_v_wr_data)
+  );
 
   ej_reg u_reg (
       .clk(clk),
@@ -1000,13 +1005,13 @@ module ej_top (
   ej_cordic u_cordic (
       .clk(clk),
       .rst_n(rst_n_sync),
-      .cor_valid_i(cor_req_valid_q),
-      .cor_op_i(cor_req_op_q),
-      .cor_tag_i(cor_req_tag_q),
-      .cor_gain_i(cor_req_gain_q),
-      .cor_x_i(cor_req_x_q),
-      .cor_y_i(cor_req_y_q),
-      .cor_z_i(cor_req_z_q),
+      .cor_valid_i(cor_req_valid),
+      .cor_op_i(cor_req_op),
+      .cor_tag_i(cor_req_tag),
+      .cor_gain_i(cor_req_gain),
+      .cor_x_i(cor_req_x),
+      .cor_y_i(cor_req_y),
+      .cor_z_i(cor_req_z),
       .cor_valid_o(cor_valid),
       .cor_tag_o(cor_tag),
       .cor_x_o(cor_x),
