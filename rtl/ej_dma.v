@@ -285,10 +285,17 @@ module ej_dma (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_len_q <= {EJ_AXI_LEN_W{1'b0}};
+    end else if (ar_load) begin
+      ar_len_q <= ar_len_d;
+    end
+  end
+
   always @(posedge clk) begin
     if (ar_load) begin
       ar_addr_q  <= ar_addr_d;
-      ar_len_q   <= ar_len_d;
       ar_cache_q <= reg_axi_cache_i;
       ar_prot_q  <= reg_axi_prot_i;
     end
@@ -304,13 +311,23 @@ module ej_dma (
     end
   end
 
-  always @(posedge clk) begin
-    if (snap_take) begin
-      split_addr_q  <= {snap_next_page, {PAGE_LSB{1'b0}}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_beats_q <= {BEATS_W{1'b0}};
+      split_buf_q   <= 1'b0;
+      split_snap_q  <= {EJ_SNAP_IDX_W{1'b0}};
+      split_beat_q  <= {EJ_SNAP_WORD_W{1'b0}};
+    end else if (snap_take) begin
       split_beats_q <= snap_end[BEATS_W-1:0];
       split_buf_q   <= jobq_snap_req_buf_i;
       split_snap_q  <= jobq_snap_req_snap_i;
       split_beat_q  <= snap_first_beats[EJ_SNAP_WORD_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snap_take) begin
+      split_addr_q <= {snap_next_page, {PAGE_LSB{1'b0}}};
     end
   end
 
@@ -382,9 +399,16 @@ module ej_dma (
     end
   end
 
-  always @(posedge clk) begin
-    if (r_take) begin
-      r_data_s1  <= axi_rdata_i;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_err_s1   <= 1'b0;
+      r_last_s1  <= 1'b0;
+      r_desc_s1  <= 1'b0;
+      r_final_s1 <= 1'b0;
+      r_buf_s1   <= 1'b0;
+      r_snap_s1  <= {EJ_SNAP_IDX_W{1'b0}};
+      r_beat_s1  <= {EJ_SNAP_WORD_W{1'b0}};
+    end else if (r_take) begin
       r_err_s1   <= (axi_rresp_i == EJ_AXI_RESP_SLVERR) | (axi_rresp_i == EJ_AXI_RESP_DECERR);
       r_last_s1  <= axi_rlast_i;
       r_desc_s1  <= trk_head[TRK_DESC];
@@ -392,6 +416,12 @@ module ej_dma (
       r_buf_s1   <= trk_head[TRK_BUF];
       r_snap_s1  <= trk_head[TRK_SNAP_LSB+:EJ_SNAP_IDX_W];
       r_beat_s1  <= trk_head[TRK_BEAT_LSB+:EJ_SNAP_WORD_W] + r_beat_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_take) begin
+      r_data_s1 <= axi_rdata_i;
     end
   end
 
@@ -489,8 +519,10 @@ module ej_dma (
     end
   end
 
-  always @(posedge clk) begin
-    if (b_done) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_done_err_q <= 1'b0;
+    end else if (b_done) begin
       rec_done_err_q <= (axi_bresp_i == EJ_AXI_RESP_SLVERR) | (axi_bresp_i == EJ_AXI_RESP_DECERR);
     end
   end
@@ -527,8 +559,10 @@ module ej_dma (
     end
   end
 
-  always @(posedge clk) begin
-    if (rec_take) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_beat_q <= {REC_BEAT_W{1'b0}};
+    end else if (rec_take) begin
       w_beat_q <= {REC_BEAT_W{1'b0}};
     end else if (w_done) begin
       w_beat_q <= w_beat_q + 1'b1;

@@ -294,11 +294,28 @@ module ej_jobq (
   };
 
   // job fields, loaded when the fetch starts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_q <= EJ_RING_URGENT;
+      normal_waiting_q <= 1'b0;
+      index_q <= {EJ_RING_IDX_W{1'b0}};
+      nx_q <= {EJ_D_NX_W{1'b0}};
+      format_bad_q <= 1'b0;
+    end else begin
+      if (fetch_start) begin
+        ring_q <= pick_normal ? EJ_RING_NORMAL : EJ_RING_URGENT;
+        normal_waiting_q <= nrm_ready;
+        index_q <= pick_index;
+      end
+      if (desc_done) begin
+        nx_q <= desc[EJ_D_NX_LSB+:EJ_D_NX_W];
+        format_bad_q <= desc_addr_bad | desc_rsvd_bad;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (fetch_start) begin
-      ring_q <= pick_normal ? EJ_RING_NORMAL : EJ_RING_URGENT;
-      normal_waiting_q <= nrm_ready;
-      index_q <= pick_index;
       desc_addr_q <= pick_base + pick_offset;
     end
 
@@ -318,9 +335,7 @@ module ej_jobq (
       step_q <= desc[EJ_D_STEP_LSB+:EJ_D_HALF_W];
       count_q <= desc[EJ_D_COUNT_LSB+:EJ_D_HALF_W];
       snap_addr_q <= desc_snap_addr[EJ_ADDR_W-1:0];
-      nx_q <= desc[EJ_D_NX_LSB+:EJ_D_NX_W];
       stride_q <= desc[EJ_D_STRIDE_LSB+:EJ_STRIDE_W];
-      format_bad_q <= desc_addr_bad | desc_rsvd_bad;
       if (dma_desc_rsp_err_i) begin
         tag_q <= {ring_q, {(EJ_D_TAG_W - EJ_RING_IDX_W - 1) {1'b0}}, index_q};
       end
@@ -447,9 +462,17 @@ module ej_jobq (
   always @(posedge clk) begin
     if (desc_done) begin
       reach_q <= {2'b00, desc_snap_addr[EJ_ADDR_W-1:0]};
-      reach_bad_q <= 1'b0;
     end else if (check_run) begin
       reach_q <= reach_q + reach_addend;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reach_bad_q <= 1'b0;
+    end else if (desc_done) begin
+      reach_bad_q <= 1'b0;
+    end else if (check_run) begin
       if ((check_step_q == STEP_END0) && reach_over) begin
         reach_bad_q <= 1'b1;
       end
