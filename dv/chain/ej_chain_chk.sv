@@ -371,7 +371,7 @@ bind ej_top ej_chain_chk #(
     .spec_ms_v_rd_en(spec_ms_v_rd_en),
     .rot_req_valid(rot_req_valid),
     .rot_valid(rot_valid),
-    .cor_req_valid(cor_req_valid),
+    .cor_req_valid(u_cor_mux.cor_req_valid),
     .cor_valid(cor_valid),
     .res_rec_valid(res_rec_valid),
     .dma_rec_ready(dma_rec_ready),
