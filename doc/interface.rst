@@ -433,11 +433,27 @@ cases:
   aborting,
 * a ``CTRL`` write with ``ENABLE`` set while ``RES_SIZE`` is 0 (the whole
   write is refused, including an ``ABORT`` bit in it),
+* a ``CTRL`` write with ``ENABLE`` set while the last byte of a ring's last
+  slot lies above 2^40 - 1, that is, while ``URG_BASE`` + 32 ``URG_SIZE`` - 1
+  (if ``URG_SIZE`` is not 0), ``NRM_BASE`` + 32 ``NRM_SIZE`` - 1 (if
+  ``NRM_SIZE`` is not 0) or ``RES_BASE`` + 64 ``RES_SIZE`` - 1 is above
+  2^40 - 1 (the whole write is refused, including an ``ABORT`` bit in it),
 * a ring size outside 2 to 1024,
 * a producer index (``URG_PROD``, ``NRM_PROD``) at or above the ring size,
 * a result consumer index at or above the ring size, or one that moves the
   consumer index past the producer index (the number of records it would
   consume is more than ``STATUS.PENDING``).
+
+Here ``URG_BASE``, ``NRM_BASE`` and ``RES_BASE`` are the 40-bit base
+addresses held in ``*_BASE_HI`` and ``*_BASE_LO``. A refused ``CTRL`` write
+leaves ``CTRL`` as it was and starts no abort, so ``STATUS.ABORTING`` does not
+rise and ``IRQ_STATUS.ABORT_DONE`` is not set by it. A ``CTRL`` write with
+``ENABLE`` 0 is never refused by the two ``CTRL`` checks, so an ``ABORT``
+write alone is always taken. The checks use the ring registers as they are
+when the ``CTRL`` write completes, including a base or size write in the
+access just before it. The base and size writes themselves are not checked
+against each other, so every base and every size from 2 to 1024 is accepted
+and reads back as written.
 
 A read of an address that is not in the map completes with ``pslverr`` high
 and read data zero. ``pstrb`` is ignored on reads. ``pprot`` is ignored, so
@@ -503,7 +519,8 @@ CTRL (0x004)
      - RW
      - 0
      - 1 lets the engine accept descriptors. Cleared by hardware when an
-       abort completes. Cannot be set while ``RES_SIZE`` is 0.
+       abort completes. Cannot be set while ``RES_SIZE`` is 0 or while a
+       ring ends above 2^40 - 1 (see Access rules).
    * - 1
      - ``ABORT``
      - W1S
@@ -865,7 +882,12 @@ The three rings have the same registers at different offsets (urgent at
 
 Slot i of a descriptor ring is at base + 32 i, and slot i of the result ring
 at base + 64 i. The base is aligned by ignoring its low bits, so no
-descriptor or record crosses a 4 KB boundary. Indices run from 0 to
+descriptor or record crosses a 4 KB boundary. ``ENABLE`` cannot be set while
+the last slot of a ring ends above 2^40 - 1 (see Access rules), and the ring
+registers cannot change while the engine is enabled, busy or aborting, so
+every slot the engine reads or writes lies inside the 40-bit address space.
+Release 1.0 had no such check, so a configuration of release 1.0 whose ring
+runs past the top of the address space is now refused. Indices run from 0 to
 SIZE - 1, and the index after SIZE - 1 is 0. A ring is empty when its
 producer and consumer indices are equal. One slot is always left empty, so a
 ring holds at most SIZE - 1 entries, and software must never move a

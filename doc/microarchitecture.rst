@@ -6,7 +6,8 @@ compute chain (``ej_prep``, ``ej_cov``, ``ej_jac``, ``ej_mdl``, ``ej_spec``)
 that shares three resources: the four lanes of ``ej_rot``, the CORDIC
 ``ej_cordic`` and the matrix store ``ej_mstore``. ``ej_top`` contains the unit
 instances, the reset synchronizer and the owner multiplexers of the shared
-resources, and nothing else. Widths, opcodes and field positions are defined
+resources (``ej_top_rot_mux``, ``ej_top_cor_mux`` and ``ej_top_ms_mux``), and
+nothing else. Widths, opcodes and field positions are defined
 once in ``rtl/include/ej_defs.vh``, ``ej_layout.vh`` and ``ej_regmap.vh``.
 Bit-exact arithmetic is specified in the arithmetic document, and what is seen
 at the ports and registers in the interface document.
@@ -83,7 +84,12 @@ A chain unit holds a job from the cycle after its input handshake until its
 output handshake completes, and ``<unit>_own_o`` is high for exactly that
 time. ``ej_top`` forms ``own`` from the five bits and uses it as the select of
 an AND-OR multiplexer in front of each shared resource, so at most one bit may
-be set. A unit that does not own the chain drives every request output to
+be set. ``ej_top_rot_mux`` serves the lanes and ``ej_top_ms_mux`` the read and
+write ports of the matrix store, both without a register.
+``ej_top_cor_mux`` registers the CORDIC request after its multiplexer, which
+takes the path from a unit's state through its owner bit out of the CORDIC
+input stage. The units match CORDIC results by tag, so the extra cycle needs
+no change in them. A unit that does not own the chain drives every request output to
 zero. A unit hands its context on only after every lane and CORDIC result it
 requested has returned, because the next owner sees every result that
 arrives. The results of the lanes and the CORDIC are broadcast to all units,
@@ -752,6 +758,27 @@ end is above 2^40, or if the final sum is below 4L, in which case snapshot
 between need no check. A job with ``NX`` above 7 is MALFORMED by its own
 check, and only the low three bits of ``NX`` reach the sum.
 
+Registers (ej_reg)
+------------------
+
+``ej_reg`` decodes the APB accesses and holds the configuration, the ring
+registers, the channel map and the calibration table. ``ej_reg_irq`` holds
+the interrupt causes and enables, the pending record count with its
+coalescing timer, the ``FAULT`` index and the matrix-store fault registers.
+``ej_reg`` passes it the write strobes of those registers, the pending count
+that it computes for the ``RES_CONS`` check, and the ring clear and consumer
+write of the result ring, and reads its registers back through the APB read
+multiplexer.
+
+The ring reach check of a ``CTRL`` write uses one flag, registered from the
+base and size registers of the three rings. For each ring the base in slot
+units (bits 39:5 or 39:6) plus ``SIZE`` gives one past the last slot, which
+is above 2^35 or 2^34 slots exactly when the last byte lies above 2^40 - 1.
+The flag lags the registers by a cycle. A ``CTRL`` write never sees the old
+value, because the access after a ring write spends that cycle in its APB
+setup phase, and the registers cannot change while the engine is enabled,
+busy or aborting.
+
 Bus-side ports
 --------------
 
@@ -873,19 +900,26 @@ burst is being received, so the tracker does not rely on held read data
 either.
 
 Registers of the bus side, ``ej_mdl`` and ``ej_spec`` that are always loaded
-before they are read have no reset. These are the AXI address and write
-payloads, the descriptor fields (``NX`` and ``STRIDE`` included), the
-span-check terms, the reach sum and its flag, the second half of a split
-snapshot read, the running maximum of the map walk, the written flag and half
-select of a table read, the job context a unit holds, pipeline data behind a
-valid bit, request operands that reach a shared resource only through the
-owner multiplexers, and the kept minima and peaks behind their used bits, and
-the APB read data register and its table select, which also load in reset.
-Valid bits, counters (the snapshot request and done counts of ``ej_jobq``
-among them), state, ring indices, the register file and every port value given
-for reset in the interface document keep their asynchronous reset, except
-``prdata``, which is held at zero by the live flag of ``ej_rst_sync`` rather
-than by a register reset. The projection sum of ``ej_spec`` is always loaded
+before they are read have no reset. These are the AXI addresses, attributes
+and write data, the descriptor values (address, tag, L, M, K, CALSET, START,
+STEP, COUNT and ``STRIDE``), the span-check terms, the reach sum, the address
+of the second half of a split snapshot read, read data behind its valid bit,
+the running maximum of the map walk, the job context a unit holds, pipeline
+data behind a valid bit, the CORDIC operands after the owner multiplexer,
+request operands that reach a shared resource only through the owner
+multiplexers, and the kept minima and peaks behind their used bits. The
+written flag and half select of a table read, the APB read data register and
+its table select have no reset either, because they also load in reset for
+an access held over it. Valid bits and the flags, counts, indices and tags
+that travel beside them keep their asynchronous reset. On the bus side these
+are the ring, index, ``NX``, format and reach flags of the job that
+``ej_jobq`` fetches, the burst length and the buffer, snapshot and beat of a
+split read, the error, last, descriptor, final, buffer, snapshot and beat
+fields of a read beat, the error of a record write and its beat count in
+``ej_dma``, and the CORDIC request op, tag and gain in ``ej_top_cor_mux``.
+State, ring indices, the register file and every port value given for reset
+in the interface document are reset as well, except ``prdata``, which is held
+at zero by the live flag of ``ej_rst_sync`` rather than by a register reset. The projection sum of ``ej_spec`` is always loaded
 before it is read but keeps a reset, because the synthesized adder selects on
 its old value and an unknown power-up value would otherwise reach the lane
 operands in gate-level simulation.
