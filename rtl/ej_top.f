@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/ej_ram_1r1w.v
 rtl/ej_rst_sync.v
+rtl/ej_reg_irq.v
 rtl/ej_reg.v
 rtl/ej_jobq.v
 rtl/ej_dma.v
@@ -25,4 +26,7 @@ rtl/ej_spec_peak.v
 rtl/ej_spec_issue.v
 rtl/ej_spec.v
 rtl/ej_res.v
+rtl/ej_top_rot_mux.v
+rtl/ej_top_cor_mux.v
+rtl/ej_top_ms_mux.v
 rtl/ej_top.v
