@@ -52,6 +52,29 @@ module fakeregfile_64x64 (
     end
   endtask
 
+  // address fault hook: the next read of addr returns the word at other;
+  // arming counts in flip_count as well
+  integer misread_target = 0;
+
+  // the model has no reset, so the count of served misreads starts at its
+  // declaration
+  /* verilator lint_off PROCASSINIT */
+  integer misread_count = 0;
+  /* verilator lint_on PROCASSINIT */
+  reg [5:0] misread_addr;
+  reg [5:0] misread_other;
+
+  task misread;
+    input [5:0] addr;
+    input [5:0] other;
+    begin
+      misread_addr = addr;
+      misread_other = other;
+      misread_target = misread_count + 1;
+      flip_count = flip_count + 1;
+    end
+  endtask
+
   always @(posedge wclk) begin
     if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
@@ -63,6 +86,9 @@ module fakeregfile_64x64 (
   always @(posedge rclk) begin
     if (!ren_in) begin
       rdata_out <= unknown_word(0);
+    end else if ((misread_target != misread_count) && (raddr_in == misread_addr)) begin
+      rdata_out <= mem[misread_other];
+      misread_count <= misread_target;
     end else if (wen_in && (waddr_in == raddr_in) && (|wmask_in)) begin
       rdata_out <= unknown_word(0);
     end else begin
