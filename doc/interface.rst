@@ -761,7 +761,8 @@ STORE_FAULT (0x02C)
      - ``WORD``
      - RO
      - 0
-     - Word of the error in its bank, 2i + floor(j / 8) for element (i, j)
+     - Word that the read named in the bank, 2i + floor(j / 8) for element
+       (i, j), also when the bank returned another word
    * - 13:12
      - ``PHASE``
      - RO
@@ -1260,11 +1261,34 @@ software has consumed records.
 Matrix-store faults
 ~~~~~~~~~~~~~~~~~~~
 
-Every element of A and V in the matrix store carries an even parity bit,
-written with the element and checked by the reads of the Jacobi and spectrum
-phases. A read checks only the elements that the job uses, those whose row
-and column are both below M, so elements left from an earlier job with a
-larger M are never checked.
+Every element of A and V in the matrix store carries a parity bit, written
+with the element and checked by the reads of the Jacobi and spectrum phases.
+A read checks only the elements that the job uses, those whose row and column
+are both below M, so elements left from an earlier job with a larger M are
+never checked.
+
+Element (i, j) is held in bank (i + j) mod 8 at word address w = 2i +
+floor(j / 8), five bits. Its parity bit p is chosen so that the XOR of p, the
+element's data bits (24 for A, 21 for V) and the five bits of w is zero, and
+a read checks that XOR with the address that the read names. A word read from
+its own address therefore passes, and so does any word whose data and parity
+are intact. A read that returns the word of another address w' fails when w
+and w' differ in an odd number of bits, so a fault on any one line of a
+bank's read address is caught, except for V as stated below.
+
+The check does not catch the following:
+
+* A read that returns the word of an address that differs from the named one
+  in an even number of bits.
+* A write that lands on the wrong word. The word it was meant for keeps its
+  old contents with their good parity. The word it overwrote fails the check
+  when a read of the job reaches it, if its address differs from the named
+  one in an odd number of bits.
+* A fault of V inside a bank macro that returns another word. V's parity bits
+  are held beside the macros and are read from the named word, so such a read
+  fails only when the two V values differ in parity. A fault on the read
+  address before it reaches the macro and the V parity bits is caught as for
+  A.
 
 .. list-table::
    :header-rows: 1

@@ -205,8 +205,10 @@ served for testbenches and column writes of A come from ``ej_cov``.
 Store parity
 ------------
 
-Every write of A or V stores one even parity bit per element, the XOR of the
-element's data bits, so that data and bit XOR to zero. While
+Every write of A or V stores one parity bit per element by the rule of the
+interface specification (Matrix-store faults): the XOR of the element's data
+bits and the five bits of the bank address of the write (``a_wr_addr`` or
+``v_wr_addr``, the address at the macro whenever that field is written). While
 ``ms_a_wr_inject_i`` or ``ms_v_wr_inject_i`` is high, every element of that
 write gets the inverted bit. A's bit is bit 45 of the bank word, written under
 A's part of the mask. V's bits are a flip-flop array of 8 banks by 32 words
@@ -254,7 +256,8 @@ A read with request in cycle R is checked as follows:
        check bits are registered with the line, half, direction and off bit.
    * - R + 1
      - The macro word and the V parity register arrive. One XOR tree per field
-       and bank works on them, and the per-bank error bits of A and V are
+       and bank works on them and on the bank's read address, formed again
+       from the registered place, and the per-bank error bits of A and V are
        registered.
    * - R + 2
      - The report is selected from the error registers and
@@ -262,10 +265,13 @@ A read with request in cycle R is checked as follows:
 
 The report is high ``EJ_MS_LAT`` + 1 cycles after the request, one cycle after
 the data reaches the units, and no path from the macro's 218 ps access reaches
-a unit without a register. The reported word is the one that the bank was read
-at, formed again from the registered line, half and direction (2 line + half
-for a row, 2 (8 half + element) + line / 8 for a column), so the eight bank
-addresses need no register. The phase comes from the port and the direction:
+a unit without a register. Each bank's read address is formed again from the
+registered line, half and direction (2 line + half for a row, 2 (8 half +
+element) + line / 8 for a column), so the eight bank addresses need no
+register. The check takes this copy rather than the address at the macro, so
+a fault in the address logic of a bank does not move the expected address
+with the word. The reported word is the copy of the reported bank, the word
+that the read named. The phase comes from the port and the direction:
 an A read is the A pass, or the off-norm pass with ``ms_a_rd_off_i``, a V row
 read is the V pass and a V column read is the spectrum. An A read and a V read
 in the same cycle name one word in every bank, share the macro read and are
@@ -289,10 +295,14 @@ OK, and pulses ``cov_inject_done_o`` when it hands that job on, which clears
 the field. ``ej_jac`` never injects, so ``ej_top`` multiplexes the inject bits
 with the other write request fields.
 
-The simulation model of the 32 x 46 macro has a task
-``flip_bit(addr, bit_index)`` that inverts one stored bit at once and counts
-it in ``flip_count``. Testbenches corrupt words through it, and the checker
-bound to the store reads the counts.
+The simulation models of the macros have two fault hooks. The task
+``flip_bit(addr, bit_index)`` inverts one stored bit at once. The task
+``misread(addr, other)`` makes the next read with ``ren_in`` high at
+``addr`` return the word at ``other``, as a fault on the macro's address lines
+would, and then disarms. Each flip and each arming adds one to
+``flip_count``, and each misread served adds one to ``misread_count`` in the
+cycle of its read. Testbenches corrupt words through the hooks, and the
+checkers bound to the store read the counts.
 
 .. list-table:: Checks bound into ej_mstore for parity
    :header-rows: 1
@@ -300,14 +310,22 @@ bound to the store reads the counts.
    * - Assertion or cover point
      - Rule
    * - ``no_false_error``
-     - No report unless a macro model has flipped a bit or an inject write
-       has been seen since reset
+     - No report unless a macro model has flipped a bit or armed a misread,
+       or an inject write has been seen since reset
+   * - ``a_parity_written``, ``v_parity_written``
+     - Every parity bit written makes data, bank address and inject bit XOR
+       to zero
+   * - ``report_follows_parity``
+     - A report two cycles after a read exactly when a kept element of the
+       words that the banks returned fails the XOR with the address that the
+       read named, and then of the field and bank that the priority gives
    * - ``report_after_kept_a``, ``report_after_kept_v``
      - The reported bank held a kept element of a read of the reported field
        two cycles earlier, at the reported word and in the reported phase
    * - ``a_read_data``, ``v_read_data``
      - Every read returns the last write of each known element. A bank whose
-       bits were flipped is forgotten until its elements are written again.
+       bits were flipped is forgotten until its elements are written again,
+       and a read served by a misread is not compared.
    * - ``perr_a_apass``, ``perr_a_off``, ``perr_v_vpass``, ``perr_v_spec``
      - Cover points of an error in A and in V in each phase that reads them
 

@@ -97,6 +97,19 @@ module ej_mstore (
   // V is never written through a column
   wire ms_unused_v_wr_col = ms_v_wr_col_i;
 
+  reg [EJ_BANKS-1:0] ms_a_chk_q;
+  reg [EJ_BANKS-1:0] ms_v_chk_q;
+  reg ms_chk_off_q;
+  reg ms_chk_col_q;
+  reg [EJ_IDX_W-1:0] ms_chk_line_q;
+  reg ms_chk_half_q;
+  reg [EJ_BANKS-1:0] ms_a_err_q;
+  reg [EJ_BANKS-1:0] ms_v_err_q;
+  reg ms_err_off_q;
+  reg ms_err_col_q;
+  reg [EJ_IDX_W-1:0] ms_err_line_q;
+  reg ms_err_half_q;
+
   wire [EJ_BANKS*WORD_W-1:0] ms_bank_word;
   wire [EJ_BANKS-1:0] ms_a_rd_check;
   wire [EJ_BANKS-1:0] ms_v_rd_check;
@@ -114,6 +127,8 @@ module ej_mstore (
       wire [EJ_BANK_ADDR_W-1:0] a_wr_addr;
       wire [EJ_BANK_ADDR_W-1:0] v_rd_addr;
       wire [EJ_BANK_ADDR_W-1:0] v_wr_addr;
+      wire [ROT_W-1:0] chk_elem;
+      wire [EJ_BANK_ADDR_W-1:0] chk_addr;
       wire [ROT_W-1:0] a_out_bank;
       wire [ROT_W-1:0] v_out_bank;
       wire a_wr_hit;
@@ -163,9 +178,9 @@ module ej_mstore (
       assign wr_addr = a_wr_hit ? a_wr_addr : v_wr_addr;
       assign wr_mask = {a_wr_hit, {EJ_V_W{v_wr_hit}}, {EJ_A_W{a_wr_hit}}};
 
-      // even parity per field, inverted on request to exercise the check
-      assign a_wr_parity = ^{a_wr_word, ms_a_wr_inject_i};
-      assign v_wr_parity = ^{v_wr_word, ms_v_wr_inject_i};
+      // even parity over field, word address and inject bit
+      assign a_wr_parity = ^{a_wr_word, a_wr_addr, ms_a_wr_inject_i};
+      assign v_wr_parity = ^{v_wr_word, v_wr_addr, ms_v_wr_inject_i};
 
       ej_ram_1r1w #(
           .DEPTH (EJ_BANK_DEPTH),
@@ -196,11 +211,18 @@ module ej_mstore (
       assign ms_a_rd_check[b] = ms_a_rd_en_i & ms_a_rd_keep_i[a_rd_elem];
       assign ms_v_rd_check[b] = ms_v_rd_en_i & ms_v_rd_keep_i[v_rd_elem];
 
+      // Address of the read, formed again from the registered place rather
+      // than taken from the macro port, so that a fault on the bank's address
+      // path does not also change the address that the check expects.
+      assign chk_elem = b[ROT_W-1:0] - ms_chk_line_q[ROT_W-1:0];
+      assign chk_addr = ms_chk_col_q ?
+          {ms_chk_half_q, chk_elem, ms_chk_line_q[EJ_IDX_W-1]} : {ms_chk_line_q, ms_chk_half_q};
+
       // parity trees on the macro read data
       assign ms_a_rd_fail[b] = ^{
-        ms_bank_word[b*WORD_W+EJ_MS_APAR_BIT], ms_bank_word[b*WORD_W+:EJ_A_W]
+        ms_bank_word[b*WORD_W+EJ_MS_APAR_BIT], ms_bank_word[b*WORD_W+:EJ_A_W], chk_addr
       };
-      assign ms_v_rd_fail[b] = ^{v_parity_rd_q, ms_bank_word[b*WORD_W+EJ_A_W+:EJ_V_W]};
+      assign ms_v_rd_fail[b] = ^{v_parity_rd_q, ms_bank_word[b*WORD_W+EJ_A_W+:EJ_V_W], chk_addr};
 
       // output element b comes from bank (b + line) mod 8
       assign a_out_bank = b[ROT_W-1:0] + ms_a_rd_rot_q;
@@ -234,19 +256,6 @@ module ej_mstore (
 
   // check stages: the request's check bits and place are registered with the
   // macro access, and the per-bank results of the parity trees one cycle later.
-  reg [EJ_BANKS-1:0] ms_a_chk_q;
-  reg [EJ_BANKS-1:0] ms_v_chk_q;
-  reg ms_chk_off_q;
-  reg ms_chk_col_q;
-  reg [EJ_IDX_W-1:0] ms_chk_line_q;
-  reg ms_chk_half_q;
-  reg [EJ_BANKS-1:0] ms_a_err_q;
-  reg [EJ_BANKS-1:0] ms_v_err_q;
-  reg ms_err_off_q;
-  reg ms_err_col_q;
-  reg [EJ_IDX_W-1:0] ms_err_line_q;
-  reg ms_err_half_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ms_a_chk_q <= {EJ_BANKS{1'b0}};
