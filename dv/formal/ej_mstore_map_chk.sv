@@ -35,7 +35,8 @@ module ej_mstore_map_chk (
     input logic [8*5-1:0] bank_rd_addr,
     input logic [7:0] bank_wr_en,
     input logic [8*5-1:0] bank_wr_addr,
-    input logic [8*32-1:0] flip_count
+    input logic [8*32-1:0] flip_count,
+    input logic [8*32-1:0] misread_count
 );
 
   localparam BANKS = 8;
@@ -119,6 +120,16 @@ module ej_mstore_map_chk (
   always_comb begin
     for (int b = 0; b < BANKS; b++) flipped[b] = flip_count[32*b+:32] != flip_count_q[32*b+:32];
   end
+
+  // a read served by a misread of the model returns another word
+  logic [8*32-1:0] misread_count_q;
+  logic misread;
+
+  always_ff @(posedge clk) begin
+    misread_count_q <= misread_count;
+  end
+
+  assign misread = misread_count != misread_count_q;
 
   function automatic logic in_flipped(logic [7:0] index);
     logic [2:0] bank;
@@ -225,9 +236,9 @@ module ej_mstore_map_chk (
   endfunction
 
   a_read_returns_write :
-  assert property (@(posedge clk) disable iff (!rst_n) a_check_q |-> a_matches());
+  assert property (@(posedge clk) disable iff (!rst_n) a_check_q && !misread |-> a_matches());
   v_read_returns_write :
-  assert property (@(posedge clk) disable iff (!rst_n) v_check_q |-> v_matches());
+  assert property (@(posedge clk) disable iff (!rst_n) v_check_q && !misread |-> v_matches());
 
   a_column_after_row :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -358,6 +369,16 @@ bind ej_mstore ej_mstore_map_chk u_mstore_map_chk (
       g_bank[0].wr_addr
     }),
 `ifdef EJ_RAM_MACRO
+    .misread_count({
+      g_bank[7].u_ram.g_small.u_rf.misread_count,
+      g_bank[6].u_ram.g_small.u_rf.misread_count,
+      g_bank[5].u_ram.g_small.u_rf.misread_count,
+      g_bank[4].u_ram.g_small.u_rf.misread_count,
+      g_bank[3].u_ram.g_small.u_rf.misread_count,
+      g_bank[2].u_ram.g_small.u_rf.misread_count,
+      g_bank[1].u_ram.g_small.u_rf.misread_count,
+      g_bank[0].u_ram.g_small.u_rf.misread_count
+    }),
     .flip_count({
       g_bank[7].u_ram.g_small.u_rf.flip_count,
       g_bank[6].u_ram.g_small.u_rf.flip_count,
@@ -370,6 +391,7 @@ bind ej_mstore ej_mstore_map_chk u_mstore_map_chk (
     })
 `else
     // the flip-flop arrays have no fault hook
+    .misread_count('0),
     .flip_count('0)
 `endif
 );

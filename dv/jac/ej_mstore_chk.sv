@@ -43,7 +43,12 @@ module ej_mstore_chk (
     input logic [2:0] ms_perr_bank_o,
     input logic [4:0] ms_perr_word_o,
     input logic [1:0] ms_perr_phase_o,
-    input logic [8*32-1:0] flip_count
+    input logic [8*46-1:0] bank_rd_word,
+    input logic [7:0] bank_rd_vpar,
+    input logic [7:0] bank_wr_apar,
+    input logic [7:0] bank_wr_vpar,
+    input logic [8*32-1:0] flip_count,
+    input logic [8*32-1:0] misread_count
 );
 
   // A and V share one macro word per element, so a bank port taken by both
@@ -99,6 +104,17 @@ module ej_mstore_chk (
   always_comb begin
     for (int b = 0; b < 8; b++) flipped[b] = flip_count[32*b+:32] != flip_count_q[32*b+:32];
   end
+
+  // A misread of the model changes no stored word. The read it served
+  // returns another word, so its data is not compared.
+  logic [8*32-1:0] misread_count_q;
+  logic misread;
+
+  always @(posedge clk) begin
+    misread_count_q <= misread_count;
+  end
+
+  assign misread = misread_count != misread_count_q;
 
   // shadow matrices at element level
   logic [23:0] shadow_a[16][16];
@@ -210,9 +226,33 @@ module ej_mstore_chk (
   end
 
   a_read_data :
-  assert property (@(posedge clk) disable iff (!rst_n) a_pending |-> !a_mismatch);
+  assert property (@(posedge clk) disable iff (!rst_n) a_pending && !misread |-> !a_mismatch);
   v_read_data :
-  assert property (@(posedge clk) disable iff (!rst_n) v_pending |-> !v_mismatch);
+  assert property (@(posedge clk) disable iff (!rst_n) v_pending && !misread |-> !v_mismatch);
+
+  // parity written: data, word address and inject bit XOR to zero
+  function automatic logic [7:0] parity_due(logic [8*3-1:0] elem, logic [8*5-1:0] addr,
+                                            logic [8*24-1:0] data, int width, logic inject);
+    for (int b = 0; b < 8; b++) begin
+      logic [23:0] word;
+      word = data[width*elem[3*b+:3]+:24];
+      if (width < 24) word = word & ((24'h1 << width) - 1);
+      parity_due[b] = ^{word, addr[5*b+:5], inject};
+    end
+  endfunction
+
+  a_parity_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_a_wr_en_i |-> ((bank_wr_apar ^ parity_due(
+      a_wr_elem, a_wr_addr, ms_a_wr_data_i, 24, ms_a_wr_inject_i
+  )) & a_wr_hit) == '0)
+  else $error("ej_mstore: A parity bit written against the rule");
+  v_parity_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_v_wr_en_i |-> ((bank_wr_vpar ^ parity_due(
+      v_wr_elem, v_wr_addr, {24'h0, ms_v_wr_data_i}, 21, ms_v_wr_inject_i
+  )) & v_wr_hit) == '0)
+  else $error("ej_mstore: V parity bit written against the rule");
 
   // parity reports
   localparam REPORT_LAG = 2;
@@ -283,6 +323,47 @@ module ej_mstore_chk (
       v_col_q[d]  <= v_col_q[d-1];
     end
   end
+
+  // The report follows the words that the banks returned, checked against
+  // the address each bank was read at: A before V, then the lowest bank.
+  logic [7:0] a_fail;
+  logic [7:0] v_fail;
+  logic [7:0] a_fail_q;
+  logic [7:0] v_fail_q;
+  logic [2:0] fail_bank;
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) begin
+      a_fail[b] = a_kept_q[0][b] && ^{
+        bank_rd_word[46*b+:24], bank_rd_word[46*b+45], a_addr_q[0][5*b+:5]
+      };
+      v_fail[b] = v_kept_q[0][b] && ^{
+        bank_rd_word[46*b+24+:21], bank_rd_vpar[b], v_addr_q[0][5*b+:5]
+      };
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_fail_q <= '0;
+      v_fail_q <= '0;
+    end else begin
+      a_fail_q <= a_fail;
+      v_fail_q <= v_fail;
+    end
+  end
+
+  always_comb begin
+    fail_bank = '0;
+    for (int b = 7; b >= 0; b--) if ((a_fail_q != '0 ? a_fail_q[b] : v_fail_q[b])) fail_bank = 3'(b);
+  end
+
+  report_follows_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_perr_valid_o == (a_fail_q != '0 || v_fail_q != '0) &&
+      (!ms_perr_valid_o || (ms_perr_field_o == (a_fail_q == '0) && ms_perr_bank_o == fail_bank)))
+  else $error("ej_mstore: parity report differs from the returned words (A %b, V %b)",
+              a_fail_q, v_fail_q);
 
   report_after_kept_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -417,7 +498,57 @@ bind ej_mstore ej_mstore_chk u_mstore_chk (
       g_bank[1].v_wr_hit,
       g_bank[0].v_wr_hit
     }),
+    .bank_rd_word({
+      g_bank[7].u_ram.rd_data_o,
+      g_bank[6].u_ram.rd_data_o,
+      g_bank[5].u_ram.rd_data_o,
+      g_bank[4].u_ram.rd_data_o,
+      g_bank[3].u_ram.rd_data_o,
+      g_bank[2].u_ram.rd_data_o,
+      g_bank[1].u_ram.rd_data_o,
+      g_bank[0].u_ram.rd_data_o
+    }),
+    .bank_rd_vpar({
+      g_bank[7].v_parity_rd_q,
+      g_bank[6].v_parity_rd_q,
+      g_bank[5].v_parity_rd_q,
+      g_bank[4].v_parity_rd_q,
+      g_bank[3].v_parity_rd_q,
+      g_bank[2].v_parity_rd_q,
+      g_bank[1].v_parity_rd_q,
+      g_bank[0].v_parity_rd_q
+    }),
+    .bank_wr_apar({
+      g_bank[7].u_ram.wr_data_i[45],
+      g_bank[6].u_ram.wr_data_i[45],
+      g_bank[5].u_ram.wr_data_i[45],
+      g_bank[4].u_ram.wr_data_i[45],
+      g_bank[3].u_ram.wr_data_i[45],
+      g_bank[2].u_ram.wr_data_i[45],
+      g_bank[1].u_ram.wr_data_i[45],
+      g_bank[0].u_ram.wr_data_i[45]
+    }),
+    .bank_wr_vpar({
+      g_bank[7].v_wr_parity,
+      g_bank[6].v_wr_parity,
+      g_bank[5].v_wr_parity,
+      g_bank[4].v_wr_parity,
+      g_bank[3].v_wr_parity,
+      g_bank[2].v_wr_parity,
+      g_bank[1].v_wr_parity,
+      g_bank[0].v_wr_parity
+    }),
 `ifdef EJ_RAM_MACRO
+    .misread_count({
+      g_bank[7].u_ram.g_small.u_rf.misread_count,
+      g_bank[6].u_ram.g_small.u_rf.misread_count,
+      g_bank[5].u_ram.g_small.u_rf.misread_count,
+      g_bank[4].u_ram.g_small.u_rf.misread_count,
+      g_bank[3].u_ram.g_small.u_rf.misread_count,
+      g_bank[2].u_ram.g_small.u_rf.misread_count,
+      g_bank[1].u_ram.g_small.u_rf.misread_count,
+      g_bank[0].u_ram.g_small.u_rf.misread_count
+    }),
     .flip_count({
       g_bank[7].u_ram.g_small.u_rf.flip_count,
       g_bank[6].u_ram.g_small.u_rf.flip_count,
@@ -430,6 +561,7 @@ bind ej_mstore ej_mstore_chk u_mstore_chk (
     })
 `else
     // the flip-flop arrays have no fault hook
+    .misread_count('0),
     .flip_count('0)
 `endif
 );
