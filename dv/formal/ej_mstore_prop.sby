@@ -24,7 +24,8 @@ sched_cover: mode cover
 sched_cover: depth 84
 
 [engines]
-prove: smtbmc yices
+# bitwuzla, because yices needs minutes a step on the XOR trees of the parity bits
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 sched4: smtbmc yices
 sched5: smtbmc yices

@@ -207,6 +207,8 @@ module ej_mstore_prop (
   logic [EJ_V_W-1:0] v_value_q;
   logic a_write_hit;
   logic v_write_hit;
+  logic a_inject_q;
+  logic v_inject_q;
 
   assign a_write_hit = ms_a_wr_en_i && holds(
       ms_a_wr_col_i, ms_a_wr_line_i, ms_a_wr_half_i
@@ -232,6 +234,8 @@ module ej_mstore_prop (
   always_ff @(posedge clk) begin
     if (a_write_hit) a_value_q <= ms_a_wr_data_i[EJ_A_W*place(ms_a_wr_col_i)+:EJ_A_W];
     if (v_write_hit) v_value_q <= ms_v_wr_data_i[EJ_V_W*place(ms_v_wr_col_i)+:EJ_V_W];
+    if (a_write_hit) a_inject_q <= ms_a_wr_inject_i;
+    if (v_write_hit) v_inject_q <= ms_v_wr_inject_i;
   end
 
   // read check, one cycle later
@@ -241,6 +245,8 @@ module ej_mstore_prop (
   logic [ELEM_W-1:0] v_place_q;
   logic [EJ_A_W-1:0] a_expect_q;
   logic [EJ_V_W-1:0] v_expect_q;
+  logic a_fail_expect_q;
+  logic v_fail_expect_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,6 +267,8 @@ module ej_mstore_prop (
     v_place_q  <= place(ms_v_rd_col_i);
     a_expect_q <= a_value_q;
     v_expect_q <= v_value_q;
+    a_fail_expect_q <= a_inject_q;
+    v_fail_expect_q <= v_inject_q;
   end
 
   always_comb begin
@@ -303,6 +311,50 @@ module ej_mstore_prop (
   always_comb begin
     if (rst_n && a_known_q) assert (a_stored == a_value_q);
     if (rst_n && v_known_q) assert (v_stored == v_value_q);
+  end
+
+  // Parity bits hold data, word address and inject bit with even parity, and
+  // a read of the element fails its check exactly when it was injected.
+  logic a_parity_stored;
+  logic v_parity_stored;
+  logic a_read_fail;
+  logic v_read_fail;
+  logic [ELEM_W-1:0] watch_bank_q;
+
+  always_ff @(posedge clk) begin
+    watch_bank_q <= watch_bank;
+  end
+
+  always_comb begin
+    case (watch_bank)
+      3'd0: a_parity_stored = u_mstore.g_bank[0].u_ram.g_flop.mem[watch_addr][EJ_MS_APAR_BIT];
+      3'd1: a_parity_stored = u_mstore.g_bank[1].u_ram.g_flop.mem[watch_addr][EJ_MS_APAR_BIT];
+      3'd2: a_parity_stored = u_mstore.g_bank[2].u_ram.g_flop.mem[watch_addr][EJ_MS_APAR_BIT];
+      3'd3: a_parity_stored = u_mstore.g_bank[3].u_ram.g_flop.mem[watch_addr][EJ_MS_APAR_BIT];
+      3'd4: a_parity_stored = u_mstore.g_bank[4].u_ram.g_flop.mem[watch_addr][EJ_MS_APAR_BIT];
+      3'd5: a_parity_stored = u_mstore.g_bank[5].u_ram.g_flop.mem[watch_addr][EJ_MS_APAR_BIT];
+      3'd6: a_parity_stored = u_mstore.g_bank[6].u_ram.g_flop.mem[watch_addr][EJ_MS_APAR_BIT];
+      default: a_parity_stored = u_mstore.g_bank[7].u_ram.g_flop.mem[watch_addr][EJ_MS_APAR_BIT];
+    endcase
+    case (watch_bank)
+      3'd0: v_parity_stored = u_mstore.g_bank[0].v_parity[watch_addr];
+      3'd1: v_parity_stored = u_mstore.g_bank[1].v_parity[watch_addr];
+      3'd2: v_parity_stored = u_mstore.g_bank[2].v_parity[watch_addr];
+      3'd3: v_parity_stored = u_mstore.g_bank[3].v_parity[watch_addr];
+      3'd4: v_parity_stored = u_mstore.g_bank[4].v_parity[watch_addr];
+      3'd5: v_parity_stored = u_mstore.g_bank[5].v_parity[watch_addr];
+      3'd6: v_parity_stored = u_mstore.g_bank[6].v_parity[watch_addr];
+      default: v_parity_stored = u_mstore.g_bank[7].v_parity[watch_addr];
+    endcase
+    a_read_fail = u_mstore.ms_a_rd_fail[watch_bank_q];
+    v_read_fail = u_mstore.ms_v_rd_fail[watch_bank_q];
+  end
+
+  always_comb begin
+    if (rst_n && a_known_q) assert (a_parity_stored == ^{a_value_q, watch_addr, a_inject_q});
+    if (rst_n && v_known_q) assert (v_parity_stored == ^{v_value_q, watch_addr, v_inject_q});
+    if (rst_n && a_check_q) assert (a_read_fail == a_fail_expect_q);
+    if (rst_n && v_check_q) assert (v_read_fail == v_fail_expect_q);
   end
 
   // non-vacuity: A written by row, V read through a column
