@@ -313,8 +313,8 @@ checkers bound to the store read the counts.
      - No report unless a macro model has flipped a bit or armed a misread,
        or an inject write has been seen since reset
    * - ``a_parity_written``, ``v_parity_written``
-     - Every parity bit written makes data, bank address and inject bit XOR
-       to zero
+     - Every parity bit written XORs to zero with the element's data, its
+       bank address and the inject bit
    * - ``report_follows_parity``
      - A report two cycles after a read exactly when a kept element of the
        words that the banks returned fails the XOR with the address that the
