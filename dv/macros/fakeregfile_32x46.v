@@ -52,6 +52,31 @@ module fakeregfile_32x46 (
     end
   endtask
 
+  // testbench fault hook: the next read of addr returns the word at other,
+  // once; arming counts as a flip so that the checkers allow a parity error
+  reg misread_armed;
+  reg [4:0] misread_addr;
+  reg [4:0] misread_other;
+  integer misread_count;
+
+  initial begin
+    misread_armed = 1'b0;
+    misread_addr = 5'd0;
+    misread_other = 5'd0;
+    misread_count = 0;
+  end
+
+  task misread;
+    input [4:0] addr;
+    input [4:0] other;
+    begin
+      misread_armed = 1'b1;
+      misread_addr = addr;
+      misread_other = other;
+      flip_count = flip_count + 1;
+    end
+  endtask
+
   always @(posedge wclk) begin
     if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
@@ -65,6 +90,10 @@ module fakeregfile_32x46 (
       rdata_out <= unknown_word(0);
     end else if (wen_in && (waddr_in == raddr_in) && (|wmask_in)) begin
       rdata_out <= unknown_word(0);
+    end else if (misread_armed && (raddr_in == misread_addr)) begin
+      rdata_out <= mem[misread_other];
+      misread_armed <= 1'b0;
+      misread_count <= misread_count + 1;
     end else begin
       rdata_out <= mem[raddr_in];
     end
