@@ -284,6 +284,39 @@ module ej_cover_mstore (
 
 endmodule
 
+// parity errors of reads that a bank model served from another word
+module ej_cover_misread (
+    input logic clk,
+    input logic rst_n,
+    input logic perr_valid,
+    input logic [1:0] perr_phase,
+    input logic [8*32-1:0] misread_count
+);
+
+  `include "ej_defs.vh"
+
+  logic [8*32-1:0] served[4];
+  logic misread_report;
+
+  // The models count a misread at the rising edge that serves the read, so
+  // the counts are taken at falling edges to avoid racing that edge. A report
+  // comes two cycles after its read, which the window of three edges holds.
+  always @(negedge clk) begin
+    served[0] <= misread_count;
+    for (int d = 1; d < 4; d++) served[d] <= served[d-1];
+  end
+
+  assign misread_report = perr_valid && served[0] != served[3];
+
+  cp_ms_misread_apass : cover property (@(posedge clk) disable iff (!rst_n)
+      misread_report && perr_phase == EJ_MS_PHASE_APASS);
+  cp_ms_misread_vpass : cover property (@(posedge clk) disable iff (!rst_n)
+      misread_report && perr_phase == EJ_MS_PHASE_VPASS);
+  cp_ms_misread_spec : cover property (@(posedge clk) disable iff (!rst_n)
+      misread_report && perr_phase == EJ_MS_PHASE_SPEC);
+
+endmodule
+
 // registers, interrupt coalescing
 module ej_cover_reg (
     input logic clk,
@@ -748,6 +781,28 @@ bind ej_mstore ej_cover_mstore u_cover (
     .a_inject(ms_a_wr_inject_i),
     .v_write(ms_v_wr_en_i),
     .v_inject(ms_v_wr_inject_i)
+);
+
+bind ej_mstore ej_cover_misread u_cover_misread (
+    .clk(clk),
+    .rst_n(rst_n),
+    .perr_valid(ms_perr_valid_o),
+    .perr_phase(ms_perr_phase_o),
+`ifdef EJ_RAM_MACRO
+    .misread_count({
+      g_bank[7].u_ram.g_small.u_rf.misread_count,
+      g_bank[6].u_ram.g_small.u_rf.misread_count,
+      g_bank[5].u_ram.g_small.u_rf.misread_count,
+      g_bank[4].u_ram.g_small.u_rf.misread_count,
+      g_bank[3].u_ram.g_small.u_rf.misread_count,
+      g_bank[2].u_ram.g_small.u_rf.misread_count,
+      g_bank[1].u_ram.g_small.u_rf.misread_count,
+      g_bank[0].u_ram.g_small.u_rf.misread_count
+    })
+`else
+    // the flip-flop arrays have no fault hook
+    .misread_count('0)
+`endif
 );
 
 bind ej_reg ej_cover_reg u_cover (
