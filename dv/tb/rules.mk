@@ -18,7 +18,8 @@ TOP_NAMES := smoke_m4 smoke_m4_waits desc_checks bus_errors priority res_full co
   store_flip_m16 store_unread store_inject store_power_up store_rules store_abort store_reset \
   store_race doppler_basic doppler_stride doppler_corners doppler_errors doppler_abort \
   doppler_malformed doppler_full_scale doppler_pages doppler_waits doppler_rings doppler_reset \
-  store_doppler store_prefetch_abort speed_n8 speed_n8_cap_forced compat10
+  store_doppler store_prefetch_abort speed_n8 speed_n8_cap_forced compat10 store_addr_m4 \
+  store_addr_m16
 TOP_TARGETS := $(addprefix test-top-,$(TOP_NAMES))
 
 TESTS += $(TOP_TARGETS)

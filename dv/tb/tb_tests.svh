@@ -1785,6 +1785,8 @@ task automatic run_test(input string name);
     "doppler_reset": test_doppler_reset();
     "store_doppler": test_store_doppler();
     "store_prefetch_abort": test_store_prefetch_abort();
+    "store_addr_m4": test_store_addr(4);
+    "store_addr_m16": test_store_addr(16);
     "compat10": test_compat("compat10.hex");
     "speed_n8": test_speed("speed_doppler.hex");
     "speed_n8_cap_forced": test_sweep_cap_forced(1'b1, "speed_doppler_cap.hex");

@@ -898,6 +898,7 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_rules.svh"
   `include "tb_store.svh"
+  `include "tb_store_addr.svh"
   `include "tb_compat.svh"
 
   initial begin
