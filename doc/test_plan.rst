@@ -512,6 +512,13 @@ is a top-level one is not covered until that test passes.
      - ``cp_ms_perr_a_apass``, ``cp_ms_perr_v_vpass``,
        ``cp_ms_perr_a_off``, ``cp_ms_perr_v_spec``, ``cg_record.code``,
        ``cp_top_store_error_abort``, ``cp_top_store_count_saturated``
+   * - Matrix-store reads served from the word of an address one bit away
+       in the A pass, the V pass and the spectrum's column load, from one
+       two bits away (not detected), and a fault on a word that no read
+       addresses
+     - ``test-top-store_addr_m4``, ``test-top-store_addr_m16``
+     - ``cp_ms_misread_apass``, ``cp_ms_misread_vpass``,
+       ``cp_ms_misread_spec``
    * - Parity injection of A, of V and of both, taken by a ZERO_SIGNAL job
        and passed over by a MALFORMED one, also on jobs of several snapshots
      - ``test-top-store_inject``, ``test-top-store_doppler``,
@@ -826,6 +833,26 @@ abort latency.
        bursts must be in order and stop at the end of a snapshot. Both jobs
        then run again and must match the model. The test fails if no ABORT
        was written while snapshot bursts were outstanding.
+   * - ``test-top-store_addr_m4``, ``test-top-store_addr_m16``
+     - Each case runs a job with every store access logged, then the same
+       job with one read of a word served from another word of its bank
+       through the macro model's ``misread`` task, armed right after the
+       word's last event before that read. Both words are written by the
+       job before the read. The reads are an A read in the A pass of a
+       Jacobi step, a V read in the V pass of step 0, where every V word
+       still holds the identity and its data parity is even, and of a later
+       step, and a V read in the spectrum's load of a signal column. The
+       words differ in one address bit, bits 1 and 2 at M = 4 and every bit
+       at M = 16, in several banks. The record must hold only the tag and
+       STORE_ERROR, within 512 cycles of the cause, ``STORE_FAULT`` must
+       give the field, the bank, the word as addressed and the phase,
+       ``STORE_COUNT`` must be 1, the macro model must have served the misread,
+       and the next job must match the model. In the first A pass, A (i, j)
+       served from A (j, i), two address bits away in the same bank, must
+       give the model's record with the parity registers at zero, and the
+       test checks that both words hold the same A code. At M = 4 a fault on
+       an odd word, which no read at M up to 8 addresses, must not be served
+       and the job must match the model.
 
 Doppler-neighbour snapshots
 ---------------------------
