@@ -941,7 +941,7 @@ task automatic store_scramble();
       word = store_peek(b, w);
       if (word == '0) zero++;
       if (w > 0 && word == store_peek(b, 0)) repeated++;
-      if (word[EJ_MS_APAR_BIT] != ^word[EJ_A_W-1:0]) bad++;
+      if (word[EJ_MS_APAR_BIT] != ^{word[EJ_A_W-1:0], EJ_BANK_ADDR_W'(w)}) bad++;
     end
   end
   $display(
@@ -951,7 +951,7 @@ task automatic store_scramble();
   for (int b = 0; b < EJ_BANKS; b++) begin
     for (int w = 0; w < EJ_BANK_DEPTH; w++) begin
       word = {tb_rand(), tb_rand()};
-      word[EJ_MS_APAR_BIT] = ~^word[EJ_A_W-1:0];
+      word[EJ_MS_APAR_BIT] = ~^{word[EJ_A_W-1:0], EJ_BANK_ADDR_W'(w)};
       store_poke(b, w, word);
     end
   end
