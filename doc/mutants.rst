@@ -433,7 +433,9 @@ The others cannot be seen at the unit's ports, or only as timing:
   reset. The bit is loaded on every clock after reset, so it only changes
   ``ms_perr_word_o`` in the second cycle after reset, while
   ``ms_perr_valid_o`` is low, and ``ej_reg`` takes the word only with the
-  valid. No port of the engine shows it. A miter proof over ``ej_mstore``,
+  valid. The bit also forms the address of the parity check in the first
+  cycle after reset, where the check bits, which are reset, mask every
+  result. No port of the engine shows it. A miter proof over ``ej_mstore``,
   like that of m14, was not written.
 * m14 sets ``cov_req_first_q`` during reset. The flag reaches only
   ``cov_rot_op_o``, which is forced to zero whenever ``cov_req_valid_q`` is
