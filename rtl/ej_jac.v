@@ -140,7 +140,6 @@ module ej_jac (
 
   localparam PAIRS = M_MAX / 2;
   localparam PAIR_W = 3;
-  localparam CNT_W = 8;
   localparam GROUP_W = 4;
   localparam LANE_B_W = EJ_LANES * EJ_LANE_B_W;
   localparam THR_SHIFT_W = EJ_THRESH_W + 1;
@@ -263,320 +262,75 @@ module ej_jac (
       .cor_z_i        (cor_z_i)
   );
 
-  // table reads, written as plain multiplexers
-  function automatic [EJ_IDX_W-1:0] pick_index;
-    input [PAIRS*EJ_IDX_W-1:0] table_bus;
-    input [PAIR_W-1:0] sel;
-    integer e;
-    begin
-      pick_index = {EJ_IDX_W{1'b0}};
-      for (e = 0; e < PAIRS; e = e + 1) begin
-        if (sel == e[PAIR_W-1:0]) pick_index = table_bus[e*EJ_IDX_W+:EJ_IDX_W];
-      end
-    end
-  endfunction
 
-  function automatic [EJ_A_W-1:0] pick_diag;
-    input [M_MAX*EJ_A_W-1:0] table_bus;
-    input [EJ_IDX_W-1:0] sel;
-    integer e;
-    begin
-      pick_diag = {EJ_A_W{1'b0}};
-      for (e = 0; e < M_MAX; e = e + 1) begin
-        if (sel == e[EJ_IDX_W-1:0]) pick_diag = table_bus[e*EJ_A_W+:EJ_A_W];
-      end
-    end
-  endfunction
-
-  // pass lengths
-  wire [CNT_W-1:0] ap_end;
-  wire [CNT_W-1:0] ap_done;
-  wire [CNT_W-1:0] ap_lead;
-  wire [CNT_W-1:0] row_cycles;
-  wire [CNT_W-1:0] vp_end;
-  wire [CNT_W-1:0] vp_done;
-  wire [CNT_W-1:0] vp_lead;
-  wire [CNT_W-1:0] ap_vp_start;
-
-  // a pass issues its first lane request after the reads and captures of
-  // one row pair (or row), and is done once its last writes have left
-  assign ap_lead = jac_wide_q ? 8'd5 : 8'd3;
-  assign ap_end = {jac_groups_q, 4'd0} + ap_lead + 8'd2;
-  assign ap_done = ap_end + EJ_ROT_LAT + (jac_wide_q ? 8'd7 : 8'd5);
-  assign row_cycles = jac_wide_q ? {2'd0, jac_m_q, 1'b0} : {3'd0, jac_m_q};
-  assign vp_lead = jac_wide_q ? 8'd3 : 8'd2;
-  assign vp_end = row_cycles + vp_lead + 8'd2;
-  assign vp_done = vp_end + EJ_ROT_LAT + (jac_wide_q ? 8'd5 : 8'd4);
-
-  // up to M = 8 the V reads wait for the last A write, which would otherwise
-  // meet a V read of the same macro word.
-  assign ap_vp_start = jac_wide_q ? ap_end : ap_done;
-
-  // slot decode of the row-pair schedule, {valid, pair, cycle}
-  function automatic [5:0] ap_slot;
-    input [CNT_W:0] count;
-    input wide;
-    input [GROUP_W-1:0] groups;
-    input [EJ_IDX_W-1:0] half;
-    reg [2:0] pair;
-    reg [1:0] cycle;
-    begin
-      if (wide) begin
-        pair  = {count[5:4], count[2]};
-        cycle = count[1:0];
-      end else begin
-        pair  = {1'b0, count[2:1]};
-        cycle = {1'b0, count[0]};
-      end
-      ap_slot = {
-        !count[CNT_W] && count[CNT_W-1:4] < groups && !count[3] && {1'b0, pair} < half, pair, cycle
-      };
-    end
-  endfunction
-
-  // row decode of the row-by-row schedule, {valid, row, cycle}
-  function automatic [5:0] row_slot;
-    input [CNT_W:0] count;
-    input wide;
-    input [EJ_M_W-1:0] size;
-    reg [EJ_M_W-1:0] row;
-    begin
-      row = wide ? count[EJ_M_W:1] : count[EJ_M_W-1:0];
-      row_slot = {
-        !count[CNT_W] && (wide ? count[CNT_W-1:EJ_M_W+1] == 0 : count[CNT_W-1:EJ_M_W] == 0) &&
-            row < size,
-        row[EJ_IDX_W-1:0],
-        wide & count[0]
-      };
-    end
-  endfunction
-
-  // elements of a read that belong to the matrix: a row below M, and
-  // columns below M
-  function automatic [EJ_BANKS-1:0] read_keep;
-    input [EJ_IDX_W-1:0] line;
-    input half;
-    input [EJ_M_W-1:0] size;
-    integer t;
-    begin
-      for (t = 0; t < EJ_BANKS; t = t + 1) begin
-        read_keep[t] = {1'b0, line} < size && {1'b0, half, t[2:0]} < size;
-      end
-    end
-  endfunction
-
-  // pass counters
-  reg ap_active_q;
-  reg ap_prime_q;
-  reg [CNT_W-1:0] ap_cnt_q;
-  reg vp_active_q;
-  reg [CNT_W-1:0] vp_cnt_q;
-  reg op_active_q;
-  reg [CNT_W-1:0] op_cnt_q;
+  // store reads, capture tags and lane issue slots of the passes
+  wire ap_active_q;
+  wire ap_prime_q;
+  wire ap_at_end;
+  wire ap_at_handoff;
+  wire vp_active_q;
+  wire vp_at_end;
   wire ap_start;
   wire vp_start;
   wire op_start;
+  wire rd2_buf_valid_q;
+  wire rd2_off_q;
+  wire rd2_vrow_q;
+  wire rd2_buf_q;
+  wire rd2_slot_q;
+  wire rd2_first_q;
+  wire rd2_last_q;
+  wire [EJ_IDX_W-1:0] rd2_line_q;
+  wire rd2_half_q;
+  wire iss_valid_q;
+  wire iss_vrow_q;
+  wire [EJ_IDX_W-1:0] iss_index_q;
+  wire [1:0] iss_cycle_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ap_active_q <= 1'b0;
-      ap_prime_q <= 1'b0;
-      ap_cnt_q <= {CNT_W{1'b0}};
-      vp_active_q <= 1'b0;
-      vp_cnt_q <= {CNT_W{1'b0}};
-      op_active_q <= 1'b0;
-      op_cnt_q <= {CNT_W{1'b0}};
-    end else begin
-      if (ap_start) begin
-        ap_active_q <= 1'b1;
-        ap_prime_q <= jac_state_q == S_PRIME;
-        ap_cnt_q <= {CNT_W{1'b0}};
-      end else if (ap_active_q) begin
-        ap_active_q <= ap_cnt_q != ap_done;
-        ap_cnt_q <= ap_cnt_q + 1'b1;
-      end
-      if (vp_start) begin
-        vp_active_q <= 1'b1;
-        vp_cnt_q <= {CNT_W{1'b0}};
-      end else if (vp_active_q) begin
-        vp_active_q <= vp_cnt_q != vp_done;
-        vp_cnt_q <= vp_cnt_q + 1'b1;
-      end
-      if (op_start) begin
-        op_active_q <= 1'b1;
-        op_cnt_q <= {CNT_W{1'b0}};
-      end else if (op_active_q) begin
-        op_active_q <= op_cnt_q != row_cycles;
-        op_cnt_q <= op_cnt_q + 1'b1;
-      end
-    end
-  end
-
-  // read requests
-  wire [5:0] ap_rd_slot;
-  wire [5:0] vp_rd_slot;
-  wire [5:0] op_rd_slot;
-  wire [EJ_IDX_W-1:0] ap_rd_row;
-  wire ap_rd_second;
-  wire ap_rd_half;
-
-  assign ap_rd_slot = ap_slot({1'b0, ap_cnt_q}, jac_wide_q, jac_groups_q, jac_half_q);
-  assign vp_rd_slot = row_slot({1'b0, vp_cnt_q}, jac_wide_q, jac_m_q);
-  assign op_rd_slot = row_slot({1'b0, op_cnt_q}, jac_wide_q, jac_m_q);
-  assign ap_rd_second = jac_wide_q ? ap_rd_slot[1] : ap_rd_slot[0];
-  assign ap_rd_half = jac_wide_q & ap_rd_slot[0];
-  assign ap_rd_row = ap_rd_second ? pick_index(
-      cur_q_q, ap_rd_slot[4:2]
-  ) : pick_index(
-      cur_p_q, ap_rd_slot[4:2]
+  ej_jac_pass #(
+      .M_MAX(M_MAX)
+  ) u_pass (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pass_m_i           (jac_m_q),
+      .pass_wide_i        (jac_wide_q),
+      .pass_half_i        (jac_half_q),
+      .pass_groups_i      (jac_groups_q),
+      .pass_cur_p_i       (cur_p_q),
+      .pass_cur_q_i       (cur_q_q),
+      .pass_a_start_i     (ap_start),
+      .pass_a_prime_i     (jac_state_q == S_PRIME),
+      .pass_v_start_i     (vp_start),
+      .pass_off_start_i   (op_start),
+      .pass_a_active_o    (ap_active_q),
+      .pass_a_prime_o     (ap_prime_q),
+      .pass_a_end_o       (ap_at_end),
+      .pass_a_handoff_o   (ap_at_handoff),
+      .pass_v_active_o    (vp_active_q),
+      .pass_v_end_o       (vp_at_end),
+      .pass_ms_a_rd_en_o  (jac_ms_a_rd_en_o),
+      .pass_ms_a_rd_line_o(jac_ms_a_rd_line_o),
+      .pass_ms_a_rd_half_o(jac_ms_a_rd_half_o),
+      .pass_ms_a_rd_keep_o(jac_ms_a_rd_keep_o),
+      .pass_ms_a_rd_off_o (jac_ms_a_rd_off_o),
+      .pass_ms_v_rd_en_o  (jac_ms_v_rd_en_o),
+      .pass_ms_v_rd_line_o(jac_ms_v_rd_line_o),
+      .pass_ms_v_rd_half_o(jac_ms_v_rd_half_o),
+      .pass_ms_v_rd_keep_o(jac_ms_v_rd_keep_o),
+      .pass_rd_valid_o    (rd2_buf_valid_q),
+      .pass_rd_off_o      (rd2_off_q),
+      .pass_rd_vrow_o     (rd2_vrow_q),
+      .pass_rd_buf_o      (rd2_buf_q),
+      .pass_rd_slot_o     (rd2_slot_q),
+      .pass_rd_first_o    (rd2_first_q),
+      .pass_rd_last_o     (rd2_last_q),
+      .pass_rd_line_o     (rd2_line_q),
+      .pass_rd_half_o     (rd2_half_q),
+      .pass_iss_valid_o   (iss_valid_q),
+      .pass_iss_vrow_o    (iss_vrow_q),
+      .pass_iss_index_o   (iss_index_q),
+      .pass_iss_cycle_o   (iss_cycle_q)
   );
-
-  reg a_rd_en_q;
-  reg [EJ_IDX_W-1:0] a_rd_line_q;
-  reg a_rd_half_q;
-  reg v_rd_en_q;
-  reg [EJ_IDX_W-1:0] v_rd_line_q;
-  reg v_rd_half_q;
-  reg [EJ_BANKS-1:0] a_rd_keep_q;
-  reg a_rd_off_q;
-  reg [EJ_BANKS-1:0] v_rd_keep_q;
-
-  // capture info, one stage for the request and one for the data
-  reg rd1_buf_valid_q;
-  reg rd1_off_q;
-  reg rd1_vrow_q;
-  reg rd1_buf_q;
-  reg rd1_slot_q;
-  reg rd1_first_q;
-  reg rd1_last_q;
-  reg rd2_buf_valid_q;
-  reg rd2_off_q;
-  reg rd2_vrow_q;
-  reg rd2_buf_q;
-  reg rd2_slot_q;
-  reg rd2_first_q;
-  reg rd2_last_q;
-  reg [EJ_IDX_W-1:0] rd2_line_q;
-  reg rd2_half_q;
-  wire ap_reading;
-  wire vp_reading;
-  wire op_reading;
-
-  assign ap_reading = ap_active_q && ap_rd_slot[5];
-  assign vp_reading = vp_active_q && vp_rd_slot[5];
-  assign op_reading = op_active_q && op_rd_slot[5];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a_rd_en_q <= 1'b0;
-      a_rd_line_q <= {EJ_IDX_W{1'b0}};
-      a_rd_half_q <= 1'b0;
-      v_rd_en_q <= 1'b0;
-      v_rd_line_q <= {EJ_IDX_W{1'b0}};
-      v_rd_half_q <= 1'b0;
-      a_rd_keep_q <= {EJ_BANKS{1'b0}};
-      a_rd_off_q <= 1'b0;
-      v_rd_keep_q <= {EJ_BANKS{1'b0}};
-      rd1_buf_valid_q <= 1'b0;
-      rd1_off_q <= 1'b0;
-      rd1_vrow_q <= 1'b0;
-      rd1_buf_q <= 1'b0;
-      rd1_slot_q <= 1'b0;
-      rd1_first_q <= 1'b0;
-      rd1_last_q <= 1'b0;
-      rd2_buf_valid_q <= 1'b0;
-      rd2_off_q <= 1'b0;
-      rd2_vrow_q <= 1'b0;
-      rd2_buf_q <= 1'b0;
-      rd2_slot_q <= 1'b0;
-      rd2_first_q <= 1'b0;
-      rd2_last_q <= 1'b0;
-      rd2_line_q <= {EJ_IDX_W{1'b0}};
-      rd2_half_q <= 1'b0;
-    end else begin
-      a_rd_en_q   <= ap_reading || op_reading;
-      a_rd_line_q <= {EJ_IDX_W{1'b0}};
-      a_rd_half_q <= 1'b0;
-      a_rd_keep_q <= {EJ_BANKS{1'b0}};
-      a_rd_off_q  <= 1'b0;
-      if (ap_reading) begin
-        a_rd_line_q <= ap_rd_row;
-        a_rd_half_q <= ap_rd_half;
-        a_rd_keep_q <= read_keep(ap_rd_row, ap_rd_half, jac_m_q);
-      end else if (op_reading) begin
-        a_rd_line_q <= op_rd_slot[4:1];
-        a_rd_half_q <= op_rd_slot[0];
-        a_rd_keep_q <= read_keep(op_rd_slot[4:1], op_rd_slot[0], jac_m_q);
-        a_rd_off_q  <= 1'b1;
-      end
-      v_rd_en_q <= vp_reading;
-      v_rd_line_q <= vp_reading ? vp_rd_slot[4:1] : {EJ_IDX_W{1'b0}};
-      v_rd_half_q <= vp_reading & vp_rd_slot[0];
-      v_rd_keep_q <= vp_reading ? read_keep(
-          vp_rd_slot[4:1], vp_rd_slot[0], jac_m_q
-      ) : {EJ_BANKS{1'b0}};
-      rd1_buf_valid_q <= ap_reading || vp_reading;
-      rd1_off_q <= op_reading;
-      rd1_vrow_q <= vp_reading;
-      rd1_buf_q <= vp_reading ? vp_rd_slot[1] : ap_rd_slot[2];
-      rd1_slot_q <= ap_reading && ap_rd_second;
-      rd1_first_q <= op_cnt_q == 0;
-      rd1_last_q <= op_cnt_q == row_cycles - 1'b1;
-      rd2_buf_valid_q <= rd1_buf_valid_q;
-      rd2_off_q <= rd1_off_q;
-      rd2_vrow_q <= rd1_vrow_q;
-      rd2_buf_q <= rd1_buf_q;
-      rd2_slot_q <= rd1_slot_q;
-      rd2_first_q <= rd1_first_q;
-      rd2_last_q <= rd1_last_q;
-      rd2_line_q <= rd1_vrow_q ? v_rd_line_q : a_rd_line_q;
-      rd2_half_q <= rd1_vrow_q ? v_rd_half_q : a_rd_half_q;
-    end
-  end
-
-  assign jac_ms_a_rd_en_o   = a_rd_en_q;
-  assign jac_ms_a_rd_line_o = a_rd_line_q;
-  assign jac_ms_a_rd_half_o = a_rd_half_q;
-  assign jac_ms_v_rd_en_o   = v_rd_en_q;
-  assign jac_ms_v_rd_line_o = v_rd_line_q;
-  assign jac_ms_v_rd_half_o = v_rd_half_q;
-  assign jac_ms_a_rd_keep_o = a_rd_keep_q;
-  assign jac_ms_a_rd_off_o  = a_rd_off_q;
-  assign jac_ms_v_rd_keep_o = v_rd_keep_q;
-
-  // issue slots, a fixed lead behind the reads
-  wire [CNT_W:0] ap_iss_count;
-  wire [CNT_W:0] vp_iss_count;
-  wire [5:0] ap_iss_slot;
-  wire [5:0] vp_iss_slot;
-  reg iss_valid_q;
-  reg iss_vrow_q;
-  reg [EJ_IDX_W-1:0] iss_index_q;
-  reg [1:0] iss_cycle_q;
-
-  assign ap_iss_count = {1'b0, ap_cnt_q} - {1'b0, ap_lead};
-  assign vp_iss_count = {1'b0, vp_cnt_q} - {1'b0, vp_lead};
-  assign ap_iss_slot  = ap_slot(ap_iss_count, jac_wide_q, jac_groups_q, jac_half_q);
-  assign vp_iss_slot  = row_slot(vp_iss_count, jac_wide_q, jac_m_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      iss_valid_q <= 1'b0;
-      iss_vrow_q  <= 1'b0;
-      iss_index_q <= {EJ_IDX_W{1'b0}};
-      iss_cycle_q <= 2'd0;
-    end else begin
-      iss_valid_q <= (ap_active_q && ap_iss_slot[5]) || (vp_active_q && vp_iss_slot[5]);
-      iss_vrow_q  <= vp_active_q && vp_iss_slot[5];
-      if (vp_active_q && vp_iss_slot[5]) begin
-        iss_index_q <= vp_iss_slot[4:1];
-        iss_cycle_q <= {1'b0, vp_iss_slot[0]};
-      end else begin
-        iss_index_q <= {1'b0, ap_iss_slot[4:2]};
-        iss_cycle_q <= ap_iss_slot[1:0];
-      end
-    end
-  end
 
   // row datapath: buffers, crossbars, lane requests and row writes
   wire thr_issue;
@@ -712,6 +466,18 @@ module ej_jac (
   end
 
   // eigenvalue sort
+  function automatic [EJ_A_W-1:0] pick_diag;
+    input [M_MAX*EJ_A_W-1:0] table_bus;
+    input [EJ_IDX_W-1:0] sel;
+    integer e;
+    begin
+      pick_diag = {EJ_A_W{1'b0}};
+      for (e = 0; e < M_MAX; e = e + 1) begin
+        if (sel == e[EJ_IDX_W-1:0]) pick_diag = table_bus[e*EJ_A_W+:EJ_A_W];
+      end
+    end
+  endfunction
+
   reg [EJ_IDX_W-1:0] srt_index_q;
   wire srt_clear;
 
@@ -760,7 +526,7 @@ module ej_jac (
   // new M or step turns pivots left by the last job into ready ones
   assign ang_clear = (jac_state_q == S_IDLE) || (jac_state_q == S_PRIME) || step_go;
   assign ap_start = ang_clear && jac_own;
-  assign vp_start = jac_state_q == S_APASS && !ap_prime_q && ap_cnt_q == ap_vp_start;
+  assign vp_start = jac_state_q == S_APASS && !ap_prime_q && ap_at_handoff;
   assign table_prime = jac_state_q == S_THRESH_WAIT && thr_result;
   assign table_step = step_go;
   assign op_start = jac_state_q == S_OFF && !ap_active_q && !vp_active_q && !jac_perr_q;
@@ -828,12 +594,12 @@ module ej_jac (
           jac_state_q <= S_APASS;
         end
         S_APASS: begin
-          if (ap_prime_q ? ap_cnt_q == ap_end : vp_start) begin
+          if (ap_prime_q ? ap_at_end : vp_start) begin
             jac_state_q <= ap_prime_q ? S_STEP : S_VPASS;
           end
         end
         S_VPASS: begin
-          if (vp_cnt_q == vp_end) begin
+          if (vp_at_end) begin
             jac_state_q <= sweep_end ? S_OFF : S_STEP;
           end
         end

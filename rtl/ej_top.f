@@ -13,6 +13,7 @@ rtl/ej_jac_order.v
 rtl/ej_jac_angle.v
 rtl/ej_jac_sort.v
 rtl/ej_jac_rows.v
+rtl/ej_jac_pass.v
 rtl/ej_jac.v
 rtl/ej_rot.v
 rtl/ej_mdl.v

@@ -34,10 +34,10 @@ sched_cover: smtbmc yices
 [script]
 prove: read_slang -I. ej_ram_1r1w.v ej_mstore.v ej_mstore_prop.sv --top ej_mstore_prop
 cover: read_slang -I. ej_ram_1r1w.v ej_mstore.v ej_mstore_prop.sv --top ej_mstore_prop
-sched4: read_slang -I. -G M_LOW=4 -G M_HIGH=4 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
-sched5: read_slang -I. -G M_LOW=5 -G M_HIGH=5 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
-sched6: read_slang -I. -G M_LOW=6 -G M_HIGH=6 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
-sched_cover: read_slang -I. -G M_LOW=4 -G M_HIGH=6 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
+sched4: read_slang -I. -G M_LOW=4 -G M_HIGH=4 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac_pass.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
+sched5: read_slang -I. -G M_LOW=5 -G M_HIGH=5 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac_pass.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
+sched6: read_slang -I. -G M_LOW=6 -G M_HIGH=6 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac_pass.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
+sched_cover: read_slang -I. -G M_LOW=4 -G M_HIGH=6 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac_pass.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
 prove: prep -top ej_mstore_prop
 cover: prep -top ej_mstore_prop
 sched4: prep -top ej_mstore_sched_prop
@@ -65,6 +65,7 @@ rtl/ej_jac_order.v
 rtl/ej_jac_angle.v
 rtl/ej_jac_sort.v
 rtl/ej_jac_rows.v
+rtl/ej_jac_pass.v
 rtl/ej_jac.v
 dv/formal/ej_mstore_prop.sv
 dv/formal/ej_mstore_sched_prop.sv

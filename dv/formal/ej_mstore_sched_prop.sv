@@ -361,17 +361,17 @@ module ej_mstore_sched_prop #(
     assign state = u_jac.jac_state_q;
     assign rows = {3'd0, u_jac.jac_m_q};
     assign pair_rows = {3'd0, u_jac.jac_half_q, 1'b0};
-    assign ap_active = u_jac.ap_active_q;
-    assign ap_count = u_jac.ap_cnt_q;
-    assign vp_active = u_jac.vp_active_q;
-    assign vp_count = u_jac.vp_cnt_q;
-    assign op_active = u_jac.op_active_q;
-    assign op_count = u_jac.op_cnt_q;
+    assign ap_active = u_jac.u_pass.ap_active_q;
+    assign ap_count = u_jac.u_pass.ap_cnt_q;
+    assign vp_active = u_jac.u_pass.vp_active_q;
+    assign vp_count = u_jac.u_pass.vp_cnt_q;
+    assign op_active = u_jac.u_pass.op_active_q;
+    assign op_count = u_jac.u_pass.op_cnt_q;
     assign rot_kind = jac_rot_tag[7:6];
 
     // last norm request in flight: read, lane request, lanes, sum
-    assign off_last[0] = u_jac.rd1_off_q && u_jac.rd1_last_q;
-    assign off_last[1] = u_jac.rd2_off_q && u_jac.rd2_last_q;
+    assign off_last[0] = u_jac.u_pass.rd1_off_q && u_jac.u_pass.rd1_last_q;
+    assign off_last[1] = u_jac.u_pass.rd2_off_q && u_jac.u_pass.rd2_last_q;
     assign off_last[2] = jac_rot_valid && rot_kind == TAG_MISC && jac_rot_tag[0];
     assign off_last[OFF_STAGES-2] = u_jac.off_half_valid_q;
     assign off_last[OFF_STAGES-1] = u_jac.off_valid_q;
@@ -390,27 +390,27 @@ module ej_mstore_sched_prop #(
             {u_jac.jac_half_q, 1'b0} == u_jac.jac_m_q + u_jac.jac_m_q[0]));
         assert (!(ap_active && vp_active) && !(ap_active && op_active) && !(vp_active && op_active));
         assert (!ap_active || (state == S_APASS &&
-            ap_count <= (u_jac.ap_prime_q ? u_jac.ap_end : u_jac.ap_done)) ||
-            (state == S_STEP && u_jac.ap_prime_q && ap_count > u_jac.ap_end &&
-             ap_count <= u_jac.ap_done));
-        assert (!vp_active || (state == S_VPASS && vp_count <= u_jac.vp_end) ||
-            ((state == S_STEP || state == S_OFF) && vp_count > u_jac.vp_end &&
-             vp_count <= u_jac.vp_done));
+            ap_count <= (u_jac.u_pass.ap_prime_q ? u_jac.u_pass.ap_end : u_jac.u_pass.ap_done)) ||
+            (state == S_STEP && u_jac.u_pass.ap_prime_q && ap_count > u_jac.u_pass.ap_end &&
+             ap_count <= u_jac.u_pass.ap_done));
+        assert (!vp_active || (state == S_VPASS && vp_count <= u_jac.u_pass.vp_end) ||
+            ((state == S_STEP || state == S_OFF) && vp_count > u_jac.u_pass.vp_end &&
+             vp_count <= u_jac.u_pass.vp_done));
         assert (!op_active || (state == S_OFF_WAIT && op_count <= rows));
         assert (state != S_APASS || ap_active);
         assert (state != S_VPASS || vp_active);
 
         // store requests
-        assert (!u_jac.a_rd_en_q || (ap_active && ap_count >= 1 && ap_count <= pair_rows) ||
+        assert (!u_jac.u_pass.a_rd_en_q || (ap_active && ap_count >= 1 && ap_count <= pair_rows) ||
             (op_active && op_count >= 1 && op_count <= rows));
-        assert (!u_jac.v_rd_en_q || (vp_active && vp_count >= 1 && vp_count <= rows));
-        assert (!u_jac.u_rows.a_wr_en_q || (ap_active && !u_jac.ap_prime_q &&
+        assert (!u_jac.u_pass.v_rd_en_q || (vp_active && vp_count >= 1 && vp_count <= rows));
+        assert (!u_jac.u_rows.a_wr_en_q || (ap_active && !u_jac.u_pass.ap_prime_q &&
             ap_count > A_ROW_WRITE && ap_count <= pair_rows + A_ROW_WRITE + 1));
         assert (!u_jac.u_rows.v_wr_en_q || (vp_active && vp_count >= V_ROW_WRITE + 1 &&
             vp_count <= rows + V_ROW_WRITE));
 
         // lane requests and results of the row passes
-        assert (!u_jac.iss_valid_q || (u_jac.iss_vrow_q ?
+        assert (!u_jac.u_pass.iss_valid_q || (u_jac.u_pass.iss_vrow_q ?
             (vp_active && vp_count >= V_ISSUE && vp_count < rows + V_ISSUE) :
             (ap_active && ap_count >= A_ISSUE && ap_count < pair_rows + A_ISSUE)));
         assert (!(jac_rot_valid && rot_kind == TAG_P1) ||
@@ -438,8 +438,8 @@ module ej_mstore_sched_prop #(
             vp_count < rows + V_ROW_WRITE));
 
         // norm pass, whose last result ends the wait
-        assert (!u_jac.rd1_off_q || (op_active && op_count >= 1 && op_count <= rows));
-        assert (!u_jac.rd2_off_q || (state == S_OFF_WAIT &&
+        assert (!u_jac.u_pass.rd1_off_q || (op_active && op_count >= 1 && op_count <= rows));
+        assert (!u_jac.u_pass.rd2_off_q || (state == S_OFF_WAIT &&
             ((op_active && op_count >= 2) || (!op_active && op_count == rows + 1))));
         assert (!off_last[0] || (op_active && op_count == rows));
         for (int s = 1; s < OFF_STAGES; s++) begin

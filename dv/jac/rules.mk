@@ -1,6 +1,7 @@
 JAC_OUT := $(BUILD)/jac
 JAC_RTL := rtl/ej_ram_1r1w.v rtl/ej_mstore.v rtl/ej_rot.v rtl/ej_cordic.v rtl/ej_jac_order.v \
-  rtl/ej_jac_angle.v rtl/ej_jac_sort.v rtl/ej_jac_rows.v rtl/ej_jac.v
+  rtl/ej_jac_angle.v rtl/ej_jac_sort.v rtl/ej_jac_rows.v rtl/ej_jac_pass.v \
+  rtl/ej_jac.v
 JAC_DV := dv/formal/ej_cordic_tag_chk.sv dv/formal/ej_mstore_map_chk.sv dv/formal/ej_jac_order_chk.sv \
   dv/formal/ej_mstore_keep_chk.sv dv/jac/ej_jac_ref_pkg.sv dv/jac/ej_jac_chk.sv dv/jac/ej_mstore_chk.sv \
   dv/jac/tb_jac.sv
