@@ -532,12 +532,22 @@ module ej_jac (
   assign op_start = jac_state_q == S_OFF && !ap_active_q && !vp_active_q && !jac_perr_q;
 
   // step tables, loaded before the first pass of the job reads them
-  always @(posedge clk) begin
-    if (table_prime || table_step) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_p_q <= {(PAIRS * EJ_IDX_W) {1'b0}};
+      cur_q_q <= {(PAIRS * EJ_IDX_W) {1'b0}};
+      cur_col_pair_q <= {(M_MAX * PAIR_W) {1'b0}};
+      cur_col_side_q <= {M_MAX{1'b0}};
+    end else if (table_prime || table_step) begin
       cur_p_q <= nxt_p;
       cur_q_q <= nxt_q;
       cur_col_pair_q <= nxt_col_pair;
       cur_col_side_q <= nxt_col_side;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (table_prime || table_step) begin
       cur_omc_q <= table_step ? nxt_omc : {(PAIRS * EJ_OMC_W) {1'b0}};
       cur_sin_q <= table_step ? nxt_sin : {(PAIRS * EJ_SIN_W) {1'b0}};
     end

@@ -220,12 +220,22 @@ module ej_jac_angle (
     end
   end
 
-  always @(posedge clk) begin
-    if (!ang_clear_i && ang_sel_free) begin
-      ang_sel_pair_q <= ang_pick;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ang_sel_pair_q <= {PAIR_W{1'b0}};
+      ang_vec_pair_q <= {PAIR_W{1'b0}};
+    end else begin
+      if (!ang_clear_i && ang_sel_free) begin
+        ang_sel_pair_q <= ang_pick;
+      end
+      if (!ang_clear_i && ang_vec_free && ang_sel_valid_q) begin
+        ang_vec_pair_q <= ang_sel_pair_q;
+      end
     end
+  end
+
+  always @(posedge clk) begin
     if (!ang_clear_i && ang_vec_free && ang_sel_valid_q) begin
-      ang_vec_pair_q <= ang_sel_pair_q;
       ang_vec_x_q <= ang_x_sat;
       ang_vec_y_q <= ang_y_sat;
     end

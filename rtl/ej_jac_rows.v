@@ -348,15 +348,16 @@ module ej_jac_rows (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           dl_valid[d] <= 1'b0;
+          dl_tag[d*P2_TAG_W+:P2_TAG_W] <= {P2_TAG_W{1'b0}};
         end else begin
           dl_valid[d] <= dl_valid[d-1];
+          dl_tag[d*P2_TAG_W+:P2_TAG_W] <= dl_tag[(d-1)*P2_TAG_W+:P2_TAG_W];
         end
       end
 
       always @(posedge clk) begin
-        dl_tag[d*P2_TAG_W+:P2_TAG_W] <= dl_tag[(d-1)*P2_TAG_W+:P2_TAG_W];
-        dl_r0[d*LANE_A_W+:LANE_A_W]  <= dl_r0[(d-1)*LANE_A_W+:LANE_A_W];
-        dl_r1[d*LANE_A_W+:LANE_A_W]  <= dl_r1[(d-1)*LANE_A_W+:LANE_A_W];
+        dl_r0[d*LANE_A_W+:LANE_A_W] <= dl_r0[(d-1)*LANE_A_W+:LANE_A_W];
+        dl_r1[d*LANE_A_W+:LANE_A_W] <= dl_r1[(d-1)*LANE_A_W+:LANE_A_W];
       end
     end
   endgenerate
@@ -417,31 +418,43 @@ module ej_jac_rows (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rot_valid_q <= 1'b0;
+      rot_op_q <= EJ_ROT_OP_ROTATE;
+      rot_tag_q <= {EJ_ROT_TAG_W{1'b0}};
+      rot_vsat_q <= 1'b0;
     end else begin
       rot_valid_q <= dl_valid[P2_DELAY] || row_iss_valid_i || row_rd_off_i || row_thr_issue_i;
+      rot_op_q <= EJ_ROT_OP_ROTATE;
+      rot_tag_q <= {EJ_ROT_TAG_W{1'b0}};
+      rot_vsat_q <= 1'b0;
+      if (dl_valid[P2_DELAY]) begin
+        rot_tag_q <= {TAG_P2, p2_tag[5:0]};
+      end else if (row_iss_valid_i) begin
+        rot_vsat_q <= row_iss_vrow_i;
+        rot_tag_q <= row_iss_vrow_i ? {TAG_V, row_iss_index_i, row_iss_cycle_i[0], 1'b0} :
+            {TAG_P1, row_iss_index_i[PAIR_W-1:0], row_iss_cycle_i, 1'b0};
+      end else if (row_rd_off_i) begin
+        rot_op_q  <= row_rd_first_i ? EJ_ROT_OP_DOT : EJ_ROT_OP_DOTACC;
+        rot_tag_q <= {TAG_MISC, 5'd0, row_rd_last_i};
+      end else if (row_thr_issue_i) begin
+        rot_op_q  <= EJ_ROT_OP_DOT;
+        rot_tag_q <= {TAG_MISC, 6'd0};
+      end
     end
   end
 
   always @(posedge clk) begin
-    rot_op_q   <= EJ_ROT_OP_ROTATE;
-    rot_tag_q  <= {EJ_ROT_TAG_W{1'b0}};
-    rot_vsat_q <= 1'b0;
-    rot_a0_q   <= {LANE_A_W{1'b0}};
-    rot_a1_q   <= {LANE_A_W{1'b0}};
-    rot_b0_q   <= {LANE_B_W{1'b0}};
-    rot_b1_q   <= {LANE_B_W{1'b0}};
+    rot_a0_q <= {LANE_A_W{1'b0}};
+    rot_a1_q <= {LANE_A_W{1'b0}};
+    rot_b0_q <= {LANE_B_W{1'b0}};
+    rot_b1_q <= {LANE_B_W{1'b0}};
     if (dl_valid[P2_DELAY]) begin
-      rot_tag_q <= {TAG_P2, p2_tag[5:0]};
-      rot_a0_q  <= p2_a0;
-      rot_a1_q  <= p2_a1;
+      rot_a0_q <= p2_a0;
+      rot_a1_q <= p2_a1;
       if (!row_prime_i) begin
         rot_b0_q <= p2_b0;
         rot_b1_q <= p2_b1;
       end
     end else if (row_iss_valid_i) begin
-      rot_vsat_q <= row_iss_vrow_i;
-      rot_tag_q <= row_iss_vrow_i ? {TAG_V, row_iss_index_i, row_iss_cycle_i[0], 1'b0} :
-          {TAG_P1, row_iss_index_i[PAIR_W-1:0], row_iss_cycle_i, 1'b0};
       rot_a0_q <= xb_a0;
       rot_a1_q <= xb_a1;
       if (row_iss_vrow_i || !row_prime_i) begin
@@ -449,15 +462,11 @@ module ej_jac_rows (
         rot_b1_q <= xb_b1;
       end
     end else if (row_rd_off_i) begin
-      rot_op_q  <= row_rd_first_i ? EJ_ROT_OP_DOT : EJ_ROT_OP_DOTACC;
-      rot_tag_q <= {TAG_MISC, 5'd0, row_rd_last_i};
-      rot_a0_q  <= op_a0;
-      rot_a1_q  <= op_a1;
-      rot_b0_q  <= op_b0;
-      rot_b1_q  <= op_b1;
+      rot_a0_q <= op_a0;
+      rot_a1_q <= op_a1;
+      rot_b0_q <= op_b0;
+      rot_b1_q <= op_b1;
     end else if (row_thr_issue_i) begin
-      rot_op_q <= EJ_ROT_OP_DOT;
-      rot_tag_q <= {TAG_MISC, 6'd0};
       rot_a0_q[EJ_LANE_A_W-1:0] <= row_thr_value_i;
       rot_b0_q[EJ_LANE_B_W-1:0] <= row_thr_value_i[TOP_SHIFT+:EJ_LANE_B_W];
     end
