@@ -136,13 +136,14 @@ module ej_cordic (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cor_valid_s1 <= 1'b0;
+      cor_ctl_s1   <= {COR_CTL_W{1'b0}};
     end else begin
       cor_valid_s1 <= cor_valid_i;
+      cor_ctl_s1   <= {cor_op_i, cor_tag_i, cor_x_i == 0, cor_y_i == 0, cor_y_neg_d, cor_exp_d};
     end
   end
 
   always @(posedge clk) begin
-    cor_ctl_s1 <= {cor_op_i, cor_tag_i, cor_x_i == 0, cor_y_i == 0, cor_y_neg_d, cor_exp_d};
     cor_shift_x_s1 <= cor_shift_x_d;
     cor_shift_y_s1 <= cor_shift_y_d;
     cor_x_s1 <= cor_x_d;
@@ -188,13 +189,14 @@ module ej_cordic (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           valid_q <= 1'b0;
+          ctl_q   <= {COR_CTL_W{1'b0}};
         end else begin
           valid_q <= cor_valid_chain[stage];
+          ctl_q   <= ctl_in;
         end
       end
 
       always @(posedge clk) begin
-        ctl_q <= ctl_in;
         if (!rotating) begin
           x_q <= x_in;
           y_q <= y_in;
@@ -277,16 +279,21 @@ module ej_cordic (
       cor_valid_s15 <= 1'b0;
       cor_valid_s16 <= 1'b0;
       cor_valid_s17 <= 1'b0;
+      cor_ctl_s14   <= {COR_CTL_W{1'b0}};
+      cor_ctl_s15   <= {COR_CTL_W{1'b0}};
+      cor_ctl_s16   <= {COR_CTL_W{1'b0}};
     end else begin
       cor_valid_s14 <= cor_valid_chain[EJ_COR_STAGES];
       cor_valid_s15 <= cor_valid_s14;
       cor_valid_s16 <= cor_valid_s15;
       cor_valid_s17 <= cor_valid_s16;
+      cor_ctl_s14   <= cor_ctl_r;
+      cor_ctl_s15   <= cor_ctl_s14;
+      cor_ctl_s16   <= cor_ctl_s15;
     end
   end
 
   always @(posedge clk) begin
-    cor_ctl_s14 <= cor_ctl_r;
     cor_ma_x_s14 <= cor_ma_x_d;
     cor_ma_y_s14 <= cor_ma_y_d;
     cor_mb_s14 <= cor_mb_d;
@@ -303,7 +310,6 @@ module ej_cordic (
   reg [COR_Z_W-1:0] cor_z_s15;
 
   always @(posedge clk) begin
-    cor_ctl_s15 <= cor_ctl_s14;
     cor_prod_x_s15 <= $signed(cor_ma_x_s14) * $signed(cor_mb_s14);
     cor_prod_y_s15 <= $signed(cor_ma_y_s14) * $signed(cor_mb_s14);
     cor_x_s15 <= cor_x_s14;
@@ -343,7 +349,6 @@ module ej_cordic (
   reg [EJ_COR_W-1:0] cor_rot_y_s16;
 
   always @(posedge clk) begin
-    cor_ctl_s16 <= cor_ctl_s15;
     cor_prod_g_s16 <= $signed(cor_quotient) * $signed(cor_newton);
     cor_quotient_s16 <= cor_quotient;
     cor_turn_s16 <= cor_turn_base;
@@ -419,8 +424,15 @@ module ej_cordic (
   reg [EJ_ANG_W-1:0] cor_z_s17;
   reg [EJ_COR_SHIFT_W-1:0] cor_shift_s17;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cor_tag_s17 <= {EJ_COR_TAG_W{1'b0}};
+    end else begin
+      cor_tag_s17 <= cor_tag_s16;
+    end
+  end
+
   always @(posedge clk) begin
-    cor_tag_s17 <= cor_tag_s16;
     cor_x_s17 <= cor_x_d17;
     cor_y_s17 <= cor_y_d17;
     cor_z_s17 <= cor_z_d17;

@@ -95,23 +95,28 @@ module ej_rot (
       rot_valid_s2 <= 1'b0;
       rot_valid_s3 <= 1'b0;
       rot_valid_s4 <= 1'b0;
+      rot_op_s1 <= {EJ_ROT_OP_W{1'b0}};
+      rot_tag_s1 <= {EJ_ROT_TAG_W{1'b0}};
+      rot_tag_s2 <= {EJ_ROT_TAG_W{1'b0}};
+      rot_tag_s3 <= {EJ_ROT_TAG_W{1'b0}};
+      rot_tag_s4 <= {EJ_ROT_TAG_W{1'b0}};
+      rot_shift_s1 <= {EJ_ROT_SHIFT_W{1'b0}};
+      rot_vsat_s1 <= 1'b0;
+      rot_vsat_s2 <= 1'b0;
     end else begin
       rot_valid_s1 <= rot_valid_i;
       rot_valid_s2 <= rot_valid_s1;
       rot_valid_s3 <= rot_valid_s2;
       rot_valid_s4 <= rot_valid_s3;
+      rot_op_s1 <= rot_op_i;
+      rot_tag_s1 <= rot_tag_i;
+      rot_tag_s2 <= rot_tag_s1;
+      rot_tag_s3 <= rot_tag_s2;
+      rot_tag_s4 <= rot_tag_s3;
+      rot_shift_s1 <= rot_shift_i;
+      rot_vsat_s1 <= rot_vsat_i;
+      rot_vsat_s2 <= rot_vsat_s1;
     end
-  end
-
-  always @(posedge clk) begin
-    rot_op_s1 <= rot_op_i;
-    rot_tag_s1 <= rot_tag_i;
-    rot_tag_s2 <= rot_tag_s1;
-    rot_tag_s3 <= rot_tag_s2;
-    rot_tag_s4 <= rot_tag_s3;
-    rot_shift_s1 <= rot_shift_i;
-    rot_vsat_s1 <= rot_vsat_i;
-    rot_vsat_s2 <= rot_vsat_s1;
   end
 
   // rounding constants
@@ -151,11 +156,19 @@ module ej_rot (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_nshift_s2 <= {ROT_NSHIFT_W{1'b0}};
+      rot_zero_s2   <= 1'b0;
+    end else begin
+      rot_nshift_s2 <= rot_nshift_d;
+      rot_zero_s2   <= rot_zero_d;
+    end
+  end
+
   always @(posedge clk) begin
-    rot_nshift_s2 <= rot_nshift_d;
-    rot_zero_s2   <= rot_zero_d;
-    rot_bias0_s2  <= rot_half_d + {{(ROT_SUM_W - 2) {1'b0}}, rot_carry0_d};
-    rot_bias1_s2  <= rot_half_d + {{(ROT_SUM_W - 2) {1'b0}}, rot_carry1_d};
+    rot_bias0_s2 <= rot_half_d + {{(ROT_SUM_W - 2) {1'b0}}, rot_carry0_d};
+    rot_bias1_s2 <= rot_half_d + {{(ROT_SUM_W - 2) {1'b0}}, rot_carry1_d};
   end
 
   wire rot_is_rotate_s1 = (rot_op_s1 == EJ_ROT_OP_ROTATE);
@@ -204,18 +217,35 @@ module ej_rot (
       reg [ROT_NSHIFT_W-1:0] nshift_s3;
       reg [ROT_SUM_W-1:0] low_mask_s3;
 
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          is_rotate_s2 <= 1'b0;
+          is_cmul_s2 <= 1'b0;
+          is_dot_s2 <= 1'b0;
+          is_dotacc_s2 <= 1'b0;
+          is_rotate_s3 <= 1'b0;
+          is_cmul_s3 <= 1'b0;
+          is_dot_s3 <= 1'b0;
+          is_dotacc_s3 <= 1'b0;
+          vsat_s3 <= 1'b0;
+          zero_s3 <= 1'b0;
+          nshift_s3 <= {ROT_NSHIFT_W{1'b0}};
+        end else begin
+          is_rotate_s2 <= rot_is_rotate_s1;
+          is_cmul_s2 <= rot_is_cmul_s1;
+          is_dot_s2 <= rot_is_dot_s1;
+          is_dotacc_s2 <= rot_is_dotacc_s1;
+          is_rotate_s3 <= is_rotate_s2;
+          is_cmul_s3 <= is_cmul_s2;
+          is_dot_s3 <= is_dot_s2;
+          is_dotacc_s3 <= is_dotacc_s2;
+          vsat_s3 <= rot_vsat_s2;
+          zero_s3 <= rot_zero_s2;
+          nshift_s3 <= rot_nshift_s2;
+        end
+      end
+
       always @(posedge clk) begin
-        is_rotate_s2 <= rot_is_rotate_s1;
-        is_cmul_s2 <= rot_is_cmul_s1;
-        is_dot_s2 <= rot_is_dot_s1;
-        is_dotacc_s2 <= rot_is_dotacc_s1;
-        is_rotate_s3 <= is_rotate_s2;
-        is_cmul_s3 <= is_cmul_s2;
-        is_dot_s3 <= is_dot_s2;
-        is_dotacc_s3 <= is_dotacc_s2;
-        vsat_s3 <= rot_vsat_s2;
-        zero_s3 <= rot_zero_s2;
-        nshift_s3 <= rot_nshift_s2;
         low_mask_s3 <= rot_low_mask_s2;
       end
 
