@@ -191,8 +191,11 @@ module ej_mdl (
   reg [N_W-1:0] mdl_n_q;
   reg mdl_automatic_q;
 
-  always @(posedge clk) begin
-    if (mdl_accept) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mdl_n_q <= {N_W{1'b0}};
+      mdl_automatic_q <= 1'b0;
+    end else if (mdl_accept) begin
       mdl_n_q <= {mdl_in_span, 1'b0};
       mdl_automatic_q <= (jac_ctx_i[EJ_X_KREQ_LSB+:EJ_K_W] == {EJ_K_W{1'b0}});
     end
@@ -212,9 +215,17 @@ module ej_mdl (
   reg [EJ_K_W-1:0] mdl_kmax_q;
   reg [ LOG_W-1:0] mdl_n_log_q;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mdl_r_q <= {EJ_M_W{1'b0}};
+      mdl_kmax_q <= {EJ_K_W{1'b0}};
+    end else begin
+      mdl_r_q <= mdl_rank;
+      mdl_kmax_q <= (mdl_rank_less > EJ_K_MAX) ? EJ_K_MAX[EJ_K_W-1:0] : mdl_rank_less[EJ_K_W-1:0];
+    end
+  end
+
   always @(posedge clk) begin
-    mdl_r_q <= mdl_rank;
-    mdl_kmax_q <= (mdl_rank_less > EJ_K_MAX) ? EJ_K_MAX[EJ_K_W-1:0] : mdl_rank_less[EJ_K_W-1:0];
     mdl_n_log_q <= {
       mdl_n_lead, ej_mdl_log_frac(mant_bits({{(SUM_W - N_W) {1'b0}}, mdl_n_q}, mdl_n_lead))
     };
@@ -253,17 +264,19 @@ module ej_mdl (
     if (!rst_n) begin
       mdl_scan_s1 <= 1'b0;
       mdl_scan_s2 <= 1'b0;
+      mdl_pos_s1  <= {EJ_IDX_W{1'b0}};
+      mdl_pos_s2  <= {EJ_IDX_W{1'b0}};
     end else begin
       mdl_scan_s1 <= (mdl_state_q == MDL_SCAN);
       mdl_scan_s2 <= mdl_scan_s1;
+      mdl_pos_s1  <= mdl_index_q;
+      mdl_pos_s2  <= mdl_pos_s1;
     end
   end
 
   always @(posedge clk) begin
     mdl_lam_s1  <= mdl_lam_sel;
-    mdl_pos_s1  <= mdl_index_q;
     mdl_lam_s2  <= mdl_lam_s1;
-    mdl_pos_s2  <= mdl_pos_s1;
     mdl_lead_s2 <= mdl_lam_lead;
     mdl_mant_s2 <= mant_bits({{(SUM_W - LAM_W) {1'b0}}, mdl_lam_s1}, mdl_lam_lead);
   end
@@ -289,8 +302,10 @@ module ej_mdl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mdl_emit_s3 <= 1'b0;
+      mdl_k_s3 <= {EJ_K_W{1'b0}};
       mdl_sums_done_q <= 1'b0;
     end else begin
+      mdl_k_s3 <= mdl_pos_s2[EJ_K_W-1:0];
       mdl_emit_s3 <= mdl_scan_s2 && mdl_in_model && mdl_automatic_q && (mdl_pos_s2 <= {1'b0, mdl_kmax_q});
       if (mdl_accept) begin
         mdl_sums_done_q <= 1'b0;
@@ -301,7 +316,6 @@ module ej_mdl (
   end
 
   always @(posedge clk) begin
-    mdl_k_s3 <= mdl_pos_s2[EJ_K_W-1:0];
     if (mdl_accept) begin
       mdl_sum_q <= {SUM_W{1'b0}};
       mdl_log_sum_q <= {GSUM_W{1'b0}};
@@ -330,13 +344,14 @@ module ej_mdl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mdl_p1_s4 <= 1'b0;
+      mdl_k_s4  <= {EJ_K_W{1'b0}};
     end else begin
       mdl_p1_s4 <= mdl_emit_s3;
+      mdl_k_s4  <= mdl_k_s3;
     end
   end
 
   always @(posedge clk) begin
-    mdl_k_s4 <= mdl_k_s3;
     mdl_lead_s4 <= mdl_sum_lead;
     mdl_mant_s4 <= mant_bits(mdl_sum_q, mdl_sum_lead);
     mdl_log_sum_s4 <= mdl_log_sum_q;
@@ -389,14 +404,15 @@ module ej_mdl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mdl_p2_q <= 1'b0;
+      mdl_p2_q   <= 1'b0;
+      mdl_p2_k_q <= {EJ_K_W{1'b0}};
     end else begin
-      mdl_p2_q <= mdl_p1_result;
+      mdl_p2_q   <= mdl_p1_result;
+      mdl_p2_k_q <= rot_tag_i[TAG_P1_K+:EJ_K_W];
     end
   end
 
   always @(posedge clk) begin
-    mdl_p2_k_q <= rot_tag_i[TAG_P1_K+:EJ_K_W];
     mdl_p2_x_q <= mdl_lane0_acc0;
   end
 
@@ -419,14 +435,23 @@ module ej_mdl (
   end
 
   // the first criterion of a job is taken whatever the old best holds
-  always @(posedge clk) begin
-    if (mdl_accept) begin
+  wire mdl_take_best;
+
+  assign mdl_take_best = mdl_p2_result && ((mdl_p2_count_q == {CNT_W{1'b0}}) || mdl_not_worse);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       mdl_best_k_q <= {EJ_K_W{1'b0}};
-    end else if (mdl_p2_result) begin
-      if ((mdl_p2_count_q == {CNT_W{1'b0}}) || mdl_not_worse) begin
-        mdl_best_q   <= mdl_lane1_acc0;
-        mdl_best_k_q <= rot_tag_i[TAG_P2_K+:EJ_K_W];
-      end
+    end else if (mdl_accept) begin
+      mdl_best_k_q <= {EJ_K_W{1'b0}};
+    end else if (mdl_take_best) begin
+      mdl_best_k_q <= rot_tag_i[TAG_P2_K+:EJ_K_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!mdl_accept && mdl_take_best) begin
+      mdl_best_q <= mdl_lane1_acc0;
     end
   end
 
@@ -461,18 +486,21 @@ module ej_mdl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mdl_req_valid_q <= 1'b0;
+      mdl_req_op_q <= EJ_ROT_OP_DOT;
+      mdl_req_tag_q <= {EJ_ROT_TAG_W{1'b0}};
+      mdl_req_shift_q <= {EJ_ROT_SHIFT_W{1'b0}};
     end else begin
       mdl_req_valid_q <= mdl_p1_s4 || mdl_p2_q || mdl_issue_noise;
+      mdl_req_op_q <= mdl_issue_noise ? EJ_ROT_OP_CMUL : EJ_ROT_OP_DOT;
+      mdl_req_tag_q <= {mdl_p2_q, mdl_p2_k_q, mdl_p1_s4, mdl_k_s4};
+      mdl_req_shift_q <= mdl_issue_noise ? {{(EJ_ROT_SHIFT_W - RSHIFT_W) {1'b0}}, ej_mdl_recip_shift(
+          mdl_noise_count
+      )} : {EJ_ROT_SHIFT_W{1'b0}};
     end
   end
 
   // request operands are rewritten every cycle and reach the lanes only while mdl owns them
   always @(posedge clk) begin
-    mdl_req_op_q <= mdl_issue_noise ? EJ_ROT_OP_CMUL : EJ_ROT_OP_DOT;
-    mdl_req_tag_q <= {mdl_p2_q, mdl_p2_k_q, mdl_p1_s4, mdl_k_s4};
-    mdl_req_shift_q <= mdl_issue_noise ? {{(EJ_ROT_SHIFT_W - RSHIFT_W) {1'b0}}, ej_mdl_recip_shift(
-        mdl_noise_count
-    )} : {EJ_ROT_SHIFT_W{1'b0}};
     mdl_req_a0_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
     mdl_req_a1_q <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
     mdl_req_b0_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
@@ -580,22 +608,35 @@ module ej_mdl (
   end
 
   // job context and results
-  always @(posedge clk) begin
-    if (mdl_accept) begin
-      mdl_ctx_q   <= mdl_ctx_in;
-      mdl_noise_q <= {EJ_NOISE_W{1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mdl_ctx_q   <= {EJ_CTX_W{1'b0}};
       mdl_out_k_q <= {EJ_K_W{1'b0}};
-      mdl_code_q  <= mdl_in_code;
-      if ((mdl_in_code == EJ_CODE_OK) && jobq_abort_i) begin
+      mdl_code_q  <= {EJ_CODE_W{1'b0}};
+    end else begin
+      if (mdl_accept) begin
+        mdl_ctx_q   <= mdl_ctx_in;
+        mdl_out_k_q <= {EJ_K_W{1'b0}};
+        mdl_code_q  <= mdl_in_code;
+        if ((mdl_in_code == EJ_CODE_OK) && jobq_abort_i) begin
+          mdl_code_q <= EJ_CODE_ABORTED;
+        end
+      end
+      if ((mdl_state_q == MDL_ORDER) && mdl_order_done && jobq_abort_i) begin
         mdl_code_q <= EJ_CODE_ABORTED;
       end
+      if ((mdl_state_q == MDL_NWAIT) && mdl_noise_result) begin
+        mdl_out_k_q <= mdl_k_q;
+      end
     end
-    if ((mdl_state_q == MDL_ORDER) && mdl_order_done && jobq_abort_i) begin
-      mdl_code_q <= EJ_CODE_ABORTED;
+  end
+
+  always @(posedge clk) begin
+    if (mdl_accept) begin
+      mdl_noise_q <= {EJ_NOISE_W{1'b0}};
     end
     if ((mdl_state_q == MDL_NWAIT) && mdl_noise_result) begin
       mdl_noise_q <= rot_r0_i[0+:EJ_NOISE_W];
-      mdl_out_k_q <= mdl_k_q;
     end
   end
 

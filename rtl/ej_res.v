@@ -185,6 +185,7 @@ module ej_res (
       prod_q <= {EJ_RING_IDX_W{1'b0}};
       rec_done_q <= 1'b0;
       wr_err_q <= 1'b0;
+      wr_err_index_q <= {EJ_RING_IDX_W{1'b0}};
     end else begin
       if (reg_ring_clear_i) begin
         prod_q <= {EJ_RING_IDX_W{1'b0}};
@@ -193,12 +194,9 @@ module ej_res (
       end
       rec_done_q <= dma_rec_done_valid_i;
       wr_err_q   <= dma_rec_done_valid_i & dma_rec_done_err_i;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dma_rec_done_valid_i & dma_rec_done_err_i) begin
-      wr_err_index_q <= prod_q;
+      if (dma_rec_done_valid_i & dma_rec_done_err_i) begin
+        wr_err_index_q <= prod_q;
+      end
     end
   end
 
