@@ -353,6 +353,13 @@ Each pass therefore reads every row below M exactly once per half, M reads up
 to M = 8 and 2M above, and every one of them finds an error when a whole field
 was written with inverted parity.
 
+The pass counters, the store read requests with their keep bits, the tags
+that go with the read data to the row buffers and the lane issue slots are in
+``ej_jac_pass``. The sequencer of ``ej_jac`` starts each pass with a one-cycle
+pulse and takes the end of each pass from it. The row buffers, crossbars,
+lane requests, row writes and pivots are in ``ej_jac_rows``, and the angle
+requests to the CORDIC are in ``ej_jac_angle``.
+
 A report on ``ms_perr_valid_i`` while the unit owns a job sets
 ``jac_perr_q``, which is cleared when the next job is taken. The mark is tested
 at every step boundary, before the abort:
@@ -388,6 +395,22 @@ the end of a step and 9 at the end of an off-norm pass, at every M. The
 checker bound to the unit asserts that no read lies in the last two cycles
 before any decision (``report_before_boundary``) and that no report arrives
 once the job is in the sort or handed on (``no_late_report``).
+
+Reset in the eigensolver, lanes, CORDIC and model order
+-------------------------------------------------------
+
+Every register of ``ej_jac``, ``ej_rot``, ``ej_cordic`` and ``ej_mdl`` that
+steers control has an asynchronous reset. These are the state machines,
+counters and valid bits, the operation, tag, shift and V-saturation fields
+that travel beside a valid, the flags decoded from them, the pair and column
+tables of the current step, the observation count, rank, order limit and
+chosen order of ``ej_mdl``, and the job contexts of ``ej_jac`` and
+``ej_mdl``. Registers that are always written before they are
+read have no reset: lane and multiplier operands, products, sums, rounding
+constants and masks, the CORDIC x, y and z values and their normalization
+shifts, row buffers, rotation coefficients, pivots, the off-norm sum and the
+threshold, and the sums, logarithms, criterion and noise result of
+``ej_mdl``.
 
 Preparation (ej_prep)
 ---------------------
@@ -872,8 +895,8 @@ The head entry of the read tracker is read again in every cycle in which its
 burst is being received, so the tracker does not rely on held read data
 either.
 
-Registers of the bus side, ``ej_mdl`` and ``ej_spec`` that are always loaded
-before they are read have no reset. These are the AXI address and write
+Registers of the bus side and ``ej_spec`` that are always loaded before they
+are read have no reset. These are the AXI address and write
 payloads, the descriptor fields (``NX`` and ``STRIDE`` included), the
 span-check terms, the reach sum and its flag, the second half of a split
 snapshot read, the running maximum of the map walk, the written flag and half
