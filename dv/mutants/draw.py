@@ -46,14 +46,15 @@ SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|`|module|
 # unit, its files, mutants drawn, the test that must catch them
 UNITS = [
     ("jac", ["rtl/ej_jac.v", "rtl/ej_jac_order.v", "rtl/ej_jac_angle.v",
-             "rtl/ej_jac_sort.v", "rtl/ej_jac_rows.v"], 3, "test-jac"),
+             "rtl/ej_jac_sort.v", "rtl/ej_jac_rows.v", "rtl/ej_jac_pass.v"], 3, "test-jac"),
     ("cordic", ["rtl/ej_cordic.v"], 3, "test-cordic"),
     ("rot", ["rtl/ej_rot.v"], 3, "test-rot"),
     ("spec", ["rtl/ej_spec.v", "rtl/ej_spec_min.v", "rtl/ej_spec_vbuf.v",
-              "rtl/ej_spec_rank.v"], 3, "test-back"),
+              "rtl/ej_spec_rank.v", "rtl/ej_spec_scan.v", "rtl/ej_spec_peak.v",
+              "rtl/ej_spec_issue.v"], 3, "test-back"),
     ("cov", ["rtl/ej_cov.v", "rtl/ej_cov_scale.v"], 3, "test-front"),
     ("jobq", ["rtl/ej_jobq.v"], 3, "test-jobq"),
-    ("reg", ["rtl/ej_reg.v"], 2, "test-jobq"),
+    ("reg", ["rtl/ej_reg.v", "rtl/ej_reg_irq.v"], 2, "test-jobq"),
     ("dma", ["rtl/ej_dma.v"], 2, "test-dma"),
     ("prep", ["rtl/ej_prep.v"], 2, "test-front"),
     ("mdl", ["rtl/ej_mdl.v"], 2, "test-back"),
