@@ -104,14 +104,10 @@ module ej_cov (
   localparam [ST_W-1:0] ST_RUN = 2'd1;
   localparam [ST_W-1:0] ST_OUT = 2'd2;
 
-  localparam N = EJ_M_MAX;
-  localparam PAIRS = EJ_M_MAX / 2;
   localparam PAIR_W = EJ_IDX_W - 1;
   localparam SUB_W = 5;
   localparam SLOT_W = 1 + EJ_IDX_W + PAIR_W;
   localparam DESC_W = EJ_LANES * SLOT_W;
-  localparam YC_W = 2 * EJ_Y_W;
-  localparam CEN_W = EJ_SNAP_W + 18;
   localparam FLIGHT_W = 4;
   localparam SH_W = 5;
   localparam [EJ_V_W-1:0] V_ONE = 21'h0f_ffff;
@@ -120,7 +116,6 @@ module ej_cov (
   localparam [SLOT_ST_W-1:0] SLOT_FIRST = {1'b0, 1'b1, {(EJ_IDX_W + PAIR_W) {1'b0}}};
 
   integer i;
-  integer j;
 
   // job control
   reg [ST_W-1:0] cov_state_q;
@@ -139,8 +134,6 @@ module ej_cov (
   wire [EJ_M_W-1:0] cov_m = cov_ctx_q[EJ_X_M_LSB+:EJ_M_W];
   wire [EJ_L_W-1:0] cov_subs = cov_l - {1'b0, cov_m} + 1'b1;
   wire [SUB_W-1:0] cov_sub_last = cov_subs[SUB_W-1:0] - 1'b1;
-  wire [EJ_M_W-2:0] cov_half = cov_m[EJ_M_W-1:1];
-  wire cov_odd = cov_m[0];
 
   // next group of four slots
   wire cov_slot_valid;
@@ -190,46 +183,17 @@ module ej_cov (
   reg cov_next_q1;
   reg [SUB_W-1:0] cov_sub_q1;
   reg [DESC_W-1:0] cov_desc_q1;
-  reg [EJ_CPLX_W-1:0] cov_cen_x_q1;
   reg cov_valid_q2;
   reg cov_first_q2;
   reg cov_last_q2;
   reg cov_end_q2;
   reg [DESC_W-1:0] cov_desc_q2;
-  reg [YC_W-1:0] cov_cen_q2;
-  reg [N*EJ_CPLX_W-1:0] cov_win_q2;
 
   // lane request
   reg cov_req_valid_q;
   reg cov_req_first_q;
   reg cov_req_last_q;
   reg cov_req_end_q;
-  reg [EJ_LANES*EJ_LANE_A_W-1:0] cov_req_a0_q;
-  reg [EJ_LANES*EJ_LANE_A_W-1:0] cov_req_a1_q;
-  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b0_q;
-  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b1_q;
-  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b2_q;
-  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b3_q;
-
-  reg [EJ_CPLX_W-1:0] cov_cen_pick;
-  reg [EJ_CPLX_W-1:0] cov_win_feed;
-  reg [N*YC_W-1:0] cov_y_next;
-  reg [EJ_CPLX_W-1:0] cov_hi;
-  reg [EJ_CPLX_W-1:0] cov_lo;
-  reg [YC_W-1:0] cov_pick_a;
-  reg [2*YC_W-1:0] cov_pick_b;
-  reg [SLOT_W-1:0] cov_lane_slot;
-  reg [EJ_LANES*EJ_LANE_A_W-1:0] cov_req_a0_d;
-  reg [EJ_LANES*EJ_LANE_A_W-1:0] cov_req_a1_d;
-  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b0_d;
-  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b1_d;
-  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b2_d;
-  reg [EJ_LANES*EJ_LANE_B_W-1:0] cov_req_b3_d;
-
-  wire [SUB_W-1:0] cov_cen_idx = cov_seq_sub_q + {1'b0, cov_half};
-  wire [SUB_W:0] cov_feed_idx = {1'b0, cov_sub_q1} + N[SUB_W:0] - 1'b1;
-  wire [CEN_W-1:0] cov_cen_re;
-  wire [CEN_W-1:0] cov_cen_im;
 
   // slot order: the diagonal slot of every row, then the rest of each row
   function [SLOT_ST_W-1:0] slot_next;
@@ -260,179 +224,6 @@ module ej_cov (
       end
     end
   endfunction
-
-  function [CEN_W-1:0] sext_part;
-    input [EJ_SNAP_W-1:0] part;
-    begin
-      sext_part = {{(CEN_W - EJ_SNAP_W) {part[EJ_SNAP_W-1]}}, part};
-    end
-  endfunction
-
-  function [CEN_W-1:0] csa_sum;
-    input [CEN_W-1:0] a;
-    input [CEN_W-1:0] b;
-    input [CEN_W-1:0] c;
-    begin
-      csa_sum = a ^ b ^ c;
-    end
-  endfunction
-
-  function [CEN_W-1:0] csa_carry;
-    input [CEN_W-1:0] a;
-    input [CEN_W-1:0] b;
-    input [CEN_W-1:0] c;
-    begin
-      csa_carry = ((a & b) | (a & c) | (b & c)) << 1;
-    end
-  endfunction
-
-  // sqrt 2 as 92682 / 2^16 in shifted copies with the rounding constant of
-  // rnd(x, 16), reduced in a carry-save tree so that one carry chain remains
-  function [CEN_W-1:0] center_scale;
-    input [EJ_SNAP_W-1:0] part;
-    reg [CEN_W-1:0] wide;
-    reg [CEN_W-1:0] round;
-    reg [CEN_W-1:0] sum1;
-    reg [CEN_W-1:0] carry1;
-    reg [CEN_W-1:0] sum2;
-    reg [CEN_W-1:0] carry2;
-    reg [CEN_W-1:0] sum3;
-    reg [CEN_W-1:0] carry3;
-    reg [CEN_W-1:0] sum4;
-    reg [CEN_W-1:0] carry4;
-    reg [CEN_W-1:0] sum5;
-    reg [CEN_W-1:0] carry5;
-    reg [CEN_W-1:0] sum6;
-    reg [CEN_W-1:0] carry6;
-    begin
-      wide = sext_part(part);
-      round = {{(CEN_W - 16) {1'b0}}, 16'h8000 - {15'd0, part[EJ_SNAP_W-1]}};
-
-      sum1 = csa_sum(wide << 16, wide << 14, wide << 13);
-      carry1 = csa_carry(wide << 16, wide << 14, wide << 13);
-      sum2 = csa_sum(wide << 11, wide << 9, wide << 3);
-      carry2 = csa_carry(wide << 11, wide << 9, wide << 3);
-
-      sum3 = csa_sum(sum1, carry1, sum2);
-      carry3 = csa_carry(sum1, carry1, sum2);
-      sum4 = csa_sum(carry2, wide << 1, round);
-      carry4 = csa_carry(carry2, wide << 1, round);
-
-      sum5 = csa_sum(sum3, carry3, sum4);
-      carry5 = csa_carry(sum3, carry3, sum4);
-
-      sum6 = csa_sum(sum5, carry5, carry4);
-      carry6 = csa_carry(sum5, carry5, carry4);
-
-      center_scale = sum6 + carry6;
-    end
-  endfunction
-
-  function [EJ_Y_W-1:0] sum_part;
-    input [EJ_SNAP_W-1:0] left;
-    input [EJ_SNAP_W-1:0] right;
-    begin
-      sum_part = {left[EJ_SNAP_W-1], left} + {right[EJ_SNAP_W-1], right};
-    end
-  endfunction
-
-  function [EJ_Y_W-1:0] diff_part;
-    input [EJ_SNAP_W-1:0] left;
-    input [EJ_SNAP_W-1:0] right;
-    begin
-      diff_part = {left[EJ_SNAP_W-1], left} - {right[EJ_SNAP_W-1], right};
-    end
-  endfunction
-
-  function [EJ_LANE_A_W-1:0] sext_a;
-    input [EJ_Y_W-1:0] part;
-    begin
-      sext_a = {{(EJ_LANE_A_W - EJ_Y_W) {part[EJ_Y_W-1]}}, part};
-    end
-  endfunction
-
-  function [EJ_LANE_B_W-1:0] sext_b;
-    input [EJ_Y_W-1:0] part;
-    begin
-      sext_b = {{(EJ_LANE_B_W - EJ_Y_W) {part[EJ_Y_W-1]}}, part};
-    end
-  endfunction
-
-  assign cov_cen_re = center_scale(cov_cen_x_q1[EJ_SNAP_W-1:0]);
-  assign cov_cen_im = center_scale(cov_cen_x_q1[EJ_CPLX_W-1:EJ_SNAP_W]);
-
-  // center channel and window feed
-  always @* begin
-    cov_cen_pick = {EJ_CPLX_W{1'b0}};
-    cov_win_feed = {EJ_CPLX_W{1'b0}};
-    for (i = 0; i < EJ_CH_MAX; i = i + 1) begin
-      if (cov_cen_idx == i[SUB_W-1:0]) begin
-        cov_cen_pick = prep_snap_i[i*EJ_CPLX_W+:EJ_CPLX_W];
-      end
-      if (cov_feed_idx == i[SUB_W:0]) begin
-        cov_win_feed = prep_snap_i[i*EJ_CPLX_W+:EJ_CPLX_W];
-      end
-    end
-  end
-
-  // unitary transform of the window, taps fixed by M
-  always @* begin
-    cov_y_next = {N * YC_W{1'b0}};
-    for (i = 0; i < PAIRS; i = i + 1) begin
-      cov_lo = cov_win_q2[i*EJ_CPLX_W+:EJ_CPLX_W];
-      cov_hi = {EJ_CPLX_W{1'b0}};
-      for (j = 0; j < N; j = j + 1) begin
-        if (cov_m == i[EJ_M_W-1:0] + j[EJ_M_W-1:0] + 1'b1) begin
-          cov_hi = cov_win_q2[j*EJ_CPLX_W+:EJ_CPLX_W];
-        end
-      end
-      cov_y_next[2*i*YC_W+:YC_W] = {
-        sum_part(cov_lo[EJ_CPLX_W-1:EJ_SNAP_W], cov_hi[EJ_CPLX_W-1:EJ_SNAP_W]),
-        sum_part(cov_lo[EJ_SNAP_W-1:0], cov_hi[EJ_SNAP_W-1:0])
-      };
-      cov_y_next[(2*i+1)*YC_W+:YC_W] = {
-        diff_part(cov_hi[EJ_SNAP_W-1:0], cov_lo[EJ_SNAP_W-1:0]),
-        diff_part(cov_lo[EJ_CPLX_W-1:EJ_SNAP_W], cov_hi[EJ_CPLX_W-1:EJ_SNAP_W])
-      };
-      if (cov_odd && cov_half == i[EJ_M_W-2:0]) begin
-        cov_y_next[2*i*YC_W+:YC_W] = cov_cen_q2;
-      end
-    end
-  end
-
-  // lane operands
-  always @* begin
-    cov_req_a0_d = {EJ_LANES * EJ_LANE_A_W{1'b0}};
-    cov_req_a1_d = {EJ_LANES * EJ_LANE_A_W{1'b0}};
-    cov_req_b0_d = {EJ_LANES * EJ_LANE_B_W{1'b0}};
-    cov_req_b1_d = {EJ_LANES * EJ_LANE_B_W{1'b0}};
-    cov_req_b2_d = {EJ_LANES * EJ_LANE_B_W{1'b0}};
-    cov_req_b3_d = {EJ_LANES * EJ_LANE_B_W{1'b0}};
-    for (i = 0; i < EJ_LANES; i = i + 1) begin
-      cov_lane_slot = cov_desc_q2[i*SLOT_W+:SLOT_W];
-      cov_pick_a = {YC_W{1'b0}};
-      cov_pick_b = {2 * YC_W{1'b0}};
-      for (j = 0; j < N; j = j + 1) begin
-        if (cov_lane_slot[PAIR_W+:EJ_IDX_W] == j[EJ_IDX_W-1:0]) begin
-          cov_pick_a = cov_y_next[j*YC_W+:YC_W];
-        end
-      end
-      for (j = 0; j < PAIRS; j = j + 1) begin
-        if (cov_lane_slot[PAIR_W-1:0] == j[PAIR_W-1:0]) begin
-          cov_pick_b = cov_y_next[2*j*YC_W+:2*YC_W];
-        end
-      end
-      if (cov_valid_q2 && cov_lane_slot[SLOT_W-1]) begin
-        cov_req_a0_d[i*EJ_LANE_A_W+:EJ_LANE_A_W] = sext_a(cov_pick_a[EJ_Y_W-1:0]);
-        cov_req_a1_d[i*EJ_LANE_A_W+:EJ_LANE_A_W] = sext_a(cov_pick_a[YC_W-1:EJ_Y_W]);
-        cov_req_b0_d[i*EJ_LANE_B_W+:EJ_LANE_B_W] = sext_b(cov_pick_b[EJ_Y_W-1:0]);
-        cov_req_b1_d[i*EJ_LANE_B_W+:EJ_LANE_B_W] = sext_b(cov_pick_b[YC_W-1:EJ_Y_W]);
-        cov_req_b2_d[i*EJ_LANE_B_W+:EJ_LANE_B_W] = sext_b(cov_pick_b[YC_W+:EJ_Y_W]);
-        cov_req_b3_d[i*EJ_LANE_B_W+:EJ_LANE_B_W] = sext_b(cov_pick_b[YC_W+EJ_Y_W+:EJ_Y_W]);
-      end
-    end
-  end
-
   // descriptor fill
   reg [DESC_W-1:0] cov_next_desc_d;
 
@@ -523,7 +314,7 @@ module ej_cov (
 
   assign cov_snap_next_o = cov_snap_next_q & ~cov_abort_q;
 
-  // window, center and transform stages
+  // stage flags and slots beside the operands
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cov_valid_q1 <= 1'b0;
@@ -554,17 +345,6 @@ module ej_cov (
     end
   end
 
-  always @(posedge clk) begin
-    cov_cen_x_q1 <= cov_cen_pick;
-    cov_cen_q2   <= {cov_cen_im[16+:EJ_Y_W], cov_cen_re[16+:EJ_Y_W]};
-    // the window slides one channel a subarray and reloads at each group
-    if (cov_first_q1) begin
-      cov_win_q2 <= prep_snap_i[N*EJ_CPLX_W-1:0];
-    end else begin
-      cov_win_q2 <= {cov_win_feed, cov_win_q2[N*EJ_CPLX_W-1:EJ_CPLX_W]};
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cov_req_valid_q <= 1'b0;
@@ -579,15 +359,23 @@ module ej_cov (
     end
   end
 
-  // operands are zero outside a request, so they are clean one cycle into reset
-  always @(posedge clk) begin
-    cov_req_a0_q <= cov_req_a0_d;
-    cov_req_a1_q <= cov_req_a1_d;
-    cov_req_b0_q <= cov_req_b0_d;
-    cov_req_b1_q <= cov_req_b1_d;
-    cov_req_b2_q <= cov_req_b2_d;
-    cov_req_b3_q <= cov_req_b3_d;
-  end
+  // center scaling, unitary transform and lane operands
+  ej_cov_ops u_ops (
+      .clk(clk),
+      .cov_m_i(cov_m),
+      .cov_seq_sub_i(cov_seq_sub_q),
+      .cov_first_q1_i(cov_first_q1),
+      .cov_sub_q1_i(cov_sub_q1),
+      .cov_valid_q2_i(cov_valid_q2),
+      .cov_desc_q2_i(cov_desc_q2),
+      .prep_snap_i(prep_snap_i),
+      .ops_a0_o(cov_rot_a0_o),
+      .ops_a1_o(cov_rot_a1_o),
+      .ops_b0_o(cov_rot_b0_o),
+      .ops_b1_o(cov_rot_b1_o),
+      .ops_b2_o(cov_rot_b2_o),
+      .ops_b3_o(cov_rot_b3_o)
+  );
 
   assign cov_rot_valid_o = cov_req_valid_q;
   assign cov_rot_op_o = !cov_req_valid_q ? {EJ_ROT_OP_W{1'b0}} :
@@ -595,12 +383,6 @@ module ej_cov (
   assign cov_rot_tag_o = {{(EJ_ROT_TAG_W - 1) {1'b0}}, cov_req_last_q};
   assign cov_rot_shift_o = {EJ_ROT_SHIFT_W{1'b0}};
   assign cov_rot_vsat_o = 1'b0;
-  assign cov_rot_a0_o = cov_req_a0_q;
-  assign cov_rot_a1_o = cov_req_a1_q;
-  assign cov_rot_b0_o = cov_req_b0_q;
-  assign cov_rot_b1_o = cov_req_b1_q;
-  assign cov_rot_b2_o = cov_req_b2_q;
-  assign cov_rot_b3_o = cov_req_b3_q;
 
   // lane results in flight
   wire cov_res = rot_valid_i & cov_own_o;
@@ -795,16 +577,7 @@ module ej_cov (
   assign cov_ms_v_wr_data_o = cov_v_data;
 
   // sign bits and results of other operations that cov never reads
-  wire cov_unused = ^{
-    rot_tag_i[EJ_ROT_TAG_W-1:1],
-    rot_r0_i,
-    rot_r1_i,
-    cov_subs[EJ_L_W-1],
-    cov_cen_re[CEN_W-1],
-    cov_cen_re[15:0],
-    cov_cen_im[CEN_W-1],
-    cov_cen_im[15:0]
-  };
+  wire cov_unused = ^{rot_tag_i[EJ_ROT_TAG_W-1:1], rot_r0_i, rot_r1_i, cov_subs[EJ_L_W-1]};
 
   // completion
   wire cov_pipe_busy = cov_valid_q1 | cov_valid_q2 | cov_req_valid_q |

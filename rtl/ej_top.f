@@ -7,6 +7,7 @@ rtl/ej_dma.v
 rtl/ej_prep.v
 rtl/ej_cov_scale.v
 rtl/ej_cov_group.v
+rtl/ej_cov_ops.v
 rtl/ej_cov.v
 rtl/ej_mstore.v
 rtl/ej_cordic.v
