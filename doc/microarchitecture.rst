@@ -540,6 +540,30 @@ snapshot, one a cycle, through this operand pipeline:
        operands of each lane selected from it. DOT for the first subarray,
        DOTACC for the others
 
+The center channel, the window, the transform and the lane operands are
+placed in ``ej_cov_ops``. The valid, first, last and snapshot flags and the
+slot descriptors that travel beside them stay in ``ej_cov``, which also
+drives the operation and tag of each request.
+
+.. list-table:: Submodules of ej_cov
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ej_cov_ops``
+     - Center channel of an odd M and its √2 scaling, subarray window,
+       unitary transform and the lane operands of every request
+   * - ``ej_cov_group``
+     - Group buffer, its capture of the lane sums, the pops and the writer
+       that passes the values on one a cycle
+   * - ``ej_cov_scale``
+     - Trace, loading, exponent and shift, the rounding of every value into
+       a 24-bit code, and the row and column writes of A
+
+``ej_cov`` itself holds the job state machine, the two slot walks, the group
+and snapshot sequence, the count of lane results in flight, the identity
+pass of V and the parity injection.
+
 Every snapshot runs the same groups in the same order, the slots of the
 diagonal first. A group is issued only while ``prep_snap_valid_i`` is high.
 After the last group of a snapshot below NX, issue stops. When the last
@@ -549,9 +573,7 @@ group of the next snapshot is issued when ``prep_snap_valid_i`` is high
 again. The change of snapshot costs 13 cycles at L = 32. A job with NX = 0
 gives no pulse.
 
-The group buffer, its capture, pop and writer are placed in
-``ej_cov_group``, which ``ej_cov`` instances beside ``ej_cov_scale``. The
-buffer is an ``ej_ram_1r1w`` of 384 bits, six
+The group buffer is an ``ej_ram_1r1w`` of 384 bits, six
 ``fakeregfile_64x64`` side by side in the macro build. It spans the 32 words
 of its 5-bit address, so that no read falls outside it, and the 18 groups of
 M = 16 use words 0 to 17. Word g holds the
@@ -690,6 +712,7 @@ pointers and valid bits keep their reset. In cov, every flag, slot, index and
 address that travels beside a valid is reset as well (the slot descriptors,
 the snapshot flags of the operand pipeline, the capture word and flags of the
 group buffer, and the flags, rows and write mask of the scaling pipeline).
+``ej_cov_ops`` holds only data-path registers and has no reset input.
 
 Spectrum (ej_spec)
 ------------------
