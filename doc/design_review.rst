@@ -155,7 +155,7 @@ matrix-store parity and Doppler-neighbour snapshots.
        the last of them, so no capture writes that word meanwhile. Every
        macro model gives unknown data after a cycle without a read enable.
      - ``make test-front`` (a_buf_read_held, a_buf_same_word and
-       a_buf_no_write_to_read in ej_cov_chk, the wrapper's bound checker) and
+       a_buf_no_write_to_read in ej_cov_group_chk, the wrapper's bound checker) and
        the top-level tests, all with the macro models
    * - 18
      - Area. Moving only the matrix store, the calibration table and the
