@@ -76,7 +76,8 @@ Testbenches
        in mid-traffic
    * - ``test-jobq``
      - ej_reg, ej_jobq
-     - Register reset values and access rules, calibration port, channel
+     - Register reset values and access rules, ``ENABLE`` refused while a
+       ring ends above 2^40 - 1, calibration port, channel
        map maximum, descriptor checks with those of ``NX``, ``STRIDE`` and the
        snapshot addresses, snapshot requests, ring choice, abort, random
        traffic
@@ -558,7 +559,7 @@ is a top-level one is not covered until that test passes.
        ``cp_top_snap_split``, ``cp_top_snap_error_later``
    * - ``ENABLE`` refused while the last slot of a ring ends above
        2^40 - 1, and rings that end exactly at the top
-     - ``test-top-ring_reach``
+     - ``test-top-ring_reach``, ``test-jobq``
      - ``cp_top_reach_urgent``, ``cp_top_reach_normal``,
        ``cp_top_reach_result``
    * - Records of release 1.0 descriptors kept bit for bit
