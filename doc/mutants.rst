@@ -464,7 +464,7 @@ m32 and m33 replace m16 and m24 and survived their tests in their first run:
 ``make mutant-eqy-m14`` proves the mutated ``ej_cov`` equivalent to the
 unchanged one by k-induction at depth 1 (``smtbmc`` with Bitwuzla),
 unbounded. The miter (``dv/formal/ej_cov_miter.sv``) holds both copies with
-their own ``ej_cov_scale`` and group buffer and drives them from the same
+their own ``ej_cov_scale``, ``ej_cov_ops`` and ``ej_cov_group`` and drives them from the same
 free inputs. Reset is asserted in the first cycle and free afterwards, and
 every output is asserted equal in every cycle. Every register and buffer
 word is also asserted equal in both copies, except that ``cov_req_first_q``
@@ -472,7 +472,7 @@ may differ while ``cov_req_valid_q`` is low, which makes the proof a single
 induction step. The registers without reset and the buffer words power up
 with any contents, assumed equal in both copies, because their differing
 contents would otherwise show at the outputs regardless of the fault. The
-proof takes about 30 s and 400 MB. Yices left the induction step undecided
+proof takes about 2 minutes on a loaded machine. Yices left the induction step undecided
 after five minutes, so the proof uses Bitwuzla. As a check that the miter
 can fail, a copy in which the flag takes ``cov_valid_q2 & cov_last_q2``
 instead was run once in bounded mode to depth 16, and ``cov_rot_op_o``

@@ -601,7 +601,7 @@ unit, with ``DESIGN_NAME`` set to the unit, and then ``syn/sta_route.tcl``.
 router reports no DRC violation, and no setup or hold slack is negative at WC
 or BC.
 
-The units are ``ej_jac``, ``ej_rot``, ``ej_cov`` (with ``ej_cov_scale``),
+The units are ``ej_jac``, ``ej_rot``, ``ej_cov`` (with ``ej_cov_scale``, ``ej_cov_ops`` and ``ej_cov_group``),
 ``ej_spec``, ``ej_cordic``, ``ej_mstore``, ``ej_reg``, ``ej_prep``,
 ``ej_dma``, ``ej_mdl``, ``ej_jobq`` and ``ej_res``, each with its
 submodules. The wires between units and the glue of ``ej_top`` are not timed
