@@ -16,8 +16,10 @@ the matrix store with fault reporting and Doppler-neighbour snapshots to
 release 1.0 (ID 0x454A0100, commit 1e57bb0), which had every feature of the
 requirements. A descriptor of release 1.0 whose reserved bytes are zero gives
 the same record on release 1.1 bit for bit, unless its snapshot runs past the
-top of the 40-bit address space. The known issues at the end list every target that is not met and
-every check that fails.
+top of the 40-bit address space. A configuration whose ring runs past that
+top, which release 1.0 wrapped round to address 0, is refused when `ENABLE`
+is written. The known issues at the end list every target that is not met
+and every check that fails.
 
 ```
             APB4 slave                                   AXI4 master (128-bit)
@@ -48,7 +50,8 @@ every check that fails.
 
 - Two descriptor rings (urgent and normal) with strict priority at job
   boundaries and an anti-starvation count, one job fetched ahead, records in
-  acceptance order, every descriptor check of the interface specification.
+  acceptance order, every descriptor check of the interface specification,
+  and `ENABLE` refused while a ring ends above 2^40 - 1.
 - Channel map, four calibration sets, block-floating normalization.
 - Unitary transform for even and odd M (4 to 16), spatial smoothing over
   L - M + 1 subarrays (L up to 32), diagonal loading, 47-bit trace, 24-bit A
@@ -69,8 +72,11 @@ every check that fails.
   full-circle grid.
 - Bus errors turned into record status, abort with drain, result ring full
   stall, write-error stop, interrupt coalescing by count and timeout.
-- Even parity on every element of A and V in the matrix store, checked on
-  the elements that each Jacobi and spectrum read uses. A parity error ends
+- Parity on every element of A and V in the matrix store over its data and
+  its word address in the bank, checked on the elements that each Jacobi and
+  spectrum read uses. A read that a bank serves from another word whose
+  address differs in one bit is caught for A and for V (a V read also checks
+  the A parity bit of its word). A parity error ends
   its job with status STORE_ERROR at the next step boundary and is reported
   in `STORE_FAULT` (field, bank, word and phase of the first error),
   `STORE_COUNT` and the interrupt cause `STORE_FAULT`. `STORE_INJECT` stores
@@ -265,26 +271,33 @@ that they run in CI without failing it.
 - Parity covers the matrix store only. The calibration table, the snapshot
   buffers, the covariance group buffer and prep's normalized words have no
   check.
-- Six modules are past the split at about 600 lines of logic that the
-  coding rules set. Counted as non-blank, non-comment lines after the port
-  list: `ej_top` 971 (mostly instances and wiring), `ej_cov` 851, `ej_spec`
-  779, `ej_jac` 752, `ej_reg` 637 and `ej_jac_rows` 613. The group buffer
-  of `ej_cov` with its read, add and write would split out as
-  `ej_cov_scale` did, but no module was split for this release, because
-  every split moves lines that the mutant table names and changes units
-  whose layout was in progress.
-- A few pipeline flags that travel beside a valid have no reset of their
-  own (for example `cov_seq_end_q`, `cov_end_q1` and `cov_end_q2` in
-  `ej_cov`, and `prep_rd_last_s1` and `prep_norm_last_v1_q` in `ej_prep`).
-  Every one is read only while its valid, which is reset, is high, but the
-  coding rules ask for control state to be reset.
-- The ring slot and record addresses are formed in 40 bits, so a ring whose
-  base lies within its own size of the top of the address space wraps round
-  to address 0. The interface specification does not forbid such a base,
-  while a snapshot past the top is MALFORMED.
-- Parity covers the data of the matrix store, not its addresses. A fault on
-  a bank's address lines returns another element with good parity, which no
-  check catches.
+- Two modules are past the split at about 600 lines of logic that the
+  coding rules set, counted as non-blank, non-comment lines after the port
+  list: `ej_top` with 985 lines, which hold only instances, wiring and the
+  owner bits now that its owner multiplexers are modules of their own
+  (`ej_top_rot_mux`, `ej_top_cor_mux`, `ej_top_ms_mux`), and `ej_jac_rows`
+  with 623, which its new resets took from 613 past 600. The next largest
+  are `ej_reg` (590), `ej_cov` (564) and `ej_jac` (557).
+- The word address folds into one parity bit per element, so a read served
+  from another word is caught only when the two addresses differ in an odd
+  number of bits, and a write that lands on the wrong word is caught only
+  when a read of the job reaches the overwritten word
+  (`doc/interface.rst`, Matrix-store faults).
+- `STORE_INJECT` now clears one cycle after the injected job leaves the
+  covariance pass, because `cov_inject_done_o` is a flop. `ej_cov` masks the
+  field for a job it would take in that cycle, but no such job can reach it,
+  because prep takes a job only while the chain is free, and the fewest
+  cycles seen from that handoff to the next job taken by cov were 20
+  (`make test-top-store_inject_back`). The assertion `a_inject_not_after_done`
+  is checked in every simulation but its condition never arises, so the mask
+  is not exercised by any test.
+- The splits of `ej_reg` and `ej_top` and the new resets were checked by the
+  unit and top-level tests, whose logs and cycle counts did not change, not
+  by an equivalence proof. The second split of `ej_cov` (into `ej_cov_ops`)
+  was proved equivalent to the first by a miter at k-induction depth 1 that
+  is not in the repository, and the split of `ej_jac` was compared output by
+  output in lockstep with the unsplit unit in a testbench that is not in the
+  repository either.
 - Mutant m36 is waived: it changes only the report word of the matrix store
   in the second cycle after reset, while the report's valid is low, which no
   port shows, and no miter proof of it was written (`doc/mutants.rst`).
