@@ -399,7 +399,7 @@ arrays stay in flip-flops.
      - target
      - measured by
    * - standard-cell area, macros excluded
-     - 32,906 µm²
+     - 33,351 µm²
      - at most 35,000 µm²
      - ``make synth``
    * - macros
@@ -409,7 +409,7 @@ arrays stay in flip-flops.
      -
      - ``make synth``
    * - cells
-     - 260,633 standard cells and 20 macros
+     - 264,151 standard cells and 20 macros
      -
      - ``make synth``
    * - multipliers
@@ -421,7 +421,7 @@ arrays stay in flip-flops.
      - 0
      - ``make synth``
    * - worst setup slack, WC, 2,778 ps, data pins
-     - +254 ps (``pwdata`` to ``pslverr`` through ``ej_reg``)
+     - +354 ps (``pwdata`` to ``pslverr`` through ``ej_reg``)
      - at least 0
      - ``make synth``
    * - failing setup endpoints, WC
@@ -450,56 +450,56 @@ without the macros (``make synth``, ``synth_stat.txt``).
      - area (µm²)
      - macros
    * - ``ej_jac``
-     - 62,227
-     - 8,145
+     - 62,818
+     - 8,230
      -
    * - ``ej_rot``
-     - 66,100
-     - 7,815
+     - 66,561
+     - 7,867
      -
    * - ``ej_cov``
-     - 34,319
-     - 4,122
+     - 36,957
+     - 4,393
      - 6 x 64x64
    * - ``ej_spec``
-     - 23,818
-     - 3,258
+     - 25,265
+     - 3,444
      -
    * - ``ej_cordic``
-     - 25,335
-     - 3,275
+     - 23,874
+     - 3,119
      -
    * - ``ej_prep``
-     - 12,505
-     - 1,728
+     - 12,369
+     - 1,722
      - 3 x 64x64
    * - ``ej_reg``
-     - 7,820
-     - 965
+     - 7,771
+     - 954
      - 1 x 64x64
    * - ``ej_mdl``
-     - 6,697
-     - 879
+     - 6,873
+     - 886
      -
    * - ``ej_mstore``
-     - 10,454
-     - 1,147
+     - 10,463
+     - 1,150
      - 8 x 32x46
    * - ``ej_dma``
-     - 3,309
-     - 476
+     - 3,445
+     - 488
      - 2 x 128x64
    * - ``ej_jobq``
-     - 4,389
-     - 546
+     - 4,383
+     - 543
      -
-   * - ``ej_top`` glue, ``ej_res`` and ``ej_rst_sync``
-     - 3,660
-     - 550
+   * - ``ej_top`` glue with its owner multiplexers, ``ej_res`` and ``ej_rst_sync``
+     - 3,372
+     - 554
      -
    * - total
-     - 260,633
-     - 32,906
+     - 264,151
+     - 33,351
      - 20
 
 The units add up to the totals that ``make synth`` prints, within the
@@ -521,75 +521,76 @@ point. Paths from an input port start 833 ps into the cycle.
      - levels
      - start point
      - end point
-   * - 254
-     - 20
-     - ``pwdata[8]``
+   * - 354
+     - 18
+     - ``pwdata[1]``
      - ``pslverr`` (output)
-   * - 648
-     - 43
-     - ``u_cov/cov_ctx_o[42]``
-     - ``u_cov/u_scale/scale_high_s1[40]``
-   * - 663
-     - 21
-     - ``u_jac/jac_state_q[2]``
-     - ``u_mstore/g_bank[0].u_ram`` (macro)
-   * - 730
+   * - 698
      - 12
      - ``paddr[2]``
-     - ``u_reg/reg_chmap_o[120]``
-   * - 1,030
-     - 35
+     - ``u_reg/reg_chmap_o[14]``
+   * - 722
+     - 20
+     - ``u_jac/jac_state_q[0]``
+     - ``u_mstore/g_bank[2].u_ram/g_small.u_rf`` (macro)
+   * - 968
+     - 34
      - ``u_rot/g_lane[2].nshift_s3[1]``
-     - ``u_rot/g_lane[2].r1_s4[10]``
-   * - 1,348
-     - 30
-     - ``u_jac/jac_wide_q``
-     - ``u_jac/u_rows/row_rot_a1_o[81]``
-   * - 1,392
-     - 26
-     - ``u_cordic/cor_mb_s14[4]``
-     - ``u_cordic/cor_prod_y_s15[38]``
-   * - 1,462
+     - ``u_rot/g_lane[0].r1_s4[20]``
+   * - 1,329
+     - 32
+     - ``u_cordic/cor_mb_s14[9]``
+     - ``u_cordic/cor_prod_x_s15[39]``
+   * - 1,384
+     - 27
+     - ``u_cov/u_group/u_group_buf/g_wide.g_tile[1].u_rf`` (macro)
+     - ``u_cov/u_scale/scale_wb_val_q[46]``
+   * - 1,397
+     - 27
+     - ``u_jac/u_rows/aw_pair_q[0]``
+     - ``u_jac/u_rows/row_piv_apq_o[106]``
+   * - 1,501
      - 23
-     - ``u_mdl/mdl_index_q[0]``
-     - ``u_mdl/mdl_noise_sum_q[26]``
-   * - 1,586
-     - 10
+     - ``u_mdl/mdl_index_q[2]``
+     - ``u_mdl/mdl_noise_sum_q[25]``
+   * - 1,608
+     - 8
      - ``rvalid``
-     - ``u_dma/u_trk_ram.rd_data_o[5]``
-   * - 1,712
-     - 19
-     - ``u_rot/g_lane[0].acc0_q[15]``
-     - ``u_spec/spec_proj_q[38]``
-   * - 1,879
+     - ``u_dma/u_trk_ram.rd_data_o[7]``
+   * - 1,660
+     - 18
+     - ``u_rot/rot_tag_o[1]``
+     - ``u_spec/u_scan/spec_proj_q[18]``
+   * - 1,857
      - 16
      - ``u_jobq/starve_count_q[1]``
-     - ``u_jobq/jobq_desc_req_addr_o[34]``
-   * - 1,986
-     - 15
-     - ``u_reg/reg_res_size_o[8]``
-     - ``u_res.res_rec_data_o[128]``
-   * - 2,002
+     - ``u_jobq/jobq_desc_req_addr_o[39]``
+   * - 1,987
      - 13
      - ``u_prep/u_zram/g_wide.g_tile[2].u_rf`` (macro)
-     - ``u_prep/prep_norm_sum_v2_q[184]``
-   * - 2,209
-     - 9
-     - ``u_jac/jac_state_q[2]``
-     - ``cor_req_op_q[0]`` (``ej_top``)
+     - ``u_prep/prep_norm_sum_v2_q[194]``
+   * - 2,012
+     - 14
+     - ``u_reg/reg_res_size_o[2]``
+     - ``u_res.res_rec_data_o[147]``
+   * - 2,269
+     - 7
+     - ``u_jac/jac_state_q[0]``
+     - ``u_cor_mux.cor_req_tag_o[3]``
    * - 2,625
      - 1
      - ``u_rst_sync.sync_q[0]``
      - ``u_rst_sync.live_o``
 
-The CORDIC request is registered in ``ej_top`` after its owner multiplexer, so
-the path from the Jacobi sequencer into the CORDIC input fold, 1,734 ps over
-34 levels before that register was added, now ends at the register with
-2,209 ps of slack. The parity trees on the write data of the matrix store add
-nine levels to the path from the Jacobi sequencer into the store macros,
-which keeps 663 ps of slack. The worst path of the design is the
-range check of an APB write, from ``pwdata`` through ``ej_reg`` to
-``pslverr`` in the same cycle, with 254 ps of slack.
+The CORDIC request is registered after its owner multiplexer
+(``ej_top_cor_mux``), so the path from the Jacobi sequencer into the CORDIC
+input fold, 1,734 ps over 34 levels before that register was added, now ends
+at the register with 2,269 ps of slack. The parity trees on the write data of
+the matrix store, which now include the word address, add levels to the path
+from the Jacobi sequencer into the store macros, which keeps 722 ps of slack.
+The worst path of the design is the range check of an APB write, from
+``pwdata`` through ``ej_reg`` to ``pslverr`` in the same cycle, with 354 ps
+of slack.
 
 Layout
 ------

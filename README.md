@@ -152,11 +152,11 @@ RTL with the macro models unless it says model.
 | line and branch coverage | 99.7 % of lines (3,720 of 3,731) and 99.4 % of branches (1,849 of 1,860), 160 of 160 plan cover points | at least 90 %, every plan point | `make coverage` (in `make ci`) |
 | formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, Jacobi ordering at M = 4, 5, 6 and 16, job path with every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, and bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 27 cycles and an abort completes within 20 | proved | `make formal` |
 | mutants, 34 live (`doc/mutants.rst`) | 30 killed, 2 proved equivalent (m08, m14), 2 waived (m13, m36) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14` |
-| standard-cell area, ASAP7, after synthesis, macros excluded | 32,906 um^2 | at most 35,000 um^2 | `make synth` |
+| standard-cell area, ASAP7, after synthesis, macros excluded | 33,351 um^2 | at most 35,000 um^2 | `make synth` |
 | register-file macros | 20 (8 of 32x46, 10 of 64x64, 2 of 128x64), 3,503 um^2 | | `make synth` |
-| cells | 260,633 standard cells and 20 macros | | `make synth` |
+| cells | 264,151 standard cells and 20 macros | | `make synth` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
-| worst setup slack at 2,778 ps, WC corner, before placement | +254 ps, no failing endpoint | at least 0 | `make synth` |
+| worst setup slack at 2,778 ps, WC corner, before placement | +354 ps, no failing endpoint | at least 0 | `make synth` |
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level check from unknown state, the M = 4 job and a job of two snapshots, RTL with macro models in Icarus | both records equal to the model, written in cycles 778 and 1,747 | | `make gls-rtl` |
 | the same on the synthesized netlist | both records equal to the model, written in cycles 778 and 1,747, every control output known from the fourth cycle after reset | records equal to the model | `make gls` |
