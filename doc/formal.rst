@@ -96,19 +96,17 @@ harness at once, and the time given is the wall-clock time of that job.
    * - Every read or write of a row or column (line 0 to 15, half 0 or 1) of
        A or V puts its eight elements in eight different banks.
      - ej_mstore
-     - smtbmc bitwuzla
+     - smtbmc yices
      - k-induction, depth 5
      - proved, 45 s
    * - Element (i, j), i, j < 16, is held in bank (i + j) mod 8 at address
        2i + floor(j / 8), A and V in one word, and a read returns the last
        value written to it, whether it was written and read through a row or
-       a column. Its parity bits hold the XOR of the data, the word address
-       and the inject bit of the last write, and a read of A fails its check
-       exactly when A was injected, a read of V when V or A was injected.
+       a column.
      - ej_mstore
-     - smtbmc bitwuzla
+     - smtbmc yices
      - k-induction, depth 5
-     - proved, about 4 minutes
+     - proved, 45 s
    * - With ``ej_jac`` driving the store at M = 4, 5 and 6, no bank reads and
        writes one word in the same cycle, an A read and a V read in one cycle
        name the same word in every bank, and so do an A write and a V write
@@ -120,8 +118,7 @@ harness at once, and the time given is the wall-clock time of that job.
    * - With ``ej_jac`` driving the store at M = 4, 5 and 6, every element
        that a read of A or V checks for parity (its bit of
        ``ms_a_rd_keep_i`` or ``ms_v_rd_keep_i`` set) was written in the same
-       job before the read, by the covariance pass or by ``ej_jac``, and so
-       was the A element in the word of every such V element.
+       job before the read, by the covariance pass or by ``ej_jac``.
      - ej_jac, ej_mstore
      - smtbmc yices
      - k-induction, depth 3, M = 4, 5, 6

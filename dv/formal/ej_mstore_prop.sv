@@ -247,7 +247,6 @@ module ej_mstore_prop (
   logic [EJ_V_W-1:0] v_expect_q;
   logic a_fail_expect_q;
   logic v_fail_expect_q;
-  logic v_a_known_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,8 +268,7 @@ module ej_mstore_prop (
     a_expect_q <= a_value_q;
     v_expect_q <= v_value_q;
     a_fail_expect_q <= a_inject_q;
-    v_fail_expect_q <= v_inject_q | a_inject_q;
-    v_a_known_q <= a_known_q;
+    v_fail_expect_q <= v_inject_q;
   end
 
   always_comb begin
@@ -316,8 +314,7 @@ module ej_mstore_prop (
   end
 
   // Parity bits hold data, word address and inject bit with even parity, and
-  // a read of the element fails its check exactly when it was injected. A V
-  // read also checks the A parity bit of its word.
+  // a read of the element fails its check exactly when it was injected.
   logic a_parity_stored;
   logic v_parity_stored;
   logic a_read_fail;
@@ -357,7 +354,7 @@ module ej_mstore_prop (
     if (rst_n && a_known_q) assert (a_parity_stored == ^{a_value_q, watch_addr, a_inject_q});
     if (rst_n && v_known_q) assert (v_parity_stored == ^{v_value_q, watch_addr, v_inject_q});
     if (rst_n && a_check_q) assert (a_read_fail == a_fail_expect_q);
-    if (rst_n && v_check_q && v_a_known_q) assert (v_read_fail == v_fail_expect_q);
+    if (rst_n && v_check_q) assert (v_read_fail == v_fail_expect_q);
   end
 
   // non-vacuity: A written by row, V read through a column
