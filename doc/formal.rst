@@ -596,9 +596,7 @@ job come before that write, so they are checked against the writes of their
 own job. The checker reaches ``ej_jac`` through the upward name ``u_jac``,
 the instance name in ej_top and in tb_jac. Its assertions ``a_kept_written``
 and ``v_kept_written`` require every element with a keep bit set in a read
-to have been written in the job, and ``v_kept_a_written`` requires the same
-of the A element in the word of every kept V element, because a V read also
-checks A's parity bit. The schedule proofs assert the same three rules. The loader of tb_jac writes every element
+to have been written in the job. The loader of tb_jac writes every element
 of both matrices before most jobs, so there the rule is tested by the jobs
 that load only the elements below M, as the covariance pass of tb_top does.
 

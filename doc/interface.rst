@@ -1294,14 +1294,11 @@ never checked.
 Element (i, j) is held in bank (i + j) mod 8 at word address w = 2i +
 floor(j / 8), five bits. Its parity bit p is chosen so that the XOR of p, the
 element's data bits (24 for A, 21 for V) and the five bits of w is zero, and
-a read checks that XOR with the address that the read names. A read of V
-also checks the A element of the same word (A(i, j) for V(i, j)) and reports
-an error there as an error of V, because the parity bit of A is the only
-address-dependent bit inside the bank's word. A word read from its own
-address therefore passes, and so does any word whose data and parity are
-intact. A read that returns the word of another address w' fails when w and
-w' differ in an odd number of bits, so a fault on any one line of a bank's
-read address is caught for A and for V.
+a read checks that XOR with the address that the read names. A word read from
+its own address therefore passes, and so does any word whose data and parity
+are intact. A read that returns the word of another address w' fails when w
+and w' differ in an odd number of bits, so a fault on any one line of a
+bank's read address is caught, except for V as stated below.
 
 The check does not catch the following:
 
@@ -1311,6 +1308,11 @@ The check does not catch the following:
   old contents with their good parity. The word it overwrote fails the check
   when a read of the job reaches it, if its address differs from the named
   one in an odd number of bits.
+* A fault of V inside a bank macro that returns another word. V's parity bits
+  are held beside the macros and are read from the named word, so such a read
+  fails only when the two V values differ in parity. A fault on the read
+  address before it reaches the macro and the V parity bits is caught as for
+  A.
 
 .. list-table::
    :header-rows: 1

@@ -224,13 +224,7 @@ A's part of the mask. V's bits are a flip-flop array of 8 banks by 32 words
 beside the macros, written under V's mask and read into a register with the
 same enable and address as the macro, so a V field and its bit arrive in the
 same cycle. The array has no reset, because an element is checked only after
-the job has written it. Because the array is read from the named word, a macro that
-returns another word would pass V's own check whenever the two V values have
-the same parity. A V read therefore also checks A's bit and data in the word
-it receives, which carry the word address, and reports a failure of either as
-a V error. Every V element that a job reads has its A element written in the
-same job (``v_kept_a_written`` in ``ej_mstore_keep_chk`` and the schedule
-proofs).
+the job has written it.
 
 .. list-table:: Parity ports of ``ej_mstore``
    :header-rows: 1

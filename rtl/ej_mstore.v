@@ -222,12 +222,7 @@ module ej_mstore (
       assign ms_a_rd_fail[b] = ^{
         ms_bank_word[b*WORD_W+EJ_MS_APAR_BIT], ms_bank_word[b*WORD_W+:EJ_A_W], chk_addr
       };
-
-      // V's parity bits sit beside the macro and are read from the named word,
-      // so a macro that returns another word is seen only through the A parity
-      // bit of that word. A V read therefore checks both.
-      assign ms_v_rd_fail[b] = ms_a_rd_fail[b] |
-          (^{v_parity_rd_q, ms_bank_word[b*WORD_W+EJ_A_W+:EJ_V_W], chk_addr});
+      assign ms_v_rd_fail[b] = ^{v_parity_rd_q, ms_bank_word[b*WORD_W+EJ_A_W+:EJ_V_W], chk_addr};
 
       // output element b comes from bank (b + line) mod 8
       assign a_out_bank = b[ROT_W-1:0] + ms_a_rd_rot_q;
