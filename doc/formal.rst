@@ -96,17 +96,19 @@ harness at once, and the time given is the wall-clock time of that job.
    * - Every read or write of a row or column (line 0 to 15, half 0 or 1) of
        A or V puts its eight elements in eight different banks.
      - ej_mstore
-     - smtbmc yices
+     - smtbmc bitwuzla
      - k-induction, depth 5
-     - proved, 45 s
+     - proved, with the next row
    * - Element (i, j), i, j < 16, is held in bank (i + j) mod 8 at address
        2i + floor(j / 8), A and V in one word, and a read returns the last
        value written to it, whether it was written and read through a row or
-       a column.
+       a column. Its parity bits hold the XOR of the data, the word address
+       and the inject bit of the last write, and a read of the element fails
+       its check exactly when that field was injected.
      - ej_mstore
-     - smtbmc yices
+     - smtbmc bitwuzla
      - k-induction, depth 5
-     - proved, 45 s
+     - proved, about 4 minutes
    * - With ``ej_jac`` driving the store at M = 4, 5 and 6, no bank reads and
        writes one word in the same cycle, an A read and a V read in one cycle
        name the same word in every bank, and so do an A write and a V write

@@ -337,12 +337,9 @@ module ej_mstore_chk (
       a_fail[b] = a_kept_q[0][b] && ^{
         bank_rd_word[46*b+:24], bank_rd_word[46*b+45], a_addr_q[0][5*b+:5]
       };
-      // a V read also checks the A parity bit of its word
-      v_fail[b] = v_kept_q[0][b] && (^{
+      v_fail[b] = v_kept_q[0][b] && ^{
         bank_rd_word[46*b+24+:21], bank_rd_vpar[b], v_addr_q[0][5*b+:5]
-      } || ^{
-        bank_rd_word[46*b+:24], bank_rd_word[46*b+45], v_addr_q[0][5*b+:5]
-      });
+      };
     end
   end
 

@@ -74,9 +74,9 @@ and every check that fails.
   stall, write-error stop, interrupt coalescing by count and timeout.
 - Parity on every element of A and V in the matrix store over its data and
   its word address in the bank, checked on the elements that each Jacobi and
-  spectrum read uses. A read that a bank serves from another word whose
-  address differs in one bit is caught for A and for V (a V read also checks
-  the A parity bit of its word). A parity error ends
+  spectrum read uses. A read of A that a bank macro serves from another word
+  whose address differs in one bit is always caught, a read of V only when
+  the two V values differ in parity (known issues). A parity error ends
   its job with status STORE_ERROR at the next step boundary and is reported
   in `STORE_FAULT` (field, bank, word and phase of the first error),
   `STORE_COUNT` and the interrupt cause `STORE_FAULT`. `STORE_INJECT` stores
@@ -159,7 +159,7 @@ RTL with the macro models unless it says model.
 | worst setup slack at 2,778 ps, WC corner, before placement | +354 ps, no failing endpoint | at least 0 | `make synth` |
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level check from unknown state, the M = 4 job and a job of two snapshots, RTL with macro models in Icarus | both records equal to the model, written in cycles 778 and 1,747 | | `make gls-rtl` |
-| the same on the synthesized netlist | both records equal to the model, written in cycles 778 and 1,747, every control output known from the fourth cycle after reset | records equal to the model | `make gls` |
+| the same on the synthesized netlist of this tree | both records equal to the model, written in cycles 778 and 1,747, no control output unknown after reset | records equal to the model | `make gls` |
 | `.ci/run` wall-clock time, 8 cores, clean clone | 1,616 s (26.9 minutes, of which `make ci` 1,608 s), 193 passed, 0 failed, the 6 known failures run and not counted | about 30 minutes (aim) | `.ci/run` |
 
 ### Place and route
@@ -278,6 +278,19 @@ that they run in CI without failing it.
   (`ej_top_rot_mux`, `ej_top_cor_mux`, `ej_top_ms_mux`), and `ej_jac_rows`
   with 623, which its new resets took from 613 past 600. The next largest
   are `ej_reg` (590), `ej_cov` (564) and `ej_jac` (557).
+- `test-top-store_addr_m4` and `test-top-store_addr_m16` fail in their V pass
+  and spectrum cases: a read of V that a bank macro serves from another word
+  is caught only when the two V values differ in parity. V's parity bits sit
+  in flip-flops beside the macro, because the 46-bit word holds A (24 bits),
+  V (21 bits) and A's parity bit with no bit to spare, and they are read from
+  the named word, so the address term cancels. A fault on the address in
+  `ej_mstore` before it reaches the macro and the parity flip-flops is caught
+  for V as for A. Checking A's parity bit on every V read would catch such a
+  misread, but it also reports A faults at V reads, which changes the
+  specified report of a flipped A bit that only a V read reaches
+  (`test-top-store_flip_m4`, `_m5`, `_m16` and `test-top-store_unread` then
+  fail), so it is not in this tree. A wider store word (a macro of 47 bits or
+  more) would fix it.
 - The word address folds into one parity bit per element, so a read served
   from another word is caught only when the two addresses differ in an odd
   number of bits, and a write that lands on the wrong word is caught only
