@@ -175,22 +175,26 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 
 | unit | size | cells | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | routed | result | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `ej_spec` | full | 27,106 | 3,637 | 43 % | +68 / +184 | +27 / +19 | 0 | yes | pass | this tree |
+| `ej_prep` | full | 16,982 | 2,055 | 23 % | +53 / +178 | +61 / +17 | 0 | yes | pass | this tree |
 | `ej_jac` | M up to 8 | 38,666 | 5,033 | 43 % | +19 / +156 | +24 / +17 | 0 | yes | pass | release 1.1 |
 | `ej_dma` | full | 5,197 | 612 | 63 % | +148 / +218 | +34 / +14 | 0 | yes | pass | release 1.1 |
 | `ej_jobq` | full | 5,355 | 602 | 61 % | +5 / +150 | +33 / +24 | 0 | yes | pass | release 1.1 |
 | `ej_reg` | full | 9,015 | 1,020 | 60 % | +88 / +197 | +35 / +17 | 0 | yes | pass | release 1.1 |
 | `ej_mdl` | full | 8,269 | 987 | 23 % | +73 / +185 | +32 / +25 | 0 | yes | pass | release 1.1 |
-| `ej_rot` | 2 lanes | 32,835 | 3,945 | 55 % | +63 / +182 | +25 / +22 | 0 | yes | pass | unchanged since release 1.0 |
-| `ej_cordic` | full | 23,674 | 3,121 | 41 % | +9 / +600 | +21 / +18 | 0 | yes | pass | unchanged since release 1.0 |
-| `ej_res` | full | 2,799 | 343 | 24 % | +87 / +195 | +22 / +19 | 0 | yes | pass | unchanged since release 1.0 |
+| `ej_rot` | 2 lanes | 32,835 | 3,945 | 55 % | +63 / +182 | +25 / +22 | 0 | yes | pass | release 1.0 |
+| `ej_cordic` | full | 23,674 | 3,121 | 41 % | +9 / +600 | +21 / +18 | 0 | yes | pass | release 1.0 |
+| `ej_res` | full | 2,799 | 343 | 24 % | +87 / +195 | +22 / +19 | 0 | yes | pass | release 1.0 |
 
-`ej_jac`, `ej_dma`, `ej_jobq`, `ej_reg` and `ej_mdl` pass with the RTL of
-release 1.1, and `ej_rot`, `ej_cordic` and `ej_res` have not changed since their
-layout in release 1.0. `ej_reg` was laid out with `cov_inject_done_i`
-arriving at 70 % of the period, later and so stricter than the default (60 %)
-arrival that `syn/constraint.sdc` gives it. The other four units changed for
-release 1.1 and have no passing layout of it (known issues). Their release
-1.0 lines are in `doc/synthesis.rst`.
+`ej_spec` and `ej_prep` pass with the RTL and constraints of this tree. The
+other lines are layouts of the release named in the last column. Every one
+of those units has changed since: their control flags gained resets, `ej_jac`
+and `ej_reg` were split into submodules and `ej_reg` refuses `ENABLE` while a
+ring ends above 2^40 - 1, so their lines do not describe this tree. `ej_reg`
+was laid out with `cov_inject_done_i` arriving at 70 % of the period, later
+than the default (60 %) that `syn/constraint.sdc` gives it. `ej_cov` and
+`ej_mstore` have no finished layout of this tree (known issues). The release
+1.0 lines of `ej_cov` and `ej_mstore` are in `doc/synthesis.rst`.
 
 ## Known issues
 
@@ -206,17 +210,23 @@ that they run in CI without failing it.
   timing are tested with the convergence test forced false
   (`test-top-sweep_cap_forced`, `test-top-speed_cap_forced`, and the cluster
   test).
-- `ej_cov` has no passing layout of release 1.1. Its layout has run through
-  global routing only. After global routing the worst setup slack at WC is
-  -674 ps, on the path from `jac_ctx_ready_i` to `cov_inject_done_o` that
-  matrix-store parity added. That path passes `ej_cov` without a register
-  on its way from `ej_jac` into `ej_reg`, and `syn/constraint.sdc` does not
-  budget it as a feed-through, so both of its ends take the default port
-  delays. A budget as for the snapshot request ready of `ej_dma` (leave by
-  70 %, arrive at 90 %) gives +100 ps after global routing, but neither it
-  nor a register on the output is in this tree (`doc/synthesis.rst`).
-- The hold buffers of `ej_cov` (1,206 in the layout of release 1.0) are now
-  649. Of the 898 that its clock tree synthesis inserted with the
+- `ej_cov` has no finished layout of this tree, a miss after two attempts.
+  `cov_inject_done_o` is now a flop, so the path from `jac_ctx_ready_i`
+  that failed the release 1.1 layout (-674 ps after global routing) is gone,
+  and `make feedthrough` finds no path through `ej_cov`. The layout of this
+  RTL (commit 1f6a9ed, before the operand pipeline moved into `ej_cov_ops`)
+  reached +49 ps worst setup slack at WC after global routing, with 527 hold
+  buffers from clock tree synthesis. Its detailed routing did not finish:
+  the first attempt was ended by the machine's memory limit (11.2 GB, at
+  70 % of the first iteration, while another layout and a testbench build
+  ran), and the second was stopped at 90 % of the first iteration, with
+  10,262 violations still open, to give the CI run the machine.
+- `ej_mstore` has no finished layout of this tree. Its detailed routing
+  ended its first iteration with 3,614 violations and was stopped in the
+  second to free memory for the CI run.
+- The hold buffers of `ej_cov` (1,206 in the layout of release 1.0) were
+  649 in release 1.1 and are 527 in the unfinished layout of this tree. Of
+  the 898 that its clock tree synthesis inserted with the
   platform's macro liberty, 431 delayed the group buffer write data, because
   clock tree synthesis balances the macro clock pins against the average
   flop and clocked the macros up to 49 ps late. `syn/config.mk` now gives
@@ -249,16 +259,11 @@ that they run in CI without failing it.
   seed 1, and in 151 of 164, 158 of 178 and 137 of 147 on seeds 2 to 4
   (`make test-top-random-1` to `-4`). The other choices pass if the ring taken
   is allowed by some reading.
-- `ej_spec`, `ej_mstore` and `ej_prep` changed for release 1.1 and have no
-  finished layout of it. The layout of `ej_mstore` was paused in detailed
-  routing while `.ci/run` was measured, that of `ej_prep` started after it,
-  and that of `ej_spec` was not started, because the machine holds one large
-  detailed routing at a time and `ej_jac` took 2 h 10 min of it. When the
-  layouts were stopped for this release, `ej_mstore` and `ej_prep` were both
-  in their second detailed routing iteration, with about 1,600 and 3,200
-  violations left. The parity trees add nine logic levels to the path from
-  `ej_jac` into the store macros, which keeps 663 ps of setup slack in `make
-  synth`, and `ej_jac` passes its layout with them.
+- Eight units (`ej_jac`, `ej_dma`, `ej_jobq`, `ej_reg`, `ej_mdl`, `ej_rot`,
+  `ej_cordic` and `ej_res`) changed in this tree and were not laid out
+  again: their lines in the layout table are of earlier RTL. The parity trees
+  with the word address keep 722 ps of setup slack on the path from `ej_jac`
+  into the store macros in `make synth`.
 - A descriptor whose snapshot runs past the top of the 40-bit address space
   is now MALFORMED, also with one snapshot. Release 1.0 read such a snapshot
   with its address wrapped round to 0, so a descriptor of that release keeps
