@@ -655,13 +655,13 @@ The table gives the line that ``syn/pnr_report.py`` printed for each unit
 after ``make pnr UNIT=<unit>``. The cells include the buffers, tap and filler
 cells of the layout. A line marked current comes from a layout of the RTL and
 constraints of this tree, with the settings that ``syn/config.mk`` now holds
-for the unit. A line marked release 1.0 is the layout of release 1.0.
-``ej_rot``, ``ej_cordic`` and ``ej_res`` have not changed since then.
-``ej_cov``, ``ej_spec``, ``ej_mstore`` and ``ej_prep`` have changed, and
-their layouts of this tree have not completed, so their lines
-do not describe the current RTL. ``ej_reg`` was laid out with
-``cov_inject_done_i`` arriving at 70 % of the period, which is later than the
-default of 60 % in ``syn/constraint.sdc`` and so stricter.
+for the unit. The other lines are layouts of the release they name, and every
+one of those units has changed since (resets of control flags, the splits of
+``ej_jac`` and ``ej_reg``, and the ring reach check of ``ej_reg``), so they do
+not describe this tree. ``ej_cov`` and ``ej_mstore`` have no finished layout
+of this tree, and their lines are those of release 1.0. ``ej_reg`` was laid
+out with ``cov_inject_done_i`` arriving at 70 % of the period, which is later
+than the default of 60 % in ``syn/constraint.sdc`` and so stricter.
 
 .. list-table::
    :header-rows: 1
@@ -687,7 +687,7 @@ default of 60 % in ``syn/constraint.sdc`` and so stricter.
      - 0
      - yes
      - pass
-     - current
+     - release 1.1
    * - ``ej_rot``
      - 2 lanes
      - 32,835
@@ -712,15 +712,15 @@ default of 60 % in ``syn/constraint.sdc`` and so stricter.
      - release 1.0
    * - ``ej_spec``
      - full
-     - 25,443
-     - 3,410
+     - 27,106
+     - 3,637
      - 43 %
-     - +36 / +176
-     - +33 / +22
+     - +68 / +184
+     - +27 / +19
      - 0
      - yes
      - pass
-     - release 1.0
+     - current
    * - ``ej_cordic``
      - full
      - 23,674
@@ -753,18 +753,18 @@ default of 60 % in ``syn/constraint.sdc`` and so stricter.
      - 0
      - yes
      - pass
-     - current
+     - release 1.1
    * - ``ej_prep``
      - full
-     - 14,997
-     - 1,766
-     - 24 %
-     - +37 / +171
-     - +64 / +20
+     - 16,982
+     - 2,055
+     - 23 %
+     - +53 / +178
+     - +61 / +17
      - 0
      - yes
      - pass
-     - release 1.0
+     - current
    * - ``ej_dma``
      - full
      - 5,197
@@ -775,7 +775,7 @@ default of 60 % in ``syn/constraint.sdc`` and so stricter.
      - 0
      - yes
      - pass
-     - current
+     - release 1.1
    * - ``ej_mdl``
      - full
      - 8,269
@@ -786,7 +786,7 @@ default of 60 % in ``syn/constraint.sdc`` and so stricter.
      - 0
      - yes
      - pass
-     - current
+     - release 1.1
    * - ``ej_jobq``
      - full
      - 5,355
@@ -797,7 +797,7 @@ default of 60 % in ``syn/constraint.sdc`` and so stricter.
      - 0
      - yes
      - pass
-     - current
+     - release 1.1
    * - ``ej_res``
      - full
      - 2,799
@@ -858,8 +858,18 @@ after the reference flop. ``ej_cov`` keeps 40 % and a density of 0.60,
 the only setting at which the clock tree synthesis of the earlier group buffer,
 which needed 1,206 hold buffers, found room for them beside the macros.
 
-The path from ``jac_ctx_ready_i`` through ``ej_cov`` to ``cov_inject_done_o`` is
-now registered.
+The path from ``jac_ctx_ready_i`` through ``ej_cov`` to ``cov_inject_done_o``,
+which failed the layout of release 1.1 with -674 ps after global routing, is
+now registered, and ``make feedthrough`` finds no path through ``ej_cov``. The
+layout of this RTL (before the operand pipeline moved into ``ej_cov_ops``, a
+move that changes no logic) reached +49 ps worst setup slack at WC after
+global routing, and clock tree synthesis inserted 527 hold buffers. Its
+detailed routing did not finish. The first attempt ran out of the machine's
+memory (11.2 GB at 70 % of the first iteration, beside another layout and a
+testbench build), and the second was stopped at 90 % of the first iteration
+with 10,262 violations open. The layout of ``ej_mstore`` of this tree ended
+its first detailed routing iteration with 3,614 violations and was stopped in
+the second.
 
 Gate-level check
 ----------------
