@@ -146,10 +146,13 @@ RTL with the macro models unless it says model.
 | the same with automatic K | both found in 100 %, 1.002 times float64 MUSIC | | `make resolution-auto` |
 | two sources 0.1 apart, four snapshots of independent amplitudes and noise, L = 32, M = 16, K given as 2, 500 trials through the top level, against float64 MUSIC on the same summed covariance | 20 dB: both found in 100 %, RMS error 1.001 times float64; 10 dB: both found in 100 %, 1.000 times float64; every record equal to the model | figure only | `make resolution-doppler` |
 | MDL picks the true K, 20 dB, M = 16, L = 32, 200 trials each on the model | one snapshot: 1 source 82.5 %, 2 76.0 %, 3 72.5 %, 4 100 %; four snapshots: 93.0 %, 88.5 %, 93.5 %, 100 % | figure only | `make mdl-rate` |
-| abort latency at zero wait with ring space, landings in every phase | worst 149 cycles (a Jacobi step at the forced sweep cap) | at most 512 | `make test-top-abort` |
+| abort latency at zero wait with ring space, landings in every phase | worst 147 cycles (a Jacobi step) | at most 512 | `make test-top-abort` |
 | matrix-store parity: one flipped bit in every phase that reads the store at M = 4, 5 and 16, injection of A and V at M = 4, 5, 12 and 16, every M from random store contents | every record, `STORE_FAULT` field, `STORE_COUNT` and interrupt as specified, no error without a fault | | `make test-top-store_flip_m4` (and `_m5`, `_m16`, `store_inject`, `store_power_up`, `store_unread`, `store_rules`, `store_abort`, `store_reset`, `store_race`), `make test-jac` |
+| matrix-store reads that a bank macro serves from the word one address bit away, at M = 4 and 16 | caught in the A pass; in the V pass and the spectrum only when the two V values differ in parity, so both tests fail (known issues); reads two address bits away are not caught, as specified | every case caught | `make test-top-store_addr_m4`, `make test-top-store_addr_m16` |
+| ring placed to end exactly at 2^40 - 1 and one slot beyond, for each ring | jobs run through the top slot and back to slot 0; `ENABLE` refused with PSLVERR beyond | | `make test-top-ring_reach` |
+| `STORE_INJECT` with computed jobs back to back | only the first computed job takes the injection; the shortest gap from its handoff to the next job taken by cov was 20 cycles | | `make test-top-store_inject_back` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
-| line and branch coverage | 99.7 % of lines (3,720 of 3,731) and 99.4 % of branches (1,849 of 1,860), 160 of 160 plan cover points | at least 90 %, every plan point | `make coverage` (in `make ci`) |
+| line and branch coverage | 99.7 % of lines (3,988 of 3,999) and 99.4 % of branches (1,940 of 1,951), 164 of 164 plan cover points | at least 90 %, every plan point | `make coverage` (in `make ci`) |
 | formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, Jacobi ordering at M = 4, 5, 6 and 16, job path with every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, and bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 27 cycles and an abort completes within 20 | proved | `make formal` |
 | mutants, 34 live (`doc/mutants.rst`) | 30 killed, 2 proved equivalent (m08, m14), 2 waived (m13, m36) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14` |
 | standard-cell area, ASAP7, after synthesis, macros excluded | 33,351 um^2 | at most 35,000 um^2 | `make synth` |
@@ -160,7 +163,7 @@ RTL with the macro models unless it says model.
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level check from unknown state, the M = 4 job and a job of two snapshots, RTL with macro models in Icarus | both records equal to the model, written in cycles 778 and 1,747 | | `make gls-rtl` |
 | the same on the synthesized netlist of this tree | both records equal to the model, written in cycles 778 and 1,747, no control output unknown after reset | records equal to the model | `make gls` |
-| `.ci/run` wall-clock time, 8 cores, clean clone | 1,616 s (26.9 minutes, of which `make ci` 1,608 s), 193 passed, 0 failed, the 6 known failures run and not counted | about 30 minutes (aim) | `.ci/run` |
+| `.ci/run` wall-clock time, 8 cores, clean clone | 1,914 s (31.9 minutes, of which `make ci` 1,907 s), 197 passed, 0 failed, the 8 known failures run and not counted; a layout shared the machine for the first 21 minutes | about 30 minutes (aim) | `.ci/run` |
 
 ### Place and route
 
