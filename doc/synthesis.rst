@@ -658,8 +658,12 @@ constraints of this tree, with the settings that ``syn/config.mk`` now holds
 for the unit. The other lines are layouts of the release they name, and every
 one of those units has changed since (resets of control flags, the splits of
 ``ej_jac`` and ``ej_reg``, and the ring reach check of ``ej_reg``), so they do
-not describe this tree. ``ej_cov`` and ``ej_mstore`` have no finished layout
-of this tree, and their lines are those of release 1.0. ``ej_reg`` was laid
+not describe this tree. ``ej_cov`` has no finished layout of this tree, and
+its line is that of release 1.0. ``ej_mstore`` was laid out at commit
+4917ca9, in which a V read also checked the A parity bit of its word (an OR
+of the two check results in each bank). That check was taken out afterwards,
+and the layout was not run again. The figures of ``make synth`` in this
+document and of ``make gls`` come from the same commit. ``ej_reg`` was laid
 out with ``cov_inject_done_i`` arriving at 70 % of the period, which is later
 than the default of 60 % in ``syn/constraint.sdc`` and so stricter.
 
@@ -734,15 +738,15 @@ than the default of 60 % in ``syn/constraint.sdc`` and so stricter.
      - release 1.0
    * - ``ej_mstore``
      - full
-     - 8,032
-     - 771
-     - 56 %
-     - +124 / +606
-     - +47 / +22
+     - 11,481
+     - 1,229
+     - 57 %
+     - +103 / +590
+     - +30 / +23
      - 0
      - yes
      - pass
-     - release 1.0
+     - commit 4917ca9
    * - ``ej_reg``
      - full
      - 9,015
@@ -867,9 +871,7 @@ global routing, and clock tree synthesis inserted 527 hold buffers. Its
 detailed routing did not finish. The first attempt ran out of the machine's
 memory (11.2 GB at 70 % of the first iteration, beside another layout and a
 testbench build), and the second was stopped at 90 % of the first iteration
-with 10,262 violations open. The layout of ``ej_mstore`` of this tree ended
-its first detailed routing iteration with 3,614 violations and was stopped in
-the second.
+with 10,262 violations open.
 
 Gate-level check
 ----------------

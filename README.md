@@ -155,7 +155,7 @@ RTL with the macro models unless it says model.
 | line and branch coverage | 99.7 % of lines (3,988 of 3,999) and 99.4 % of branches (1,940 of 1,951), 164 of 164 plan cover points | at least 90 %, every plan point | `make coverage` (in `make ci`) |
 | formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, Jacobi ordering at M = 4, 5, 6 and 16, job path with every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, and bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 27 cycles and an abort completes within 20 | proved | `make formal` |
 | mutants, 34 live (`doc/mutants.rst`) | 30 killed, 2 proved equivalent (m08, m14), 2 waived (m13, m36) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14` |
-| standard-cell area, ASAP7, after synthesis, macros excluded | 33,351 um^2 | at most 35,000 um^2 | `make synth` |
+| standard-cell area, ASAP7, after synthesis, macros excluded (commit 4917ca9, known issues) | 33,351 um^2 | at most 35,000 um^2 | `make synth` |
 | register-file macros | 20 (8 of 32x46, 10 of 64x64, 2 of 128x64), 3,503 um^2 | | `make synth` |
 | cells | 264,151 standard cells and 20 macros | | `make synth` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
@@ -180,6 +180,7 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `ej_spec` | full | 27,106 | 3,637 | 43 % | +68 / +184 | +27 / +19 | 0 | yes | pass | this tree |
 | `ej_prep` | full | 16,982 | 2,055 | 23 % | +53 / +178 | +61 / +17 | 0 | yes | pass | this tree |
+| `ej_mstore` | full | 11,481 | 1,229 | 57 % | +103 / +590 | +30 / +23 | 0 | yes | pass | this tree with the V-read check (below) |
 | `ej_jac` | M up to 8 | 38,666 | 5,033 | 43 % | +19 / +156 | +24 / +17 | 0 | yes | pass | release 1.1 |
 | `ej_dma` | full | 5,197 | 612 | 63 % | +148 / +218 | +34 / +14 | 0 | yes | pass | release 1.1 |
 | `ej_jobq` | full | 5,355 | 602 | 61 % | +5 / +150 | +33 / +24 | 0 | yes | pass | release 1.1 |
@@ -189,15 +190,19 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 | `ej_cordic` | full | 23,674 | 3,121 | 41 % | +9 / +600 | +21 / +18 | 0 | yes | pass | release 1.0 |
 | `ej_res` | full | 2,799 | 343 | 24 % | +87 / +195 | +22 / +19 | 0 | yes | pass | release 1.0 |
 
-`ej_spec` and `ej_prep` pass with the RTL and constraints of this tree. The
+`ej_spec` and `ej_prep` pass with the RTL and constraints of this tree.
+`ej_mstore` passes with the RTL of commit 4917ca9, in which a V read also
+checked the A parity bit of its word (an OR of the two check results in each
+of the eight banks). That check was taken out afterwards (known issues), and
+the layout, `make synth` and `make gls` were not run again without it. The
 other lines are layouts of the release named in the last column. Every one
 of those units has changed since: their control flags gained resets, `ej_jac`
 and `ej_reg` were split into submodules and `ej_reg` refuses `ENABLE` while a
 ring ends above 2^40 - 1, so their lines do not describe this tree. `ej_reg`
 was laid out with `cov_inject_done_i` arriving at 70 % of the period, later
-than the default (60 %) that `syn/constraint.sdc` gives it. `ej_cov` and
-`ej_mstore` have no finished layout of this tree (known issues). The release
-1.0 lines of `ej_cov` and `ej_mstore` are in `doc/synthesis.rst`.
+than the default (60 %) that `syn/constraint.sdc` gives it. `ej_cov` has
+no finished layout of this tree (known issues). Its release 1.0 line is in
+`doc/synthesis.rst`.
 
 ## Known issues
 
@@ -224,9 +229,12 @@ that they run in CI without failing it.
   70 % of the first iteration, while another layout and a testbench build
   ran), and the second was stopped at 90 % of the first iteration, with
   10,262 violations still open, to give the CI run the machine.
-- `ej_mstore` has no finished layout of this tree. Its detailed routing
-  ended its first iteration with 3,614 violations and was stopped in the
-  second to free memory for the CI run.
+- The figures of `make synth` (area, cells, slack), `make gls` and the layout
+  of `ej_mstore` were measured on commit 4917ca9, which also checked the A
+  parity bit of the word on every V read of the matrix store. That check was
+  taken out afterwards because it changes the specified report of a flipped
+  A bit, and none of the three was run again. It was eight OR gates and their
+  wiring in `ej_mstore`.
 - The hold buffers of `ej_cov` (1,206 in the layout of release 1.0) were
   649 in release 1.1 and are 527 in the unfinished layout of this tree. Of
   the 898 that its clock tree synthesis inserted with the
