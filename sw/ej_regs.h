@@ -18,6 +18,7 @@
 #define EJ_REG_STORE_FAULT 0x02Cu
 #define EJ_REG_STORE_COUNT 0x030u
 #define EJ_REG_STORE_INJECT 0x034u
+#define EJ_REG_Y_ARM 0x038u
 
 #define EJ_REG_URG_BASE_LO 0x040u
 #define EJ_REG_URG_BASE_HI 0x044u
@@ -109,6 +110,10 @@
 #define EJ_STORE_INJECT_A (1u << 0)
 #define EJ_STORE_INJECT_V (1u << 1)
 
+/* Y_ARM */
+#define EJ_Y_ARM_LY_MASK 0x3Fu
+#define EJ_LY_MAX 29u
+
 /* rings */
 #define EJ_DESC_RING_ALIGN 32u
 #define EJ_RES_RING_ALIGN 64u
@@ -145,7 +150,10 @@
 #define EJ_DESC_STEP 18u
 #define EJ_DESC_COUNT 20u
 #define EJ_DESC_NX 22u
+#define EJ_DESC_MY 23u
 #define EJ_DESC_STRIDE 24u
+#define EJ_DESC_START_Y 28u
+#define EJ_DESC_STEP_Y 30u
 #define EJ_NX_MAX 7u
 #define EJ_STRIDE_ALIGN 16
 
@@ -160,9 +168,10 @@ struct ej_desc {
   uint16_t step;
   uint16_t count;
   uint8_t nx;
-  uint8_t reserved0;
+  uint8_t my;
   int32_t stride;
-  uint8_t reserved1[4];
+  int16_t start_y;
+  uint16_t step_y;
 };
 
 /* record, 64 bytes, little-endian */
@@ -178,6 +187,12 @@ struct ej_desc {
 #define EJ_REC_PEAKM 24u
 #define EJ_REC_PEAKE 32u
 #define EJ_REC_EIG 40u
+
+/* 2-D record: u in ANGLE, pair powers in PEAKM and PEAKE */
+#define EJ_REC_SWEEPS_Y 36u
+#define EJ_REC_EXP_Y 37u
+#define EJ_REC_ANGLE_Y 40u
+#define EJ_REC_NOISE_Y 48u
 
 struct ej_rec {
   uint32_t tag;
@@ -195,19 +210,42 @@ struct ej_rec {
   uint8_t reserved1[8];
 };
 
+struct ej_rec_2d {
+  uint32_t tag;
+  uint8_t status;
+  uint8_t k;
+  uint8_t sweeps;
+  int8_t exp;
+  uint32_t sat;
+  int32_t noise;
+  int16_t angle_u[4];
+  uint16_t power_mant[4];
+  int8_t power_exp[4];
+  uint8_t sweeps_y;
+  int8_t exp_y;
+  uint8_t reserved0[2];
+  int16_t angle_v[4];
+  int32_t noise_y;
+  uint8_t reserved1[12];
+};
+
 #ifdef __cplusplus
 static_assert(sizeof(struct ej_desc) == EJ_DESC_BYTES, "descriptor size");
 static_assert(sizeof(struct ej_rec) == EJ_REC_BYTES, "record size");
+static_assert(sizeof(struct ej_rec_2d) == EJ_REC_BYTES, "2-D record size");
 #else
 _Static_assert(sizeof(struct ej_desc) == EJ_DESC_BYTES, "descriptor size");
 _Static_assert(sizeof(struct ej_rec) == EJ_REC_BYTES, "record size");
+_Static_assert(sizeof(struct ej_rec_2d) == EJ_REC_BYTES, "2-D record size");
 #endif
 
 /* record status byte */
 #define EJ_ST_CODE_MASK 0x07u
+#define EJ_ST_WEAK_PAIR (1u << 3)
 #define EJ_ST_SWEEP_CAP (1u << 4)
 #define EJ_ST_FEWER_PEAKS (1u << 5)
 #define EJ_ST_ZERO_SIGNAL (1u << 6)
+#define EJ_ST_TWO_D (1u << 7)
 
 enum ej_code {
   EJ_CODE_OK = 0,

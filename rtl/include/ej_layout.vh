@@ -13,10 +13,15 @@ localparam EJ_D_STEP_LSB = 144;
 localparam EJ_D_COUNT_LSB = 160;
 localparam EJ_D_HALF_W = 16;
 // Doppler-neighbour fields: extra cells in byte 22, signed stride in bytes
-// 24 to 27; bytes 23 and 28 to 31 stay reserved
+// 24 to 27
 localparam EJ_D_NX_LSB = 176;
 localparam EJ_D_NX_W = 8;
 localparam EJ_D_STRIDE_LSB = 192;
+// 2-D fields: y-arm subarray size in byte 23 (0 for a 1-D job), y grid start
+// and step in bytes 28 to 31, which must be zero in a 1-D job
+localparam EJ_D_MY_LSB = 184;
+localparam EJ_D_START_Y_LSB = 224;
+localparam EJ_D_STEP_Y_LSB = 240;
 localparam EJ_D_RSVD0_LSB = 184;
 localparam EJ_D_RSVD0_W = 8;
 localparam EJ_D_RSVD1_LSB = 224;
@@ -35,10 +40,17 @@ localparam EJ_R_PEAKM_LSB = 192;
 localparam EJ_R_PEAKE_LSB = 256;
 localparam EJ_R_EIG_LSB = 320;
 localparam EJ_R_EIG_W = 32;
+// 2-D record: pair powers in the PEAKM and PEAKE bytes, u in ANGLE
+localparam EJ_R_SWEEPS_Y_LSB = 288;
+localparam EJ_R_EXP_Y_LSB = 296;
+localparam EJ_R_ANGLE_Y_LSB = 320;
+localparam EJ_R_NOISE_Y_LSB = 384;
 
 // status byte
 localparam EJ_ST_CODE_LSB = 0;
 localparam EJ_ST_FLAG_LSB = 4;
+localparam EJ_ST_WEAK_PAIR_BIT = 3;
+localparam EJ_ST_TWO_D_BIT = 7;
 
 // tag of a record whose descriptor read failed
 localparam EJ_DESC_ERR_RING_BIT = 31;
@@ -70,4 +82,14 @@ localparam EJ_X_EIGIDX_LSB = EJ_X_EIG_LSB + EJ_K_MAX * EJ_A_W;
 localparam EJ_X_ANGLE_LSB = EJ_X_EIGIDX_LSB + EJ_K_MAX * EJ_IDX_W;
 localparam EJ_X_PEAKM_LSB = EJ_X_ANGLE_LSB + EJ_K_MAX * EJ_Q15_W;
 localparam EJ_X_PEAKE_LSB = EJ_X_PEAKM_LSB + EJ_K_MAX * EJ_PEAK_W;
-localparam EJ_CTX_W = EJ_X_PEAKE_LSB + EJ_K_MAX * EJ_PEAK_EXP_W;
+// 2-D job: arm number, the other arm's geometry (ALT_M is 0 in a 1-D job),
+// the job exponent of pairing, the paired v angles and the weak-pair flag
+localparam EJ_X_ARM_LSB = EJ_X_PEAKE_LSB + EJ_K_MAX * EJ_PEAK_EXP_W;
+localparam EJ_X_ALT_L_LSB = EJ_X_ARM_LSB + 1;
+localparam EJ_X_ALT_M_LSB = EJ_X_ALT_L_LSB + EJ_L_W;
+localparam EJ_X_ALT_START_LSB = EJ_X_ALT_M_LSB + EJ_M_W;
+localparam EJ_X_ALT_STEP_LSB = EJ_X_ALT_START_LSB + EJ_Q15_W;
+localparam EJ_X_JOB_EXP_LSB = EJ_X_ALT_STEP_LSB + EJ_Q15_W;
+localparam EJ_X_ANGLE_Y_LSB = EJ_X_JOB_EXP_LSB + EJ_EXP_W;
+localparam EJ_X_WEAK_PAIR_LSB = EJ_X_ANGLE_Y_LSB + EJ_K_MAX * EJ_Q15_W;
+localparam EJ_CTX_W = EJ_X_WEAK_PAIR_LSB + 1;

@@ -13,6 +13,7 @@ localparam [EJ_APB_ADDR_W-1:0] EJ_REG_AXI_ATTR = 12'h028;
 localparam [EJ_APB_ADDR_W-1:0] EJ_REG_STORE_FAULT = 12'h02C;
 localparam [EJ_APB_ADDR_W-1:0] EJ_REG_STORE_COUNT = 12'h030;
 localparam [EJ_APB_ADDR_W-1:0] EJ_REG_STORE_INJECT = 12'h034;
+localparam [EJ_APB_ADDR_W-1:0] EJ_REG_Y_ARM = 12'h038;
 
 localparam [EJ_APB_ADDR_W-1:0] EJ_REG_URG_BASE_LO = 12'h040;
 localparam [EJ_APB_ADDR_W-1:0] EJ_REG_URG_BASE_HI = 12'h044;
@@ -60,6 +61,7 @@ localparam EJ_STORE_FAULT_WORD_LSB = 5;
 localparam EJ_STORE_FAULT_PHASE_LSB = 12;
 localparam EJ_STORE_INJECT_A = 0;
 localparam EJ_STORE_INJECT_V = 1;
+localparam EJ_Y_ARM_LY_LSB = 0;
 localparam EJ_DESC_RING_ALIGN = 5;
 localparam EJ_RES_RING_ALIGN = 6;
 
@@ -68,5 +70,6 @@ localparam [EJ_THRESH_W-1:0] EJ_THRESH_RESET = 5'd16;
 localparam [EJ_RING_SIZE_W-1:0] EJ_RING_SIZE_MIN = 11'd2;
 localparam [EJ_RING_SIZE_W-1:0] EJ_RING_SIZE_MAX = 11'd1024;
 localparam [2*EJ_CAL_W-1:0] EJ_CAL_UNITY = 32'h0000_4000;
+localparam [EJ_L_W-1:0] EJ_LY_MAX = 6'd29;
 
 localparam [31:0] EJ_ID_VALUE = 32'h454A_0101;
