@@ -7,8 +7,11 @@ snapshot of up to 32 virtual channels, or at up to eight snapshots of the
 same range cell in neighbouring Doppler bins, whose covariances are summed.
 The engine runs unitary MUSIC on the covariance and writes one 64-byte record
 per job to a result ring, in the order
-in which the descriptors were accepted. Software programs the engine through
-an APB4 slave and is told about finished records by one level interrupt.
+in which the descriptors were accepted. A 2-D job takes its channels from an
+L-shaped subarray, runs MUSIC on each of the two arms, pairs the angles found
+on the arms, and reports a sine pair (u, v) for each source. Software
+programs the engine through an APB4 slave and is told about finished records
+by one level interrupt.
 
 The engine runs on one clock. Every port is synchronous to ``clk``, and all
 numbers of cycles in this document are ``clk`` cycles. The arithmetic that
@@ -336,6 +339,10 @@ writes.
      - ``STORE_INJECT``
      - RW, config
      - Parity error injection for A and V
+   * - 0x038
+     - ``Y_ARM``
+     - RW, config
+     - Length of the y arm of 2-D jobs
    * - 0x040
      - ``URG_BASE_LO``
      - RW, config
@@ -439,6 +446,7 @@ cases:
   ``NRM_SIZE`` is not 0) or ``RES_BASE`` + 64 ``RES_SIZE`` - 1 is above
   2^40 - 1 (the whole write is refused, including an ``ABORT`` bit in it),
 * a ring size outside 2 to 1024,
+* a ``Y_ARM`` write with ``LY`` above 29,
 * a producer index (``URG_PROD``, ``NRM_PROD``) at or above the ring size,
 * a result consumer index at or above the ring size, or one that moves the
   consumer index past the producer index (the number of records it would
@@ -843,6 +851,31 @@ its value through cycle H + 1 and is zero from cycle H + 2, and a read returns
 it as the access rules state. A read shows whether an injection is still
 pending. See Matrix-store faults for the job that takes the injection.
 
+Y_ARM (0x038)
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 5:0
+     - ``LY``
+     - RW, config
+     - 0
+     - Number of elements of the y arm of a 2-D job, the corner included,
+       0 to 29
+
+The y arm is set by the antenna, so its length is configuration rather than
+a descriptor field. A write with ``LY`` above 29 completes with ``pslverr``
+high and changes nothing, because the x arm has at least 4 elements and the
+two arms together can use at most 32 channels. ``LY`` from 0 to 3 is accepted,
+but every 2-D descriptor is then malformed, because ``LY`` is below ``MY``. A
+1-D job does not read ``LY``.
+
 Rings
 ~~~~~
 
@@ -927,10 +960,10 @@ Channel map (0x100)
      - Snapshot channel used as virtual channel m
 
 The map has 32 entries, entry m at 0x100 + 4 m. Virtual channel m of a job
-is snapshot channel ``CHMAP[m]``. A job is malformed if any of its first L
-entries is L or more. The engine processes every map write in the background
-for 32 cycles, and it accepts no descriptor until then, even if ``ENABLE``
-is set at once.
+is snapshot channel ``CHMAP[m]``. A job of C channels (see Descriptor) is
+malformed if any of its first C entries is C or more. The engine processes
+every map write in the background for 32 cycles, and it accepts no
+descriptor until then, even if ``ENABLE`` is set at once.
 
 Calibration (0x200)
 ~~~~~~~~~~~~~~~~~~~
@@ -981,15 +1014,16 @@ A descriptor is 32 bytes, little-endian, at a 32-byte aligned slot.
    * - 12
      - ``L``
      - unsigned 8-bit
-     - Number of virtual channels, M to 32
+     - Number of virtual channels (of the x arm in a 2-D job), M to 32
    * - 13
      - ``M``
      - unsigned 8-bit
-     - Subarray size, 4 to 16
+     - Subarray size (of the x arm in a 2-D job), 4 to 16
    * - 14
      - ``K``
      - unsigned 8-bit
-     - Source count, 0 for automatic, at most min(4, M - 1)
+     - Source count, 0 for automatic, at most min(4, M - 1). In a 2-D job
+       the upper limit of each arm's estimate, at most min(4, M - 1, MY - 1).
    * - 15
      - ``CALSET``
      - unsigned 8-bit
@@ -997,7 +1031,7 @@ A descriptor is 32 bytes, little-endian, at a 32-byte aligned slot.
    * - 16 to 17
      - ``START``
      - Q1.15 signed
-     - Sine of the first grid bin
+     - Sine of the first grid bin (u in a 2-D job)
    * - 18 to 19
      - ``STEP``
      - Q1.15 unsigned
@@ -1005,32 +1039,63 @@ A descriptor is 32 bytes, little-endian, at a 32-byte aligned slot.
    * - 20 to 21
      - ``COUNT``
      - unsigned 16-bit
-     - Number of bins, 1 to 512
+     - Number of bins, 1 to 512, of each grid
    * - 22
      - ``NX``
      - unsigned 8-bit
      - Number of extra snapshots, 0 to 7
    * - 23
-     - reserved
-     -
-     - Must be zero
+     - ``MY``
+     - unsigned 8-bit
+     - Subarray size of the y arm, 4 to 16, or 0 for a 1-D job
    * - 24 to 27
      - ``STRIDE``
      - signed 32-bit
      - Bytes from one snapshot to the next, a multiple of 16
-   * - 28 to 31
-     - reserved
-     -
-     - Must be zero
+   * - 28 to 29
+     - ``START_Y``
+     - Q1.15 signed
+     - Sine v of the first bin of the y grid, zero in a 1-D job
+   * - 30 to 31
+     - ``STEP_Y``
+     - Q1.15 unsigned
+     - Sine step between bins of the y grid, zero in a 1-D job
 
-A job has N = ``NX`` + 1 snapshots. Snapshot n, for n = 0 to ``NX``, is L
-complex samples, 4 bytes each, from ``ADDR`` + n × ``STRIDE`` upwards.
+A job has N = ``NX`` + 1 snapshots. Snapshot n, for n = 0 to ``NX``, is C
+complex samples, 4 bytes each, from ``ADDR`` + n × ``STRIDE`` upwards, where
+C = L in a 1-D job and C = L + ``LY`` - 1 in a 2-D job.
 Channel c holds its real part (int16) in bytes 4c and 4c + 1 and its
 imaginary part in bytes 4c + 2 and 4c + 3. The snapshots are normally the
-same range cell in neighbouring Doppler bins. All of them share L, the
+same range cell in neighbouring Doppler bins. All of them share C, the
 channel map and the calibration set. ``STRIDE`` may be negative, and it is
 not used when ``NX`` is 0. A descriptor with ``NX`` and ``STRIDE`` zero is a
 job of one snapshot.
+
+A descriptor with ``MY`` not zero is a 2-D job on an L-shaped subarray of
+virtual channels. The two arms share the corner element, and the channel map
+and the calibration set apply to every channel of both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 18 48
+
+   * - Arm
+     - Elements
+     - Subarray, grid
+     - Virtual channels
+   * - x (arm 0)
+     - ``L``
+     - ``M``, ``START``, ``STEP``
+     - Element i is channel i, for i = 0 to ``L`` - 1
+   * - y (arm 1)
+     - ``LY`` (register ``Y_ARM``)
+     - ``MY``, ``START_Y``, ``STEP_Y``
+     - Element 0 is channel 0 (the corner), and element j is channel
+       ``L`` - 1 + j, for j = 1 to ``LY`` - 1
+
+Both grids have ``COUNT`` bins. u is the sine along the x arm and v the sine
+along the y arm, each measured as the angle of a 1-D job on that arm.
+Snapshots and Doppler neighbours apply to both arms.
 
 A descriptor is malformed, and its job ends with code MALFORMED and no
 snapshot read, if any of the following holds:
@@ -1042,20 +1107,31 @@ snapshot read, if any of the following holds:
 * ``COUNT`` is 0 or above 512,
 * (``COUNT`` - 1) × ``STEP`` is 65536 or more (the grid spans 2 or more in
   sine),
-* a reserved byte is not zero,
+* ``MY`` is 0 and one of bytes 28 to 31 is not zero,
 * ``ADDR`` bits 3:0 or 63:40 are not zero,
-* one of channel map entries 0 to ``L`` - 1 is ``L`` or more,
+* one of channel map entries 0 to C - 1 is C or more,
 * ``NX`` is above 7,
 * ``STRIDE`` bits 3:0 are not zero,
 * ``STRIDE`` is zero and ``NX`` is not zero,
 * for some snapshot n, its first byte ``ADDR`` + n × ``STRIDE`` is below 0 or
-  its last byte ``ADDR`` + n × ``STRIDE`` + 4L - 1 is above 2^40 - 1.
+  its last byte ``ADDR`` + n × ``STRIDE`` + 4C - 1 is above 2^40 - 1.
+
+A descriptor with ``MY`` not zero is also malformed if any of the following
+holds, with ``LY`` taken from ``Y_ARM``:
+
+* ``MY`` is outside 4 to 16,
+* ``LY`` is below ``MY``,
+* ``L`` + ``LY`` - 1 is above 32,
+* ``K`` is above min(4, ``M`` - 1, ``MY`` - 1),
+* (``COUNT`` - 1) × ``STEP_Y`` is 65536 or more.
 
 A zero stride with extra snapshots would count one snapshot N times, and the
 model order would then take the repeated noise for sources. The address
 check is made for the first and the last snapshot, which bound the others. It
 also applies to a job of one snapshot, so a snapshot that would run past the
-top of the 40-bit address space is malformed.
+top of the 40-bit address space is malformed. The length of a 2-D snapshot
+is 4C bytes in every check and every read, so no part of it can wrap round
+to address 0.
 
 A descriptor written for release 1.0 has ``NX``, ``STRIDE`` and every
 reserved byte zero, and it gives the record of release 1.0 bit for bit, with
@@ -1065,10 +1141,17 @@ MALFORMED. Bytes 22 and 24 to 27 were reserved in release 1.0, so a
 descriptor that release 1.0 found malformed only because one of them was not
 zero is now checked as a job of ``NX`` + 1 snapshots.
 
+A descriptor written for release 1.1 has ``MY`` and bytes 28 to 31 zero. It
+is a 1-D job, and its record is that of release 1.1 bit for bit, whatever
+``Y_ARM`` holds. A descriptor that release 1.1 found malformed only because
+byte 23 was not zero is now checked as a 2-D job, and one with only bytes 28
+to 31 not zero is still malformed.
+
 Record
 ------
 
-A record is 64 bytes, little-endian, at a 64-byte aligned slot.
+A record is 64 bytes, little-endian, at a 64-byte aligned slot. The record
+of a 1-D job has this layout:
 
 .. list-table::
    :header-rows: 1
@@ -1133,6 +1216,91 @@ A record is 64 bytes, little-endian, at a 64-byte aligned slot.
 Entries of ``ANGLE``, ``PEAKM``, ``PEAKE`` and ``EIG`` at and beyond ``K``
 are zero, and so are the angle and peak entries of peaks that were not found.
 
+The record of a 2-D job whose code is OK has ``STATUS`` bit 7 (``TWO_D``) set
+and this layout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Format
+     - Description
+   * - 0 to 3
+     - ``TAG``
+     - 32-bit
+     - Tag of the descriptor
+   * - 4
+     - ``STATUS``
+     - 8-bit
+     - Code in bits 2:0, ``WEAK_PAIR`` in bit 3, flags in bits 6:4,
+       ``TWO_D`` in bit 7
+   * - 5
+     - ``K``
+     - unsigned 8-bit
+     - Number of pairs
+   * - 6
+     - ``SWEEPS``
+     - unsigned 8-bit
+     - Jacobi sweeps run on the x arm
+   * - 7
+     - ``EXP``
+     - signed 8-bit
+     - Block exponent of the x arm
+   * - 8 to 11
+     - ``SAT``
+     - unsigned 32-bit
+     - Saturation count of the job (16 bits, zero-extended)
+   * - 12 to 15
+     - ``NOISE``
+     - signed 32-bit
+     - Mean noise eigenvalue of the x arm (24 bits, sign-extended)
+   * - 16 to 23
+     - ``ANGLE[0..3]``
+     - Q1.15 signed, 2 bytes each
+     - u of each pair
+   * - 24 to 31
+     - ``PEAKM[0..3]``
+     - unsigned 16-bit each
+     - Pair power mantissas
+   * - 32 to 35
+     - ``PEAKE[0..3]``
+     - signed 8-bit each
+     - Pair power exponents
+   * - 36
+     - ``SWEEPS_Y``
+     - unsigned 8-bit
+     - Jacobi sweeps run on the y arm
+   * - 37
+     - ``EXP_Y``
+     - signed 8-bit
+     - Block exponent of the y arm
+   * - 38 to 39
+     - reserved
+     -
+     - Zero
+   * - 40 to 47
+     - ``ANGLE_Y[0..3]``
+     - Q1.15 signed, 2 bytes each
+     - v of each pair
+   * - 48 to 51
+     - ``NOISE_Y``
+     - signed 32-bit
+     - Mean noise eigenvalue of the y arm (24 bits, sign-extended)
+   * - 52 to 63
+     - reserved
+     -
+     - Zero
+
+Entry i of ``ANGLE``, ``PEAKM``, ``PEAKE`` and ``ANGLE_Y`` is pair i, so
+(``ANGLE[i]``, ``ANGLE_Y[i]``) is the (u, v) of one source. Pairs are given
+in order of pair power, strongest first, and every entry at and beyond ``K``
+is zero. ``PEAKM`` and ``PEAKE`` hold the pair power as a 16-bit mantissa and
+an 8-bit exponent, defined in the arithmetic specification. A 2-D record has
+no signal eigenvalues and no MUSIC peak values. Each arm's fields are those
+that a 1-D job of the arm's size would give, and the flags and ``K`` are
+given in 2-D jobs (under Job flow).
+
 .. list-table:: Status codes (bits 2:0)
    :header-rows: 1
 
@@ -1164,6 +1332,9 @@ are zero, and so are the angle and peak entries of peaks that were not found.
    * - Bit
      - Name
      - Meaning
+   * - 3
+     - ``WEAK_PAIR``
+     - 2-D only. The pair power of a reported pair is not positive.
    * - 4
      - ``SWEEP_CAP``
      - The eigensolver stopped at 10 sweeps without converging
@@ -1173,9 +1344,13 @@ are zero, and so are the angle and peak entries of peaks that were not found.
    * - 6
      - ``ZERO_SIGNAL``
      - The covariance trace was zero, so ``K`` is 0 and no angle is given
+   * - 7
+     - ``TWO_D``
+     - The record is that of a 2-D job
 
 A record whose code is not OK holds only ``TAG`` and ``STATUS`` (with the
-flags zero), and every other byte is zero. For DESC_ERROR the descriptor's
+flags, ``WEAK_PAIR`` and ``TWO_D`` zero), and every other byte is zero, for a
+2-D job too. For DESC_ERROR the descriptor's
 tag is unknown, so ``TAG`` bit 31 gives the ring (1 for urgent), bits 9:0
 give the ring index of the descriptor, and the other bits are zero.
 
@@ -1408,6 +1583,75 @@ The job that takes the injection ends as follows:
 The words written with inverted parity stay in the store until the next
 computed job rewrites them, and no job reads them before that.
 
+2-D jobs
+~~~~~~~~
+
+A 2-D job is computed in three phases on the same snapshots: arm 0 (the x
+arm), arm 1 (the y arm) and pairing. Each arm goes through the covariance
+pass, the eigensolver, the model order and the scan as a 1-D job of the arm's
+own length, subarray size and grid. Each arm estimates its own source count,
+and a ``K`` that is not zero in the descriptor is the upper limit of that
+estimate in each arm, not an override. Pairing then matches the Fx angles
+found on the x arm with the Fy angles found on the y arm as defined in the
+arithmetic specification. Every angle of the arm with fewer angles is used,
+and each angle of the other arm gets one partner, so the job reports
+``K`` = max(Fx, Fy) pairs.
+
+A 2-D job is one job in every rule of this document. It is accepted,
+checked, fetched, aborted and ordered as one job and gives exactly one
+record. 1-D and 2-D jobs can follow each other in any order and from either
+ring, and no part of a 2-D job changes the record of a later job.
+
+The status of a 2-D job whose code is OK is formed as follows:
+
+* ``SWEEP_CAP`` is set if the eigensolver of either arm stopped at its cap.
+* ``FEWER_PEAKS`` is set if the scan of either arm found fewer minima than
+  the arm's source count, or if either arm gave no angle while neither arm
+  had a zero trace.
+* ``ZERO_SIGNAL`` is set if the covariance trace of either arm was zero.
+* ``WEAK_PAIR`` is set if the pair power of a reported pair is not positive.
+* ``TWO_D`` is set.
+
+``SAT`` counts the saturations of both arms and of pairing. The status
+precedence is that of a 1-D job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Outcome
+   * - Both arms give at least one angle
+     - Pairing runs, and the record holds ``K`` = max(Fx, Fy) pairs and the
+       fields of both arms.
+   * - An arm gives no angle (its source count is 0 or its scan found no
+       minimum), and neither trace is zero
+     - No pairing runs. ``K`` is 0, ``FEWER_PEAKS`` is set, and the record
+       holds the fields of both arms and no pair.
+   * - Zero trace in arm 0
+     - Arm 1 and pairing do no work. The record has code OK,
+       ``ZERO_SIGNAL`` and ``TWO_D``, ``K`` = 0, the x-arm fields that a 1-D
+       ``ZERO_SIGNAL`` record gives, and zero y-arm fields.
+   * - Zero trace in arm 1
+     - Pairing does no work. The record has code OK, ``ZERO_SIGNAL`` and
+       ``TWO_D``, ``K`` = 0, the fields of both arms and no pair.
+   * - Abort or parity error in arm 0
+     - The job ends ABORTED or STORE_ERROR at the step boundary where a 1-D
+       job would end. Arm 1 and pairing do no work.
+   * - Abort or parity error in arm 1
+     - The job ends ABORTED or STORE_ERROR at the step boundary where a 1-D
+       job would end. Pairing does no work.
+   * - Abort in pairing
+     - The job ends ABORTED at the end of the pairing snapshot in progress.
+
+An abort in any phase of a 2-D job completes within the bound of 512 cycles
+given under Abort, because the end of each snapshot of pairing is a step
+boundary, as a spectrum bin is. A 2-D job takes a pending ``STORE_INJECT``
+in the covariance pass of arm 0, and the bits clear one cycle after arm 0
+leaves that pass, so arm 1 never takes the injection. A parity error found
+in either arm is reported in ``STORE_FAULT``, ``STORE_COUNT`` and
+``IRQ_STATUS.STORE_FAULT`` as for a 1-D job.
+
 Interrupt
 ~~~~~~~~~
 
@@ -1505,9 +1749,10 @@ data returns in order because one ID is used.
    * - Descriptor read
      - One read of 2 beats (ARLEN 1) at the descriptor slot
    * - Snapshot read
-     - For each snapshot n in turn, ceil(L / 4) beats from
+     - For each snapshot n in turn, ceil(C / 4) beats from
        ``ADDR`` + n × ``STRIDE``, as one burst, or as two bursts in address
-       order if the snapshot crosses a 4 KB boundary
+       order if the snapshot crosses a 4 KB boundary, where C is the number
+       of channels of a snapshot (see Descriptor)
    * - Record write
      - One write of 4 beats (AWLEN 3) at the record slot, every strobe set,
        WLAST on the fourth beat
