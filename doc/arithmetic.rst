@@ -509,7 +509,7 @@ Preparation and covariance
 
 ``ej_prep`` maps and calibrates the virtual channels of every snapshot of the
 job and normalizes them into block-floating snapshots of 16-bit parts with
-one exponent for the job. ``ej_cov`` forms the real covariance of the unitary
+one exponent for the job, or for each arm of a 2-D job. ``ej_cov`` forms the real covariance of the unitary
 model summed over those snapshots, adds the diagonal loading,
 scales the result into 24-bit A codes with a shared exponent, and sets V to
 the identity. Every product runs on the lanes, so the lane section fixes each
@@ -529,9 +529,10 @@ with ties away from zero, the rounding of the lane section:
    rnd(x, s) = (x + 2^(s-1) - (x < 0 ? 1 : 0)) >> s        for s >= 1
 
 ``clamp(x, lo, hi)`` limits x to the closed range. ``Re v`` and ``Im v`` are
-the two parts of a complex integer v. L, M, ``NX`` and the calibration set
-are the descriptor's, ``map`` is the channel map and ``LOAD`` the loading
-field of ``JOB_CFG``. A job has the snapshots n = 0 .. ``NX``, and a
+the two parts of a complex integer v. L, M, ``NX``, ``MY`` and the
+calibration set are the descriptor's, ``LY`` is the field of ``Y_ARM``,
+``map`` is the channel map and ``LOAD`` the loading field of ``JOB_CFG``. A
+snapshot has C channels, C = L in a 1-D job and C = L + LY - 1 in a 2-D job. A job has the snapshots n = 0 .. ``NX``, and a
 superscript (n) marks a value of snapshot n. With ``NX`` = 0 every formula
 below is that of a single snapshot.
 
@@ -541,7 +542,7 @@ Preparation (ej_prep)
 Calibration
 ~~~~~~~~~~~
 
-For each snapshot n and virtual channel m = 0 .. L - 1, let X be channel
+For each snapshot n and virtual channel m = 0 .. C - 1, let X be channel
 map[m] of snapshot n (real and imaginary int16 as they sit in memory), z the
 result z^(n)[m] below, and G be calibration word
 m of the selected set (real part in bits 15:0, imaginary part in bits 31:16,
@@ -561,8 +562,9 @@ in magnitude and never saturates. z carries five fraction bits of the input LSB:
 Block exponent
 ~~~~~~~~~~~~~~
 
-The normalization shift comes from the redundant sign bits of every part of z
-over the first L channels of every snapshot, so one shift serves the job:
+The normalization shift of a 1-D job comes from the redundant sign bits of
+every part of z over the first L channels of every snapshot, so one shift
+serves the job:
 
 .. code-block:: text
 
@@ -602,6 +604,54 @@ of the context:
 .. code-block:: text
 
    E_prep = 2 s + 12
+
+Arms of a 2-D job
+~~~~~~~~~~~~~~~~~
+
+A 2-D job is prepared three times from the same calibrated values z, once for
+each arm and once for pairing, and each preparation has its own shift. Arm 0
+(x) has the elements m = 0 .. L - 1, which are channels 0 .. L - 1. Arm 1 (y)
+has the elements j = 0 .. LY - 1, which are channel 0 (the corner) for j = 0
+and channel L - 1 + j for j >= 1. The corner belongs to both arms. The three
+ORs are formed as U above, each over its own channels and over every
+snapshot:
+
+.. code-block:: text
+
+   U_x   = OR over n <= NX, m < L of (u(z_r^(n)[m]) | u(z_i^(n)[m]))
+   U_y   = OR over n <= NX of (u(z_r^(n)[0]) | u(z_i^(n)[0]))
+           | OR over n <= NX, L <= m <= L + LY - 2 of (u(z_r^(n)[m]) | u(z_i^(n)[m]))
+   U_job = U_x | U_y
+
+and each gives its shift (s_x, s_y and s_job) exactly as U gives s. U_job is
+the OR over all C channels, so s_job = max(s_x, s_y). The exponent of the job
+shift is
+
+.. code-block:: text
+
+   JOB_EXP = 2 s_job + 12
+
+Each arm's window is normalized as a 1-D snapshot with the arm's own shift:
+
+.. code-block:: text
+
+   arm 0:  x[m] = norm(z[m], s_x)            for m = 0 .. L - 1
+   arm 1:  x[0] = norm(z[0], s_y)
+           x[j] = norm(z[L - 1 + j], s_y)    for j = 1 .. LY - 1
+   x[m] = 0 above the arm's last element
+
+where norm(v, s) is the normalization of one part given above. From here on
+each arm is a 1-D job of L_arm elements and subarray size M_arm (L and M for
+arm 0, LY and MY for arm 1) through the covariance pass, the eigensolver and
+the model order, with its own grid in the scan. E_prep, EXP and the zero-signal
+test of each arm come from its own shift and window, so an arm far weaker than
+the other keeps its full precision. The pairing window holds every channel at
+the job shift:
+
+.. code-block:: text
+
+   pairing:  x[m] = norm(z[m], s_job)        for m = 0 .. C - 1
+             x[m] = 0                        for m = C .. 31
 
 Lane operands
 ~~~~~~~~~~~~~
@@ -789,7 +839,8 @@ Zero signal
 ~~~~~~~~~~~
 
 T_L is 0 exactly when the first L channels of every prepared snapshot are
-zero, whatever LOAD is. Every C'[j][k] is then 0 and A is written as zeros
+zero, whatever LOAD is. In a 2-D job the test is made on each arm's own
+window. Every C'[j][k] is then 0 and A is written as zeros
 (sh is taken as 0). ej_cov sets the ZERO_SIGNAL flag, TRACE = 0 and EXP = 0,
 and V is still set to the identity. Downstream units skip the eigensolver and
 the scan and report K = 0.
@@ -1267,6 +1318,13 @@ A non-zero KREQ in the context overrides the estimate, K = KREQ, and no MDL
 requests are made. The descriptor checks keep KREQ at or below min(4, M - 1),
 so M - K >= 1.
 
+In a 2-D job (ALT_M not zero) each arm runs the criterion on its own
+eigenvalues, with L and M of the arm, so N = 2(L_arm - M_arm + 1)(``NX`` + 1).
+A non-zero KREQ is then an upper limit, not an override: the MDL requests are
+always made, and K = min(estimate, KREQ). With KREQ = 0, K is the estimate as
+in a 1-D job. The descriptor checks keep KREQ at or below
+min(4, M - 1, MY - 1), so M_arm - K >= 1 in both arms.
+
 Noise mean
 ~~~~~~~~~~
 
@@ -1330,7 +1388,8 @@ Context
    * - Field
      - Value
    * - K
-     - the estimate, or KREQ when it is non-zero
+     - the estimate, or KREQ when it is non-zero (min(estimate, KREQ) in a
+       2-D job)
    * - NOISE
      - the noise mean above, 24 bits
    * - EIG[j], j < K
@@ -1357,7 +1416,9 @@ STEP unsigned (a step of 0 to 2 - 2^-15). The sine of bin b = 0 .. COUNT - 1 is
 
   U_b = (START + b STEP) mod 2^16, read as a signed 16-bit code,
 
-so a grid that runs past +1 continues from -1. With n = floor(M/2), element
+so a grid that runs past +1 continues from -1. Arm 1 of a 2-D job scans the y
+grid, with START_Y and STEP_Y in place of START and STEP and MY in place of
+M. With n = floor(M/2), element
 i = 0 .. n - 1 of the complex steering vector has the phase pi (i - (M - 1)/2) u,
 which as a 24-bit binary angle (2^24 per turn) is
 
@@ -1548,6 +1609,11 @@ request, and only SAT is written. A context whose code is not OK passes
 unchanged. An abort is taken at a bin boundary: no new bin is started, the
 outstanding results are drained, the code is set to ABORTED, and ANGLE, PEAKM,
 PEAKE and FEWER_PEAKS are zero while SAT is still written.
+
+Pairing
+-------
+
+Pairing is defined below in this section.
 
 Model entry point
 -----------------
