@@ -45,9 +45,22 @@ and is stable while valid is high. A unit copies every field it does not own.
    * - Field
      - Written by
      - Meaning
-   * - TAG, L, M, KREQ, START, STEP, COUNT, CALSET, NX, RING, INDEX, BUF
+   * - TAG, KREQ, COUNT, CALSET, NX, RING, INDEX, BUF
      - ej_jobq
      - Descriptor fields, ring of origin and index, snapshot buffer number
+   * - L, M, START, STEP
+     - ej_jobq, ej_prep (arm 1)
+     - Length, subarray size and grid of the arm being computed
+   * - ALT_L, ALT_M, ALT_START, ALT_STEP
+     - ej_jobq, ej_prep (arm 1)
+     - Length, subarray size and grid of the other arm of a 2-D job, all
+       zero in a 1-D job
+   * - ARM
+     - ej_prep
+     - 0 for a 1-D job and for arm 0 (x) of a 2-D job, 1 for arm 1 (y)
+   * - JOB_EXP
+     - ej_prep
+     - Exponent 2 s_job + 12 of the job shift that the pairing fills use
    * - CODE
      - ej_jobq, any chain unit (ABORTED), ej_jac and ej_spec (STORE_ERROR)
      - Status code (``EJ_CODE_*``)
@@ -64,18 +77,36 @@ and is stable while valid is high. A unit copies every field it does not own.
      - ej_jac
      - Sweeps run
    * - K, NOISE, EIG, EIGIDX
-     - ej_mdl
+     - ej_mdl, ej_spec (K of arm 1)
      - Model order, mean noise eigenvalue, the K largest eigenvalues and
        their column indices in V
    * - ANGLE, PEAKM, PEAKE
      - ej_spec
      - Angles, peak mantissas and exponents, strongest first
+   * - ANGLE_Y
+     - ej_spec (arm 1)
+     - v of each pair
+   * - WEAK_PAIR
+     - ej_spec (arm 1)
+     - A reported pair has a pair power that is not positive
    * - SAT
      - ej_spec
      - Lane saturation count of the job, from ``rot_sat_count_i``
 
 A context whose code is not OK passes through every unit without work and
 without any request to a shared resource. Its result fields stay zero.
+
+A 2-D job is marked by ALT_M not zero, and ``ej_jobq`` loads ALT_L from
+``Y_ARM.LY`` and ALT_M, ALT_START and ALT_STEP from ``MY``, ``START_Y`` and
+``STEP_Y``. It travels down the chain twice, as arm 0 and then as arm 1. For
+arm 1 ``ej_prep`` swaps L with ALT_L, M with ALT_M, START with ALT_START and
+STEP with ALT_STEP, so ALT_* then hold the x arm. ``ej_cov``, ``ej_jac`` and
+``ej_spec`` up to the end of its scan treat each arm as a 1-D job of the size
+in L and M. ``ej_mdl`` differs in one point: in a 2-D context a non-zero KREQ
+limits its estimate (K = min(estimate, KREQ)) instead of replacing it. In the
+context of arm 1 that leaves ``ej_spec``, ANGLE holds u of each pair, PEAKM
+and PEAKE the pair powers, ANGLE_Y v of each pair and K the number of pairs,
+in pair order.
 
 Ownership
 ---------
@@ -105,7 +136,29 @@ which is why this path has a budget of its own in ``syn/constraint.sdc``. ``ej_r
 while the next job runs.
 
 ``ej_prep`` pulses ``prep_sat_clear_o`` when it starts a job with code OK,
-which clears the lane saturation count.
+which clears the lane saturation count. It does not pulse it for arm 1 of a
+2-D job, so SAT of arm 1 counts both arms and pairing.
+
+``ej_prep`` hands arm 0 of a 2-D job on as it hands a 1-D job. When the chain
+is empty again after arm 0 has left ``ej_spec``, prep reads
+``spec_arm0_stop_i``, which ``ej_spec`` drives from a register as
+``spec_arm0_stop_o``. If it is low, prep hands on arm 1 as it would take a
+new job. If it is high, arm 0 has ended the job and prep hands nothing more.
+A 2-D context whose code is not OK when prep takes it is handed on as arm 0
+only. Prep takes the next job only after arm 1 has left ``ej_spec`` or after
+a stop, and ``prep_ctx_ready_o`` stays low until then, so the chain still holds one arm at a time, and the store, the lanes
+and the CORDIC see no difference.
+
+``ej_res`` takes a context of arm 0 of a 2-D job whose code is OK and whose
+ZERO_SIGNAL flag is clear without writing a record. It keeps SWEEPS, EXP,
+NOISE and the SWEEP_CAP and FEWER_PEAKS flags of that context and needs no
+ring space for it, so it takes such a context while it writes an earlier
+record, whenever it holds no arm 0 already. Every other context gives a
+record and needs a free slot. An arm 0 that ends the job (code not OK or
+ZERO_SIGNAL) gives the record of the job, and arm 1 gives the 2-D record
+from its own fields and the fields held from arm 0. The held fields are
+cleared when that record is formed, so nothing of a 2-D job reaches a later
+record.
 
 ``ej_jobq`` holds one job context, because it fetches one job ahead. A
 snapshot buffer is released once per job. ``ej_prep`` pulses
@@ -120,7 +173,8 @@ Abort
 ``jobq_abort_i`` is high from the ABORT write until the abort completes. A
 chain unit holding a job whose code is OK stops at its next step boundary
 (a snapshot pass in prep, a subarray group in cov, a Jacobi step, the model
-order, a spectrum bin or the end of the peak search), waits for its
+order, a spectrum bin, the end of the peak search or a snapshot of pairing),
+waits for its
 outstanding results, sets the code to ABORTED and hands the context on. A unit that receives a context with code OK
 while ``jobq_abort_i`` is high sets ABORTED at once. A context that has
 reached ``ej_res`` keeps its code.
@@ -449,14 +503,23 @@ snapshot NX last, without a gap between snapshots. Each read takes the
 snapshot-buffer word ``{buffer, snapshot, channel group}`` through the channel
 map and the gain of the channel from the calibration table. Every four
 channels go to the lanes as one CMUL request whose tag is the word
-``{snapshot, channel group}``. Channels at or above L are read as zero. The
-buffer is released two cycles after the last snapshot read.
+``{snapshot, channel group}``. Channels at or above C (L, or L + LY - 1 in
+a 2-D job) are read as zero. The buffer is released two cycles after the
+last snapshot read, once per job.
 
 The lane results (24-bit parts) are written at the word of their tag into the
 calibrated-word array, and the redundant sign bits of every part are ORed
 into one running value. When the result of the last word has returned, the
 leading one of that value gives n and s = n - 15, and E_prep is written into
 the EXP field of the context.
+
+A 2-D job keeps three running values instead of one: the OR over the x arm
+(channels 0 to L - 1), over the y arm (channel 0 and channels L to
+L + LY - 2) and over the job (all C channels). The corner counts for both
+arms. They give s_x, s_y and s_job, and s_job = max(s_x, s_y). Prep writes
+2 s_job + 12 into JOB_EXP of both arm contexts, 2 s_x + 12 into EXP of arm 0
+and 2 s_y + 12 into EXP of arm 1. The calibration pass runs once per job, so
+arm 1 and pairing use the calibrated words of arm 0's pass.
 
 Prep then fills the prepared snapshot ``prep_snap_q`` with snapshot 0 and
 hands the context on with ``prep_snap_valid_o`` high. A fill reads one word of
@@ -486,6 +549,35 @@ the window holds exactly the prepared snapshot x of the arithmetic
 specification for every s. The words at or above ceil(L / 4) are cleared
 when a job is taken and never written, so channels L to 31 stay zero.
 
+Every fill has a layout and a shift. A 1-D job and arm 0 use the x layout at
+s (s_x for arm 0), in which window word w holds virtual channels 4w to
+4w + 3 and channels at or above L are zero. Arm 1 uses the y layout at s_y,
+in which window word w holds arm elements 4w to 4w + 3. Element 0 is the
+corner (channel 0), element j from 1 to LY - 1 is channel L - 1 + j, and
+elements at or above LY are zero. Pairing uses the pairing layout at s_job,
+in which word w holds channels 4w to 4w + 3 and channels at or above C are
+zero.
+
+Words of the calibrated-word array start at channel 4w, so a y-layout word
+takes its channels from up to two neighbouring array words whenever
+(L - 1) mod 4 is not zero (at L = 16, window word 0 holds channels 0, 16, 17
+and 18, and word 1 channels 19 to 22). Prep therefore reads the array words
+in ascending order, turns each one by (L - 1) mod 4 channels in a
+four-channel rotator on the read path, and completes it with the channels
+carried over from the word before. Element 0 of window word 0 is the corner
+in place of channel L - 1. The rotator and the carry sit before the
+normalizing shifter, so the shifter sees four channels a cycle as in the
+other layouts.
+
+A 2-D job is handed on twice with the window in the x layout and then in the
+y layout, each time with snapshot 0 and ``prep_snap_valid_o`` high, and
+``cov_snap_next_i`` asks for the further snapshots of the arm as in a 1-D
+job. After the scan of arm 1, ``ej_spec`` owns the job and asks for the
+snapshots of pairing on ``spec_pair_next_i`` with the snapshot index on
+``spec_pair_snap_i``. Prep clears ``prep_snap_valid_o`` from the next cycle,
+fills that snapshot in the pairing layout and sets ``prep_snap_valid_o`` in
+the cycle in which the last word is written, as for ``cov_snap_next_i``.
+
 After the handoff ``prep_own_o`` is low and prep serves the window for cov.
 A pulse on ``cov_snap_next_i`` clears ``prep_snap_valid_o`` from the next
 cycle, and prep fills the window with the next snapshot and sets
@@ -501,19 +593,34 @@ further pulse, and the window simply keeps its last snapshot.
      - Direction
      - Rule
    * - ``prep_snap_o``
-     - prep to cov
-     - Virtual channel m in bits 32 m + 31 down to 32 m, real part in the
-       low half, stable while ``prep_snap_valid_o`` is high
+     - prep to cov and spec
+     - Element m of the window's layout in bits 32 m + 31 down to 32 m, real
+       part in the low half, stable while ``prep_snap_valid_o`` is high
    * - ``prep_snap_valid_o``
-     - prep to cov
-     - High while the window holds the snapshot that cov uses or will use
-       next, from the handoff of a job with code OK, low in the cycle after
-       each pulse of ``cov_snap_next_i`` until the next fill is complete,
-       and cleared when a job is taken
+     - prep to cov and spec
+     - High while the window holds the snapshot that cov or spec uses or
+       will use next, from the handoff of an arm with code OK, low in the
+       cycle after each pulse of ``cov_snap_next_i`` or ``spec_pair_next_i``
+       until the next fill is complete, and cleared when a job or arm 1 is
+       taken
    * - ``cov_snap_next_i``
      - cov to prep
      - One-cycle pulse, only while ``prep_snap_valid_o`` is high and only for
        a snapshot index below NX
+   * - ``spec_pair_next_i``
+     - spec to prep
+     - One-cycle pulse, only while ``prep_snap_valid_o`` is high and only
+       while spec owns arm 1 of a 2-D job after its scan
+   * - ``spec_pair_snap_i``
+     - spec to prep
+     - Snapshot index (``EJ_SNAP_IDX_W`` bits) to fill in the pairing
+       layout, 0 to NX, valid with the pulse of ``spec_pair_next_i``
+   * - ``spec_arm0_stop_i``
+     - spec to prep
+     - Register loaded at spec's output handshake of an arm-0 context of a
+       2-D job (ALT_M not zero and ARM 0), high when its code is not OK or
+       its ZERO_SIGNAL flag is set, and held until spec's next such
+       handshake
 
 The calibrated-word array is an ``ej_ram_1r1w`` of 64 words of 192 bits,
 word ``{snapshot, channel group}``, three ``fakeregfile_64x64`` side by side
@@ -839,12 +946,21 @@ accumulator, the request operands, the buffered columns and the window,
 minimum and peak values are always written before they are read and have no
 reset.
 
+Pairing (ej_spec_pair)
+~~~~~~~~~~~~~~~~~~~~~~
+
+In a 2-D job the scan of arm 1 is followed by a pairing phase, described in
+this subsection.
+
 Snapshot fetch
 --------------
 
 ``ej_jobq`` fetches one job at a time. After the descriptor read it runs the
 descriptor checks, picks the free snapshot buffer and issues one snapshot
-request for each snapshot n = 0 to ``NX``, in that order. ``ej_dma`` turns
+request for each snapshot n = 0 to ``NX``, in that order. A snapshot has C
+channels, L in a 1-D job and L + LY - 1 in a 2-D job, and every step below
+that depends on its length uses C: the request of ceil(C / 4) beats, the 4 KB
+split and the reach check. ``ej_dma`` turns
 each request into one read burst, or into two bursts in address order if the
 snapshot crosses a 4 KB boundary, and sends one done report for each snapshot
 after the last beat of its last burst. The job goes to ``ej_prep`` only when
@@ -881,11 +997,11 @@ the prefetch ends that job in the same way. ``ej_jobq`` frees the buffer of a
 job whose code is not OK when ``ej_prep`` takes its context.
 
 The reach check runs in the cycles of the span check, with one 42-bit adder.
-The sum starts at ``ADDR``. In the first cycle 4L is added, which gives the
+The sum starts at ``ADDR``. In the first cycle 4C is added, which gives the
 end of snapshot 0 (one past its last byte). In the next three cycles
 ``STRIDE``, 2 ``STRIDE`` and 4 ``STRIDE`` are added under bits 0, 1 and 2 of
 ``NX``, which gives the end of snapshot ``NX``. A job is MALFORMED if either
-end is above 2^40, or if the final sum is below 4L, in which case snapshot
+end is above 2^40, or if the final sum is below 4C, in which case snapshot
 ``NX`` starts below address 0. The address is linear in n, so the snapshots in
 between need no check. A job with ``NX`` above 7 is MALFORMED by its own
 check, and only the low three bits of ``NX`` reach the sum.
@@ -928,7 +1044,7 @@ Bus-side ports
      - Byte address of the snapshot, 16-byte aligned
    * - ``jobq_snap_req_beats_o``
      - 4
-     - Length in beats, ceil(L / 4), 1 to 8
+     - Length in beats, ceil(C / 4), 1 to 8
    * - ``jobq_snap_req_buf_o``
      - 1
      - Snapshot buffer, the same for every request of a job
