@@ -146,8 +146,9 @@ is empty again after arm 0 has left ``ej_spec``, prep reads
 new job. If it is high, arm 0 has ended the job and prep hands nothing more.
 A 2-D context whose code is not OK when prep takes it is handed on as arm 0
 only. Prep takes the next job only after arm 1 has left ``ej_spec`` or after
-a stop, and ``prep_ctx_ready_o`` stays low until then, so the chain still holds one arm at a time, and the store, the lanes
-and the CORDIC see no difference.
+a stop, and ``prep_ctx_ready_o`` stays low until then. The chain therefore
+still holds one arm at a time, and the store, the lanes and the CORDIC see no
+difference.
 
 ``ej_res`` takes a context of arm 0 of a 2-D job whose code is OK and whose
 ZERO_SIGNAL flag is clear without writing a record. It keeps SWEEPS, EXP,
