@@ -1298,8 +1298,8 @@ in order of pair power, strongest first, and every entry at and beyond ``K``
 is zero. ``PEAKM`` and ``PEAKE`` hold the pair power as a 16-bit mantissa and
 an 8-bit exponent, defined in the arithmetic specification. A 2-D record has
 no signal eigenvalues and no MUSIC peak values. Each arm's fields are those
-that a 1-D job of the arm's size would give, and the flags and ``K`` are
-given in 2-D jobs (under Job flow).
+that a 1-D job of the arm's size would give. The flags and ``K`` of a 2-D job
+are given under 2-D jobs in Job flow.
 
 .. list-table:: Status codes (bits 2:0)
    :header-rows: 1
