@@ -22,7 +22,6 @@ static void put_le(uint8_t *bytes, int count, uint64_t value)
 
 void ej_desc_parse(const uint8_t *bytes, struct ej_desc *desc)
 {
-  int n;
   memset(desc, 0, sizeof(*desc));
   desc->addr = get_le(bytes + EJ_D_ADDR, 8);
   desc->tag = (uint32_t)get_le(bytes + EJ_D_TAG, 4);
@@ -35,25 +34,32 @@ void ej_desc_parse(const uint8_t *bytes, struct ej_desc *desc)
   desc->count = (int)get_le(bytes + EJ_D_COUNT, 2);
   desc->nx = bytes[EJ_D_NX];
   desc->stride = ej_sext((int64_t)get_le(bytes + EJ_D_STRIDE, 4), 32);
-  desc->reserved = bytes[EJ_D_RSVD0];
-  for (n = 0; n < EJ_D_RSVD1_BYTES; n++)
-    desc->reserved |= bytes[EJ_D_RSVD1 + n];
+  desc->my = bytes[EJ_D_MY];
+  desc->start_y = (int)ej_sext((int64_t)get_le(bytes + EJ_D_START_Y, 2), EJ_Q15_W);
+  desc->step_y = (int)get_le(bytes + EJ_D_STEP_Y, 2);
+}
+
+/* a 2-D snapshot holds the x arm and then the y arm without its corner */
+int ej_desc_channels(const struct ej_desc *desc, const struct ej_cfg *cfg)
+{
+  return desc->my ? desc->l + cfg->ly - 1 : desc->l;
 }
 
 /* the snapshots lie on a line, so the first and the last bound the others */
-static int snap_outside(const struct ej_desc *desc)
+static int snap_outside(const struct ej_desc *desc, int channels)
 {
   int64_t top = ((int64_t)1 << EJ_ADDR_W) - 1;
   int64_t first = (int64_t)desc->addr;
   int64_t last = first + desc->nx * desc->stride;
   int64_t low = first < last ? first : last;
   int64_t high = first < last ? last : first;
-  return low < 0 || high + 4 * desc->l - 1 > top;
+  return low < 0 || high + 4 * channels - 1 > top;
 }
 
 /* returns the status code of a descriptor that was read without a bus error */
 int ej_desc_check(const struct ej_desc *desc, const struct ej_cfg *cfg)
 {
+  int channels = ej_desc_channels(desc, cfg);
   int kmax;
   int64_t span;
   int ch;
@@ -73,7 +79,7 @@ int ej_desc_check(const struct ej_desc *desc, const struct ej_cfg *cfg)
   if (span >= ((int64_t)1 << EJ_Q15_W))
     return EJ_CODE_MALFORMED;
 
-  if (desc->reserved)
+  if (desc->my == 0 && (desc->start_y != 0 || desc->step_y != 0))
     return EJ_CODE_MALFORMED;
   if (desc->calset >= EJ_CAL_SETS)
     return EJ_CODE_MALFORMED;
@@ -85,11 +91,24 @@ int ej_desc_check(const struct ej_desc *desc, const struct ej_cfg *cfg)
     return EJ_CODE_MALFORMED;
   if (((uint64_t)desc->stride & 0xf) || (desc->stride == 0 && desc->nx != 0))
     return EJ_CODE_MALFORMED;
-  if (snap_outside(desc))
+  /* y arm */
+  if (desc->my != 0) {
+    if (desc->my < EJ_M_MIN || desc->my > EJ_M_MAX)
+      return EJ_CODE_MALFORMED;
+    if (cfg->ly < desc->my || channels > EJ_CH_MAX)
+      return EJ_CODE_MALFORMED;
+    if (desc->k > desc->my - 1)
+      return EJ_CODE_MALFORMED;
+    span = (int64_t)(desc->count - 1) * desc->step_y;
+    if (span >= ((int64_t)1 << EJ_Q15_W))
+      return EJ_CODE_MALFORMED;
+  }
+
+  if (snap_outside(desc, channels))
     return EJ_CODE_MALFORMED;
 
-  for (ch = 0; ch < desc->l; ch++)
-    if (cfg->chmap[ch] >= desc->l)
+  for (ch = 0; ch < channels; ch++)
+    if (cfg->chmap[ch] >= channels)
       return EJ_CODE_MALFORMED;
   return EJ_CODE_OK;
 }
@@ -101,6 +120,7 @@ void ej_cfg_unpack(const int32_t *words, struct ej_cfg *cfg)
   memset(cfg, 0, sizeof(*cfg));
   cfg->thresh = (int)ej_zext(words[EJ_CFG_THRESH], EJ_THRESH_W);
   cfg->load = (int)ej_zext(words[EJ_CFG_LOAD], EJ_LOAD_W);
+  cfg->ly = (int)ej_zext(words[EJ_CFG_Y_ARM], EJ_LY_W);
   for (ch = 0; ch < EJ_CH_MAX; ch++)
     cfg->chmap[ch] = (int)ej_zext(words[EJ_CFG_CHMAP + ch], 5);
   for (set = 0; set < EJ_CAL_SETS; set++)

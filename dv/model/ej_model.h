@@ -13,6 +13,7 @@ extern "C" {
 /* cfg word indices */
 #define EJ_CFG_THRESH 0
 #define EJ_CFG_LOAD 1
+#define EJ_CFG_Y_ARM 2
 #define EJ_CFG_CHMAP 32
 #define EJ_CFG_CAL 128
 #define EJ_CFG_WORDS 256

@@ -19,6 +19,7 @@
 #define EJ_SAT_W 16
 #define EJ_SNAPS_MAX 8
 #define EJ_SNAP_BYTES 128
+#define EJ_LY_W 6
 
 #define EJ_SNAP_W 16
 #define EJ_CAL_W 16
@@ -78,10 +79,10 @@
 #define EJ_D_STEP 18
 #define EJ_D_COUNT 20
 #define EJ_D_NX 22
-#define EJ_D_RSVD0 23
+#define EJ_D_MY 23
 #define EJ_D_STRIDE 24
-#define EJ_D_RSVD1 28
-#define EJ_D_RSVD1_BYTES 4
+#define EJ_D_START_Y 28
+#define EJ_D_STEP_Y 30
 
 #define EJ_R_TAG 0
 #define EJ_R_STATUS 4
@@ -130,12 +131,15 @@ struct ej_desc {
   int count;
   int nx;
   int64_t stride;
-  int reserved;
+  int my;
+  int start_y;
+  int step_y;
 };
 
 struct ej_cfg {
   int thresh;
   int load;
+  int ly;
   int chmap[EJ_CH_MAX];
   uint32_t cal[EJ_CAL_SETS][EJ_CH_MAX];
 };
@@ -190,6 +194,7 @@ int64_t ej_round_shift(int64_t value, int shift);
 
 /* descriptor and record */
 void ej_desc_parse(const uint8_t *bytes, struct ej_desc *desc);
+int ej_desc_channels(const struct ej_desc *desc, const struct ej_cfg *cfg);
 int ej_desc_check(const struct ej_desc *desc, const struct ej_cfg *cfg);
 void ej_cfg_unpack(const int32_t *words, struct ej_cfg *cfg);
 void ej_rec_pack(const struct ej_job *job, uint8_t *rec);

@@ -1199,8 +1199,8 @@ static void test_desc(void)
   make_desc(desc, 16, 8, 0, -32768, 32768, 3, 1);
   check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc span 2 x 1.0");
 
-  for (n = EJ_D_RSVD0; n < 32; n++) {
-    if (n >= EJ_D_STRIDE && n < EJ_D_RSVD1)
+  for (n = EJ_D_MY; n < 32; n++) {
+    if (n >= EJ_D_STRIDE && n < EJ_D_START_Y)
       continue;
     make_desc(desc, 16, 8, 0, 0, 64, 256, 1);
     desc[n] = 0x80;
@@ -1824,6 +1824,201 @@ static void test_doppler(void)
   }
 }
 
+/* 2-D jobs */
+static void two_desc(uint8_t *desc, int l, int m, int my, int k, int start_y, int step_y, uint32_t tag)
+{
+  make_desc(desc, l, m, k, -16384, 128, 256, tag);
+  desc[EJ_D_MY] = (uint8_t)my;
+  put16(desc + EJ_D_START_Y, start_y);
+  put16(desc + EJ_D_STEP_Y, step_y);
+}
+
+static int two_code(int32_t *cfg, int ly, const uint8_t *desc)
+{
+  cfg[EJ_CFG_Y_ARM] = ly;
+  return desc_code(cfg, desc);
+}
+
+static void test_desc_two(void)
+{
+  const uint64_t top = ((uint64_t)1 << EJ_ADDR_W) - 1;
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  uint8_t rec[64];
+  uint8_t rec_ly[64];
+  int n;
+
+  default_cfg(cfg);
+  two_desc(desc, 16, 12, 12, 2, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D nominal");
+
+  /* subarray of the y arm */
+  two_desc(desc, 16, 12, 3, 2, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D my 3");
+  two_desc(desc, 16, 12, 4, 2, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D my 4");
+  two_desc(desc, 16, 12, 16, 2, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D my 16");
+  two_desc(desc, 16, 12, 17, 2, -16384, 128, 1);
+  check(two_code(cfg, 17, desc) == EJ_CODE_MALFORMED, "2-D my 17");
+  two_desc(desc, 16, 12, 255, 2, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D my 255");
+
+  /* arm length from Y_ARM */
+  two_desc(desc, 16, 12, 12, 2, -16384, 128, 1);
+  check(two_code(cfg, 11, desc) == EJ_CODE_MALFORMED, "2-D ly below my");
+  check(two_code(cfg, 12, desc) == EJ_CODE_OK, "2-D ly equal my");
+  for (n = 0; n < 4; n++) {
+    two_desc(desc, 16, 12, 4, 2, -16384, 128, 1);
+    check(two_code(cfg, n, desc) == EJ_CODE_MALFORMED, "2-D ly 0 to 3");
+  }
+  two_desc(desc, 17, 12, 12, 2, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D 32 channels");
+  two_desc(desc, 18, 12, 12, 2, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D 33 channels");
+  two_desc(desc, 4, 4, 16, 2, -16384, 128, 1);
+  check(two_code(cfg, 29, desc) == EJ_CODE_OK, "2-D l 4 and ly 29");
+  two_desc(desc, 5, 4, 16, 2, -16384, 128, 1);
+  check(two_code(cfg, 29, desc) == EJ_CODE_MALFORMED, "2-D l 5 and ly 29");
+  two_desc(desc, 32, 16, 4, 2, -16384, 128, 1);
+  check(two_code(cfg, 4, desc) == EJ_CODE_MALFORMED, "2-D l 32 leaves no room for the y arm");
+
+  /* source count against both arms */
+  two_desc(desc, 16, 12, 4, 3, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D k my-1");
+  two_desc(desc, 16, 12, 4, 4, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D k my");
+  two_desc(desc, 16, 4, 12, 4, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D k m");
+  two_desc(desc, 16, 12, 5, 4, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D k 4");
+  two_desc(desc, 16, 12, 12, 5, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D k 5");
+
+  /* y grid span */
+  two_desc(desc, 16, 12, 12, 2, -32768, 128, 1);
+  put16(desc + EJ_D_COUNT, 512);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D y span 511 x 128");
+  put16(desc + EJ_D_STEP_Y, 129);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D y span 511 x 129");
+  two_desc(desc, 16, 12, 12, 2, 0, 32767, 1);
+  put16(desc + EJ_D_COUNT, 3);
+  put16(desc + EJ_D_STEP, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D y span just below 2");
+  put16(desc + EJ_D_STEP_Y, 32768);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D y span 2");
+  put16(desc + EJ_D_STEP_Y, 65535);
+  put16(desc + EJ_D_COUNT, 2);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D y step 65535 two bins");
+  put16(desc + EJ_D_COUNT, 1);
+  put16(desc + EJ_D_STEP, 65535);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D one bin, any steps");
+  two_desc(desc, 16, 12, 12, 2, 0, 0, 1);
+  put16(desc + EJ_D_STEP, 32768);
+  put16(desc + EJ_D_COUNT, 3);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D x span still checked");
+
+  /* the 1-D checks still apply */
+  two_desc(desc, 16, 3, 12, 0, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D m 3");
+  two_desc(desc, 11, 12, 12, 0, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D l below m");
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  desc[EJ_D_CALSET] = 4;
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D calset 4");
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  put16(desc + EJ_D_COUNT, 0);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D count 0");
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  desc[EJ_D_NX] = 1;
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D zero stride");
+
+  /* channel map over all 31 channels */
+  cfg[EJ_CFG_CHMAP + 30] = 30;
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D map c-1");
+  cfg[EJ_CFG_CHMAP + 30] = 31;
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D map c at the last channel");
+  cfg[EJ_CFG_CHMAP + 30] = 30;
+  cfg[EJ_CFG_CHMAP + 0] = 31;
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D map c at the corner");
+  cfg[EJ_CFG_CHMAP + 0] = 0;
+  cfg[EJ_CFG_CHMAP + 20] = 25;
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D map y arm beyond l");
+  cfg[EJ_CFG_CHMAP + 31] = 0;
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D map beyond c ignored");
+  default_cfg(cfg);
+  cfg[EJ_CFG_CHMAP + 20] = 31;
+  make_desc(desc, 16, 12, 2, -16384, 128, 256, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "1-D map beyond l ignored with ly set");
+  default_cfg(cfg);
+
+  /* reach with the 2-D length, 31 channels are 124 bytes */
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  put32(desc + EJ_D_ADDR, (int64_t)((top + 1 - 128) & 0xffffffffu));
+  desc[EJ_D_ADDR + 4] = (uint8_t)((top + 1 - 128) >> 32);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D snapshot ends 4 bytes below the top");
+  two_desc(desc, 17, 12, 12, 0, -16384, 128, 1);
+  put32(desc + EJ_D_ADDR, (int64_t)((top + 1 - 128) & 0xffffffffu));
+  desc[EJ_D_ADDR + 4] = (uint8_t)((top + 1 - 128) >> 32);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D 32 channels end at the top");
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  put32(desc + EJ_D_ADDR, (int64_t)((top + 1 - 64) & 0xffffffffu));
+  desc[EJ_D_ADDR + 4] = (uint8_t)((top + 1 - 64) >> 32);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D snapshot past the top at 2^40 - 64");
+  desc[EJ_D_MY] = 0;
+  put32(desc + EJ_D_START_Y, 0);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "1-D snapshot of 16 channels at 2^40 - 64");
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  put32(desc + EJ_D_ADDR, (int64_t)((top + 1 - 128 - 0x2000) & 0xffffffffu));
+  desc[EJ_D_ADDR + 4] = (uint8_t)((top + 1 - 128 - 0x2000) >> 32);
+  desc[EJ_D_NX] = 2;
+  put32(desc + EJ_D_STRIDE, 0x1000);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D last snapshot below the top");
+  put32(desc + EJ_D_STRIDE, 0x1030);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D last snapshot past the top");
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  put32(desc + EJ_D_ADDR, 0x2000);
+  desc[EJ_D_NX] = 2;
+  put32(desc + EJ_D_STRIDE, -0x1000);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D last snapshot at 0");
+  put32(desc + EJ_D_STRIDE, -0x1010);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D last snapshot below 0");
+
+  /* bytes 28 to 31 belong to the y arm */
+  for (n = EJ_D_START_Y; n < 32; n++) {
+    make_desc(desc, 16, 12, 2, -16384, 128, 256, 1);
+    desc[n] = 1;
+    check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "1-D with a y grid byte");
+    desc[EJ_D_MY] = 12;
+    check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D with a y grid byte");
+  }
+
+  /* a release 1.1 descriptor does not read Y_ARM */
+  memset(snap, 0, sizeof(snap));
+  for (n = 0; n < 128; n++)
+    snap[n] = (uint8_t)(n * 37 + 11);
+  make_desc(desc, 16, 8, 0, -16384, 128, 256, 0x11);
+  cfg[EJ_CFG_Y_ARM] = 0;
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+  cfg[EJ_CFG_Y_ARM] = 29;
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec_ly);
+  check(memcmp(rec, rec_ly, 64) == 0 && rec_code(rec) == EJ_CODE_OK && !(rec[EJ_R_STATUS] & 0x88),
+        "1-D record whatever Y_ARM holds");
+
+  /* a malformed 2-D job holds only the tag and the code */
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 0xbeef);
+  cfg[EJ_CFG_Y_ARM] = 11;
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+  for (n = 5; n < 64 && rec[n] == 0; n++)
+    ;
+  check(rec_tag(rec) == 0xbeef && rec[EJ_R_STATUS] == EJ_CODE_MALFORMED && n == 64, "2-D malformed record");
+  cfg[EJ_CFG_Y_ARM] = 16;
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 1, rec);
+  check(rec[EJ_R_STATUS] == EJ_CODE_SNAP_ERROR, "2-D snapshot error record");
+}
+
 int main(void)
 {
   test_desc();
@@ -1835,6 +2030,7 @@ int main(void)
   test_store();
   test_desc_doppler();
   test_doppler();
+  test_desc_two();
   (void)rng;
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
