@@ -91,6 +91,7 @@ int ej_desc_check(const struct ej_desc *desc, const struct ej_cfg *cfg)
     return EJ_CODE_MALFORMED;
   if (((uint64_t)desc->stride & 0xf) || (desc->stride == 0 && desc->nx != 0))
     return EJ_CODE_MALFORMED;
+
   /* y arm */
   if (desc->my != 0) {
     if (desc->my < EJ_M_MIN || desc->my > EJ_M_MAX)
@@ -137,6 +138,10 @@ void ej_rec_pack(const struct ej_job *job, uint8_t *rec)
     rec[EJ_R_STATUS] = (uint8_t)(job->code << EJ_ST_CODE_LSB);
     return;
   }
+  if (job->desc.my != 0) {
+    ej_rec_pack_two(job, rec);
+    return;
+  }
   rec[EJ_R_STATUS] = (uint8_t)(job->flags << EJ_ST_FLAG_LSB);
   rec[EJ_R_K] = (uint8_t)job->k;
   rec[EJ_R_SWEEPS] = (uint8_t)job->sweeps;
@@ -148,5 +153,33 @@ void ej_rec_pack(const struct ej_job *job, uint8_t *rec)
     put_le(rec + EJ_R_PEAKM + 2 * n, 2, (uint64_t)job->peak_m[n]);
     rec[EJ_R_PEAKE + n] = (uint8_t)job->peak_e[n];
     put_le(rec + EJ_R_EIG + 4 * n, 4, (uint64_t)ej_sext(job->eig_sig[n], EJ_A_W));
+  }
+}
+
+/* tag and code are already in place */
+void ej_rec_pack_two(const struct ej_job *job, uint8_t *rec)
+{
+  int n;
+  rec[EJ_R_STATUS] = (uint8_t)((job->flags << EJ_ST_FLAG_LSB) | (job->weak_pair << EJ_ST_WEAK_PAIR_BIT) |
+                               (1 << EJ_ST_TWO_D_BIT));
+  rec[EJ_R_K] = (uint8_t)job->k;
+  put_le(rec + EJ_R_SAT, 4, job->sat > 0xffff ? 0xffff : job->sat);
+
+  /* x arm */
+  rec[EJ_R_SWEEPS] = (uint8_t)job->arm[0].sweeps;
+  rec[EJ_R_EXP] = (uint8_t)job->arm[0].blk_exp;
+  put_le(rec + EJ_R_NOISE, 4, (uint64_t)ej_sext(job->arm[0].noise, EJ_NOISE_W));
+
+  /* y arm */
+  rec[EJ_R_SWEEPS_Y] = (uint8_t)job->arm[1].sweeps;
+  rec[EJ_R_EXP_Y] = (uint8_t)job->arm[1].blk_exp;
+  put_le(rec + EJ_R_NOISE_Y, 4, (uint64_t)ej_sext(job->arm[1].noise, EJ_NOISE_W));
+
+  /* pairs */
+  for (n = 0; n < EJ_K_MAX; n++) {
+    put_le(rec + EJ_R_ANGLE + 2 * n, 2, (uint64_t)job->angle[n]);
+    put_le(rec + EJ_R_PEAKM + 2 * n, 2, (uint64_t)job->peak_m[n]);
+    rec[EJ_R_PEAKE + n] = (uint8_t)job->peak_e[n];
+    put_le(rec + EJ_R_ANGLE_Y + 2 * n, 2, (uint64_t)job->angle_y[n]);
   }
 }

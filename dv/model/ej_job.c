@@ -3,6 +3,7 @@
 #include "ej_model_int.h"
 
 static struct ej_job last_job;
+static struct ej_job last_arms[2];
 
 static void copy_prep(const struct ej_job *job, int32_t *snap_prep)
 {
@@ -16,10 +17,11 @@ static void copy_prep(const struct ej_job *job, int32_t *snap_prep)
   }
 }
 
-void ej_job_run(struct ej_job *job, const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index,
-                int desc_err, int snap_err)
+void ej_job_run(struct ej_job *job, struct ej_job *arms, const int32_t *cfg, const uint8_t *desc, const uint8_t *snap,
+                int ring, int index, int desc_err, int snap_err)
 {
   memset(job, 0, sizeof(*job));
+  memset(arms, 0, 2 * sizeof(*arms));
   ej_cfg_unpack(cfg, &job->cfg);
 
   /* descriptor */
@@ -40,6 +42,11 @@ void ej_job_run(struct ej_job *job, const int32_t *cfg, const uint8_t *desc, con
     return;
   }
 
+  if (job->desc.my != 0) {
+    ej_two(job, arms, snap);
+    return;
+  }
+
   ej_prep(job, snap);
   ej_cov(job);
   memcpy(job->a, job->a_in, sizeof(job->a));
@@ -56,7 +63,7 @@ void ej_job_run(struct ej_job *job, const int32_t *cfg, const uint8_t *desc, con
 void ej_model_job(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index, int desc_err,
                   int snap_err, uint8_t *rec)
 {
-  ej_job_run(&last_job, cfg, desc, snap, ring, index, desc_err, snap_err);
+  ej_job_run(&last_job, last_arms, cfg, desc, snap, ring, index, desc_err, snap_err);
   ej_rec_pack(&last_job, rec);
 }
 
@@ -64,26 +71,43 @@ void ej_model_job_inject(const int32_t *cfg, const uint8_t *desc, const uint8_t 
                          int desc_err, int snap_err, int inject, uint8_t *rec, int *taken, uint32_t *fault,
                          int *count)
 {
-  ej_job_run(&last_job, cfg, desc, snap, ring, index, desc_err, snap_err);
-  ej_store_inject(&last_job, inject);
+  ej_job_run(&last_job, last_arms, cfg, desc, snap, ring, index, desc_err, snap_err);
+  if (last_job.desc.my != 0)
+    ej_two_inject(&last_job, last_arms, inject);
+  else
+    ej_store_inject(&last_job, inject);
   ej_rec_pack(&last_job, rec);
   *taken = last_job.inject_taken;
   *fault = last_job.store_fault;
   *count = last_job.store_count;
 }
 
+static void trace_of(const struct ej_job *job, int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out,
+                     int32_t *eig, int32_t *idx, int *trace, int *blk_exp, int *sweeps)
+{
+  copy_prep(job, snap_prep);
+  memcpy(a_in, job->a_in, sizeof(job->a_in));
+  memcpy(a_out, job->a, sizeof(job->a));
+  memcpy(v_out, job->v, sizeof(job->v));
+  memcpy(eig, job->eig, sizeof(job->eig));
+  memcpy(idx, job->idx, sizeof(job->idx));
+  *trace = job->trace;
+  *blk_exp = job->blk_exp;
+  *sweeps = job->sweeps;
+}
+
 void ej_model_job_trace(int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out, int32_t *eig,
                         int32_t *idx, int *trace, int *blk_exp, int *sweeps)
 {
-  copy_prep(&last_job, snap_prep);
-  memcpy(a_in, last_job.a_in, sizeof(last_job.a_in));
-  memcpy(a_out, last_job.a, sizeof(last_job.a));
-  memcpy(v_out, last_job.v, sizeof(last_job.v));
-  memcpy(eig, last_job.eig, sizeof(last_job.eig));
-  memcpy(idx, last_job.idx, sizeof(last_job.idx));
-  *trace = last_job.trace;
-  *blk_exp = last_job.blk_exp;
-  *sweeps = last_job.sweeps;
+  trace_of(last_job.desc.my != 0 ? &last_arms[0] : &last_job, snap_prep, a_in, a_out, v_out, eig, idx, trace,
+           blk_exp, sweeps);
+}
+
+void ej_model_job_trace_arm(int arm, int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out,
+                            int32_t *eig, int32_t *idx, int *trace, int *blk_exp, int *sweeps)
+{
+  trace_of(last_job.desc.my != 0 ? &last_arms[arm & 1] : &last_job, snap_prep, a_in, a_out, v_out, eig, idx, trace,
+           blk_exp, sweeps);
 }
 
 void ej_model_prep_cov(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int32_t *snap_prep,

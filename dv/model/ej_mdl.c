@@ -73,7 +73,7 @@ void ej_mdl(struct ej_job *job)
   for (i = 0; i < m; i++)
     lambda[i] = job->eig[i] < 1 ? 1 : job->eig[i];
 
-  if (job->desc.k != 0) {
+  if (job->desc.k != 0 && job->desc.my == 0) {
     job->k = job->desc.k;
   } else {
     int64_t best = 0;
@@ -95,6 +95,10 @@ void ej_mdl(struct ej_job *job)
         job->k = k;
       }
     }
+
+    /* an arm of a 2-D job takes a non-zero KREQ as its limit */
+    if (job->desc.k != 0 && job->k > job->desc.k)
+      job->k = job->desc.k;
   }
 
   /* noise mean over all m - k smallest */

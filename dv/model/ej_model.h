@@ -43,6 +43,10 @@ void ej_model_job_inject(const int32_t *cfg, const uint8_t *desc, const uint8_t 
 void ej_model_job_trace(int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out, int32_t *eig,
                         int32_t *idx, int *trace, int *blk_exp, int *sweeps);
 
+/* the same for arm 0 or 1 of a 2-D job; ej_model_job_trace gives arm 0 of a 2-D job */
+void ej_model_job_trace_arm(int arm, int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out,
+                            int32_t *eig, int32_t *idx, int *trace, int *blk_exp, int *sweeps);
+
 void ej_model_prep_cov(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int32_t *snap_prep,
                        int32_t *a_in, int *trace, int *blk_exp, int *flags);
 

@@ -47,6 +47,12 @@ void ej_dpi_job_trace(int *snap_prep, int *a_in, int *a_out, int *v_out, int *ei
   ej_model_job_trace(snap_prep, a_in, a_out, v_out, eig, idx, trace, blk_exp, sweeps);
 }
 
+void ej_dpi_job_trace_arm(int arm, int *snap_prep, int *a_in, int *a_out, int *v_out, int *eig, int *idx, int *trace,
+                          int *blk_exp, int *sweeps)
+{
+  ej_model_job_trace_arm(arm, snap_prep, a_in, a_out, v_out, eig, idx, trace, blk_exp, sweeps);
+}
+
 void ej_dpi_prep_cov(const int *cfg, const unsigned char *desc, const unsigned char *snap, int *snap_prep, int *a_in,
                      int *trace, int *blk_exp, int *flags)
 {

@@ -95,6 +95,10 @@
 #define EJ_R_PEAKM 24
 #define EJ_R_PEAKE 32
 #define EJ_R_EIG 40
+#define EJ_R_SWEEPS_Y 36
+#define EJ_R_EXP_Y 37
+#define EJ_R_ANGLE_Y 40
+#define EJ_R_NOISE_Y 48
 
 /* matrix store, its parity report and the values of rtl/include/ej_regmap.vh */
 #define EJ_BANKS 8
@@ -114,7 +118,15 @@
 
 #define EJ_ST_CODE_LSB 0
 #define EJ_ST_FLAG_LSB 4
+#define EJ_ST_WEAK_PAIR_BIT 3
+#define EJ_ST_TWO_D_BIT 7
 #define EJ_DESC_ERR_RING_BIT 31
+
+/* windows of a 2-D job */
+#define EJ_LAYOUT_X 0
+#define EJ_LAYOUT_Y 1
+#define EJ_LAYOUT_JOB 2
+#define EJ_LAYOUTS 3
 
 #define EJ_N 16
 #define EJ_AT(i, j) ((i) * EJ_MODEL_STRIDE + (j))
@@ -144,6 +156,18 @@ struct ej_cfg {
   uint32_t cal[EJ_CAL_SETS][EJ_CH_MAX];
 };
 
+/* what a 2-D record keeps of each arm */
+struct ej_arm {
+  int code;
+  int flags;
+  int blk_exp;
+  int sweeps;
+  int k;
+  int32_t noise;
+  int found;
+  int32_t angle[EJ_K_MAX];
+};
+
 struct ej_job {
   struct ej_cfg cfg;
   struct ej_desc desc;
@@ -152,9 +176,12 @@ struct ej_job {
   int flags;
 
   /* prep, one prepared snapshot per doppler cell */
+  int32_t cal_re[EJ_SNAPS_MAX][EJ_CH_MAX];
+  int32_t cal_im[EJ_SNAPS_MAX][EJ_CH_MAX];
   int32_t snap_re[EJ_SNAPS_MAX][EJ_CH_MAX];
   int32_t snap_im[EJ_SNAPS_MAX][EJ_CH_MAX];
   int blk_exp;
+  int shift[EJ_LAYOUTS];
 
   /* cov */
   int trace;
@@ -173,10 +200,14 @@ struct ej_job {
   int32_t eig_sig[EJ_K_MAX];
   int32_t idx_sig[EJ_K_MAX];
 
-  /* spec */
+  /* spec, and in a 2-D job the pairs: u in angle, v in angle_y and the power in peak_m and peak_e */
+  int found;
   int32_t angle[EJ_K_MAX];
   int32_t peak_m[EJ_K_MAX];
   int32_t peak_e[EJ_K_MAX];
+  int32_t angle_y[EJ_K_MAX];
+  int weak_pair;
+  struct ej_arm arm[2];
 
   uint32_t sat;
 
@@ -206,6 +237,9 @@ int ej_lane(int op, int shift, int vsat, int32_t a0, int32_t a1, int32_t b0, int
 
 /* phases */
 void ej_prep(struct ej_job *job, const uint8_t *snap);
+int ej_prep_layout(const struct ej_job *job, int layout, int *channels);
+void ej_prep_fill(struct ej_job *job, const int *channels, int count, int shift);
+void ej_prep_two(struct ej_job *job, const uint8_t *snap);
 void ej_cov(struct ej_job *job);
 int ej_jac_pairs(int m, int step, int *p, int *q);
 void ej_jac_coeffs(int m, const int32_t *a, int pairs, const int *p, const int *q, int32_t *omc, int32_t *sine);
@@ -223,7 +257,11 @@ void ej_spec(struct ej_job *job);
 uint32_t ej_store_fault_word(int field, int row, int col, int phase);
 void ej_store_inject(struct ej_job *job, int inject);
 
-void ej_job_run(struct ej_job *job, const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index,
-                int desc_err, int snap_err);
+void ej_two(struct ej_job *job, struct ej_job *arms, const uint8_t *snap);
+void ej_two_inject(struct ej_job *job, struct ej_job *arms, int inject);
+void ej_rec_pack_two(const struct ej_job *job, uint8_t *rec);
+
+void ej_job_run(struct ej_job *job, struct ej_job *arms, const int32_t *cfg, const uint8_t *desc, const uint8_t *snap,
+                int ring, int index, int desc_err, int snap_err);
 
 #endif

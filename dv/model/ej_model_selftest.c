@@ -2019,6 +2019,370 @@ static void test_desc_two(void)
   check(rec[EJ_R_STATUS] == EJ_CODE_SNAP_ERROR, "2-D snapshot error record");
 }
 
+/* sources at (u, v): x element i is channel i and y element j is channel l - 1 + j */
+static void make_snapshot_two(int l, int ly, int sources, const double *u, const double *v, const double *gain,
+                              double snr_db, uint8_t *snap)
+{
+  const double pi = 3.14159265358979323846;
+  double amplitude = 6000.0;
+  double noise = amplitude * pow(10.0, -snr_db / 20.0) / sqrt(2.0);
+  double phase[4];
+  int ch;
+  int src;
+
+  for (src = 0; src < sources; src++)
+    phase[src] = 2.0 * pi * (rng() / 4294967296.0);
+  memset(snap, 0, 128);
+  for (ch = 0; ch < l + ly - 1; ch++) {
+    double re = noise * gauss();
+    double im = noise * gauss();
+    long code_re;
+    long code_im;
+    for (src = 0; src < sources; src++) {
+      double path = ch < l ? ch * u[src] : (ch - l + 1) * v[src];
+      re += gain[src] * amplitude * cos(pi * path + phase[src]);
+      im += gain[src] * amplitude * sin(pi * path + phase[src]);
+    }
+    code_re = lround(re);
+    code_im = lround(im);
+    code_re = code_re > 32767 ? 32767 : (code_re < -32768 ? -32768 : code_re);
+    code_im = code_im > 32767 ? 32767 : (code_im < -32768 ? -32768 : code_im);
+    put16(snap + 4 * ch, (int)code_re);
+    put16(snap + 4 * ch + 2, (int)code_im);
+  }
+}
+
+struct arm_view {
+  int32_t snap_prep[EJ_MODEL_PREP_WORDS];
+  int32_t a_in[EJ_N * EJ_N];
+  int32_t a_out[EJ_N * EJ_N];
+  int32_t v_out[EJ_N * EJ_N];
+  int32_t eig[EJ_N];
+  int32_t idx[EJ_N];
+  int trace;
+  int blk_exp;
+  int sweeps;
+};
+
+static void arm_trace(int arm, struct arm_view *view)
+{
+  ej_model_job_trace_arm(arm, view->snap_prep, view->a_in, view->a_out, view->v_out, view->eig, view->idx,
+                         &view->trace, &view->blk_exp, &view->sweeps);
+}
+
+static int same_arm(const struct arm_view *a, const struct arm_view *b)
+{
+  return memcmp(a->snap_prep, b->snap_prep, sizeof(a->snap_prep)) == 0 &&
+         memcmp(a->a_in, b->a_in, sizeof(a->a_in)) == 0 && memcmp(a->a_out, b->a_out, sizeof(a->a_out)) == 0 &&
+         memcmp(a->v_out, b->v_out, sizeof(a->v_out)) == 0 && memcmp(a->eig, b->eig, sizeof(a->eig)) == 0 &&
+         memcmp(a->idx, b->idx, sizeof(a->idx)) == 0 && a->trace == b->trace && a->blk_exp == b->blk_exp &&
+         a->sweeps == b->sweeps;
+}
+
+static uint32_t rec32(const uint8_t *rec, int offset)
+{
+  return (uint32_t)rec[offset] | ((uint32_t)rec[offset + 1] << 8) | ((uint32_t)rec[offset + 2] << 16) |
+         ((uint32_t)rec[offset + 3] << 24);
+}
+
+/* the 1-D jobs of the two arms, with the y arm's map entries and gains moved to channels 0 .. ly - 1 */
+struct arm_jobs {
+  uint8_t rec[2][64];
+  struct arm_view view[2];
+};
+
+static void run_arms_1d(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, struct arm_jobs *out)
+{
+  static uint8_t snap_arm[EJ_MODEL_SNAP_BYTES];
+  int32_t cfg_arm[EJ_CFG_WORDS];
+  uint8_t desc_arm[32];
+  int l = desc[EJ_D_L];
+  int ly = cfg[EJ_CFG_Y_ARM];
+  int arm;
+
+  for (arm = 0; arm < 2; arm++) {
+    int count = arm ? ly : l;
+    int set;
+    int n;
+    int j;
+
+    memcpy(cfg_arm, cfg, sizeof(cfg_arm));
+    memset(snap_arm, 0, sizeof(snap_arm));
+    for (j = 0; j < count; j++) {
+      int channel = (arm && j > 0) ? l - 1 + j : j;
+      cfg_arm[EJ_CFG_CHMAP + j] = j;
+      for (set = 0; set < EJ_CAL_SETS; set++)
+        cfg_arm[EJ_CFG_CAL + EJ_CH_MAX * set + j] = cfg[EJ_CFG_CAL + EJ_CH_MAX * set + channel];
+      for (n = 0; n < EJ_SNAPS_MAX; n++)
+        memcpy(snap_arm + 128 * n + 4 * j, snap + 128 * n + 4 * cfg[EJ_CFG_CHMAP + channel], 4);
+    }
+    memcpy(desc_arm, desc, 32);
+    desc_arm[EJ_D_MY] = 0;
+    memset(desc_arm + EJ_D_START_Y, 0, 4);
+    if (arm) {
+      desc_arm[EJ_D_L] = (uint8_t)ly;
+      desc_arm[EJ_D_M] = desc[EJ_D_MY];
+      memcpy(desc_arm + EJ_D_START, desc + EJ_D_START_Y, 4);
+    }
+    ej_model_job(cfg_arm, desc_arm, snap_arm, 0, 0, 0, 0, out->rec[arm]);
+    arm_trace(arm, &out->view[arm]);
+  }
+}
+
+static int rec_has_angle(const uint8_t *rec, int16_t angle)
+{
+  int n;
+  for (n = 0; n < rec[EJ_R_K]; n++)
+    if (rec16(rec, EJ_R_ANGLE + 2 * n) == angle && (rec16(rec, EJ_R_PEAKM + 2 * n) != 0))
+      return 1;
+  return 0;
+}
+
+/* each arm of a 2-D job is the 1-D job of its channels, bit for bit */
+static int check_two_arms(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, uint8_t *rec)
+{
+  struct arm_jobs arms;
+  struct arm_view view[2];
+  int status;
+  int k;
+  int n;
+  int ok = 1;
+
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+  arm_trace(0, &view[0]);
+  arm_trace(1, &view[1]);
+  run_arms_1d(cfg, desc, snap, &arms);
+  status = rec[EJ_R_STATUS];
+  k = rec[EJ_R_K];
+
+  if ((status & 0x87) != 0x80)
+    return 0;
+  ok &= same_arm(&view[0], &arms.view[0]);
+  ok &= rec[EJ_R_SWEEPS] == arms.rec[0][EJ_R_SWEEPS] && rec[EJ_R_EXP] == arms.rec[0][EJ_R_EXP] &&
+        rec32(rec, EJ_R_NOISE) == rec32(arms.rec[0], EJ_R_NOISE);
+  if (arms.rec[0][EJ_R_STATUS] & (1 << (EJ_ST_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL))) {
+    for (n = 36; n < 64; n++)
+      ok &= rec[n] == 0;
+    return ok && k == 0 && (status & 0x70) == (arms.rec[0][EJ_R_STATUS] & 0x70);
+  }
+  ok &= same_arm(&view[1], &arms.view[1]);
+  ok &= rec[EJ_R_SWEEPS_Y] == arms.rec[1][EJ_R_SWEEPS] && (int8_t)rec[EJ_R_EXP_Y] == (int8_t)arms.rec[1][EJ_R_EXP] &&
+        rec32(rec, EJ_R_NOISE_Y) == rec32(arms.rec[1], EJ_R_NOISE);
+  ok &= rec32(rec, EJ_R_SAT) >= rec32(arms.rec[0], EJ_R_SAT) + rec32(arms.rec[1], EJ_R_SAT) ||
+        rec32(rec, EJ_R_SAT) == 0xffff;
+  ok &= (status & 0x70 & ~(1 << (EJ_ST_FLAG_LSB + EJ_FLAG_FEWER_PEAKS))) ==
+        ((arms.rec[0][EJ_R_STATUS] | arms.rec[1][EJ_R_STATUS]) & 0x70 &
+         ~(1 << (EJ_ST_FLAG_LSB + EJ_FLAG_FEWER_PEAKS)));
+  for (n = 0; n < k; n++)
+    ok &= rec_has_angle(arms.rec[0], rec16(rec, EJ_R_ANGLE + 2 * n)) &&
+          rec_has_angle(arms.rec[1], rec16(rec, EJ_R_ANGLE_Y + 2 * n));
+  for (n = k; n < EJ_K_MAX; n++)
+    ok &= rec16(rec, EJ_R_ANGLE + 2 * n) == 0 && rec16(rec, EJ_R_PEAKM + 2 * n) == 0 &&
+          rec[EJ_R_PEAKE + n] == 0 && rec16(rec, EJ_R_ANGLE_Y + 2 * n) == 0;
+  ok &= rec[38] == 0 && rec[39] == 0;
+  for (n = 52; n < 64; n++)
+    ok &= rec[n] == 0;
+  return ok;
+}
+
+static void test_two_arms(void)
+{
+  static const int shapes[][4] = {
+    {16, 12, 16, 12}, {17, 12, 16, 12}, {18, 8, 15, 8}, {19, 16, 14, 14}, {4, 4, 29, 16},
+    {32, 16, 1, 4}, {20, 9, 13, 7}, {12, 5, 21, 16}, {8, 8, 8, 8}, {23, 11, 10, 10},
+  };
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  uint8_t rec[64];
+  struct arm_jobs arms;
+  int shape;
+  int trial;
+  int n;
+
+  for (shape = 0; shape < (int)(sizeof(shapes) / sizeof(shapes[0])); shape++) {
+    int l = shapes[shape][0];
+    int m = shapes[shape][1];
+    int ly = shapes[shape][2];
+    int my = shapes[shape][3];
+    if (ly < my)
+      continue;
+    for (trial = 0; trial < 6; trial++) {
+      double u[4];
+      double v[4];
+      double gain[4] = {1.0, 0.8, 0.6, 0.5};
+      int sources = 1 + trial % 3;
+      int nx = trial % 4;
+      int src;
+      int ch;
+
+      default_cfg(cfg);
+      cfg[EJ_CFG_Y_ARM] = ly;
+      cfg[EJ_CFG_LOAD] = trial % 2 ? 0 : 8;
+      if (trial >= 3) {
+        for (ch = 0; ch < EJ_CH_MAX; ch++) {
+          cfg[EJ_CFG_CHMAP + ch] = (l + ly - 2 - ch) >= 0 ? l + ly - 2 - ch : ch;
+          cfg[EJ_CFG_CAL + EJ_CH_MAX * 1 + ch] = (int32_t)((rng() % 2000 + 15000) | ((rng() % 4000) << 16));
+        }
+      }
+      for (src = 0; src < sources; src++) {
+        u[src] = -0.8 + 1.6 * (rng() / 4294967296.0);
+        v[src] = -0.8 + 1.6 * (rng() / 4294967296.0);
+      }
+      memset(snap, 0, sizeof(snap));
+      for (n = 0; n <= nx; n++)
+        make_snapshot_two(l, ly, sources, u, v, gain, 25.0, snap + 128 * n);
+      if (trial >= 3) {
+        /* the map reverses the channels, so reverse the snapshot to keep the geometry */
+        uint8_t copy[EJ_MODEL_SNAP_BYTES];
+        memcpy(copy, snap, sizeof(copy));
+        for (n = 0; n <= nx; n++)
+          for (ch = 0; ch < l + ly - 1; ch++)
+            memcpy(snap + 128 * n + 4 * (l + ly - 2 - ch), copy + 128 * n + 4 * ch, 4);
+      }
+      two_desc(desc, l, m, my, trial == 5 ? 1 : 0, -32768 + 64, 128, 0x2d00 + (uint32_t)trial);
+      put16(desc + EJ_D_START, -32768 + 128);
+      put16(desc + EJ_D_COUNT, 511);
+      desc[EJ_D_NX] = (uint8_t)nx;
+      put32(desc + EJ_D_STRIDE, 128);
+      desc[EJ_D_CALSET] = trial >= 3 ? 1 : 0;
+      check(desc_code(cfg, desc) == EJ_CODE_OK, "2-D arm job valid");
+      check(check_two_arms(cfg, desc, snap, rec), "2-D arms equal the 1-D jobs of their channels");
+    }
+  }
+
+  /* a weak x arm keeps its own exponent: channels 16 to 30 at -32768, the x arm zero but channel 8 at 1 */
+  default_cfg(cfg);
+  cfg[EJ_CFG_Y_ARM] = 16;
+  memset(snap, 0, sizeof(snap));
+  for (n = 16; n < 31; n++) {
+    put16(snap + 4 * n, -32768);
+    put16(snap + 4 * n + 2, -32768);
+  }
+  put16(snap + 4 * 8, 1);
+  two_desc(desc, 16, 12, 12, 0, -32768, 128, 0x2d10);
+  put16(desc + EJ_D_START, -32768);
+  put16(desc + EJ_D_COUNT, 512);
+  check(check_two_arms(cfg, desc, snap, rec), "2-D weak x arm against the 1-D jobs");
+  run_arms_1d(cfg, desc, snap, &arms);
+  check((int8_t)rec[EJ_R_EXP] == (int8_t)arms.rec[0][EJ_R_EXP] && (int8_t)rec[EJ_R_EXP_Y] - (int8_t)rec[EJ_R_EXP] >= 30 &&
+        !(rec[EJ_R_STATUS] & (1 << (EJ_ST_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL))), "2-D weak x arm has its own exponent");
+
+  /* every input at -32768 */
+  for (n = 0; n < 256; n++)
+    put16(snap + 2 * n, -32768);
+  check(check_two_arms(cfg, desc, snap, rec), "2-D every input at -32768");
+
+  /* no signal on the x arm ends the job with arm 0 */
+  memset(snap, 0, sizeof(snap));
+  for (n = 16; n < 31; n++)
+    put16(snap + 4 * n, 3000 - 100 * n);
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+  check(rec[EJ_R_STATUS] == ((1 << EJ_ST_TWO_D_BIT) | (1 << (EJ_ST_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL))) &&
+        rec_tag(rec) == 0x2d10, "2-D zero x arm status");
+  for (n = 5; n < 64 && rec[n] == 0; n++)
+    ;
+  check(n == 64, "2-D zero x arm leaves every field zero");
+
+  /* no signal on the y arm: both arms' fields and no pair */
+  memset(snap, 0, sizeof(snap));
+  for (n = 1; n < 16; n++)
+    put16(snap + 4 * n, 3000 - 100 * n);
+  check(check_two_arms(cfg, desc, snap, rec), "2-D zero y arm against the 1-D jobs");
+  check((rec[EJ_R_STATUS] & 0x4f) == 0x40 && rec[EJ_R_K] == 0 && rec[EJ_R_SWEEPS] != 0 && rec[EJ_R_SWEEPS_Y] == 0 &&
+        rec[EJ_R_EXP_Y] == 0 && rec32(rec, EJ_R_NOISE_Y) == 0, "2-D zero y arm record");
+}
+
+/* mdl takes a non-zero KREQ of a 2-D arm as a limit */
+static void test_two_mdl(void)
+{
+  static struct ej_job job;
+  int kreq;
+  int n;
+
+  for (kreq = 0; kreq <= 3; kreq++) {
+    int k_1d;
+    int k_est;
+    memset(&job, 0, sizeof(job));
+    job.desc.m = 8;
+    job.desc.l = 16;
+    for (n = 0; n < 8; n++)
+      job.eig[n] = n < 2 ? 2000000 : 1000 + n;
+    job.desc.k = 0;
+    ej_mdl(&job);
+    k_est = job.k;
+    job.desc.k = kreq;
+    ej_mdl(&job);
+    k_1d = job.k;
+    job.desc.my = 4;
+    ej_mdl(&job);
+    check(k_est == 2 && k_1d == (kreq ? kreq : 2), "1-D mdl estimate and override");
+    check(job.k == (kreq && kreq < k_est ? kreq : k_est), "2-D mdl limit");
+  }
+}
+
+/* the injection is taken by arm 0 of a 2-D job */
+static void test_two_store(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  uint8_t plain[64];
+  uint8_t rec[64];
+  uint32_t fault_a = (1u << EJ_STORE_FAULT_VALID) | (EJ_MS_PHASE_APASS << EJ_STORE_FAULT_PHASE_LSB);
+  uint32_t fault_v =
+      (1u << EJ_STORE_FAULT_VALID) | (1u << EJ_STORE_FAULT_FIELD) | (EJ_MS_PHASE_VPASS << EJ_STORE_FAULT_PHASE_LSB);
+  uint32_t fault;
+  double u = 0.2;
+  double v = -0.3;
+  double gain = 1.0;
+  int taken;
+  int count;
+  int n;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_Y_ARM] = 16;
+  memset(snap, 0, sizeof(snap));
+  make_snapshot_two(16, 16, 1, &u, &v, &gain, 30.0, snap);
+
+  /* arm 0 of m = 6 fails, whatever my is */
+  two_desc(desc, 16, 6, 12, 0, -16384, 128, 0x5700);
+  store_job(cfg, desc, snap, 0, 0, 0, plain, &taken, &fault, &count);
+  check(taken == 0 && fault == 0 && count == 0 && (plain[EJ_R_STATUS] & 0x87) == 0x80, "2-D without injection");
+  store_job(cfg, desc, snap, 0, 0, 1 << EJ_INJ_A, rec, &taken, &fault, &count);
+  check(taken == 1 && fault == fault_a && count == 6 && bare_store_error(rec, 0x5700), "2-D injection of A");
+  store_job(cfg, desc, snap, 0, 0, 1 << EJ_INJ_V, rec, &taken, &fault, &count);
+  check(taken == 1 && fault == fault_v && count == 6 && bare_store_error(rec, 0x5700), "2-D injection of V");
+  store_job(cfg, desc, snap, 0, 0, 3, rec, &taken, &fault, &count);
+  check(taken == 1 && fault == fault_a && count == 6 && bare_store_error(rec, 0x5700), "2-D injection of both");
+  two_desc(desc, 16, 12, 6, 0, -16384, 128, 0x5701);
+  store_job(cfg, desc, snap, 0, 0, 1 << EJ_INJ_A, rec, &taken, &fault, &count);
+  check(taken == 1 && fault == fault_a && count == 24 && bare_store_error(rec, 0x5701), "2-D injection counts arm 0");
+
+  /* jobs that are not computed leave it pending */
+  store_job(cfg, desc, snap, 0, 1, 1 << EJ_INJ_A, rec, &taken, &fault, &count);
+  check(taken == 0 && fault == 0 && rec[EJ_R_STATUS] == EJ_CODE_SNAP_ERROR, "2-D snapshot error leaves it pending");
+  cfg[EJ_CFG_Y_ARM] = 5;
+  store_job(cfg, desc, snap, 0, 0, 1 << EJ_INJ_A, rec, &taken, &fault, &count);
+  check(taken == 0 && fault == 0 && rec[EJ_R_STATUS] == EJ_CODE_MALFORMED, "2-D malformed leaves it pending");
+  cfg[EJ_CFG_Y_ARM] = 16;
+
+  /* a zero x arm takes it and checks no word, a zero y arm does not save the job */
+  memset(snap, 0, sizeof(snap));
+  for (n = 16; n < 31; n++)
+    put16(snap + 4 * n, 1000 + n);
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, plain);
+  store_job(cfg, desc, snap, 0, 0, 1 << EJ_INJ_A, rec, &taken, &fault, &count);
+  check(taken == 1 && fault == 0 && count == 0 && memcmp(rec, plain, 64) == 0 &&
+        (rec[EJ_R_STATUS] & (1 << (EJ_ST_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL))), "2-D zero x arm takes the injection");
+  memset(snap, 0, sizeof(snap));
+  for (n = 1; n < 16; n++)
+    put16(snap + 4 * n, 1000 + n);
+  store_job(cfg, desc, snap, 0, 0, 1 << EJ_INJ_V, rec, &taken, &fault, &count);
+  check(taken == 1 && fault == fault_v && count == 24 && bare_store_error(rec, 0x5701),
+        "2-D zero y arm, the x arm finds the error");
+}
+
 int main(void)
 {
   test_desc();
@@ -2031,6 +2395,9 @@ int main(void)
   test_desc_doppler();
   test_doppler();
   test_desc_two();
+  test_two_arms();
+  test_two_mdl();
+  test_two_store();
   (void)rng;
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;

@@ -103,6 +103,7 @@ void ej_spec(struct ej_job *job)
   memset(job->angle, 0, sizeof(job->angle));
   memset(job->peak_m, 0, sizeof(job->peak_m));
   memset(job->peak_e, 0, sizeof(job->peak_e));
+  job->found = 0;
   if (job->k == 0 || (job->flags & (1 << EJ_FLAG_ZERO_SIGNAL)))
     return;
 
@@ -141,6 +142,7 @@ void ej_spec(struct ej_job *job)
   }
   if (found < job->k)
     job->flags |= 1 << EJ_FLAG_FEWER_PEAKS;
+  job->found = found;
 
   /* refinement and peak values */
   for (j = 0; j < found; j++) {
