@@ -59,8 +59,11 @@ void ej_two(struct ej_job *job, struct ej_job *arms, const uint8_t *snap)
   if (job->flags & zero)
     return;
 
-  if (job->arm[0].found == 0 || job->arm[1].found == 0)
+  if (job->arm[0].found == 0 || job->arm[1].found == 0) {
     job->flags |= 1 << EJ_FLAG_FEWER_PEAKS;
+    return;
+  }
+  ej_pair(job);
 }
 
 /* the injection is taken by the covariance pass of arm 0 only */

@@ -259,6 +259,9 @@ void ej_store_inject(struct ej_job *job, int inject);
 
 void ej_two(struct ej_job *job, struct ej_job *arms, const uint8_t *snap);
 void ej_two_inject(struct ej_job *job, struct ej_job *arms, int inject);
+void ej_pair_map(int f_long, int f_short, int l_long, int l_short, const int64_t pair_sum[EJ_K_MAX][EJ_K_MAX],
+                 const int64_t group_sum[EJ_K_MAX][EJ_K_MAX], int *best);
+void ej_pair(struct ej_job *job);
 void ej_rec_pack_two(const struct ej_job *job, uint8_t *rec);
 
 void ej_job_run(struct ej_job *job, struct ej_job *arms, const int32_t *cfg, const uint8_t *desc, const uint8_t *snap,

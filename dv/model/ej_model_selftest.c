@@ -2021,7 +2021,7 @@ static void test_desc_two(void)
 
 /* sources at (u, v): x element i is channel i and y element j is channel l - 1 + j */
 static void make_snapshot_two(int l, int ly, int sources, const double *u, const double *v, const double *gain,
-                              double snr_db, uint8_t *snap)
+                              const double *phase_in, double snr_db, uint8_t *snap)
 {
   const double pi = 3.14159265358979323846;
   double amplitude = 6000.0;
@@ -2031,7 +2031,7 @@ static void make_snapshot_two(int l, int ly, int sources, const double *u, const
   int src;
 
   for (src = 0; src < sources; src++)
-    phase[src] = 2.0 * pi * (rng() / 4294967296.0);
+    phase[src] = phase_in ? phase_in[src] : 2.0 * pi * (rng() / 4294967296.0);
   memset(snap, 0, 128);
   for (ch = 0; ch < l + ly - 1; ch++) {
     double re = noise * gauss();
@@ -2124,7 +2124,13 @@ static void run_arms_1d(const int32_t *cfg, const uint8_t *desc, const uint8_t *
       desc_arm[EJ_D_M] = desc[EJ_D_MY];
       memcpy(desc_arm + EJ_D_START, desc + EJ_D_START_Y, 4);
     }
+    /* a 2-D arm takes K as a limit, a 1-D job as an override */
+    desc_arm[EJ_D_K] = 0;
     ej_model_job(cfg_arm, desc_arm, snap_arm, 0, 0, 0, 0, out->rec[arm]);
+    if (desc[EJ_D_K] != 0 && out->rec[arm][EJ_R_K] > desc[EJ_D_K]) {
+      desc_arm[EJ_D_K] = desc[EJ_D_K];
+      ej_model_job(cfg_arm, desc_arm, snap_arm, 0, 0, 0, 0, out->rec[arm]);
+    }
     arm_trace(arm, &out->view[arm]);
   }
 }
@@ -2231,7 +2237,7 @@ static void test_two_arms(void)
       }
       memset(snap, 0, sizeof(snap));
       for (n = 0; n <= nx; n++)
-        make_snapshot_two(l, ly, sources, u, v, gain, 25.0, snap + 128 * n);
+        make_snapshot_two(l, ly, sources, u, v, gain, NULL, 25.0, snap + 128 * n);
       if (trial >= 3) {
         /* the map reverses the channels, so reverse the snapshot to keep the geometry */
         uint8_t copy[EJ_MODEL_SNAP_BYTES];
@@ -2343,7 +2349,7 @@ static void test_two_store(void)
   default_cfg(cfg);
   cfg[EJ_CFG_Y_ARM] = 16;
   memset(snap, 0, sizeof(snap));
-  make_snapshot_two(16, 16, 1, &u, &v, &gain, 30.0, snap);
+  make_snapshot_two(16, 16, 1, &u, &v, &gain, NULL, 30.0, snap);
 
   /* arm 0 of m = 6 fails, whatever my is */
   two_desc(desc, 16, 6, 12, 0, -16384, 128, 0x5700);
@@ -2383,6 +2389,494 @@ static void test_two_store(void)
         "2-D zero y arm, the x arm finds the error");
 }
 
+/* map search against a plain enumeration: the highest score, then the smallest map */
+static void brute_map(int f_long, int f_short, int l_long, int l_short, int64_t pair_sum[EJ_K_MAX][EJ_K_MAX],
+                      int64_t group_sum[EJ_K_MAX][EJ_K_MAX], int *best)
+{
+  int64_t best_score = INT64_MIN;
+  int map[EJ_K_MAX] = {0, 0, 0, 0};
+  int more = 1;
+  int i;
+  int j;
+
+  while (more) {
+    int onto = 1;
+    for (j = 0; j < f_short; j++) {
+      int hit = 0;
+      for (i = 0; i < f_long; i++)
+        hit |= map[i] == j;
+      onto &= hit;
+    }
+    if (onto) {
+      int64_t score = 0;
+      int earlier = 0;
+      for (i = 0; i < f_long; i++) {
+        score += (int64_t)l_long * pair_sum[i][map[i]];
+        for (j = i + 1; j < f_long; j++)
+          if (map[i] == map[j])
+            score -= (int64_t)l_short * group_sum[i][j];
+      }
+      for (i = 0; i < f_long && map[i] == best[i]; i++)
+        ;
+      earlier = i < f_long && map[i] < best[i];
+      if (score > best_score || (score == best_score && earlier)) {
+        best_score = score;
+        memcpy(best, map, sizeof(map));
+      }
+    }
+    for (i = f_long - 1; i >= 0; i--) {
+      if (++map[i] < f_short)
+        break;
+      map[i] = 0;
+    }
+    more = i >= 0;
+  }
+}
+
+static int map_is(const int *map, int a, int b, int c, int d, int count)
+{
+  int want[4];
+  int i;
+  want[0] = a;
+  want[1] = b;
+  want[2] = c;
+  want[3] = d;
+  for (i = 0; i < count; i++)
+    if (map[i] != want[i])
+      return 0;
+  return 1;
+}
+
+static void test_pair_map(void)
+{
+  static const int firsts[][6] = {
+    {1, 1, 0, 0, 0, 0}, {2, 2, 0, 1, 0, 0}, {3, 3, 0, 1, 2, 0}, {4, 4, 0, 1, 2, 3}, {2, 1, 0, 0, 0, 0},
+    {3, 2, 0, 0, 1, 0}, {4, 3, 0, 0, 1, 2}, {4, 2, 0, 0, 0, 1}, {3, 1, 0, 0, 0, 0}, {4, 1, 0, 0, 0, 0},
+  };
+  int64_t pair_sum[EJ_K_MAX][EJ_K_MAX];
+  int64_t group_sum[EJ_K_MAX][EJ_K_MAX];
+  int best[EJ_K_MAX];
+  int want[EJ_K_MAX];
+  int trial;
+  int i;
+  int j;
+  int same = 0;
+
+  /* every score equal: the first onto map */
+  memset(group_sum, 0, sizeof(group_sum));
+  for (trial = 0; trial < (int)(sizeof(firsts) / sizeof(firsts[0])); trial++) {
+    for (i = 0; i < EJ_K_MAX; i++)
+      for (j = 0; j < EJ_K_MAX; j++)
+        pair_sum[i][j] = 7;
+    ej_pair_map(firsts[trial][0], firsts[trial][1], 16, 16, pair_sum, group_sum, best);
+    if (firsts[trial][0] == firsts[trial][1]) {
+      check(map_is(best, firsts[trial][2], firsts[trial][3], firsts[trial][4], firsts[trial][5], firsts[trial][0]),
+            "pair map tie goes to the first permutation");
+    } else {
+      /* G is zero, so a map that sends more angles to one short-arm angle scores the same */
+      check(map_is(best, firsts[trial][2], firsts[trial][3], firsts[trial][4], firsts[trial][5], firsts[trial][0]),
+            "pair map tie goes to the first onto map");
+    }
+  }
+
+  /* two best permutations: the earlier stays, a later one wins only when greater */
+  memset(pair_sum, 0, sizeof(pair_sum));
+  pair_sum[0][0] = pair_sum[0][1] = pair_sum[1][0] = pair_sum[1][1] = pair_sum[2][2] = 1;
+  ej_pair_map(3, 3, 16, 16, pair_sum, group_sum, best);
+  check(map_is(best, 0, 1, 2, 0, 3), "pair map equal best keeps the earlier");
+  pair_sum[0][0] = 0;
+  pair_sum[1][1] = 0;
+  ej_pair_map(3, 3, 16, 16, pair_sum, group_sum, best);
+  check(map_is(best, 1, 0, 2, 0, 3), "pair map later greater wins");
+  pair_sum[2][2] = -5;
+  pair_sum[2][0] = 3;
+  ej_pair_map(3, 3, 16, 16, pair_sum, group_sum, best);
+  check(map_is(best, 1, 2, 0, 0, 3), "pair map negative sums");
+
+  /* G takes away what two long-arm angles share */
+  memset(pair_sum, 0, sizeof(pair_sum));
+  pair_sum[0][0] = 10;
+  pair_sum[1][0] = 10;
+  pair_sum[2][1] = 10;
+  ej_pair_map(3, 2, 16, 16, pair_sum, group_sum, best);
+  check(map_is(best, 0, 0, 1, 0, 3), "pair map without G");
+  group_sum[0][1] = 25;
+  ej_pair_map(3, 2, 16, 16, pair_sum, group_sum, best);
+  check(map_is(best, 0, 1, 1, 0, 3), "pair map with G, the first of two equal maps");
+
+  /* the arm lengths weigh P against G */
+  memset(pair_sum, 0, sizeof(pair_sum));
+  memset(group_sum, 0, sizeof(group_sum));
+  pair_sum[0][0] = 10;
+  pair_sum[1][0] = 10;
+  pair_sum[1][1] = 4;
+  pair_sum[2][1] = 10;
+  group_sum[0][1] = 20;
+  ej_pair_map(3, 2, 16, 4, pair_sum, group_sum, best);
+  check(map_is(best, 0, 0, 1, 0, 3), "pair map long arm of 16 against 4");
+  ej_pair_map(3, 2, 4, 16, pair_sum, group_sum, best);
+  check(map_is(best, 0, 1, 1, 0, 3), "pair map long arm of 4 against 16");
+
+  /* against the plain enumeration, with small values so that ties are common */
+  for (trial = 0; trial < 4000; trial++) {
+    int f_short = 1 + (int)(rng() % 4);
+    int f_long = f_short + (int)(rng() % (5 - f_short));
+    int l_long = 4 + (int)(rng() % 26);
+    int l_short = 4 + (int)(rng() % 26);
+    int spread = trial % 2 ? 3 : 1 << 20;
+    for (i = 0; i < EJ_K_MAX; i++)
+      for (j = 0; j < EJ_K_MAX; j++) {
+        pair_sum[i][j] = (int64_t)(rng() % (2 * spread + 1)) - spread;
+        group_sum[i][j] = (int64_t)(rng() % (2 * spread + 1)) - spread;
+      }
+    if (trial % 4 == 1)
+      l_short = l_long;
+    for (i = 0; i < EJ_K_MAX; i++)
+      want[i] = EJ_K_MAX;
+    brute_map(f_long, f_short, l_long, l_short, pair_sum, group_sum, want);
+    ej_pair_map(f_long, f_short, l_long, l_short, pair_sum, group_sum, best);
+    same += map_is(best, want[0], want[1], want[2], want[3], f_long);
+  }
+  check(same == 4000, "pair map against the plain enumeration");
+}
+
+/* pairs of a record against the true (u, v), each source once */
+static int pairs_match(const uint8_t *rec, int sources, const double *u, const double *v, double tolerance)
+{
+  int taken = 0;
+  int q;
+  int src;
+
+  if (rec[EJ_R_K] != sources)
+    return 0;
+  for (q = 0; q < sources; q++) {
+    double ru = rec16(rec, EJ_R_ANGLE + 2 * q) / 32768.0;
+    double rv = rec16(rec, EJ_R_ANGLE_Y + 2 * q) / 32768.0;
+    for (src = 0; src < sources; src++)
+      if (!(taken & (1 << src)) && fabs(ru - u[src]) < tolerance && fabs(rv - v[src]) < tolerance)
+        break;
+    if (src == sources)
+      return 0;
+    taken |= 1 << src;
+  }
+  return 1;
+}
+
+static double pair_power(const uint8_t *rec, int q)
+{
+  return (uint16_t)rec16(rec, EJ_R_PEAKM + 2 * q) * ldexp(1.0, (int8_t)rec[EJ_R_PEAKE + q] - 15);
+}
+
+static int powers_ordered(const uint8_t *rec)
+{
+  int q;
+  for (q = 1; q < rec[EJ_R_K]; q++)
+    if (pair_power(rec, q) > pair_power(rec, q - 1))
+      return 0;
+  for (q = 0; q < rec[EJ_R_K]; q++)
+    if (!(rec[EJ_R_PEAKM + 2 * q + 1] & 0x80))
+      return 0;
+  return 1;
+}
+
+static struct ej_job pair_job;
+static struct ej_job pair_arms[2];
+
+/* the same pairing in float64 from the raw samples and the arms' angle codes, compared as a set of pairs */
+static int float_pairs_agree(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, const struct ej_job *job)
+{
+  const double pi = 3.14159265358979323846;
+  double beam_re[2][EJ_K_MAX];
+  double beam_im[2][EJ_K_MAX];
+  double pair_sum[EJ_K_MAX][EJ_K_MAX];
+  double group_sum[EJ_K_MAX][EJ_K_MAX];
+  double best_score = 0.0;
+  int best[EJ_K_MAX];
+  int found[2];
+  int length[2];
+  int l = desc[EJ_D_L];
+  int nx = desc[EJ_D_NX];
+  int long_arm;
+  int f_long;
+  int f_short;
+  int candidates = 1;
+  int candidate;
+  int first = 1;
+  int arm;
+  int n;
+  int i;
+  int j;
+  int q;
+
+  found[0] = job->arm[0].found;
+  found[1] = job->arm[1].found;
+  length[0] = l;
+  length[1] = cfg[EJ_CFG_Y_ARM];
+  if (found[0] == 0 || found[1] == 0)
+    return job->k == 0;
+  long_arm = found[0] >= found[1] ? 0 : 1;
+  f_long = found[long_arm];
+  f_short = found[1 - long_arm];
+
+  memset(pair_sum, 0, sizeof(pair_sum));
+  memset(group_sum, 0, sizeof(group_sum));
+  for (n = 0; n <= nx; n++) {
+    for (arm = 0; arm < 2; arm++)
+      for (i = 0; i < found[arm]; i++) {
+        double sine = job->arm[arm].angle[i] / 32768.0;
+        int e;
+        beam_re[arm][i] = 0.0;
+        beam_im[arm][i] = 0.0;
+        for (e = 0; e < length[arm]; e++) {
+          int ch = (arm == 0 || e == 0) ? e : l - 1 + e;
+          int source = cfg[EJ_CFG_CHMAP + ch];
+          uint32_t word = (uint32_t)cfg[EJ_CFG_CAL + EJ_CH_MAX * desc[EJ_D_CALSET] + ch];
+          double gain_re = (int16_t)(word & 0xffff);
+          double gain_im = (int16_t)(word >> 16);
+          double raw_re = ref_get(snap, n, source, 0);
+          double raw_im = ref_get(snap, n, source, 1);
+          double x_re = raw_re * gain_re - raw_im * gain_im;
+          double x_im = raw_re * gain_im + raw_im * gain_re;
+          double c = cos(pi * e * sine);
+          double s = sin(pi * e * sine);
+          beam_re[arm][i] += c * x_re + s * x_im;
+          beam_im[arm][i] += c * x_im - s * x_re;
+        }
+      }
+    for (i = 0; i < found[0]; i++)
+      for (j = 0; j < found[1]; j++)
+        pair_sum[i][j] += beam_re[0][i] * beam_re[1][j] + beam_im[0][i] * beam_im[1][j];
+    for (i = 0; i < f_long; i++)
+      for (j = i + 1; j < f_long; j++)
+        group_sum[i][j] += beam_re[long_arm][i] * beam_re[long_arm][j] + beam_im[long_arm][i] * beam_im[long_arm][j];
+  }
+
+  for (i = 0; i < f_long; i++)
+    candidates *= f_short;
+  for (candidate = 0; candidate < candidates; candidate++) {
+    int map[EJ_K_MAX];
+    int used = 0;
+    int digits = candidate;
+    double score = 0.0;
+    for (i = f_long - 1; i >= 0; i--) {
+      map[i] = digits % f_short;
+      digits /= f_short;
+      used |= 1 << map[i];
+    }
+    if (used != (1 << f_short) - 1)
+      continue;
+    for (i = 0; i < f_long; i++) {
+      score += length[long_arm] * (long_arm ? pair_sum[map[i]][i] : pair_sum[i][map[i]]);
+      for (j = i + 1; j < f_long; j++)
+        if (map[i] == map[j])
+          score -= length[1 - long_arm] * group_sum[i][j];
+    }
+    if (first || score > best_score) {
+      first = 0;
+      best_score = score;
+      memcpy(best, map, sizeof(map));
+    }
+  }
+
+  if (job->k != f_long)
+    return 0;
+  for (i = 0; i < f_long; i++) {
+    int32_t u = job->arm[0].angle[long_arm ? best[i] : i];
+    int32_t v = job->arm[1].angle[long_arm ? i : best[i]];
+    for (q = 0; q < f_long && !(job->angle[q] == u && job->angle_y[q] == v); q++)
+      ;
+    if (q == f_long)
+      return 0;
+  }
+  return 1;
+}
+
+static void test_pair_jobs(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  uint8_t rec[64];
+  double gain[4] = {1.0, 1.0, 1.0, 1.0};
+  int right = 0;
+  int right_three = 0;
+  int three_arms = 0;
+  int agree = 0;
+  int shapes[3] = {0, 0, 0};
+  int onto_four_three = 0;
+  int trial;
+  int n;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_Y_ARM] = 16;
+
+  /* two and three sources at known (u, v) */
+  for (trial = 0; trial < 60; trial++) {
+    double u[4];
+    double v[4];
+    int sources = 2 + trial % 2;
+    int nx = trial % 3 == 0 ? 0 : 3;
+    int src;
+    int other;
+    for (src = 0; src < sources; src++) {
+      int apart;
+      do {
+        u[src] = -0.7 + 1.4 * (rng() / 4294967296.0);
+        v[src] = -0.7 + 1.4 * (rng() / 4294967296.0);
+        apart = 1;
+        for (other = 0; other < src; other++)
+          apart &= fabs(u[src] - u[other]) > 0.3 && fabs(v[src] - v[other]) > 0.3;
+      } while (!apart);
+    }
+    memset(snap, 0, sizeof(snap));
+    for (n = 0; n <= nx; n++)
+      make_snapshot_two(16, 16, sources, u, v, gain, NULL, 30.0, snap + 128 * n);
+    two_desc(desc, 16, 12, 12, sources, -32768, 128, 0x9a00 + (uint32_t)trial);
+    put16(desc + EJ_D_START, -32768);
+    put16(desc + EJ_D_COUNT, 512);
+    desc[EJ_D_NX] = (uint8_t)nx;
+    put32(desc + EJ_D_STRIDE, 128);
+    check(check_two_arms(cfg, desc, snap, rec), "2-D pairing job against the 1-D arms");
+    check(powers_ordered(rec) && !(rec[EJ_R_STATUS] & (1 << EJ_ST_WEAK_PAIR_BIT)), "pair powers ordered, none weak");
+    right += pairs_match(rec, sources, u, v, 0.02);
+  }
+  printf("pairing: %d of 60 jobs of two or three sources paired right\n", right);
+  check(right == 60, "pairs of two and three sources at 30 dB");
+
+  /* any shape, count and calibration against the float64 pairing */
+  agree = 0;
+  for (trial = 0; trial < 300; trial++) {
+    double u[4];
+    double v[4];
+    double amplitude[4];
+    int l = 4 + (int)(rng() % 22);
+    int ly = 4 + (int)(rng() % (30 - l));
+    int m = 4 + (int)(rng() % (l - 3 < 13 ? l - 3 : 13));
+    int my = 4 + (int)(rng() % (ly - 3 < 13 ? ly - 3 : 13));
+    int sources = 1 + (int)(rng() % 4);
+    int nx = (int)(rng() % 8);
+    int kmax = m - 1 < my - 1 ? m - 1 : my - 1;
+    int ch;
+    int src;
+    if (l + ly - 1 > 32)
+      ly = 33 - l;
+    if (my > ly)
+      my = ly;
+    kmax = m - 1 < my - 1 ? m - 1 : my - 1;
+    kmax = kmax < 4 ? kmax : 4;
+    default_cfg(cfg);
+    cfg[EJ_CFG_Y_ARM] = ly;
+    for (ch = 0; ch < EJ_CH_MAX; ch++)
+      cfg[EJ_CFG_CAL + EJ_CH_MAX * 2 + ch] =
+          (int32_t)((uint32_t)(14000 + rng() % 4000) | ((uint32_t)(rng() % 6000 - 3000) << 16));
+    for (src = 0; src < sources; src++) {
+      u[src] = -0.9 + 1.8 * (rng() / 4294967296.0);
+      v[src] = -0.9 + 1.8 * (rng() / 4294967296.0);
+      amplitude[src] = 0.3 + 0.7 * (rng() / 4294967296.0);
+    }
+    memset(snap, 0, sizeof(snap));
+    for (n = 0; n <= nx; n++)
+      make_snapshot_two(l, ly, sources, u, v, amplitude, NULL, 10.0 + (trial % 4) * 8.0, snap + 128 * n);
+    two_desc(desc, l, m, my, (int)(rng() % (kmax + 1)), -32768 + 32, 128, 0x9f00 + (uint32_t)trial);
+    put16(desc + EJ_D_START, -32768 + 64);
+    put16(desc + EJ_D_COUNT, 512);
+    desc[EJ_D_NX] = (uint8_t)nx;
+    put32(desc + EJ_D_STRIDE, 128);
+    desc[EJ_D_CALSET] = trial % 2 ? 2 : 0;
+    check(desc_code(cfg, desc) == EJ_CODE_OK, "random 2-D job valid");
+    ej_job_run(&pair_job, pair_arms, cfg, desc, snap, 0, 0, 0, 0);
+    agree += float_pairs_agree(cfg, desc, snap, &pair_job);
+    shapes[pair_job.arm[0].found > pair_job.arm[1].found ? 0 : (pair_job.arm[0].found < pair_job.arm[1].found ? 1 : 2)]++;
+    onto_four_three += (pair_job.arm[0].found == 4 && pair_job.arm[1].found == 3) ||
+                       (pair_job.arm[0].found == 3 && pair_job.arm[1].found == 4);
+  }
+  printf("pairing: float pairing agrees in %d of 300 random 2-D jobs (fx > fy %d, fx < fy %d, equal %d, "
+         "4 onto 3 %d)\n", agree, shapes[0], shapes[1], shapes[2], onto_four_three);
+  check(agree >= 294, "pairing of random 2-D jobs against a float64 pairing of the same angles");
+  default_cfg(cfg);
+  cfg[EJ_CFG_Y_ARM] = 16;
+
+  /* one source: the pair power is about L LY N |a|^2 */
+  {
+    double u = 0.25;
+    double v = -0.4;
+    double power;
+    memset(snap, 0, sizeof(snap));
+    for (n = 0; n < 4; n++)
+      make_snapshot_two(16, 16, 1, &u, &v, gain, NULL, 40.0, snap + 128 * n);
+    two_desc(desc, 16, 12, 12, 0, -32768, 128, 0x9b00);
+    put16(desc + EJ_D_START, -32768);
+    put16(desc + EJ_D_COUNT, 512);
+    desc[EJ_D_NX] = 3;
+    put32(desc + EJ_D_STRIDE, 128);
+    ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+    power = pair_power(rec, 0) / (16.0 * 16.0 * 4.0 * 6000.0 * 6000.0);
+    check(pairs_match(rec, 1, &u, &v, 0.01) && power > 0.9 && power < 1.1, "pair power of one source");
+  }
+
+  /* three equal sources on two v, one snapshot, at random phases */
+  agree = 0;
+  for (trial = 0; trial < 100; trial++) {
+    double u[3] = {0.0, 0.3, -0.3};
+    double v[3] = {0.0, 0.0, 0.3};
+    int arms_right;
+    memset(snap, 0, sizeof(snap));
+    make_snapshot_two(16, 16, 3, u, v, gain, NULL, 30.0, snap);
+    two_desc(desc, 16, 12, 12, 3, -32768, 128, 0x9c00 + (uint32_t)trial);
+    put16(desc + EJ_D_START, -32768);
+    put16(desc + EJ_D_COUNT, 512);
+    ej_job_run(&pair_job, pair_arms, cfg, desc, snap, 0, 0, 0, 0);
+    ej_rec_pack(&pair_job, rec);
+    arms_right = pair_job.arm[0].found == 3 && pair_job.arm[1].found == 2;
+    three_arms += arms_right;
+    right_three += arms_right && pairs_match(rec, 3, u, v, 0.03);
+    agree += float_pairs_agree(cfg, desc, snap, &pair_job);
+  }
+  printf("pairing: three sources on two v, arms right in %d of 100, then paired right in %d, float pairing agrees "
+         "in %d of 100\n", three_arms, right_three, agree);
+  check(agree >= 98, "pairing against a float64 pairing of the same angles");
+  /* two sources at one u, K as a limit */
+  for (trial = 0; trial < 2; trial++) {
+    double u[2] = {0.1, 0.1};
+    double v[2] = {-0.2, 0.25};
+    memset(snap, 0, sizeof(snap));
+    for (n = 0; n < 4; n++) {
+      double phase[2];
+      phase[0] = 0.7 * n;
+      phase[1] = 2.1 + 1.3 * n;
+      make_snapshot_two(16, 16, 2, u, v, gain, phase, 30.0, snap + 128 * n);
+    }
+    two_desc(desc, 16, 12, 12, trial ? 2 : 0, -32768, 128, 0x9d00);
+    put16(desc + EJ_D_START, -32768);
+    put16(desc + EJ_D_COUNT, 512);
+    desc[EJ_D_NX] = 3;
+    put32(desc + EJ_D_STRIDE, 128);
+    check(check_two_arms(cfg, desc, snap, rec), "2-D one u against the 1-D arms");
+    check(pairs_match(rec, 2, u, v, 0.02), "two sources at one u give two pairs of that u");
+    ej_job_run(&pair_job, pair_arms, cfg, desc, snap, 0, 0, 0, 0);
+    check(pair_job.arm[0].k == 1 && pair_job.arm[1].k == 2, "the x arm estimates one source under a limit of two");
+  }
+
+  /* a second source of opposite phase at the same v makes the y beam weak and one pair power negative */
+  {
+    double u[2] = {-0.3, 0.3};
+    double v[2] = {0.2, 0.2};
+    double weak_gain[2] = {1.0, -0.9};
+    double phase[2] = {0.5, 0.5};
+    memset(snap, 0, sizeof(snap));
+    for (n = 0; n < 4; n++)
+      make_snapshot_two(16, 16, 2, u, v, weak_gain, phase, 35.0, snap + 128 * n);
+    two_desc(desc, 16, 8, 8, 0, -32768, 128, 0x9e00);
+    put16(desc + EJ_D_START, -32768);
+    put16(desc + EJ_D_COUNT, 512);
+    desc[EJ_D_NX] = 3;
+    put32(desc + EJ_D_STRIDE, 128);
+    check(check_two_arms(cfg, desc, snap, rec), "2-D weak pair against the 1-D arms");
+    check(rec[EJ_R_K] == 2 && (rec[EJ_R_STATUS] & (1 << EJ_ST_WEAK_PAIR_BIT)) && rec16(rec, EJ_R_PEAKM + 2) == 0 &&
+          rec[EJ_R_PEAKE + 1] == 0 && rec16(rec, EJ_R_PEAKM) != 0, "weak pair flagged, last, with zero power");
+  }
+}
+
 int main(void)
 {
   test_desc();
@@ -2398,6 +2892,8 @@ int main(void)
   test_two_arms();
   test_two_mdl();
   test_two_store();
+  test_pair_map();
+  test_pair_jobs();
   (void)rng;
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
