@@ -11,6 +11,7 @@ static void run_arm(struct ej_job *job, struct ej_job *arm_job, int arm)
   struct ej_arm *out = &job->arm[arm];
 
   *arm_job = *job;
+  arm_job->flags = 0;
   if (arm) {
     arm_job->desc.l = job->cfg.ly;
     arm_job->desc.m = job->desc.my;
@@ -45,6 +46,8 @@ static void run_arm(struct ej_job *job, struct ej_job *arm_job, int arm)
 void ej_two(struct ej_job *job, struct ej_job *arms, const uint8_t *snap)
 {
   const int zero = 1 << EJ_FLAG_ZERO_SIGNAL;
+  int channels[EJ_CH_MAX];
+  int count;
 
   ej_prep_two(job, snap);
 
@@ -63,6 +66,10 @@ void ej_two(struct ej_job *job, struct ej_job *arms, const uint8_t *snap)
     job->flags |= 1 << EJ_FLAG_FEWER_PEAKS;
     return;
   }
+
+  /* pairing window at the job shift */
+  count = ej_prep_layout(job, EJ_LAYOUT_JOB, channels);
+  ej_prep_fill(job, channels, count, job->shift[EJ_LAYOUT_JOB]);
   ej_pair(job);
 }
 

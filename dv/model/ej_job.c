@@ -106,8 +106,8 @@ void ej_model_job_trace(int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32
 void ej_model_job_trace_arm(int arm, int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out,
                             int32_t *eig, int32_t *idx, int *trace, int *blk_exp, int *sweeps)
 {
-  trace_of(last_job.desc.my != 0 ? &last_arms[arm & 1] : &last_job, snap_prep, a_in, a_out, v_out, eig, idx, trace,
-           blk_exp, sweeps);
+  trace_of(last_job.desc.my != 0 && (arm == 0 || arm == 1) ? &last_arms[arm] : &last_job, snap_prep, a_in, a_out,
+           v_out, eig, idx, trace, blk_exp, sweeps);
 }
 
 void ej_model_prep_cov(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int32_t *snap_prep,
@@ -138,9 +138,9 @@ void ej_model_back(int m, int l, int kreq, int flags, int start, int step, int c
                    peake, flags_out);
 }
 
-void ej_model_back_nx(int m, int l, int nx, int kreq, int flags, int start, int step, int count, const int32_t *eig,
-                      const int32_t *idx, const int32_t *v, int *k, int *noise, int32_t *eig_out, int32_t *eigidx,
-                      int32_t *angle, int32_t *peakm, int32_t *peake, int *flags_out)
+static void back_run(int m, int l, int nx, int kreq, int alt_m, int flags, int start, int step, int count,
+                     const int32_t *eig, const int32_t *idx, const int32_t *v, int *k, int *noise, int32_t *eig_out,
+                     int32_t *eigidx, int32_t *angle, int32_t *peakm, int32_t *peake, int *flags_out, int *found)
 {
   struct ej_job job;
   int n;
@@ -153,6 +153,7 @@ void ej_model_back_nx(int m, int l, int nx, int kreq, int flags, int start, int 
   job.desc.l = l;
   job.desc.nx = nx;
   job.desc.k = kreq;
+  job.desc.my = alt_m;
   job.desc.start = (int)ej_sext(start, EJ_Q15_W);
   job.desc.step = (int)ej_zext(step, EJ_Q15_W);
   job.desc.count = count;
@@ -176,4 +177,64 @@ void ej_model_back_nx(int m, int l, int nx, int kreq, int flags, int start, int 
     peake[n] = job.peak_e[n];
   }
   *flags_out = flags | (job.flags & (1 << EJ_FLAG_FEWER_PEAKS));
+  *found = job.found;
+}
+
+void ej_model_back_nx(int m, int l, int nx, int kreq, int flags, int start, int step, int count, const int32_t *eig,
+                      const int32_t *idx, const int32_t *v, int *k, int *noise, int32_t *eig_out, int32_t *eigidx,
+                      int32_t *angle, int32_t *peakm, int32_t *peake, int *flags_out)
+{
+  int found;
+  back_run(m, l, nx, kreq, 0, flags, start, step, count, eig, idx, v, k, noise, eig_out, eigidx, angle, peakm, peake,
+           flags_out, &found);
+}
+
+void ej_model_back_arm(int m, int l, int nx, int kreq, int alt_m, int flags, int start, int step, int count,
+                       const int32_t *eig, const int32_t *idx, const int32_t *v, int *k, int *noise, int32_t *eig_out,
+                       int32_t *eigidx, int32_t *angle, int32_t *peakm, int32_t *peake, int *flags_out, int *found)
+{
+  back_run(m, l, nx, kreq, alt_m != 0, flags, start, step, count, eig, idx, v, k, noise, eig_out, eigidx, angle,
+           peakm, peake, flags_out, found);
+}
+
+void ej_model_pair(int l, int ly, int nx, int job_exp, int fx, const int32_t *u, int fy, const int32_t *v,
+                   const int32_t *window, int *k, int32_t *angle, int32_t *angle_y, int32_t *peakm, int32_t *peake,
+                   int *weak_pair, int64_t *pair_sum, int64_t *group_sum)
+{
+  static struct ej_job job;
+  int n;
+  int ch;
+
+  memset(&job, 0, sizeof(job));
+  job.desc.l = l;
+  job.cfg.ly = ly;
+  job.desc.nx = nx;
+  job.shift[EJ_LAYOUT_JOB] = (job_exp - 12) / 2;
+  job.arm[0].found = fx;
+  job.arm[1].found = fy;
+  for (n = 0; n < EJ_K_MAX; n++) {
+    job.arm[0].angle[n] = (int32_t)ej_sext(u[n], EJ_Q15_W);
+    job.arm[1].angle[n] = (int32_t)ej_sext(v[n], EJ_Q15_W);
+  }
+  for (n = 0; n < EJ_SNAPS_MAX; n++)
+    for (ch = 0; ch < EJ_CH_MAX; ch++) {
+      job.snap_re[n][ch] = (int32_t)ej_sext(window[2 * EJ_CH_MAX * n + 2 * ch], EJ_SNAP_W);
+      job.snap_im[n][ch] = (int32_t)ej_sext(window[2 * EJ_CH_MAX * n + 2 * ch + 1], EJ_SNAP_W);
+    }
+  if (l >= EJ_M_MIN && ly >= EJ_M_MIN && l + ly - 1 <= EJ_CH_MAX && nx >= 0 && nx < EJ_SNAPS_MAX && fx >= 1 &&
+      fx <= EJ_K_MAX && fy >= 1 && fy <= EJ_K_MAX)
+    ej_pair(&job);
+
+  *k = job.k;
+  *weak_pair = job.weak_pair;
+  for (n = 0; n < EJ_K_MAX; n++) {
+    angle[n] = job.angle[n];
+    angle_y[n] = job.angle_y[n];
+    peakm[n] = job.peak_m[n];
+    peake[n] = job.peak_e[n];
+  }
+  for (n = 0; n < EJ_K_MAX * EJ_K_MAX; n++) {
+    pair_sum[n] = job.pair_sum[n / EJ_K_MAX][n % EJ_K_MAX];
+    group_sum[n] = job.group_sum[n / EJ_K_MAX][n % EJ_K_MAX];
+  }
 }

@@ -43,7 +43,8 @@ void ej_model_job_inject(const int32_t *cfg, const uint8_t *desc, const uint8_t 
 void ej_model_job_trace(int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out, int32_t *eig,
                         int32_t *idx, int *trace, int *blk_exp, int *sweeps);
 
-/* the same for arm 0 or 1 of a 2-D job; ej_model_job_trace gives arm 0 of a 2-D job */
+/* the same for arm 0 or 1 of a 2-D job, and with arm 2 the pairing window in snap_prep (the other outputs zero);
+   ej_model_job_trace gives arm 0 of a 2-D job, and a 1-D job gives its own values for every arm */
 void ej_model_job_trace_arm(int arm, int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out,
                             int32_t *eig, int32_t *idx, int *trace, int *blk_exp, int *sweeps);
 
@@ -58,6 +59,18 @@ void ej_model_back(int m, int l, int kreq, int flags, int start, int step, int c
 void ej_model_back_nx(int m, int l, int nx, int kreq, int flags, int start, int step, int count, const int32_t *eig,
                       const int32_t *idx, const int32_t *v, int *k, int *noise, int32_t *eig_out, int32_t *eigidx,
                       int32_t *angle, int32_t *peakm, int32_t *peake, int *flags_out);
+
+/* ej_model_back_nx for an arm of a 2-D job: with alt_m not zero a non-zero kreq limits the estimate, and found is
+   the number of angles reported */
+void ej_model_back_arm(int m, int l, int nx, int kreq, int alt_m, int flags, int start, int step, int count,
+                       const int32_t *eig, const int32_t *idx, const int32_t *v, int *k, int *noise, int32_t *eig_out,
+                       int32_t *eigidx, int32_t *angle, int32_t *peakm, int32_t *peake, int *flags_out, int *found);
+
+/* pairing from the pairing window (512 entries as snap_prep) and the angles of both arms in their ANGLE order;
+   pair_sum[4 i + j] is P of x angle i and y angle j, group_sum[4 i + k] is G of long-arm angles i < k */
+void ej_model_pair(int l, int ly, int nx, int job_exp, int fx, const int32_t *u, int fy, const int32_t *v,
+                   const int32_t *window, int *k, int32_t *angle, int32_t *angle_y, int32_t *peakm, int32_t *peake,
+                   int *weak_pair, int64_t *pair_sum, int64_t *group_sum);
 
 #ifdef __cplusplus
 }

@@ -75,6 +75,28 @@ void ej_dpi_back_nx(int m, int l, int nx, int kreq, int flags, int start, int st
                    peake, flags_out);
 }
 
+void ej_dpi_back_arm(int m, int l, int nx, int kreq, int alt_m, int flags, int start, int step, int count,
+                     const int *eig, const int *idx, const int *v, int *k, int *noise, int *eig_out, int *eigidx,
+                     int *angle, int *peakm, int *peake, int *flags_out, int *found)
+{
+  ej_model_back_arm(m, l, nx, kreq, alt_m, flags, start, step, count, eig, idx, v, k, noise, eig_out, eigidx, angle,
+                    peakm, peake, flags_out, found);
+}
+
+void ej_dpi_pair(int l, int ly, int nx, int job_exp, int fx, const int *u, int fy, const int *v, const int *window,
+                 int *k, int *angle, int *angle_y, int *peakm, int *peake, int *weak_pair, long long *pair_sum,
+                 long long *group_sum)
+{
+  int64_t p[16];
+  int64_t g[16];
+  int n;
+  ej_model_pair(l, ly, nx, job_exp, fx, u, fy, v, window, k, angle, angle_y, peakm, peake, weak_pair, p, g);
+  for (n = 0; n < 16; n++) {
+    pair_sum[n] = p[n];
+    group_sum[n] = g[n];
+  }
+}
+
 #ifdef __cplusplus
 }
 #endif

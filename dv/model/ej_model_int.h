@@ -208,6 +208,8 @@ struct ej_job {
   int32_t angle_y[EJ_K_MAX];
   int weak_pair;
   struct ej_arm arm[2];
+  int64_t pair_sum[EJ_K_MAX][EJ_K_MAX];
+  int64_t group_sum[EJ_K_MAX][EJ_K_MAX];
 
   uint32_t sat;
 

@@ -2691,6 +2691,57 @@ static int float_pairs_agree(const int32_t *cfg, const uint8_t *desc, const uint
   return 1;
 }
 
+/* the unit entry points of an arm's back end and of pairing give the job's own results */
+static int entry_points_agree(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap)
+{
+  struct arm_view view;
+  uint8_t rec[64];
+  int32_t eig_out[4];
+  int32_t eigidx[4];
+  int32_t angle[4];
+  int32_t angle_y[4];
+  int32_t peakm[4];
+  int32_t peake[4];
+  int64_t pair_sum[16];
+  int64_t group_sum[16];
+  int k;
+  int noise;
+  int flags;
+  int found;
+  int weak;
+  int ok = 1;
+  int arm;
+  int n;
+
+  ej_job_run(&pair_job, pair_arms, cfg, desc, snap, 0, 0, 0, 0);
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+  for (arm = 0; arm < 2; arm++) {
+    const struct ej_job *own = &pair_arms[arm];
+    if (pair_job.arm[0].flags & (1 << EJ_FLAG_ZERO_SIGNAL))
+      break;
+    arm_trace(arm, &view);
+    ej_model_back_arm(own->desc.m, own->desc.l, own->desc.nx, own->desc.k, arm ? desc[EJ_D_M] : desc[EJ_D_MY],
+                      own->flags & (1 << EJ_FLAG_ZERO_SIGNAL), own->desc.start, own->desc.step, own->desc.count,
+                      view.eig, view.idx, view.v_out, &k, &noise, eig_out, eigidx, angle, peakm, peake, &flags,
+                      &found);
+    ok &= k == own->k && noise == own->noise && found == own->found &&
+          (flags & 0x2) == (own->flags & 0x2) && memcmp(angle, own->angle, sizeof(angle)) == 0;
+  }
+  if (pair_job.arm[0].found && pair_job.arm[1].found && !(pair_job.flags & (1 << EJ_FLAG_ZERO_SIGNAL))) {
+    arm_trace(2, &view);
+    ej_model_pair(desc[EJ_D_L], cfg[EJ_CFG_Y_ARM], desc[EJ_D_NX], 2 * pair_job.shift[EJ_LAYOUT_JOB] + 12,
+                  pair_job.arm[0].found, pair_job.arm[0].angle, pair_job.arm[1].found, pair_job.arm[1].angle,
+                  view.snap_prep, &k, angle, angle_y, peakm, peake, &weak, pair_sum, group_sum);
+    ok &= k == rec[EJ_R_K] && weak == ((rec[EJ_R_STATUS] >> EJ_ST_WEAK_PAIR_BIT) & 1);
+    for (n = 0; n < EJ_K_MAX; n++)
+      ok &= angle[n] == rec16(rec, EJ_R_ANGLE + 2 * n) && angle_y[n] == rec16(rec, EJ_R_ANGLE_Y + 2 * n) &&
+            peakm[n] == (uint16_t)rec16(rec, EJ_R_PEAKM + 2 * n) && peake[n] == (int8_t)rec[EJ_R_PEAKE + n];
+    for (n = 0; n < 16; n++)
+      ok &= pair_sum[n] == pair_job.pair_sum[n / 4][n % 4] && group_sum[n] == pair_job.group_sum[n / 4][n % 4];
+  }
+  return ok;
+}
+
 static void test_pair_jobs(void)
 {
   int32_t cfg[EJ_CFG_WORDS];
@@ -2784,6 +2835,7 @@ static void test_pair_jobs(void)
     put32(desc + EJ_D_STRIDE, 128);
     desc[EJ_D_CALSET] = trial % 2 ? 2 : 0;
     check(desc_code(cfg, desc) == EJ_CODE_OK, "random 2-D job valid");
+    check(entry_points_agree(cfg, desc, snap), "back-end and pairing entry points agree with the job");
     ej_job_run(&pair_job, pair_arms, cfg, desc, snap, 0, 0, 0, 0);
     agree += float_pairs_agree(cfg, desc, snap, &pair_job);
     shapes[pair_job.arm[0].found > pair_job.arm[1].found ? 0 : (pair_job.arm[0].found < pair_job.arm[1].found ? 1 : 2)]++;

@@ -21,7 +21,7 @@ static int element_channel(const struct ej_job *job, int arm, int e)
   return (arm == 0 || e == 0) ? e : job->desc.l - 1 + e;
 }
 
-/* beam of one angle on one snapshot of the pairing window, rounded by t */
+/* beam of one angle on one snapshot of the pairing window in job->snap_re and snap_im, rounded by t */
 static void beam(struct ej_job *job, int arm, int n, int32_t angle, int t, int32_t *beam_re, int32_t *beam_im)
 {
   int64_t acc0 = 0;
@@ -110,8 +110,6 @@ void ej_pair(struct ej_job *job)
   int64_t group_sum[EJ_K_MAX][EJ_K_MAX];
   int64_t oriented[EJ_K_MAX][EJ_K_MAX];
   int64_t power[EJ_K_MAX];
-  int channels[EJ_CH_MAX];
-  int count = ej_prep_layout(job, EJ_LAYOUT_JOB, channels);
   int fx = job->arm[0].found;
   int fy = job->arm[1].found;
   int long_arm = fx >= fy ? 0 : 1;
@@ -128,7 +126,6 @@ void ej_pair(struct ej_job *job)
   int j;
   int q;
 
-  ej_prep_fill(job, channels, count, job->shift[EJ_LAYOUT_JOB]);
   while ((1 << (t - 15)) < longest)
     t++;
 
@@ -154,6 +151,8 @@ void ej_pair(struct ej_job *job)
     for (j = 0; j < f_short; j++)
       oriented[i][j] = long_arm ? pair_sum[j][i] : pair_sum[i][j];
   ej_pair_map(f_long, f_short, l_long, l_short, oriented, group_sum, best);
+  memcpy(job->pair_sum, pair_sum, sizeof(pair_sum));
+  memcpy(job->group_sum, group_sum, sizeof(group_sum));
 
   /* pairs by power, equal powers in long-arm order */
   for (i = 0; i < f_long; i++) {
