@@ -2929,6 +2929,59 @@ static void test_pair_jobs(void)
   }
 }
 
+/* full-scale windows on the longest arms, where the pairing bounds are tightest */
+static void test_pair_bounds(void)
+{
+  static const int shapes[][4] = {{4, 4, 29, 16}, {29, 16, 4, 4}, {16, 12, 17, 16}, {17, 16, 16, 16}, {8, 8, 25, 5}};
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  int shape;
+  int trial;
+  int paired = 0;
+  int n;
+
+  for (shape = 0; shape < 5; shape++)
+    for (trial = 0; trial < 12; trial++) {
+      int l = shapes[shape][0];
+      int ly = shapes[shape][2];
+      default_cfg(cfg);
+      cfg[EJ_CFG_Y_ARM] = ly;
+      for (n = 0; n < 512; n++) {
+        int value;
+        switch (trial % 4) {
+        case 0:
+          value = -32768;
+          break;
+        case 1:
+          value = (n & 2) ? 32767 : -32768;
+          break;
+        case 2:
+          value = (rng() & 1) ? 32767 : -32768;
+          break;
+        default:
+          value = (int)(rng() % 65536) - 32768;
+          break;
+        }
+        put16(snap + 2 * n, value);
+      }
+      if (trial >= 8)
+        for (n = 0; n < EJ_CH_MAX; n++)
+          cfg[EJ_CFG_CAL + n] = (int32_t)((uint32_t)32767 | ((uint32_t)32767 << 16));
+      two_desc(desc, l, shapes[shape][1], shapes[shape][3], 0, -32768, 128, 0xb000 + (uint32_t)trial);
+      put16(desc + EJ_D_START, -32768);
+      put16(desc + EJ_D_COUNT, 512);
+      desc[EJ_D_NX] = 7;
+      put32(desc + EJ_D_STRIDE, 128);
+      check(entry_points_agree(cfg, desc, snap), "full-scale 2-D job");
+      paired += pair_job.k > 0;
+      if (trial % 4 == 0)
+        check(pair_job.k == 1 && pair_job.angle[0] == 0 && pair_job.angle_y[0] == 0,
+              "every input at -32768 pairs (0, 0) at full scale");
+    }
+  printf("pairing: %d of 60 full-scale jobs paired\n", paired);
+}
+
 int main(void)
 {
   test_desc();
@@ -2946,6 +2999,7 @@ int main(void)
   test_two_store();
   test_pair_map();
   test_pair_jobs();
+  test_pair_bounds();
   (void)rng;
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;

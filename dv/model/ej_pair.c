@@ -1,3 +1,4 @@
+#include <assert.h>
 #include <string.h>
 
 #include "ej_model_int.h"
@@ -47,6 +48,7 @@ static void beam(struct ej_job *job, int arm, int n, int32_t angle, int t, int32
   }
   *beam_re = (int32_t)((acc0 + ((int64_t)1 << (t - 1))) >> t);
   *beam_im = (int32_t)((acc1 + ((int64_t)1 << (t - 1))) >> t);
+  assert(*beam_re >= -92685 && *beam_re <= 92685 && *beam_im >= -92685 && *beam_im <= 92685);
 }
 
 static int64_t dot(struct ej_job *job, int32_t a_re, int32_t a_im, int32_t b_re, int32_t b_im)
@@ -94,6 +96,7 @@ void ej_pair_map(int f_long, int f_short, int l_long, int l_short, const int64_t
           sum_g += group_sum[i][j];
     }
     score = l_long * sum_p - l_short * sum_g;
+    assert(score > -((int64_t)1 << 45) && score < ((int64_t)1 << 45));
     if (!found_best || score > best_score) {
       found_best = 1;
       best_score = score;
@@ -125,6 +128,7 @@ void ej_pair(struct ej_job *job)
   int i;
   int j;
   int q;
+  uint32_t sat_before = job->sat;
 
   while ((1 << (t - 15)) < longest)
     t++;
@@ -147,10 +151,15 @@ void ej_pair(struct ej_job *job)
                                  beam_im[long_arm][j]);
   }
 
+  for (i = 0; i < EJ_K_MAX; i++)
+    for (j = 0; j < EJ_K_MAX; j++)
+      assert(pair_sum[i][j] > -((int64_t)1 << 37) && pair_sum[i][j] < ((int64_t)1 << 37) &&
+             group_sum[i][j] > -((int64_t)1 << 37) && group_sum[i][j] < ((int64_t)1 << 37));
   for (i = 0; i < f_long; i++)
     for (j = 0; j < f_short; j++)
       oriented[i][j] = long_arm ? pair_sum[j][i] : pair_sum[i][j];
   ej_pair_map(f_long, f_short, l_long, l_short, oriented, group_sum, best);
+  assert(job->sat == sat_before);
   memcpy(job->pair_sum, pair_sum, sizeof(pair_sum));
   memcpy(job->group_sum, group_sum, sizeof(group_sum));
 
