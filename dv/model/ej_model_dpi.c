@@ -47,6 +47,12 @@ void ej_dpi_job_trace(int *snap_prep, int *a_in, int *a_out, int *v_out, int *ei
   ej_model_job_trace(snap_prep, a_in, a_out, v_out, eig, idx, trace, blk_exp, sweeps);
 }
 
+void ej_dpi_job_trace_arm(int arm, int *snap_prep, int *a_in, int *a_out, int *v_out, int *eig, int *idx, int *trace,
+                          int *blk_exp, int *sweeps)
+{
+  ej_model_job_trace_arm(arm, snap_prep, a_in, a_out, v_out, eig, idx, trace, blk_exp, sweeps);
+}
+
 void ej_dpi_prep_cov(const int *cfg, const unsigned char *desc, const unsigned char *snap, int *snap_prep, int *a_in,
                      int *trace, int *blk_exp, int *flags)
 {
@@ -67,6 +73,28 @@ void ej_dpi_back_nx(int m, int l, int nx, int kreq, int flags, int start, int st
 {
   ej_model_back_nx(m, l, nx, kreq, flags, start, step, count, eig, idx, v, k, noise, eig_out, eigidx, angle, peakm,
                    peake, flags_out);
+}
+
+void ej_dpi_back_arm(int m, int l, int nx, int kreq, int alt_m, int flags, int start, int step, int count,
+                     const int *eig, const int *idx, const int *v, int *k, int *noise, int *eig_out, int *eigidx,
+                     int *angle, int *peakm, int *peake, int *flags_out, int *found)
+{
+  ej_model_back_arm(m, l, nx, kreq, alt_m, flags, start, step, count, eig, idx, v, k, noise, eig_out, eigidx, angle,
+                    peakm, peake, flags_out, found);
+}
+
+void ej_dpi_pair(int l, int ly, int nx, int job_exp, int fx, const int *u, int fy, const int *v, const int *window,
+                 int *k, int *angle, int *angle_y, int *peakm, int *peake, int *weak_pair, long long *pair_sum,
+                 long long *group_sum)
+{
+  int64_t p[16];
+  int64_t g[16];
+  int n;
+  ej_model_pair(l, ly, nx, job_exp, fx, u, fy, v, window, k, angle, angle_y, peakm, peake, weak_pair, p, g);
+  for (n = 0; n < 16; n++) {
+    pair_sum[n] = p[n];
+    group_sum[n] = g[n];
+  }
 }
 
 #ifdef __cplusplus

@@ -1199,8 +1199,8 @@ static void test_desc(void)
   make_desc(desc, 16, 8, 0, -32768, 32768, 3, 1);
   check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "desc span 2 x 1.0");
 
-  for (n = EJ_D_RSVD0; n < 32; n++) {
-    if (n >= EJ_D_STRIDE && n < EJ_D_RSVD1)
+  for (n = EJ_D_MY; n < 32; n++) {
+    if (n >= EJ_D_STRIDE && n < EJ_D_START_Y)
       continue;
     make_desc(desc, 16, 8, 0, 0, 64, 256, 1);
     desc[n] = 0x80;
@@ -1824,6 +1824,1164 @@ static void test_doppler(void)
   }
 }
 
+/* 2-D jobs */
+static void two_desc(uint8_t *desc, int l, int m, int my, int k, int start_y, int step_y, uint32_t tag)
+{
+  make_desc(desc, l, m, k, -16384, 128, 256, tag);
+  desc[EJ_D_MY] = (uint8_t)my;
+  put16(desc + EJ_D_START_Y, start_y);
+  put16(desc + EJ_D_STEP_Y, step_y);
+}
+
+static int two_code(int32_t *cfg, int ly, const uint8_t *desc)
+{
+  cfg[EJ_CFG_Y_ARM] = ly;
+  return desc_code(cfg, desc);
+}
+
+static void test_desc_two(void)
+{
+  const uint64_t top = ((uint64_t)1 << EJ_ADDR_W) - 1;
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  uint8_t rec[64];
+  uint8_t rec_ly[64];
+  int n;
+
+  default_cfg(cfg);
+  two_desc(desc, 16, 12, 12, 2, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D nominal");
+
+  /* subarray of the y arm */
+  two_desc(desc, 16, 12, 3, 2, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D my 3");
+  two_desc(desc, 16, 12, 4, 2, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D my 4");
+  two_desc(desc, 16, 12, 16, 2, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D my 16");
+  two_desc(desc, 16, 12, 17, 2, -16384, 128, 1);
+  check(two_code(cfg, 17, desc) == EJ_CODE_MALFORMED, "2-D my 17");
+  two_desc(desc, 16, 12, 255, 2, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D my 255");
+
+  /* arm length from Y_ARM */
+  two_desc(desc, 16, 12, 12, 2, -16384, 128, 1);
+  check(two_code(cfg, 11, desc) == EJ_CODE_MALFORMED, "2-D ly below my");
+  check(two_code(cfg, 12, desc) == EJ_CODE_OK, "2-D ly equal my");
+  for (n = 0; n < 4; n++) {
+    two_desc(desc, 16, 12, 4, 2, -16384, 128, 1);
+    check(two_code(cfg, n, desc) == EJ_CODE_MALFORMED, "2-D ly 0 to 3");
+  }
+  two_desc(desc, 17, 12, 12, 2, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D 32 channels");
+  two_desc(desc, 18, 12, 12, 2, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D 33 channels");
+  two_desc(desc, 4, 4, 16, 2, -16384, 128, 1);
+  check(two_code(cfg, 29, desc) == EJ_CODE_OK, "2-D l 4 and ly 29");
+  two_desc(desc, 5, 4, 16, 2, -16384, 128, 1);
+  check(two_code(cfg, 29, desc) == EJ_CODE_MALFORMED, "2-D l 5 and ly 29");
+  two_desc(desc, 32, 16, 4, 2, -16384, 128, 1);
+  check(two_code(cfg, 4, desc) == EJ_CODE_MALFORMED, "2-D l 32 leaves no room for the y arm");
+
+  /* source count against both arms */
+  two_desc(desc, 16, 12, 4, 3, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D k my-1");
+  two_desc(desc, 16, 12, 4, 4, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D k my");
+  two_desc(desc, 16, 4, 12, 4, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D k m");
+  two_desc(desc, 16, 12, 5, 4, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D k 4");
+  two_desc(desc, 16, 12, 12, 5, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D k 5");
+
+  /* y grid span */
+  two_desc(desc, 16, 12, 12, 2, -32768, 128, 1);
+  put16(desc + EJ_D_COUNT, 512);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D y span 511 x 128");
+  put16(desc + EJ_D_STEP_Y, 129);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D y span 511 x 129");
+  two_desc(desc, 16, 12, 12, 2, 0, 32767, 1);
+  put16(desc + EJ_D_COUNT, 3);
+  put16(desc + EJ_D_STEP, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D y span just below 2");
+  put16(desc + EJ_D_STEP_Y, 32768);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D y span 2");
+  put16(desc + EJ_D_STEP_Y, 65535);
+  put16(desc + EJ_D_COUNT, 2);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D y step 65535 two bins");
+  put16(desc + EJ_D_COUNT, 1);
+  put16(desc + EJ_D_STEP, 65535);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D one bin, any steps");
+  two_desc(desc, 16, 12, 12, 2, 0, 0, 1);
+  put16(desc + EJ_D_STEP, 32768);
+  put16(desc + EJ_D_COUNT, 3);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D x span still checked");
+
+  /* the 1-D checks still apply */
+  two_desc(desc, 16, 3, 12, 0, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D m 3");
+  two_desc(desc, 11, 12, 12, 0, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D l below m");
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  desc[EJ_D_CALSET] = 4;
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D calset 4");
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  put16(desc + EJ_D_COUNT, 0);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D count 0");
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  desc[EJ_D_NX] = 1;
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D zero stride");
+
+  /* channel map over all 31 channels */
+  cfg[EJ_CFG_CHMAP + 30] = 30;
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D map c-1");
+  cfg[EJ_CFG_CHMAP + 30] = 31;
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D map c at the last channel");
+  cfg[EJ_CFG_CHMAP + 30] = 30;
+  cfg[EJ_CFG_CHMAP + 0] = 31;
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D map c at the corner");
+  cfg[EJ_CFG_CHMAP + 0] = 0;
+  cfg[EJ_CFG_CHMAP + 20] = 25;
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D map y arm beyond l");
+  cfg[EJ_CFG_CHMAP + 31] = 0;
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D map beyond c ignored");
+  default_cfg(cfg);
+  cfg[EJ_CFG_CHMAP + 20] = 31;
+  make_desc(desc, 16, 12, 2, -16384, 128, 256, 1);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "1-D map beyond l ignored with ly set");
+  default_cfg(cfg);
+
+  /* reach with the 2-D length, 31 channels are 124 bytes */
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  put32(desc + EJ_D_ADDR, (int64_t)((top + 1 - 128) & 0xffffffffu));
+  desc[EJ_D_ADDR + 4] = (uint8_t)((top + 1 - 128) >> 32);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D snapshot ends 4 bytes below the top");
+  two_desc(desc, 17, 12, 12, 0, -16384, 128, 1);
+  put32(desc + EJ_D_ADDR, (int64_t)((top + 1 - 128) & 0xffffffffu));
+  desc[EJ_D_ADDR + 4] = (uint8_t)((top + 1 - 128) >> 32);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D 32 channels end at the top");
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  put32(desc + EJ_D_ADDR, (int64_t)((top + 1 - 64) & 0xffffffffu));
+  desc[EJ_D_ADDR + 4] = (uint8_t)((top + 1 - 64) >> 32);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D snapshot past the top at 2^40 - 64");
+  desc[EJ_D_MY] = 0;
+  put32(desc + EJ_D_START_Y, 0);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "1-D snapshot of 16 channels at 2^40 - 64");
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  put32(desc + EJ_D_ADDR, (int64_t)((top + 1 - 128 - 0x2000) & 0xffffffffu));
+  desc[EJ_D_ADDR + 4] = (uint8_t)((top + 1 - 128 - 0x2000) >> 32);
+  desc[EJ_D_NX] = 2;
+  put32(desc + EJ_D_STRIDE, 0x1000);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D last snapshot below the top");
+  put32(desc + EJ_D_STRIDE, 0x1030);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D last snapshot past the top");
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 1);
+  put32(desc + EJ_D_ADDR, 0x2000);
+  desc[EJ_D_NX] = 2;
+  put32(desc + EJ_D_STRIDE, -0x1000);
+  check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D last snapshot at 0");
+  put32(desc + EJ_D_STRIDE, -0x1010);
+  check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "2-D last snapshot below 0");
+
+  /* bytes 28 to 31 belong to the y arm */
+  for (n = EJ_D_START_Y; n < 32; n++) {
+    make_desc(desc, 16, 12, 2, -16384, 128, 256, 1);
+    desc[n] = 1;
+    check(two_code(cfg, 16, desc) == EJ_CODE_MALFORMED, "1-D with a y grid byte");
+    desc[EJ_D_MY] = 12;
+    check(two_code(cfg, 16, desc) == EJ_CODE_OK, "2-D with a y grid byte");
+  }
+
+  /* a release 1.1 descriptor does not read Y_ARM */
+  memset(snap, 0, sizeof(snap));
+  for (n = 0; n < 128; n++)
+    snap[n] = (uint8_t)(n * 37 + 11);
+  make_desc(desc, 16, 8, 0, -16384, 128, 256, 0x11);
+  cfg[EJ_CFG_Y_ARM] = 0;
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+  cfg[EJ_CFG_Y_ARM] = 29;
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec_ly);
+  check(memcmp(rec, rec_ly, 64) == 0 && rec_code(rec) == EJ_CODE_OK && !(rec[EJ_R_STATUS] & 0x88),
+        "1-D record whatever Y_ARM holds");
+
+  /* a malformed 2-D job holds only the tag and the code */
+  two_desc(desc, 16, 12, 12, 0, -16384, 128, 0xbeef);
+  cfg[EJ_CFG_Y_ARM] = 11;
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+  for (n = 5; n < 64 && rec[n] == 0; n++)
+    ;
+  check(rec_tag(rec) == 0xbeef && rec[EJ_R_STATUS] == EJ_CODE_MALFORMED && n == 64, "2-D malformed record");
+  cfg[EJ_CFG_Y_ARM] = 16;
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 1, rec);
+  check(rec[EJ_R_STATUS] == EJ_CODE_SNAP_ERROR, "2-D snapshot error record");
+}
+
+/* sources at (u, v): x element i is channel i and y element j is channel l - 1 + j */
+static void make_snapshot_two(int l, int ly, int sources, const double *u, const double *v, const double *gain,
+                              const double *phase_in, double snr_db, uint8_t *snap)
+{
+  const double pi = 3.14159265358979323846;
+  double amplitude = 6000.0;
+  double noise = amplitude * pow(10.0, -snr_db / 20.0) / sqrt(2.0);
+  double phase[4];
+  int ch;
+  int src;
+
+  for (src = 0; src < sources; src++)
+    phase[src] = phase_in ? phase_in[src] : 2.0 * pi * (rng() / 4294967296.0);
+  memset(snap, 0, 128);
+  for (ch = 0; ch < l + ly - 1; ch++) {
+    double re = noise * gauss();
+    double im = noise * gauss();
+    long code_re;
+    long code_im;
+    for (src = 0; src < sources; src++) {
+      double path = ch < l ? ch * u[src] : (ch - l + 1) * v[src];
+      re += gain[src] * amplitude * cos(pi * path + phase[src]);
+      im += gain[src] * amplitude * sin(pi * path + phase[src]);
+    }
+    code_re = lround(re);
+    code_im = lround(im);
+    code_re = code_re > 32767 ? 32767 : (code_re < -32768 ? -32768 : code_re);
+    code_im = code_im > 32767 ? 32767 : (code_im < -32768 ? -32768 : code_im);
+    put16(snap + 4 * ch, (int)code_re);
+    put16(snap + 4 * ch + 2, (int)code_im);
+  }
+}
+
+struct arm_view {
+  int32_t snap_prep[EJ_MODEL_PREP_WORDS];
+  int32_t a_in[EJ_N * EJ_N];
+  int32_t a_out[EJ_N * EJ_N];
+  int32_t v_out[EJ_N * EJ_N];
+  int32_t eig[EJ_N];
+  int32_t idx[EJ_N];
+  int trace;
+  int blk_exp;
+  int sweeps;
+};
+
+static void arm_trace(int arm, struct arm_view *view)
+{
+  ej_model_job_trace_arm(arm, view->snap_prep, view->a_in, view->a_out, view->v_out, view->eig, view->idx,
+                         &view->trace, &view->blk_exp, &view->sweeps);
+}
+
+static int same_arm(const struct arm_view *a, const struct arm_view *b)
+{
+  return memcmp(a->snap_prep, b->snap_prep, sizeof(a->snap_prep)) == 0 &&
+         memcmp(a->a_in, b->a_in, sizeof(a->a_in)) == 0 && memcmp(a->a_out, b->a_out, sizeof(a->a_out)) == 0 &&
+         memcmp(a->v_out, b->v_out, sizeof(a->v_out)) == 0 && memcmp(a->eig, b->eig, sizeof(a->eig)) == 0 &&
+         memcmp(a->idx, b->idx, sizeof(a->idx)) == 0 && a->trace == b->trace && a->blk_exp == b->blk_exp &&
+         a->sweeps == b->sweeps;
+}
+
+static uint32_t rec32(const uint8_t *rec, int offset)
+{
+  return (uint32_t)rec[offset] | ((uint32_t)rec[offset + 1] << 8) | ((uint32_t)rec[offset + 2] << 16) |
+         ((uint32_t)rec[offset + 3] << 24);
+}
+
+/* the 1-D jobs of the two arms, with the y arm's map entries and gains moved to channels 0 .. ly - 1 */
+struct arm_jobs {
+  uint8_t rec[2][64];
+  struct arm_view view[2];
+};
+
+static void run_arms_1d(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, struct arm_jobs *out)
+{
+  static uint8_t snap_arm[EJ_MODEL_SNAP_BYTES];
+  int32_t cfg_arm[EJ_CFG_WORDS];
+  uint8_t desc_arm[32];
+  int l = desc[EJ_D_L];
+  int ly = cfg[EJ_CFG_Y_ARM];
+  int arm;
+
+  for (arm = 0; arm < 2; arm++) {
+    int count = arm ? ly : l;
+    int set;
+    int n;
+    int j;
+
+    memcpy(cfg_arm, cfg, sizeof(cfg_arm));
+    memset(snap_arm, 0, sizeof(snap_arm));
+    for (j = 0; j < count; j++) {
+      int channel = (arm && j > 0) ? l - 1 + j : j;
+      cfg_arm[EJ_CFG_CHMAP + j] = j;
+      for (set = 0; set < EJ_CAL_SETS; set++)
+        cfg_arm[EJ_CFG_CAL + EJ_CH_MAX * set + j] = cfg[EJ_CFG_CAL + EJ_CH_MAX * set + channel];
+      for (n = 0; n < EJ_SNAPS_MAX; n++)
+        memcpy(snap_arm + 128 * n + 4 * j, snap + 128 * n + 4 * cfg[EJ_CFG_CHMAP + channel], 4);
+    }
+    memcpy(desc_arm, desc, 32);
+    desc_arm[EJ_D_MY] = 0;
+    memset(desc_arm + EJ_D_START_Y, 0, 4);
+    if (arm) {
+      desc_arm[EJ_D_L] = (uint8_t)ly;
+      desc_arm[EJ_D_M] = desc[EJ_D_MY];
+      memcpy(desc_arm + EJ_D_START, desc + EJ_D_START_Y, 4);
+    }
+    /* a 2-D arm takes K as a limit, a 1-D job as an override */
+    desc_arm[EJ_D_K] = 0;
+    ej_model_job(cfg_arm, desc_arm, snap_arm, 0, 0, 0, 0, out->rec[arm]);
+    if (desc[EJ_D_K] != 0 && out->rec[arm][EJ_R_K] > desc[EJ_D_K]) {
+      desc_arm[EJ_D_K] = desc[EJ_D_K];
+      ej_model_job(cfg_arm, desc_arm, snap_arm, 0, 0, 0, 0, out->rec[arm]);
+    }
+    arm_trace(arm, &out->view[arm]);
+  }
+}
+
+static int rec_has_angle(const uint8_t *rec, int16_t angle)
+{
+  int n;
+  for (n = 0; n < rec[EJ_R_K]; n++)
+    if (rec16(rec, EJ_R_ANGLE + 2 * n) == angle && (rec16(rec, EJ_R_PEAKM + 2 * n) != 0))
+      return 1;
+  return 0;
+}
+
+/* each arm of a 2-D job is the 1-D job of its channels, bit for bit */
+static int check_two_arms(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, uint8_t *rec)
+{
+  struct arm_jobs arms;
+  struct arm_view view[2];
+  int status;
+  int k;
+  int n;
+  int ok = 1;
+
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+  arm_trace(0, &view[0]);
+  arm_trace(1, &view[1]);
+  run_arms_1d(cfg, desc, snap, &arms);
+  status = rec[EJ_R_STATUS];
+  k = rec[EJ_R_K];
+
+  if ((status & 0x87) != 0x80)
+    return 0;
+  ok &= same_arm(&view[0], &arms.view[0]);
+  ok &= rec[EJ_R_SWEEPS] == arms.rec[0][EJ_R_SWEEPS] && rec[EJ_R_EXP] == arms.rec[0][EJ_R_EXP] &&
+        rec32(rec, EJ_R_NOISE) == rec32(arms.rec[0], EJ_R_NOISE);
+  if (arms.rec[0][EJ_R_STATUS] & (1 << (EJ_ST_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL))) {
+    for (n = 36; n < 64; n++)
+      ok &= rec[n] == 0;
+    return ok && k == 0 && (status & 0x70) == (arms.rec[0][EJ_R_STATUS] & 0x70);
+  }
+  ok &= same_arm(&view[1], &arms.view[1]);
+  ok &= rec[EJ_R_SWEEPS_Y] == arms.rec[1][EJ_R_SWEEPS] && (int8_t)rec[EJ_R_EXP_Y] == (int8_t)arms.rec[1][EJ_R_EXP] &&
+        rec32(rec, EJ_R_NOISE_Y) == rec32(arms.rec[1], EJ_R_NOISE);
+  ok &= rec32(rec, EJ_R_SAT) >= rec32(arms.rec[0], EJ_R_SAT) + rec32(arms.rec[1], EJ_R_SAT) ||
+        rec32(rec, EJ_R_SAT) == 0xffff;
+  ok &= (status & 0x70 & ~(1 << (EJ_ST_FLAG_LSB + EJ_FLAG_FEWER_PEAKS))) ==
+        ((arms.rec[0][EJ_R_STATUS] | arms.rec[1][EJ_R_STATUS]) & 0x70 &
+         ~(1 << (EJ_ST_FLAG_LSB + EJ_FLAG_FEWER_PEAKS)));
+  for (n = 0; n < k; n++)
+    ok &= rec_has_angle(arms.rec[0], rec16(rec, EJ_R_ANGLE + 2 * n)) &&
+          rec_has_angle(arms.rec[1], rec16(rec, EJ_R_ANGLE_Y + 2 * n));
+  for (n = k; n < EJ_K_MAX; n++)
+    ok &= rec16(rec, EJ_R_ANGLE + 2 * n) == 0 && rec16(rec, EJ_R_PEAKM + 2 * n) == 0 &&
+          rec[EJ_R_PEAKE + n] == 0 && rec16(rec, EJ_R_ANGLE_Y + 2 * n) == 0;
+  ok &= rec[38] == 0 && rec[39] == 0;
+  for (n = 52; n < 64; n++)
+    ok &= rec[n] == 0;
+  return ok;
+}
+
+static void test_two_arms(void)
+{
+  static const int shapes[][4] = {
+    {16, 12, 16, 12}, {17, 12, 16, 12}, {18, 8, 15, 8}, {19, 16, 14, 14}, {4, 4, 29, 16},
+    {32, 16, 1, 4}, {20, 9, 13, 7}, {12, 5, 21, 16}, {8, 8, 8, 8}, {23, 11, 10, 10},
+  };
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  uint8_t rec[64];
+  struct arm_jobs arms;
+  int shape;
+  int trial;
+  int n;
+
+  for (shape = 0; shape < (int)(sizeof(shapes) / sizeof(shapes[0])); shape++) {
+    int l = shapes[shape][0];
+    int m = shapes[shape][1];
+    int ly = shapes[shape][2];
+    int my = shapes[shape][3];
+    if (ly < my)
+      continue;
+    for (trial = 0; trial < 6; trial++) {
+      double u[4];
+      double v[4];
+      double gain[4] = {1.0, 0.8, 0.6, 0.5};
+      int sources = 1 + trial % 3;
+      int nx = trial % 4;
+      int src;
+      int ch;
+
+      default_cfg(cfg);
+      cfg[EJ_CFG_Y_ARM] = ly;
+      cfg[EJ_CFG_LOAD] = trial % 2 ? 0 : 8;
+      if (trial >= 3) {
+        for (ch = 0; ch < EJ_CH_MAX; ch++) {
+          cfg[EJ_CFG_CHMAP + ch] = (l + ly - 2 - ch) >= 0 ? l + ly - 2 - ch : ch;
+          cfg[EJ_CFG_CAL + EJ_CH_MAX * 1 + ch] = (int32_t)((rng() % 2000 + 15000) | ((rng() % 4000) << 16));
+        }
+      }
+      for (src = 0; src < sources; src++) {
+        u[src] = -0.8 + 1.6 * (rng() / 4294967296.0);
+        v[src] = -0.8 + 1.6 * (rng() / 4294967296.0);
+      }
+      memset(snap, 0, sizeof(snap));
+      for (n = 0; n <= nx; n++)
+        make_snapshot_two(l, ly, sources, u, v, gain, NULL, 25.0, snap + 128 * n);
+      if (trial >= 3) {
+        /* the map reverses the channels, so reverse the snapshot to keep the geometry */
+        uint8_t copy[EJ_MODEL_SNAP_BYTES];
+        memcpy(copy, snap, sizeof(copy));
+        for (n = 0; n <= nx; n++)
+          for (ch = 0; ch < l + ly - 1; ch++)
+            memcpy(snap + 128 * n + 4 * (l + ly - 2 - ch), copy + 128 * n + 4 * ch, 4);
+      }
+      two_desc(desc, l, m, my, trial == 5 ? 1 : 0, -32768 + 64, 128, 0x2d00 + (uint32_t)trial);
+      put16(desc + EJ_D_START, -32768 + 128);
+      put16(desc + EJ_D_COUNT, 511);
+      desc[EJ_D_NX] = (uint8_t)nx;
+      put32(desc + EJ_D_STRIDE, 128);
+      desc[EJ_D_CALSET] = trial >= 3 ? 1 : 0;
+      check(desc_code(cfg, desc) == EJ_CODE_OK, "2-D arm job valid");
+      check(check_two_arms(cfg, desc, snap, rec), "2-D arms equal the 1-D jobs of their channels");
+    }
+  }
+
+  /* a weak x arm keeps its own exponent: channels 16 to 30 at -32768, the x arm zero but channel 8 at 1 */
+  default_cfg(cfg);
+  cfg[EJ_CFG_Y_ARM] = 16;
+  memset(snap, 0, sizeof(snap));
+  for (n = 16; n < 31; n++) {
+    put16(snap + 4 * n, -32768);
+    put16(snap + 4 * n + 2, -32768);
+  }
+  put16(snap + 4 * 8, 1);
+  two_desc(desc, 16, 12, 12, 0, -32768, 128, 0x2d10);
+  put16(desc + EJ_D_START, -32768);
+  put16(desc + EJ_D_COUNT, 512);
+  check(check_two_arms(cfg, desc, snap, rec), "2-D weak x arm against the 1-D jobs");
+  run_arms_1d(cfg, desc, snap, &arms);
+  check((int8_t)rec[EJ_R_EXP] == (int8_t)arms.rec[0][EJ_R_EXP] && (int8_t)rec[EJ_R_EXP_Y] - (int8_t)rec[EJ_R_EXP] >= 30 &&
+        !(rec[EJ_R_STATUS] & (1 << (EJ_ST_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL))), "2-D weak x arm has its own exponent");
+
+  /* every input at -32768 */
+  for (n = 0; n < 256; n++)
+    put16(snap + 2 * n, -32768);
+  check(check_two_arms(cfg, desc, snap, rec), "2-D every input at -32768");
+
+  /* no signal on the x arm ends the job with arm 0 */
+  memset(snap, 0, sizeof(snap));
+  for (n = 16; n < 31; n++)
+    put16(snap + 4 * n, 3000 - 100 * n);
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+  check(rec[EJ_R_STATUS] == ((1 << EJ_ST_TWO_D_BIT) | (1 << (EJ_ST_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL))) &&
+        rec_tag(rec) == 0x2d10, "2-D zero x arm status");
+  for (n = 5; n < 64 && rec[n] == 0; n++)
+    ;
+  check(n == 64, "2-D zero x arm leaves every field zero");
+
+  /* no signal on the y arm: both arms' fields and no pair */
+  memset(snap, 0, sizeof(snap));
+  for (n = 1; n < 16; n++)
+    put16(snap + 4 * n, 3000 - 100 * n);
+  check(check_two_arms(cfg, desc, snap, rec), "2-D zero y arm against the 1-D jobs");
+  check((rec[EJ_R_STATUS] & 0x4f) == 0x40 && rec[EJ_R_K] == 0 && rec[EJ_R_SWEEPS] != 0 && rec[EJ_R_SWEEPS_Y] == 0 &&
+        rec[EJ_R_EXP_Y] == 0 && rec32(rec, EJ_R_NOISE_Y) == 0, "2-D zero y arm record");
+}
+
+/* mdl takes a non-zero KREQ of a 2-D arm as a limit */
+static void test_two_mdl(void)
+{
+  static struct ej_job job;
+  int kreq;
+  int n;
+
+  for (kreq = 0; kreq <= 3; kreq++) {
+    int k_1d;
+    int k_est;
+    memset(&job, 0, sizeof(job));
+    job.desc.m = 8;
+    job.desc.l = 16;
+    for (n = 0; n < 8; n++)
+      job.eig[n] = n < 2 ? 2000000 : 1000 + n;
+    job.desc.k = 0;
+    ej_mdl(&job);
+    k_est = job.k;
+    job.desc.k = kreq;
+    ej_mdl(&job);
+    k_1d = job.k;
+    job.desc.my = 4;
+    ej_mdl(&job);
+    check(k_est == 2 && k_1d == (kreq ? kreq : 2), "1-D mdl estimate and override");
+    check(job.k == (kreq && kreq < k_est ? kreq : k_est), "2-D mdl limit");
+  }
+}
+
+/* the injection is taken by arm 0 of a 2-D job */
+static void test_two_store(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  uint8_t plain[64];
+  uint8_t rec[64];
+  uint32_t fault_a = (1u << EJ_STORE_FAULT_VALID) | (EJ_MS_PHASE_APASS << EJ_STORE_FAULT_PHASE_LSB);
+  uint32_t fault_v =
+      (1u << EJ_STORE_FAULT_VALID) | (1u << EJ_STORE_FAULT_FIELD) | (EJ_MS_PHASE_VPASS << EJ_STORE_FAULT_PHASE_LSB);
+  uint32_t fault;
+  double u = 0.2;
+  double v = -0.3;
+  double gain = 1.0;
+  int taken;
+  int count;
+  int n;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_Y_ARM] = 16;
+  memset(snap, 0, sizeof(snap));
+  make_snapshot_two(16, 16, 1, &u, &v, &gain, NULL, 30.0, snap);
+
+  /* arm 0 of m = 6 fails, whatever my is */
+  two_desc(desc, 16, 6, 12, 0, -16384, 128, 0x5700);
+  store_job(cfg, desc, snap, 0, 0, 0, plain, &taken, &fault, &count);
+  check(taken == 0 && fault == 0 && count == 0 && (plain[EJ_R_STATUS] & 0x87) == 0x80, "2-D without injection");
+  store_job(cfg, desc, snap, 0, 0, 1 << EJ_INJ_A, rec, &taken, &fault, &count);
+  check(taken == 1 && fault == fault_a && count == 6 && bare_store_error(rec, 0x5700), "2-D injection of A");
+  store_job(cfg, desc, snap, 0, 0, 1 << EJ_INJ_V, rec, &taken, &fault, &count);
+  check(taken == 1 && fault == fault_v && count == 6 && bare_store_error(rec, 0x5700), "2-D injection of V");
+  store_job(cfg, desc, snap, 0, 0, 3, rec, &taken, &fault, &count);
+  check(taken == 1 && fault == fault_a && count == 6 && bare_store_error(rec, 0x5700), "2-D injection of both");
+  two_desc(desc, 16, 12, 6, 0, -16384, 128, 0x5701);
+  store_job(cfg, desc, snap, 0, 0, 1 << EJ_INJ_A, rec, &taken, &fault, &count);
+  check(taken == 1 && fault == fault_a && count == 24 && bare_store_error(rec, 0x5701), "2-D injection counts arm 0");
+
+  /* jobs that are not computed leave it pending */
+  store_job(cfg, desc, snap, 0, 1, 1 << EJ_INJ_A, rec, &taken, &fault, &count);
+  check(taken == 0 && fault == 0 && rec[EJ_R_STATUS] == EJ_CODE_SNAP_ERROR, "2-D snapshot error leaves it pending");
+  cfg[EJ_CFG_Y_ARM] = 5;
+  store_job(cfg, desc, snap, 0, 0, 1 << EJ_INJ_A, rec, &taken, &fault, &count);
+  check(taken == 0 && fault == 0 && rec[EJ_R_STATUS] == EJ_CODE_MALFORMED, "2-D malformed leaves it pending");
+  cfg[EJ_CFG_Y_ARM] = 16;
+
+  /* a zero x arm takes it and checks no word, a zero y arm does not save the job */
+  memset(snap, 0, sizeof(snap));
+  for (n = 16; n < 31; n++)
+    put16(snap + 4 * n, 1000 + n);
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, plain);
+  store_job(cfg, desc, snap, 0, 0, 1 << EJ_INJ_A, rec, &taken, &fault, &count);
+  check(taken == 1 && fault == 0 && count == 0 && memcmp(rec, plain, 64) == 0 &&
+        (rec[EJ_R_STATUS] & (1 << (EJ_ST_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL))), "2-D zero x arm takes the injection");
+  memset(snap, 0, sizeof(snap));
+  for (n = 1; n < 16; n++)
+    put16(snap + 4 * n, 1000 + n);
+  store_job(cfg, desc, snap, 0, 0, 1 << EJ_INJ_V, rec, &taken, &fault, &count);
+  check(taken == 1 && fault == fault_v && count == 24 && bare_store_error(rec, 0x5701),
+        "2-D zero y arm, the x arm finds the error");
+}
+
+/* map search against a plain enumeration: the highest score, then the smallest map */
+static void brute_map(int f_long, int f_short, int l_long, int l_short, int64_t pair_sum[EJ_K_MAX][EJ_K_MAX],
+                      int64_t group_sum[EJ_K_MAX][EJ_K_MAX], int *best)
+{
+  int64_t best_score = INT64_MIN;
+  int map[EJ_K_MAX] = {0, 0, 0, 0};
+  int more = 1;
+  int i;
+  int j;
+
+  while (more) {
+    int onto = 1;
+    for (j = 0; j < f_short; j++) {
+      int hit = 0;
+      for (i = 0; i < f_long; i++)
+        hit |= map[i] == j;
+      onto &= hit;
+    }
+    if (onto) {
+      int64_t score = 0;
+      int earlier = 0;
+      for (i = 0; i < f_long; i++) {
+        score += (int64_t)l_long * pair_sum[i][map[i]];
+        for (j = i + 1; j < f_long; j++)
+          if (map[i] == map[j])
+            score -= (int64_t)l_short * group_sum[i][j];
+      }
+      for (i = 0; i < f_long && map[i] == best[i]; i++)
+        ;
+      earlier = i < f_long && map[i] < best[i];
+      if (score > best_score || (score == best_score && earlier)) {
+        best_score = score;
+        memcpy(best, map, sizeof(map));
+      }
+    }
+    for (i = f_long - 1; i >= 0; i--) {
+      if (++map[i] < f_short)
+        break;
+      map[i] = 0;
+    }
+    more = i >= 0;
+  }
+}
+
+static int map_is(const int *map, int a, int b, int c, int d, int count)
+{
+  int want[4];
+  int i;
+  want[0] = a;
+  want[1] = b;
+  want[2] = c;
+  want[3] = d;
+  for (i = 0; i < count; i++)
+    if (map[i] != want[i])
+      return 0;
+  return 1;
+}
+
+static void test_pair_map(void)
+{
+  static const int firsts[][6] = {
+    {1, 1, 0, 0, 0, 0}, {2, 2, 0, 1, 0, 0}, {3, 3, 0, 1, 2, 0}, {4, 4, 0, 1, 2, 3}, {2, 1, 0, 0, 0, 0},
+    {3, 2, 0, 0, 1, 0}, {4, 3, 0, 0, 1, 2}, {4, 2, 0, 0, 0, 1}, {3, 1, 0, 0, 0, 0}, {4, 1, 0, 0, 0, 0},
+  };
+  int64_t pair_sum[EJ_K_MAX][EJ_K_MAX];
+  int64_t group_sum[EJ_K_MAX][EJ_K_MAX];
+  int best[EJ_K_MAX];
+  int want[EJ_K_MAX];
+  int trial;
+  int i;
+  int j;
+  int same = 0;
+
+  /* every score equal: the first onto map */
+  memset(group_sum, 0, sizeof(group_sum));
+  for (trial = 0; trial < (int)(sizeof(firsts) / sizeof(firsts[0])); trial++) {
+    for (i = 0; i < EJ_K_MAX; i++)
+      for (j = 0; j < EJ_K_MAX; j++)
+        pair_sum[i][j] = 7;
+    ej_pair_map(firsts[trial][0], firsts[trial][1], 16, 16, pair_sum, group_sum, best);
+    if (firsts[trial][0] == firsts[trial][1]) {
+      check(map_is(best, firsts[trial][2], firsts[trial][3], firsts[trial][4], firsts[trial][5], firsts[trial][0]),
+            "pair map tie goes to the first permutation");
+    } else {
+      /* G is zero, so a map that sends more angles to one short-arm angle scores the same */
+      check(map_is(best, firsts[trial][2], firsts[trial][3], firsts[trial][4], firsts[trial][5], firsts[trial][0]),
+            "pair map tie goes to the first onto map");
+    }
+  }
+
+  /* two best permutations: the earlier stays, a later one wins only when greater */
+  memset(pair_sum, 0, sizeof(pair_sum));
+  pair_sum[0][0] = pair_sum[0][1] = pair_sum[1][0] = pair_sum[1][1] = pair_sum[2][2] = 1;
+  ej_pair_map(3, 3, 16, 16, pair_sum, group_sum, best);
+  check(map_is(best, 0, 1, 2, 0, 3), "pair map equal best keeps the earlier");
+  pair_sum[0][0] = 0;
+  pair_sum[1][1] = 0;
+  ej_pair_map(3, 3, 16, 16, pair_sum, group_sum, best);
+  check(map_is(best, 1, 0, 2, 0, 3), "pair map later greater wins");
+  pair_sum[2][2] = -5;
+  pair_sum[2][0] = 3;
+  ej_pair_map(3, 3, 16, 16, pair_sum, group_sum, best);
+  check(map_is(best, 1, 2, 0, 0, 3), "pair map negative sums");
+
+  /* G takes away what two long-arm angles share */
+  memset(pair_sum, 0, sizeof(pair_sum));
+  pair_sum[0][0] = 10;
+  pair_sum[1][0] = 10;
+  pair_sum[2][1] = 10;
+  ej_pair_map(3, 2, 16, 16, pair_sum, group_sum, best);
+  check(map_is(best, 0, 0, 1, 0, 3), "pair map without G");
+  group_sum[0][1] = 25;
+  ej_pair_map(3, 2, 16, 16, pair_sum, group_sum, best);
+  check(map_is(best, 0, 1, 1, 0, 3), "pair map with G, the first of two equal maps");
+
+  /* the arm lengths weigh P against G */
+  memset(pair_sum, 0, sizeof(pair_sum));
+  memset(group_sum, 0, sizeof(group_sum));
+  pair_sum[0][0] = 10;
+  pair_sum[1][0] = 10;
+  pair_sum[1][1] = 4;
+  pair_sum[2][1] = 10;
+  group_sum[0][1] = 20;
+  ej_pair_map(3, 2, 16, 4, pair_sum, group_sum, best);
+  check(map_is(best, 0, 0, 1, 0, 3), "pair map long arm of 16 against 4");
+  ej_pair_map(3, 2, 4, 16, pair_sum, group_sum, best);
+  check(map_is(best, 0, 1, 1, 0, 3), "pair map long arm of 4 against 16");
+
+  /* against the plain enumeration, with small values so that ties are common */
+  for (trial = 0; trial < 4000; trial++) {
+    int f_short = 1 + (int)(rng() % 4);
+    int f_long = f_short + (int)(rng() % (5 - f_short));
+    int l_long = 4 + (int)(rng() % 26);
+    int l_short = 4 + (int)(rng() % 26);
+    int spread = trial % 2 ? 3 : 1 << 20;
+    for (i = 0; i < EJ_K_MAX; i++)
+      for (j = 0; j < EJ_K_MAX; j++) {
+        pair_sum[i][j] = (int64_t)(rng() % (2 * spread + 1)) - spread;
+        group_sum[i][j] = (int64_t)(rng() % (2 * spread + 1)) - spread;
+      }
+    if (trial % 4 == 1)
+      l_short = l_long;
+    for (i = 0; i < EJ_K_MAX; i++)
+      want[i] = EJ_K_MAX;
+    brute_map(f_long, f_short, l_long, l_short, pair_sum, group_sum, want);
+    ej_pair_map(f_long, f_short, l_long, l_short, pair_sum, group_sum, best);
+    same += map_is(best, want[0], want[1], want[2], want[3], f_long);
+  }
+  check(same == 4000, "pair map against the plain enumeration");
+}
+
+/* pairs of a record against the true (u, v), each source once */
+static int pairs_match(const uint8_t *rec, int sources, const double *u, const double *v, double tolerance)
+{
+  int taken = 0;
+  int q;
+  int src;
+
+  if (rec[EJ_R_K] != sources)
+    return 0;
+  for (q = 0; q < sources; q++) {
+    double ru = rec16(rec, EJ_R_ANGLE + 2 * q) / 32768.0;
+    double rv = rec16(rec, EJ_R_ANGLE_Y + 2 * q) / 32768.0;
+    for (src = 0; src < sources; src++)
+      if (!(taken & (1 << src)) && fabs(ru - u[src]) < tolerance && fabs(rv - v[src]) < tolerance)
+        break;
+    if (src == sources)
+      return 0;
+    taken |= 1 << src;
+  }
+  return 1;
+}
+
+static double pair_power(const uint8_t *rec, int q)
+{
+  return (uint16_t)rec16(rec, EJ_R_PEAKM + 2 * q) * ldexp(1.0, (int8_t)rec[EJ_R_PEAKE + q] - 15);
+}
+
+static int powers_ordered(const uint8_t *rec)
+{
+  int q;
+  for (q = 1; q < rec[EJ_R_K]; q++)
+    if (pair_power(rec, q) > pair_power(rec, q - 1))
+      return 0;
+  for (q = 0; q < rec[EJ_R_K]; q++)
+    if (!(rec[EJ_R_PEAKM + 2 * q + 1] & 0x80))
+      return 0;
+  return 1;
+}
+
+static struct ej_job pair_job;
+static struct ej_job pair_arms[2];
+
+/* the same pairing in float64 from the raw samples and the arms' angle codes, compared as a set of pairs */
+static int float_pairs_agree(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, const struct ej_job *job)
+{
+  const double pi = 3.14159265358979323846;
+  double beam_re[2][EJ_K_MAX];
+  double beam_im[2][EJ_K_MAX];
+  double pair_sum[EJ_K_MAX][EJ_K_MAX];
+  double group_sum[EJ_K_MAX][EJ_K_MAX];
+  double best_score = 0.0;
+  int best[EJ_K_MAX];
+  int found[2];
+  int length[2];
+  int l = desc[EJ_D_L];
+  int nx = desc[EJ_D_NX];
+  int long_arm;
+  int f_long;
+  int f_short;
+  int candidates = 1;
+  int candidate;
+  int first = 1;
+  int arm;
+  int n;
+  int i;
+  int j;
+  int q;
+
+  found[0] = job->arm[0].found;
+  found[1] = job->arm[1].found;
+  length[0] = l;
+  length[1] = cfg[EJ_CFG_Y_ARM];
+  if (found[0] == 0 || found[1] == 0)
+    return job->k == 0;
+  long_arm = found[0] >= found[1] ? 0 : 1;
+  f_long = found[long_arm];
+  f_short = found[1 - long_arm];
+
+  memset(pair_sum, 0, sizeof(pair_sum));
+  memset(group_sum, 0, sizeof(group_sum));
+  for (n = 0; n <= nx; n++) {
+    for (arm = 0; arm < 2; arm++)
+      for (i = 0; i < found[arm]; i++) {
+        double sine = job->arm[arm].angle[i] / 32768.0;
+        int e;
+        beam_re[arm][i] = 0.0;
+        beam_im[arm][i] = 0.0;
+        for (e = 0; e < length[arm]; e++) {
+          int ch = (arm == 0 || e == 0) ? e : l - 1 + e;
+          int source = cfg[EJ_CFG_CHMAP + ch];
+          uint32_t word = (uint32_t)cfg[EJ_CFG_CAL + EJ_CH_MAX * desc[EJ_D_CALSET] + ch];
+          double gain_re = (int16_t)(word & 0xffff);
+          double gain_im = (int16_t)(word >> 16);
+          double raw_re = ref_get(snap, n, source, 0);
+          double raw_im = ref_get(snap, n, source, 1);
+          double x_re = raw_re * gain_re - raw_im * gain_im;
+          double x_im = raw_re * gain_im + raw_im * gain_re;
+          double c = cos(pi * e * sine);
+          double s = sin(pi * e * sine);
+          beam_re[arm][i] += c * x_re + s * x_im;
+          beam_im[arm][i] += c * x_im - s * x_re;
+        }
+      }
+    for (i = 0; i < found[0]; i++)
+      for (j = 0; j < found[1]; j++)
+        pair_sum[i][j] += beam_re[0][i] * beam_re[1][j] + beam_im[0][i] * beam_im[1][j];
+    for (i = 0; i < f_long; i++)
+      for (j = i + 1; j < f_long; j++)
+        group_sum[i][j] += beam_re[long_arm][i] * beam_re[long_arm][j] + beam_im[long_arm][i] * beam_im[long_arm][j];
+  }
+
+  for (i = 0; i < f_long; i++)
+    candidates *= f_short;
+  for (candidate = 0; candidate < candidates; candidate++) {
+    int map[EJ_K_MAX];
+    int used = 0;
+    int digits = candidate;
+    double score = 0.0;
+    for (i = f_long - 1; i >= 0; i--) {
+      map[i] = digits % f_short;
+      digits /= f_short;
+      used |= 1 << map[i];
+    }
+    if (used != (1 << f_short) - 1)
+      continue;
+    for (i = 0; i < f_long; i++) {
+      score += length[long_arm] * (long_arm ? pair_sum[map[i]][i] : pair_sum[i][map[i]]);
+      for (j = i + 1; j < f_long; j++)
+        if (map[i] == map[j])
+          score -= length[1 - long_arm] * group_sum[i][j];
+    }
+    if (first || score > best_score) {
+      first = 0;
+      best_score = score;
+      memcpy(best, map, sizeof(map));
+    }
+  }
+
+  if (job->k != f_long)
+    return 0;
+  for (i = 0; i < f_long; i++) {
+    int32_t u = job->arm[0].angle[long_arm ? best[i] : i];
+    int32_t v = job->arm[1].angle[long_arm ? i : best[i]];
+    for (q = 0; q < f_long && !(job->angle[q] == u && job->angle_y[q] == v); q++)
+      ;
+    if (q == f_long)
+      return 0;
+  }
+  return 1;
+}
+
+/* the unit entry points of an arm's back end and of pairing give the job's own results */
+static int entry_points_agree(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap)
+{
+  struct arm_view view;
+  uint8_t rec[64];
+  int32_t eig_out[4];
+  int32_t eigidx[4];
+  int32_t angle[4];
+  int32_t angle_y[4];
+  int32_t peakm[4];
+  int32_t peake[4];
+  int64_t pair_sum[16];
+  int64_t group_sum[16];
+  int k;
+  int noise;
+  int flags;
+  int found;
+  int weak;
+  int ok = 1;
+  int arm;
+  int n;
+
+  ej_job_run(&pair_job, pair_arms, cfg, desc, snap, 0, 0, 0, 0);
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+  for (arm = 0; arm < 2; arm++) {
+    const struct ej_job *own = &pair_arms[arm];
+    if (pair_job.arm[0].flags & (1 << EJ_FLAG_ZERO_SIGNAL))
+      break;
+    arm_trace(arm, &view);
+    ej_model_back_arm(own->desc.m, own->desc.l, own->desc.nx, own->desc.k, arm ? desc[EJ_D_M] : desc[EJ_D_MY],
+                      own->flags & (1 << EJ_FLAG_ZERO_SIGNAL), own->desc.start, own->desc.step, own->desc.count,
+                      view.eig, view.idx, view.v_out, &k, &noise, eig_out, eigidx, angle, peakm, peake, &flags,
+                      &found);
+    ok &= k == own->k && noise == own->noise && found == own->found &&
+          (flags & 0x2) == (own->flags & 0x2) && memcmp(angle, own->angle, sizeof(angle)) == 0;
+  }
+  if (pair_job.arm[0].found && pair_job.arm[1].found && !(pair_job.flags & (1 << EJ_FLAG_ZERO_SIGNAL))) {
+    arm_trace(2, &view);
+    ej_model_pair(desc[EJ_D_L], cfg[EJ_CFG_Y_ARM], desc[EJ_D_NX], 2 * pair_job.shift[EJ_LAYOUT_JOB] + 12,
+                  pair_job.arm[0].found, pair_job.arm[0].angle, pair_job.arm[1].found, pair_job.arm[1].angle,
+                  view.snap_prep, &k, angle, angle_y, peakm, peake, &weak, pair_sum, group_sum);
+    ok &= k == rec[EJ_R_K] && weak == ((rec[EJ_R_STATUS] >> EJ_ST_WEAK_PAIR_BIT) & 1);
+    for (n = 0; n < EJ_K_MAX; n++)
+      ok &= angle[n] == rec16(rec, EJ_R_ANGLE + 2 * n) && angle_y[n] == rec16(rec, EJ_R_ANGLE_Y + 2 * n) &&
+            peakm[n] == (uint16_t)rec16(rec, EJ_R_PEAKM + 2 * n) && peake[n] == (int8_t)rec[EJ_R_PEAKE + n];
+    for (n = 0; n < 16; n++)
+      ok &= pair_sum[n] == pair_job.pair_sum[n / 4][n % 4] && group_sum[n] == pair_job.group_sum[n / 4][n % 4];
+  }
+  return ok;
+}
+
+static void test_pair_jobs(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  uint8_t rec[64];
+  double gain[4] = {1.0, 1.0, 1.0, 1.0};
+  int right = 0;
+  int right_three = 0;
+  int three_arms = 0;
+  int agree = 0;
+  int shapes[3] = {0, 0, 0};
+  int onto_four_three = 0;
+  int trial;
+  int n;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_Y_ARM] = 16;
+
+  /* two and three sources at known (u, v) */
+  for (trial = 0; trial < 60; trial++) {
+    double u[4];
+    double v[4];
+    int sources = 2 + trial % 2;
+    int nx = trial % 3 == 0 ? 0 : 3;
+    int src;
+    int other;
+    for (src = 0; src < sources; src++) {
+      int apart;
+      do {
+        u[src] = -0.7 + 1.4 * (rng() / 4294967296.0);
+        v[src] = -0.7 + 1.4 * (rng() / 4294967296.0);
+        apart = 1;
+        for (other = 0; other < src; other++)
+          apart &= fabs(u[src] - u[other]) > 0.3 && fabs(v[src] - v[other]) > 0.3;
+      } while (!apart);
+    }
+    memset(snap, 0, sizeof(snap));
+    for (n = 0; n <= nx; n++)
+      make_snapshot_two(16, 16, sources, u, v, gain, NULL, 30.0, snap + 128 * n);
+    two_desc(desc, 16, 12, 12, sources, -32768, 128, 0x9a00 + (uint32_t)trial);
+    put16(desc + EJ_D_START, -32768);
+    put16(desc + EJ_D_COUNT, 512);
+    desc[EJ_D_NX] = (uint8_t)nx;
+    put32(desc + EJ_D_STRIDE, 128);
+    check(check_two_arms(cfg, desc, snap, rec), "2-D pairing job against the 1-D arms");
+    check(powers_ordered(rec) && !(rec[EJ_R_STATUS] & (1 << EJ_ST_WEAK_PAIR_BIT)), "pair powers ordered, none weak");
+    right += pairs_match(rec, sources, u, v, 0.02);
+  }
+  printf("pairing: %d of 60 jobs of two or three sources paired right\n", right);
+  check(right == 60, "pairs of two and three sources at 30 dB");
+
+  /* any shape, count and calibration against the float64 pairing */
+  agree = 0;
+  for (trial = 0; trial < 300; trial++) {
+    double u[4];
+    double v[4];
+    double amplitude[4];
+    int l = 4 + (int)(rng() % 22);
+    int ly = 4 + (int)(rng() % (30 - l));
+    int m = 4 + (int)(rng() % (l - 3 < 13 ? l - 3 : 13));
+    int my = 4 + (int)(rng() % (ly - 3 < 13 ? ly - 3 : 13));
+    int sources = 1 + (int)(rng() % 4);
+    int nx = (int)(rng() % 8);
+    int kmax = m - 1 < my - 1 ? m - 1 : my - 1;
+    int ch;
+    int src;
+    if (l + ly - 1 > 32)
+      ly = 33 - l;
+    if (my > ly)
+      my = ly;
+    kmax = m - 1 < my - 1 ? m - 1 : my - 1;
+    kmax = kmax < 4 ? kmax : 4;
+    default_cfg(cfg);
+    cfg[EJ_CFG_Y_ARM] = ly;
+    for (ch = 0; ch < EJ_CH_MAX; ch++)
+      cfg[EJ_CFG_CAL + EJ_CH_MAX * 2 + ch] =
+          (int32_t)((uint32_t)(14000 + rng() % 4000) | ((uint32_t)(rng() % 6000 - 3000) << 16));
+    for (src = 0; src < sources; src++) {
+      u[src] = -0.9 + 1.8 * (rng() / 4294967296.0);
+      v[src] = -0.9 + 1.8 * (rng() / 4294967296.0);
+      amplitude[src] = 0.3 + 0.7 * (rng() / 4294967296.0);
+    }
+    memset(snap, 0, sizeof(snap));
+    for (n = 0; n <= nx; n++)
+      make_snapshot_two(l, ly, sources, u, v, amplitude, NULL, 10.0 + (trial % 4) * 8.0, snap + 128 * n);
+    two_desc(desc, l, m, my, (int)(rng() % (kmax + 1)), -32768 + 32, 128, 0x9f00 + (uint32_t)trial);
+    put16(desc + EJ_D_START, -32768 + 64);
+    put16(desc + EJ_D_COUNT, 512);
+    desc[EJ_D_NX] = (uint8_t)nx;
+    put32(desc + EJ_D_STRIDE, 128);
+    desc[EJ_D_CALSET] = trial % 2 ? 2 : 0;
+    check(desc_code(cfg, desc) == EJ_CODE_OK, "random 2-D job valid");
+    check(entry_points_agree(cfg, desc, snap), "back-end and pairing entry points agree with the job");
+    ej_job_run(&pair_job, pair_arms, cfg, desc, snap, 0, 0, 0, 0);
+    agree += float_pairs_agree(cfg, desc, snap, &pair_job);
+    shapes[pair_job.arm[0].found > pair_job.arm[1].found ? 0 : (pair_job.arm[0].found < pair_job.arm[1].found ? 1 : 2)]++;
+    onto_four_three += (pair_job.arm[0].found == 4 && pair_job.arm[1].found == 3) ||
+                       (pair_job.arm[0].found == 3 && pair_job.arm[1].found == 4);
+  }
+  printf("pairing: float pairing agrees in %d of 300 random 2-D jobs (fx > fy %d, fx < fy %d, equal %d, "
+         "4 onto 3 %d)\n", agree, shapes[0], shapes[1], shapes[2], onto_four_three);
+  check(agree >= 294, "pairing of random 2-D jobs against a float64 pairing of the same angles");
+  default_cfg(cfg);
+  cfg[EJ_CFG_Y_ARM] = 16;
+
+  /* one source: the pair power is about L LY N |a|^2 */
+  {
+    double u = 0.25;
+    double v = -0.4;
+    double power;
+    memset(snap, 0, sizeof(snap));
+    for (n = 0; n < 4; n++)
+      make_snapshot_two(16, 16, 1, &u, &v, gain, NULL, 40.0, snap + 128 * n);
+    two_desc(desc, 16, 12, 12, 0, -32768, 128, 0x9b00);
+    put16(desc + EJ_D_START, -32768);
+    put16(desc + EJ_D_COUNT, 512);
+    desc[EJ_D_NX] = 3;
+    put32(desc + EJ_D_STRIDE, 128);
+    ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+    power = pair_power(rec, 0) / (16.0 * 16.0 * 4.0 * 6000.0 * 6000.0);
+    check(pairs_match(rec, 1, &u, &v, 0.01) && power > 0.9 && power < 1.1, "pair power of one source");
+  }
+
+  /* three equal sources on two v, one snapshot, at random phases */
+  agree = 0;
+  for (trial = 0; trial < 100; trial++) {
+    double u[3] = {0.0, 0.3, -0.3};
+    double v[3] = {0.0, 0.0, 0.3};
+    int arms_right;
+    memset(snap, 0, sizeof(snap));
+    make_snapshot_two(16, 16, 3, u, v, gain, NULL, 30.0, snap);
+    two_desc(desc, 16, 12, 12, 3, -32768, 128, 0x9c00 + (uint32_t)trial);
+    put16(desc + EJ_D_START, -32768);
+    put16(desc + EJ_D_COUNT, 512);
+    ej_job_run(&pair_job, pair_arms, cfg, desc, snap, 0, 0, 0, 0);
+    ej_rec_pack(&pair_job, rec);
+    arms_right = pair_job.arm[0].found == 3 && pair_job.arm[1].found == 2;
+    three_arms += arms_right;
+    right_three += arms_right && pairs_match(rec, 3, u, v, 0.03);
+    agree += float_pairs_agree(cfg, desc, snap, &pair_job);
+  }
+  printf("pairing: three sources on two v, arms right in %d of 100, then paired right in %d, float pairing agrees "
+         "in %d of 100\n", three_arms, right_three, agree);
+  check(agree >= 98, "pairing against a float64 pairing of the same angles");
+  /* two sources at one u, K as a limit */
+  for (trial = 0; trial < 2; trial++) {
+    double u[2] = {0.1, 0.1};
+    double v[2] = {-0.2, 0.25};
+    memset(snap, 0, sizeof(snap));
+    for (n = 0; n < 4; n++) {
+      double phase[2];
+      phase[0] = 0.7 * n;
+      phase[1] = 2.1 + 1.3 * n;
+      make_snapshot_two(16, 16, 2, u, v, gain, phase, 30.0, snap + 128 * n);
+    }
+    two_desc(desc, 16, 12, 12, trial ? 2 : 0, -32768, 128, 0x9d00);
+    put16(desc + EJ_D_START, -32768);
+    put16(desc + EJ_D_COUNT, 512);
+    desc[EJ_D_NX] = 3;
+    put32(desc + EJ_D_STRIDE, 128);
+    check(check_two_arms(cfg, desc, snap, rec), "2-D one u against the 1-D arms");
+    check(pairs_match(rec, 2, u, v, 0.02), "two sources at one u give two pairs of that u");
+    ej_job_run(&pair_job, pair_arms, cfg, desc, snap, 0, 0, 0, 0);
+    check(pair_job.arm[0].k == 1 && pair_job.arm[1].k == 2, "the x arm estimates one source under a limit of two");
+  }
+
+  /* a second source of opposite phase at the same v makes the y beam weak and one pair power negative */
+  {
+    double u[2] = {-0.3, 0.3};
+    double v[2] = {0.2, 0.2};
+    double weak_gain[2] = {1.0, -0.9};
+    double phase[2] = {0.5, 0.5};
+    memset(snap, 0, sizeof(snap));
+    for (n = 0; n < 4; n++)
+      make_snapshot_two(16, 16, 2, u, v, weak_gain, phase, 35.0, snap + 128 * n);
+    two_desc(desc, 16, 8, 8, 0, -32768, 128, 0x9e00);
+    put16(desc + EJ_D_START, -32768);
+    put16(desc + EJ_D_COUNT, 512);
+    desc[EJ_D_NX] = 3;
+    put32(desc + EJ_D_STRIDE, 128);
+    check(check_two_arms(cfg, desc, snap, rec), "2-D weak pair against the 1-D arms");
+    check(rec[EJ_R_K] == 2 && (rec[EJ_R_STATUS] & (1 << EJ_ST_WEAK_PAIR_BIT)) && rec16(rec, EJ_R_PEAKM + 2) == 0 &&
+          rec[EJ_R_PEAKE + 1] == 0 && rec16(rec, EJ_R_PEAKM) != 0, "weak pair flagged, last, with zero power");
+  }
+}
+
+/* full-scale windows on the longest arms, where the pairing bounds are tightest */
+static void test_pair_bounds(void)
+{
+  static const int shapes[][4] = {{4, 4, 29, 16}, {29, 16, 4, 4}, {16, 12, 17, 16}, {17, 16, 16, 16}, {8, 8, 25, 5}};
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  int shape;
+  int trial;
+  int paired = 0;
+  int n;
+
+  for (shape = 0; shape < 5; shape++)
+    for (trial = 0; trial < 12; trial++) {
+      int l = shapes[shape][0];
+      int ly = shapes[shape][2];
+      default_cfg(cfg);
+      cfg[EJ_CFG_Y_ARM] = ly;
+      for (n = 0; n < 512; n++) {
+        int value;
+        switch (trial % 4) {
+        case 0:
+          value = -32768;
+          break;
+        case 1:
+          value = (n & 2) ? 32767 : -32768;
+          break;
+        case 2:
+          value = (rng() & 1) ? 32767 : -32768;
+          break;
+        default:
+          value = (int)(rng() % 65536) - 32768;
+          break;
+        }
+        put16(snap + 2 * n, value);
+      }
+      if (trial >= 8)
+        for (n = 0; n < EJ_CH_MAX; n++)
+          cfg[EJ_CFG_CAL + n] = (int32_t)((uint32_t)32767 | ((uint32_t)32767 << 16));
+      two_desc(desc, l, shapes[shape][1], shapes[shape][3], 0, -32768, 128, 0xb000 + (uint32_t)trial);
+      put16(desc + EJ_D_START, -32768);
+      put16(desc + EJ_D_COUNT, 512);
+      desc[EJ_D_NX] = 7;
+      put32(desc + EJ_D_STRIDE, 128);
+      check(entry_points_agree(cfg, desc, snap), "full-scale 2-D job");
+      paired += pair_job.k > 0;
+      if (trial % 4 == 0)
+        check(pair_job.k == 1 && pair_job.angle[0] == 0 && pair_job.angle_y[0] == 0,
+              "every input at -32768 pairs (0, 0) at full scale");
+    }
+  printf("pairing: %d of 60 full-scale jobs paired\n", paired);
+}
+
 int main(void)
 {
   test_desc();
@@ -1835,6 +2993,13 @@ int main(void)
   test_store();
   test_desc_doppler();
   test_doppler();
+  test_desc_two();
+  test_two_arms();
+  test_two_mdl();
+  test_two_store();
+  test_pair_map();
+  test_pair_jobs();
+  test_pair_bounds();
   (void)rng;
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
