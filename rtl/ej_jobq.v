@@ -12,6 +12,7 @@ module ej_jobq (
     reg_nrm_prod_i,
     reg_ring_clear_i,
     reg_chmap_pmax_i,
+    reg_ly_i,
     jobq_urg_cons_o,
     jobq_nrm_cons_o,
     jobq_busy_o,
@@ -58,6 +59,7 @@ module ej_jobq (
   input wire [EJ_RING_IDX_W-1:0] reg_nrm_prod_i;
   input wire [1:0] reg_ring_clear_i;
   input wire [EJ_CH_MAX*EJ_CH_W-1:0] reg_chmap_pmax_i;
+  input wire [EJ_L_W-1:0] reg_ly_i;
   output wire [EJ_RING_IDX_W-1:0] jobq_urg_cons_o;
   output wire [EJ_RING_IDX_W-1:0] jobq_nrm_cons_o;
   output wire jobq_busy_o;
@@ -104,6 +106,9 @@ module ej_jobq (
   localparam [EJ_D_BYTE_W-1:0] M_MIN = EJ_M_MIN;
   localparam [EJ_D_BYTE_W-1:0] M_MAX = EJ_M_MAX;
   localparam [EJ_D_BYTE_W-1:0] L_MAX = EJ_CH_MAX;
+  localparam CHANNELS_W = EJ_D_BYTE_W + 1;
+  localparam [CHANNELS_W-1:0] CHANNELS_MAX = EJ_CH_MAX;
+  localparam Y_GRID_W = 2 * EJ_D_HALF_W;
   localparam [EJ_D_BYTE_W-1:0] K_MAX = EJ_K_MAX;
   localparam [EJ_D_BYTE_W-1:0] CALSET_MAX = EJ_CAL_SETS - 1;
   localparam [EJ_D_HALF_W-1:0] COUNT_MAX = EJ_BIN_MAX;
@@ -114,7 +119,7 @@ module ej_jobq (
   localparam SNAP_COUNT_W = EJ_SNAP_IDX_W + 1;
   localparam [EJ_D_NX_W-1:0] NX_MAX = EJ_SNAPS_MAX - 1;
 
-  // snapshot reach, signed, wide enough for 2^40 + 4L + 7 x 2^31
+  // snapshot reach, signed, wide enough for 2^40 + 4 x 511 + 7 x 2^31
   localparam REACH_W = EJ_ADDR_W + 2;
   localparam [REACH_W-1:0] REACH_TOP = {2'b01, {EJ_ADDR_W{1'b0}}};
   localparam [CHECK_W-1:0] STEP_LEN = 0;
@@ -146,6 +151,11 @@ module ej_jobq (
   reg [EJ_D_HALF_W-1:0] start_q;
   reg [EJ_D_HALF_W-1:0] step_q;
   reg [EJ_D_HALF_W-1:0] count_q;
+  reg [EJ_D_BYTE_W-1:0] my_q;
+  reg [EJ_L_W-1:0] ly_q;
+  reg [EJ_D_HALF_W-1:0] start_y_q;
+  reg [EJ_D_HALF_W-1:0] step_y_q;
+  reg [CHANNELS_W-1:0] channels_q;
   reg [EJ_ADDR_W-1:0] snap_addr_q;
   reg [EJ_D_NX_W-1:0] nx_q;
   reg [EJ_STRIDE_W-1:0] stride_q;
@@ -160,6 +170,8 @@ module ej_jobq (
   reg [SPAN_N_W-1:0] span_n_q;
   reg [SPAN_W-1:0] span_addend_q;
   reg [SPAN_W-1:0] span_acc_q;
+  reg [SPAN_W-1:0] span_y_addend_q;
+  reg [SPAN_W-1:0] span_y_acc_q;
 
   // reach check, first and last byte of snapshots 0 and NX
   reg [REACH_W-1:0] reach_q;
@@ -216,11 +228,18 @@ module ej_jobq (
   wire [EJ_D_ADDR_W-1:0] desc_snap_addr = desc[EJ_D_ADDR_LSB+:EJ_D_ADDR_W];
   wire desc_addr_bad = (desc_snap_addr[SNAP_ALIGN-1:0] != 0) ||
       (desc_snap_addr[EJ_D_ADDR_W-1:EJ_ADDR_W] != 0);
-  wire desc_rsvd_bad = (desc[EJ_D_RSVD0_LSB+:EJ_D_RSVD0_W] != 0) ||
-      (desc[EJ_D_RSVD1_LSB+:EJ_D_RSVD1_W] != 0);
+  wire [EJ_D_BYTE_W-1:0] desc_l = desc[EJ_D_L_LSB+:EJ_D_BYTE_W];
+  wire [EJ_D_BYTE_W-1:0] desc_my = desc[EJ_D_MY_LSB+:EJ_D_BYTE_W];
+  wire desc_two_d = desc_my != 0;
+  wire desc_y_grid_bad = ~desc_two_d & (desc[EJ_D_START_Y_LSB+:Y_GRID_W] != 0);
+
+  // a 2-D snapshot holds the x arm, then the y arm past its corner
+  wire [CHANNELS_W-1:0] desc_channels = desc_two_d ?
+      {1'b0, desc_l} + {{(CHANNELS_W - EJ_L_W) {1'b0}}, reg_ly_i} - 1'b1 : {1'b0, desc_l};
 
   // descriptor checks
-  wire [EJ_CH_W-1:0] last_channel = l_q[EJ_CH_W-1:0] - 1'b1;
+  wire two_d = my_q != 0;
+  wire [EJ_CH_W-1:0] last_channel = channels_q[EJ_CH_W-1:0] - 1'b1;
   wire [EJ_CH_W+2:0] pmax_base = {1'b0, last_channel, 2'b00} + {3'b000, last_channel};
   wire [EJ_CH_W-1:0] pmax_entry = reg_chmap_pmax_i[pmax_base+:EJ_CH_W];
   wire [EJ_D_BYTE_W-1:0] k_limit = (m_q > M_MIN) ? K_MAX : m_q - 1'b1;
@@ -230,11 +249,19 @@ module ej_jobq (
   wire calset_bad = calset_q > CALSET_MAX;
   wire count_bad = (count_q == 0) || (count_q > COUNT_MAX);
   wire span_bad = span_acc_q[SPAN_W-1:EJ_Q15_W] != 0;
-  wire map_bad = {3'b000, pmax_entry} >= l_q;
+  wire map_bad = {4'b0000, pmax_entry} >= channels_q;
   wire nx_bad = nx_q > NX_MAX;
   wire stride_bad = (stride_q[SNAP_ALIGN-1:0] != 0) || ((stride_q == 0) && (nx_q != 0));
+
+  // y arm of a 2-D job
+  wire [EJ_D_BYTE_W-1:0] k_limit_y = (my_q > M_MIN) ? K_MAX : my_q - 1'b1;
+  wire my_bad = (my_q < M_MIN) || (my_q > M_MAX);
+  wire ly_bad = {{(EJ_D_BYTE_W - EJ_L_W) {1'b0}}, ly_q} < my_q;
+  wire y_bad = two_d & (my_bad | ly_bad | (channels_q > CHANNELS_MAX) | (k_q > k_limit_y));
+  wire span_y_bad = span_y_acc_q[SPAN_W-1:EJ_Q15_W] != 0;
+
   wire malformed = format_bad_q | m_bad | l_bad | k_bad | calset_bad | count_bad | span_bad |
-      map_bad | nx_bad | stride_bad | reach_bad_q;
+      map_bad | nx_bad | stride_bad | reach_bad_q | y_bad | span_y_bad;
   wire check_done = (state_q == ST_CHECK) && (check_step_q == CHECK_LAST + 1'b1);
 
   // fetch sequence
@@ -309,7 +336,7 @@ module ej_jobq (
       end
       if (desc_done) begin
         nx_q <= desc[EJ_D_NX_LSB+:EJ_D_NX_W];
-        format_bad_q <= desc_addr_bad | desc_rsvd_bad;
+        format_bad_q <= desc_addr_bad | desc_y_grid_bad;
       end
     end
   end
@@ -334,10 +361,16 @@ module ej_jobq (
       start_q <= desc[EJ_D_START_LSB+:EJ_D_HALF_W];
       step_q <= desc[EJ_D_STEP_LSB+:EJ_D_HALF_W];
       count_q <= desc[EJ_D_COUNT_LSB+:EJ_D_HALF_W];
+      my_q <= desc_my;
+      ly_q <= reg_ly_i;
+      start_y_q <= desc[EJ_D_START_Y_LSB+:EJ_D_HALF_W];
+      step_y_q <= desc[EJ_D_STEP_Y_LSB+:EJ_D_HALF_W];
+      channels_q <= desc_channels;
       snap_addr_q <= desc_snap_addr[EJ_ADDR_W-1:0];
       stride_q <= desc[EJ_D_STRIDE_LSB+:EJ_STRIDE_W];
       if (dma_desc_rsp_err_i) begin
         tag_q <= {ring_q, {(EJ_D_TAG_W - EJ_RING_IDX_W - 1) {1'b0}}, index_q};
+        my_q  <= {EJ_D_BYTE_W{1'b0}};
       end
     end
   end
@@ -421,18 +454,22 @@ module ej_jobq (
       span_n_q <= desc[EJ_D_COUNT_LSB+:SPAN_N_W] - 1'b1;
       span_addend_q <= {{SPAN_N_W{1'b0}}, desc[EJ_D_STEP_LSB+:EJ_D_HALF_W]};
       span_acc_q <= {SPAN_W{1'b0}};
+      span_y_addend_q <= {{SPAN_N_W{1'b0}}, desc[EJ_D_STEP_Y_LSB+:EJ_D_HALF_W]};
+      span_y_acc_q <= {SPAN_W{1'b0}};
     end else if (check_run) begin
       span_n_q <= span_n_q >> 1;
       span_addend_q <= span_addend_q << 1;
+      span_y_addend_q <= span_y_addend_q << 1;
       if (span_n_q[0]) begin
-        span_acc_q <= span_acc_q + span_addend_q;
+        span_acc_q   <= span_acc_q + span_addend_q;
+        span_y_acc_q <= span_y_acc_q + span_y_addend_q;
       end
     end
   end
 
-  // the sum is ADDR + 4L, then NX x STRIDE is added by shift and add. Snapshot
-  // NX starts below zero when the final sum is below 4L.
-  wire [REACH_W-1:0] reach_len = {{(REACH_W - EJ_D_BYTE_W - 2) {1'b0}}, l_q, 2'b00};
+  // the sum is ADDR + 4 x channels, then NX x STRIDE is added by shift and
+  // add. Snapshot NX starts below zero when the final sum is below that length.
+  wire [REACH_W-1:0] reach_len = {{(REACH_W - CHANNELS_W - 2) {1'b0}}, channels_q, 2'b00};
   reg  [REACH_W-1:0] reach_addend;
 
   always @(*) begin
@@ -575,10 +612,17 @@ module ej_jobq (
     ctx[EJ_X_BUF_LSB] = buf_q;
     ctx[EJ_X_NX_LSB+:EJ_SNAP_IDX_W] = nx_q[EJ_SNAP_IDX_W-1:0];
     ctx[EJ_X_CODE_LSB+:EJ_CODE_W] = code_q;
+    if (two_d) begin
+      ctx[EJ_X_ALT_L_LSB+:EJ_L_W] = ly_q;
+      ctx[EJ_X_ALT_M_LSB+:EJ_M_W] = my_q[EJ_M_W-1:0];
+      ctx[EJ_X_ALT_START_LSB+:EJ_Q15_W] = start_y_q;
+      ctx[EJ_X_ALT_STEP_LSB+:EJ_Q15_W] = step_y_q;
+    end
   end
 
-  // snapshot request, ceil(L / 4) beats
-  wire [EJ_SNAP_WORD_W:0] snap_beats = l_q[EJ_SNAP_WORD_W+2:2] + {3'b000, l_q[1:0] != 2'b00};
+  // snapshot request, ceil(channels / 4) beats
+  wire [EJ_SNAP_WORD_W:0] snap_beats = channels_q[EJ_SNAP_WORD_W+2:2] +
+      {3'b000, channels_q[1:0] != 2'b00};
 
   assign jobq_urg_cons_o = urg_cons_q;
   assign jobq_nrm_cons_o = nrm_cons_q;

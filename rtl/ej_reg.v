@@ -32,6 +32,7 @@ module ej_reg (
     reg_ring_clear_o,
     reg_chmap_o,
     reg_chmap_pmax_o,
+    reg_ly_o,
     prep_cal_rd_en_i,
     prep_cal_rd_addr_i,
     reg_cal_rd_data_o,
@@ -99,6 +100,7 @@ module ej_reg (
   output wire [2:0] reg_ring_clear_o;
   output wire [EJ_CH_MAX*EJ_CH_W-1:0] reg_chmap_o;
   output wire [EJ_CH_MAX*EJ_CH_W-1:0] reg_chmap_pmax_o;
+  output wire [EJ_L_W-1:0] reg_ly_o;
   input wire prep_cal_rd_en_i;
   input wire [EJ_CALSET_W+EJ_CH_W-1:0] prep_cal_rd_addr_i;
   output wire [2*EJ_CAL_W-1:0] reg_cal_rd_data_o;
@@ -121,7 +123,6 @@ module ej_reg (
   localparam CAL_WORD_W = 2 * CAL_ENTRY_W;
   localparam CAL_RAM_ADDR_W = CAL_ADDR_W - 1;
   localparam CAL_RAM_DEPTH = 1 << CAL_RAM_ADDR_W;
-  localparam [EJ_CH_W-1:0] LAST_CHANNEL = {EJ_CH_W{1'b1}};
 
   // pprot_i and paddr_i[1:0] have no meaning in this slave
   /* verilator lint_off UNUSEDSIGNAL */
@@ -147,6 +148,7 @@ module ej_reg (
   wire hit_store_fault = apb_word == EJ_REG_STORE_FAULT[EJ_APB_ADDR_W-1:2];
   wire hit_store_count = apb_word == EJ_REG_STORE_COUNT[EJ_APB_ADDR_W-1:2];
   wire hit_store_inject = apb_word == EJ_REG_STORE_INJECT[EJ_APB_ADDR_W-1:2];
+  wire hit_y_arm = apb_word == EJ_REG_Y_ARM[EJ_APB_ADDR_W-1:2];
   wire hit_urg_base_lo = apb_word == EJ_REG_URG_BASE_LO[EJ_APB_ADDR_W-1:2];
   wire hit_urg_base_hi = apb_word == EJ_REG_URG_BASE_HI[EJ_APB_ADDR_W-1:2];
   wire hit_urg_size = apb_word == EJ_REG_URG_SIZE[EJ_APB_ADDR_W-1:2];
@@ -169,8 +171,8 @@ module ej_reg (
   wire hit_nrm_ring = hit_nrm_base_lo | hit_nrm_base_hi | hit_nrm_size;
   wire hit_res_ring = hit_res_base_lo | hit_res_base_hi | hit_res_size;
   wire hit_read_only = hit_id | hit_status | hit_fault | hit_urg_cons | hit_nrm_cons | hit_res_prod;
-  wire hit_config = hit_job_cfg | hit_starve | hit_axi_attr | hit_store_inject | hit_urg_ring |
-      hit_nrm_ring | hit_res_ring | hit_map | hit_cal;
+  wire hit_config = hit_job_cfg | hit_starve | hit_axi_attr | hit_store_inject | hit_y_arm |
+      hit_urg_ring | hit_nrm_ring | hit_res_ring | hit_map | hit_cal;
   wire hit_any = hit_read_only | hit_config | hit_ctrl | hit_irq_status | hit_irq_enable |
       hit_coal_count | hit_coal_timeout | hit_store_fault | hit_store_count | hit_urg_prod |
       hit_nrm_prod | hit_res_cons;
@@ -186,6 +188,7 @@ module ej_reg (
   reg [EJ_STARVE_W-1:0] starve_q;
   reg [3:0] axi_cache_q;
   reg [2:0] axi_prot_q;
+  reg [EJ_L_W-1:0] ly_q;
   reg [EJ_ADDR_W-1:ALIGN_DESC] urg_base_q;
   reg [EJ_RING_SIZE_W-1:0] urg_size_q;
   reg [EJ_RING_IDX_W-1:0] urg_prod_q;
@@ -211,6 +214,7 @@ module ej_reg (
   wire [EJ_RING_SIZE_W-1:0] wdata_index = {1'b0, wdata[EJ_RING_IDX_W-1:0]};
   wire urg_prod_bad = index_high || (wdata_index >= urg_size_q);
   wire nrm_prod_bad = index_high || (wdata_index >= nrm_size_q);
+  wire ly_bad = wdata[EJ_Y_ARM_LY_LSB+:EJ_L_W] > EJ_LY_MAX;
 
   // a consumer write may free at most the pending records
   wire [EJ_RING_SIZE_W-1:0] res_prod_ext = {1'b0, res_prod_i};
@@ -233,7 +237,7 @@ module ej_reg (
       (hit_config && config_locked) ||
       ((hit_urg_size || hit_nrm_size || hit_res_size) && size_value_bad) ||
       (hit_urg_prod && urg_prod_bad) || (hit_nrm_prod && nrm_prod_bad) ||
-      (hit_res_cons && res_cons_bad) || (hit_ctrl && enable_bad);
+      (hit_res_cons && res_cons_bad) || (hit_y_arm && ly_bad) || (hit_ctrl && enable_bad);
   wire access_bad = ~hit_any | (pwrite_i & write_bad);
 
   // calibration reads wait for the table port, which the job side owns
@@ -311,6 +315,7 @@ module ej_reg (
       starve_q <= {EJ_STARVE_W{1'b0}};
       axi_cache_q <= 4'd0;
       axi_prot_q <= 3'd0;
+      ly_q <= {EJ_L_W{1'b0}};
     end else begin
       if (apb_write & hit_job_cfg) begin
         thresh_q <= wdata[EJ_JOB_CFG_THRESH_LSB+:EJ_THRESH_W];
@@ -322,6 +327,9 @@ module ej_reg (
       if (apb_write & hit_axi_attr) begin
         axi_cache_q <= wdata[EJ_AXI_ATTR_CACHE_LSB+:4];
         axi_prot_q  <= wdata[EJ_AXI_ATTR_PROT_LSB+:3];
+      end
+      if (apb_write & hit_y_arm) begin
+        ly_q <= wdata[EJ_Y_ARM_LY_LSB+:EJ_L_W];
       end
     end
   end
@@ -414,61 +422,21 @@ module ej_reg (
     end
   end
 
-  // channel map, reset to identity
-  reg [EJ_CH_MAX*EJ_CH_W-1:0] map_q;
-  reg [EJ_CH_MAX*EJ_CH_W-1:0] pmax_q;
-  reg walk_q;
-  reg walk_hold_q;
-  reg [EJ_CH_W-1:0] walk_index_q;
-  reg [EJ_CH_W-1:0] walk_max_q;
+  // channel map and its running maximum
+  wire [EJ_CH_MAX*EJ_CH_W-1:0] map_chmap;
+  wire [EJ_CH_MAX*EJ_CH_W-1:0] map_pmax;
+  wire map_hold;
 
-  wire [EJ_CH_W+2:0] map_write_base = {1'b0, apb_map_index, 2'b00} + {3'b000, apb_map_index};
-  wire [EJ_CH_W+2:0] walk_base = {1'b0, walk_index_q, 2'b00} + {3'b000, walk_index_q};
-  wire [EJ_CH_W-1:0] walk_entry = map_q[walk_base+:EJ_CH_W];
-  wire [EJ_CH_W-1:0] walk_max = ((walk_index_q == 0) || (walk_entry > walk_max_q)) ? walk_entry :
-      walk_max_q;
-
-  // the walk starts at entry 0, which takes no earlier maximum
-  always @(posedge clk) begin
-    if (walk_q) begin
-      walk_max_q <= walk_max;
-    end
-  end
-
-  integer m;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (m = 0; m < EJ_CH_MAX; m = m + 1) begin
-        map_q[m*EJ_CH_W+:EJ_CH_W]  <= m[EJ_CH_W-1:0];
-        pmax_q[m*EJ_CH_W+:EJ_CH_W] <= m[EJ_CH_W-1:0];
-      end
-      walk_q <= 1'b0;
-      walk_hold_q <= 1'b0;
-      walk_index_q <= {EJ_CH_W{1'b0}};
-    end else begin
-      if (write_map) begin
-        map_q[map_write_base+:EJ_CH_W] <= wdata[EJ_CH_W-1:0];
-      end
-
-      // prefix maximum, one entry per cycle, restarted by every map write
-      if (write_map) begin
-        walk_q <= 1'b1;
-        walk_hold_q <= 1'b1;
-        walk_index_q <= {EJ_CH_W{1'b0}};
-      end else if (walk_q) begin
-        pmax_q[walk_base+:EJ_CH_W] <= walk_max;
-        walk_index_q <= walk_index_q + 1'b1;
-        walk_q <= walk_index_q != LAST_CHANNEL;
-      end
-
-      // the engine is released for the last step of the walk. A fetch started
-      // then reads the maximum only in its descriptor check, several cycles
-      // after the last entry is written.
-      if (walk_q && (walk_index_q == LAST_CHANNEL - 1'b1)) begin
-        walk_hold_q <= 1'b0;
-      end
-    end
-  end
+  ej_reg_map u_map (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_write_map_i(write_map),
+      .reg_map_index_i(apb_map_index),
+      .reg_map_value_i(wdata[EJ_CH_W-1:0]),
+      .map_chmap_o(map_chmap),
+      .map_pmax_o(map_pmax),
+      .map_hold_o(map_hold)
+  );
 
   // calibration table, two channels a word, unity until a channel is written
   reg [EJ_REG_CAL_WORDS-1:0] cal_written_q;
@@ -585,7 +553,7 @@ module ej_reg (
   );
 
   // read data
-  wire [EJ_CH_W+2:0] map_read_base = map_write_base;
+  wire [EJ_CH_W+2:0] map_read_base = {1'b0, apb_map_index, 2'b00} + {3'b000, apb_map_index};
   reg [EJ_APB_DATA_W-1:0] read_value;
 
   always @(*) begin
@@ -643,6 +611,9 @@ module ej_reg (
       read_value[EJ_STORE_INJECT_A] = inject_q[EJ_INJ_A];
       read_value[EJ_STORE_INJECT_V] = inject_q[EJ_INJ_V];
     end
+    if (hit_y_arm) begin
+      read_value[EJ_Y_ARM_LY_LSB+:EJ_L_W] = ly_q;
+    end
     if (hit_urg_base_lo) begin
       read_value[31:ALIGN_DESC] = urg_base_q[31:ALIGN_DESC];
     end
@@ -689,7 +660,7 @@ module ej_reg (
       read_value[EJ_RING_IDX_W-1:0] = res_cons_q;
     end
     if (hit_map) begin
-      read_value[EJ_CH_W-1:0] = map_q[map_read_base+:EJ_CH_W];
+      read_value[EJ_CH_W-1:0] = map_chmap[map_read_base+:EJ_CH_W];
     end
   end
 
@@ -711,7 +682,7 @@ module ej_reg (
   assign pready_o = apb_ready;
   assign pslverr_o = apb_done & access_bad;
   assign irq_o = irq;
-  assign reg_enable_o = enable_q & ~walk_hold_q;
+  assign reg_enable_o = enable_q & ~map_hold;
   assign reg_abort_o = abort_q;
   assign reg_thresh_o = thresh_q;
   assign reg_load_o = load_q;
@@ -728,8 +699,9 @@ module ej_reg (
   assign reg_res_size_o = res_size_q;
   assign reg_res_cons_o = res_cons_q;
   assign reg_ring_clear_o = ring_clear_q;
-  assign reg_chmap_o = map_q;
-  assign reg_chmap_pmax_o = pmax_q;
+  assign reg_chmap_o = map_chmap;
+  assign reg_chmap_pmax_o = map_pmax;
+  assign reg_ly_o = ly_q;
   assign reg_cal_rd_data_o = cal_word;
   assign reg_inject_o = inject_q;
 

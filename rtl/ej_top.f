@@ -2,6 +2,7 @@
 rtl/ej_ram_1r1w.v
 rtl/ej_rst_sync.v
 rtl/ej_reg_irq.v
+rtl/ej_reg_map.v
 rtl/ej_reg.v
 rtl/ej_jobq.v
 rtl/ej_dma.v

@@ -301,6 +301,7 @@ module ej_top (
   wire [2*EJ_CAL_W-1:0] reg_cal_rd_data;
   wire [EJ_CH_MAX*EJ_CH_W-1:0] reg_chmap;
   wire [EJ_CH_MAX*EJ_CH_W-1:0] reg_chmap_pmax;
+  wire [EJ_L_W-1:0] reg_ly;
   wire reg_enable;
   wire [EJ_LOAD_W-1:0] reg_load;
   wire [EJ_ADDR_W-1:0] reg_nrm_base;
@@ -577,6 +578,7 @@ module ej_top (
       .reg_ring_clear_o(reg_ring_clear),
       .reg_chmap_o(reg_chmap),
       .reg_chmap_pmax_o(reg_chmap_pmax),
+      .reg_ly_o(reg_ly),
       .prep_cal_rd_en_i(prep_cal_rd_en),
       .prep_cal_rd_addr_i(prep_cal_rd_addr),
       .reg_cal_rd_data_o(reg_cal_rd_data),
@@ -612,6 +614,7 @@ module ej_top (
       .reg_nrm_prod_i(reg_nrm_prod),
       .reg_ring_clear_i(reg_ring_clear[EJ_RING_CLR_NRM:EJ_RING_CLR_URG]),
       .reg_chmap_pmax_i(reg_chmap_pmax),
+      .reg_ly_i(reg_ly),
       .jobq_urg_cons_o(jobq_urg_cons),
       .jobq_nrm_cons_o(jobq_nrm_cons),
       .jobq_busy_o(jobq_busy),

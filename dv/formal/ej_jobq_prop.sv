@@ -26,7 +26,7 @@ module ej_jobq_prop #(
     input logic chain_give_i,
     input logic chain_abort_i,
     input logic chain_store_error_i,
-    input logic [465:0] chain_result_i,
+    input logic [582:0] chain_result_i,
     input logic dma_rec_ready_i,
     input logic dma_rec_done_valid_i,
     input logic dma_rec_done_err_i
@@ -48,7 +48,7 @@ module ej_jobq_prop #(
   localparam TAG_W = 32;
   localparam [FLIGHT_W-1:0] FLIGHT_MAX = 1 + CHAIN_DEPTH + 1;
 
-  if (EJ_CTX_W != 466) begin : g_ctx_width
+  if (EJ_CTX_W != 583) begin : g_ctx_width
     $error("chain_result_i must be EJ_CTX_W bits wide");
   end
 
@@ -93,6 +93,7 @@ module ej_jobq_prop #(
       .reg_nrm_prod_i       (reg_nrm_prod_i),
       .reg_ring_clear_i     (reg_ring_clear_i),
       .reg_chmap_pmax_i     (reg_chmap_pmax_i),
+      .reg_ly_i             ('0),
       .jobq_urg_cons_o      (jobq_urg_cons_o),
       .jobq_nrm_cons_o      (jobq_nrm_cons_o),
       .jobq_busy_o          (jobq_busy_o),
@@ -259,6 +260,9 @@ module ej_jobq_prop #(
     spec_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W] = chain_code;
     spec_ctx_i[EJ_X_RING_LSB] = chain_ring_q[0];
     spec_ctx_i[EJ_X_INDEX_LSB+:EJ_RING_IDX_W] = chain_index_q[0];
+
+    // 1-D jobs only, so that every context reaching ej_res writes a record
+    spec_ctx_i[EJ_X_ALT_M_LSB+:EJ_M_W] = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1455,6 +1459,7 @@ module ej_job_path_cover (
       .reg_nrm_prod_i       (reg_nrm_prod_i),
       .reg_ring_clear_i     (reg_ring_clear_i),
       .reg_chmap_pmax_i     ('0),
+      .reg_ly_i             ('0),
       .jobq_urg_cons_o      (jobq_urg_cons_o),
       .jobq_nrm_cons_o      (jobq_nrm_cons_o),
       .jobq_busy_o          (jobq_busy_o),
@@ -1653,9 +1658,9 @@ module ej_job_path_cover (
     end else begin
       desc_beat[EJ_D_COUNT_LSB-EJ_AXI_DATA_W+:16] = DESC_COUNT;
       desc_beat[EJ_D_NX_LSB-EJ_AXI_DATA_W+:8] = desc_nx_i;
-      desc_beat[EJ_D_RSVD0_LSB-EJ_AXI_DATA_W] = desc_rsvd_i[0];
+      desc_beat[EJ_D_MY_LSB-EJ_AXI_DATA_W] = desc_rsvd_i[0];
       desc_beat[EJ_D_STRIDE_LSB-EJ_AXI_DATA_W+:32] = desc_stride;
-      desc_beat[EJ_D_RSVD1_LSB-EJ_AXI_DATA_W] = desc_rsvd_i[1];
+      desc_beat[EJ_D_START_Y_LSB-EJ_AXI_DATA_W] = desc_rsvd_i[1];
     end
   end
 

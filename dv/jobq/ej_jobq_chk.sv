@@ -21,7 +21,12 @@ module ej_jobq_chk #(
     parameter int DESC_W = 256,
     parameter int D_NX_LSB = 176,
     parameter int D_STRIDE_LSB = 192,
-    parameter int CODE_MALFORMED = 1
+    parameter int CODE_MALFORMED = 1,
+    parameter int ALT_LSB = 466,
+    parameter int ALT_W = 43,
+    parameter int L_W = 6,
+    parameter int D_L_LSB = 96,
+    parameter int D_MY_LSB = 184
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,6 +38,7 @@ module ej_jobq_chk #(
     input logic [ADDR_W-1:0] reg_nrm_base_i,
     input logic [SIZE_W-1:0] reg_nrm_size_i,
     input logic [1:0] reg_ring_clear_i,
+    input logic [L_W-1:0] reg_ly_i,
 
     input logic [IDX_W-1:0] jobq_urg_cons_o,
     input logic [IDX_W-1:0] jobq_nrm_cons_o,
@@ -100,6 +106,8 @@ module ej_jobq_chk #(
   logic [7:0] job_nx;
   logic [ADDR_W-1:0] job_snap_addr;
   longint job_stride;
+  int job_channels;
+  logic job_two_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,6 +124,8 @@ module ej_jobq_chk #(
       job_nx <= '0;
       job_snap_addr <= '0;
       job_stride <= 0;
+      job_channels <= 0;
+      job_two_d <= 1'b0;
     end else begin
       desc_out <= desc_out + int'(desc_take) - int'(dma_desc_rsp_valid_i);
       snap_out <= snap_out + int'(snap_take) - int'(dma_snap_done_valid_i);
@@ -134,6 +144,9 @@ module ej_jobq_chk #(
         job_nx <= dma_desc_rsp_data_i[D_NX_LSB+:8];
         job_snap_addr <= dma_desc_rsp_data_i[ADDR_W-1:0];
         job_stride <= longint'(signed'(dma_desc_rsp_data_i[D_STRIDE_LSB+:32]));
+        job_two_d <= !dma_desc_rsp_err_i && dma_desc_rsp_data_i[D_MY_LSB+:8] != 0;
+        job_channels <= int'(dma_desc_rsp_data_i[D_L_LSB+:8]) +
+            ((dma_desc_rsp_data_i[D_MY_LSB+:8] != 0) ? int'(reg_ly_i) - 1 : 0);
       end
       if (ctx_take) job_has_buf <= 1'b0;
       if (prep_buf_release_i) buf_held[prep_buf_release_id_i] <= 1'b0;
@@ -181,6 +194,14 @@ module ej_jobq_chk #(
         "ej_jobq_chk: snapshot request %h with %0d beats",
         jobq_snap_req_addr_o,
         jobq_snap_req_beats_o
+    );
+
+  // a 2-D snapshot is L + LY - 1 channels long
+  a_snap_length :
+  assert property (snap_take |-> int'(jobq_snap_req_beats_o) == (job_channels + 3) / 4)
+  else
+    $error(
+        "ej_jobq_chk: %0d beats for a snapshot of %0d channels", jobq_snap_req_beats_o, job_channels
     );
 
   a_snap_buffer_free :
@@ -254,8 +275,13 @@ module ej_jobq_chk #(
   else $error("ej_jobq_chk: %0d snapshot reads for a job with code %0d", job_snaps, ctx_code);
 
   a_ctx_results_zero :
-  assert property (jobq_ctx_valid_o |-> jobq_ctx_o[CTX_W-1:RESULT_LSB] == '0)
+  assert property (jobq_ctx_valid_o |-> jobq_ctx_o[ALT_LSB-1:RESULT_LSB] == '0 &&
+      jobq_ctx_o[CTX_W-1:ALT_LSB+ALT_W] == '0)
   else $error("ej_jobq_chk: context result fields are not zero");
+
+  a_ctx_one_d_alt_zero :
+  assert property (jobq_ctx_valid_o && !job_two_d |-> jobq_ctx_o[ALT_LSB+:ALT_W] == '0)
+  else $error("ej_jobq_chk: 1-D context carries y-arm fields");
 
   a_ctx_slot :
   assert property (jobq_ctx_valid_o |->
@@ -379,7 +405,12 @@ bind ej_jobq ej_jobq_chk #(
     .DESC_W(EJ_DESC_W),
     .D_NX_LSB(EJ_D_NX_LSB),
     .D_STRIDE_LSB(EJ_D_STRIDE_LSB),
-    .CODE_MALFORMED(int'(EJ_CODE_MALFORMED))
+    .CODE_MALFORMED(int'(EJ_CODE_MALFORMED)),
+    .ALT_LSB(EJ_X_ALT_L_LSB),
+    .ALT_W(EJ_X_JOB_EXP_LSB - EJ_X_ALT_L_LSB),
+    .L_W(EJ_L_W),
+    .D_L_LSB(EJ_D_L_LSB),
+    .D_MY_LSB(EJ_D_MY_LSB)
 ) u_jobq_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -390,6 +421,7 @@ bind ej_jobq ej_jobq_chk #(
     .reg_nrm_base_i(reg_nrm_base_i),
     .reg_nrm_size_i(reg_nrm_size_i),
     .reg_ring_clear_i(reg_ring_clear_i),
+    .reg_ly_i(reg_ly_i),
     .jobq_urg_cons_o(jobq_urg_cons_o),
     .jobq_nrm_cons_o(jobq_nrm_cons_o),
     .jobq_busy_o(jobq_busy_o),

@@ -113,6 +113,7 @@ module ej_jobq_tb;
   logic [EJ_MS_PHASE_W-1:0] ms_perr_phase = '0;
   logic cov_inject_done = 1'b0;
   logic [EJ_INJ_W-1:0] reg_inject;
+  logic [EJ_L_W-1:0] reg_ly;
 
   ej_rst_sync u_rst_sync (
       .clk(clk),
@@ -155,6 +156,7 @@ module ej_jobq_tb;
       .reg_ring_clear_o(reg_ring_clear),
       .reg_chmap_o(reg_chmap),
       .reg_chmap_pmax_o(reg_chmap_pmax),
+      .reg_ly_o(reg_ly),
       .prep_cal_rd_en_i(prep_cal_rd_en),
       .prep_cal_rd_addr_i(prep_cal_rd_addr),
       .reg_cal_rd_data_o(reg_cal_rd_data),
@@ -190,6 +192,7 @@ module ej_jobq_tb;
       .reg_nrm_prod_i(reg_nrm_prod),
       .reg_ring_clear_i(reg_ring_clear[EJ_RING_CLR_NRM:EJ_RING_CLR_URG]),
       .reg_chmap_pmax_i(reg_chmap_pmax),
+      .reg_ly_i(reg_ly),
       .jobq_urg_cons_o(jobq_urg_cons),
       .jobq_nrm_cons_o(jobq_nrm_cons),
       .jobq_busy_o(jobq_busy),
@@ -226,6 +229,7 @@ module ej_jobq_tb;
   logic [EJ_SNAPS_MAX-1:0] snap_err[logic [31:0]];
   bit rec_fail[logic [31:0]];
   logic [EJ_CH_W-1:0] map_model[EJ_CH_MAX];
+  int ly_model = 0;
 
   int ready_pct = 70;
   int lat_max = 12;
@@ -256,6 +260,7 @@ module ej_jobq_tb;
   int recorded_total = 0;
   int taken_total = 0;
   int code_count[8];
+  int ok_two_d = 0;
   longint abort_write_cycle = -1;
   bit abort_window = 1'b0;
   logic [2:0] ring_seq[$];
@@ -363,7 +368,7 @@ module ej_jobq_tb;
         if (accepted_q.size() != 1) fail("snapshot read without exactly one job in fetch");
         else begin
           d = accepted_q[0].desc;
-          l = int'(d[EJ_D_L_LSB+:8]);
+          l = channels_of(d);
           n = accepted_q[0].reqs;
           if (n > int'(d[EJ_D_NX_LSB+:8])) fail($sformatf("snapshot read %0d past NX", n));
           if (int'(jobq_snap_req_snap) != n)
@@ -372,7 +377,7 @@ module ej_jobq_tb;
             fail($sformatf("snapshot %0d read at %h, expected %h", n, jobq_snap_req_addr,
                            snap_addr_of(d, n)));
           if (int'(jobq_snap_req_beats) != (l + 3) / 4)
-            fail($sformatf("snapshot of L = %0d asks for %0d beats", l, jobq_snap_req_beats));
+            fail($sformatf("snapshot of %0d channels asks for %0d beats", l, jobq_snap_req_beats));
           error = accepted_q[0].snap_error[n%8];
           if (error) accepted_q[0].err_taken = 1'b1;
           accepted_q[0].reqs++;
@@ -391,10 +396,17 @@ module ej_jobq_tb;
     end
   end
 
+  // channels of a snapshot: L, or L + LY - 1 in a 2-D job (MY in byte 23 not zero)
+  function automatic int channels_of(input logic [EJ_DESC_W-1:0] d);
+    int l;
+    l = int'(d[EJ_D_L_LSB+:8]);
+    return (d[191:184] != 0) ? l + ly_model - 1 : l;
+  endfunction
+
   // reference for the descriptor checks
   function automatic logic [CodeW-1:0] ref_code(input job_t job);
     logic [EJ_DESC_W-1:0] d;
-    int l, m, k, calset, count, step, nx;
+    int l, m, k, calset, count, step, nx, my, step_y, chans;
     longint stride;
     bit bad;
     if (job.desc_error) return EJ_CODE_DESC_ERROR;
@@ -407,16 +419,22 @@ module ej_jobq_tb;
     count = int'(d[EJ_D_COUNT_LSB+:16]);
     nx = int'(d[EJ_D_NX_LSB+:8]);
     stride = longint'(signed'(d[EJ_D_STRIDE_LSB+:32]));
+    my = int'(d[191:184]);
+    step_y = int'(d[255:240]);
+    chans = channels_of(d);
     bad = m < 4 || m > 16 || l < m || l > 32 || k > ((m - 1 < 4) ? m - 1 : 4) || calset > 3 ||
-        count == 0 || count > 512 || (count - 1) * step >= 65536 || d[191:184] != 0 ||
-        d[255:224] != 0 || d[3:0] != 0 || d[63:40] != 0;
+        count == 0 || count > 512 || (count - 1) * step >= 65536 ||
+        (my == 0 && d[255:224] != 0) || d[3:0] != 0 || d[63:40] != 0;
     bad = bad || nx > 7 || stride % 16 != 0 || (stride == 0 && nx != 0);
+    if (my != 0)
+      bad = bad || my < 4 || my > 16 || ly_model < my || l + ly_model - 1 > 32 || k > my - 1 ||
+          (count - 1) * step_y >= 65536;
     for (int n = 0; n <= nx; n++) begin
       longint first;
       first = snap_addr_of(d, n);
-      if (first < 0 || first + 4 * l - 1 > 64'hFF_FFFF_FFFF) bad = 1;
+      if (first < 0 || first + 4 * chans - 1 > 64'hFF_FFFF_FFFF) bad = 1;
     end
-    if (!bad) for (int i = 0; i < l; i++) if (int'(map_model[i]) >= l) bad = 1;
+    if (!bad) for (int i = 0; i < chans; i++) if (int'(map_model[i]) >= chans) bad = 1;
     if (bad) return EJ_CODE_MALFORMED;
     for (int n = 0; n <= nx; n++) if (job.snap_error[n]) return EJ_CODE_SNAP_ERROR;
     return EJ_CODE_OK;
@@ -514,6 +532,29 @@ module ej_jobq_tb;
                 jobq_ctx[EJ_X_CALSET_LSB+:EJ_CALSET_W] != d[EJ_D_CALSET_LSB+:EJ_CALSET_W] ||
                 jobq_ctx[EJ_X_NX_LSB+:EJ_SNAP_IDX_W] != d[EJ_D_NX_LSB+:EJ_SNAP_IDX_W])
               fail("context fields differ from the descriptor");
+          end
+
+          // the other arm's geometry, all zero in a 1-D job and after a failed read
+          begin
+            logic [EJ_L_W-1:0] alt_l;
+            logic [EJ_M_W-1:0] alt_m;
+            logic [15:0] alt_start, alt_step;
+            bit two_d;
+            two_d = !job.desc_error && d[191:184] != 0;
+            alt_l = two_d ? EJ_L_W'(ly_model) : '0;
+            alt_m = two_d ? d[184+:EJ_M_W] : '0;
+            alt_start = two_d ? d[239:224] : '0;
+            alt_step = two_d ? d[255:240] : '0;
+            if ((code == EJ_CODE_OK || !two_d) &&
+                (jobq_ctx[EJ_X_ALT_L_LSB+:EJ_L_W] != alt_l ||
+                 jobq_ctx[EJ_X_ALT_M_LSB+:EJ_M_W] != alt_m ||
+                 jobq_ctx[EJ_X_ALT_START_LSB+:16] != alt_start ||
+                 jobq_ctx[EJ_X_ALT_STEP_LSB+:16] != alt_step))
+              fail($sformatf("context y-arm fields %h %h %h %h, expected %h %h %h %h",
+                             jobq_ctx[EJ_X_ALT_L_LSB+:EJ_L_W], jobq_ctx[EJ_X_ALT_M_LSB+:EJ_M_W],
+                             jobq_ctx[EJ_X_ALT_START_LSB+:16], jobq_ctx[EJ_X_ALT_STEP_LSB+:16],
+                             alt_l, alt_m, alt_start, alt_step));
+            if (code == EJ_CODE_OK && two_d) ok_two_d++;
           end
         end
         length = longint'($urandom_range(chain_max, chain_min));
@@ -824,6 +865,8 @@ module ej_jobq_tb;
     rd_check(EJ_REG_STORE_FAULT, 0);
     rd_check(EJ_REG_STORE_COUNT, 0);
     rd_check(EJ_REG_STORE_INJECT, 0);
+    rd_check(EJ_REG_Y_ARM, 0);
+    if (reg_ly != 0) fail("LY not zero after reset");
     if (reg_inject != 0) fail("inject bits set after reset");
     for (int r = 0; r < 3; r++) for (int o = 0; o < 5; o++) rd_check(12'(64 + 32 * r + 4 * o), 0);
     for (int m = 0; m < 32; m++) rd_check(EJ_REG_CHMAP + 12'(4 * m), m);
@@ -834,13 +877,11 @@ module ej_jobq_tb;
   task automatic t_access_rules();
     logic [31:0] data;
     logic err;
-    rd(12'h038, data, 1);
     rd(12'h03C, data, 1);
     rd(12'h180, data, 1);
     rd(12'h400, data, 1);
     rd(12'hFFC, data, 1);
     wr(12'h054, 1, 1);
-    wr(12'h038, 1, 1);
     wr(12'h03C, 1, 1);
     foreach (store_regs[i]) begin
       u_apb.write(store_regs[i], 32'hFFFF_FFFF, 4'h7, 3'b000, err);
@@ -1145,20 +1186,41 @@ module ej_jobq_tb;
   endtask
 
   // descriptors
+  int two_d_pct = 0;
+
   function automatic logic [EJ_DESC_W-1:0] make_desc(input logic [31:0] tag, input int flaw);
     logic [EJ_DESC_W-1:0] d;
-    int m, l, k, k_top, count, step, limit;
-    bit edge_value;
+    int m, l, k, k_top, count, step, limit, my, my_top, l_top, chans;
+    bit edge_value, two_d;
     m = ($urandom_range(3) == 0) ? 4 + 12 * $urandom_range(1) : $urandom_range(16, 4);
     l = ($urandom_range(3) == 0) ? (($urandom_range(1) == 1) ? m : 32) : $urandom_range(32, m);
     k_top = (m - 1 < 4) ? m - 1 : 4;
+    my = 0;
+
+    // a 2-D job fits L + LY - 1 <= 32 with L >= M
+    two_d = ly_model >= 4 && ($urandom_range(99) < two_d_pct || flaw >= 15 && flaw <= 19);
+    if (two_d) begin
+      l_top = 33 - ly_model;
+      my_top = (ly_model < 16) ? ly_model : 16;
+      my = ($urandom_range(3) == 0) ? my_top : $urandom_range(my_top, 4);
+      m = ($urandom_range(3) == 0) ? 4 : $urandom_range((l_top < 16) ? l_top : 16, 4);
+      l = ($urandom_range(2) == 0) ? l_top : $urandom_range(l_top, m);
+      if (my - 1 < k_top) k_top = my - 1;
+      if (m - 1 < k_top) k_top = m - 1;
+    end
+    chans = two_d ? l + ly_model - 1 : l;
     k = ($urandom_range(3) == 0) ? k_top : $urandom_range(k_top, 0);
     count = ($urandom_range(3) == 0) ? 1 + 511 * $urandom_range(1) : $urandom_range(512, 1);
     limit = (count == 1) ? 65535 : 65535 / (count - 1);
     step = ($urandom_range(3) == 0) ? limit : $urandom_range(limit, 0);
     d = '0;
     d[39:4] = 36'($urandom) ^ {4'($urandom), 32'd0};
-    place_snapshots(d, l);
+    place_snapshots(d, chans);
+    if (two_d) begin
+      d[191:184] = 8'(my);
+      d[239:224] = 16'($urandom);
+      d[255:240] = 16'(($urandom_range(3) == 0) ? limit : $urandom_range(limit, 0));
+    end
     d[EJ_D_TAG_LSB+:32] = tag;
     d[EJ_D_L_LSB+:8] = 8'(l);
     d[EJ_D_M_LSB+:8] = 8'(m);
@@ -1220,9 +1282,26 @@ module ej_jobq_tb;
         if ($urandom_range(1) == 1) stride = -stride;
         d[EJ_D_NX_LSB+:8] = 8'(nx);
         d[EJ_D_STRIDE_LSB+:32] = 32'(stride);
-        d[39:0] = 40'(64'h100_0000_0000 - ((l + 3) / 4) * 16 -
+        d[39:0] = 40'(64'h100_0000_0000 - ((chans + 3) / 4) * 16 -
                       ((stride > 0) ? longint'(nx) * stride : 0) +
                       16 * longint'(edge_value ? 1 : $urandom_range(64, 1)));
+      end
+
+      // 2-D limits, one value past each
+      15: d[191:184] = edge_value ? 8'(3 + 14 * $urandom_range(1)) :
+          8'(($urandom_range(1) == 1) ? $urandom_range(3, 1) : $urandom_range(255, 17));
+      16: d[191:184] = 8'(ly_model + (edge_value ? 1 : $urandom_range(16, 1)));
+      17: d[EJ_D_L_LSB+:8] = 8'(edge_value ? 34 - ly_model : $urandom_range(32, 34 - ly_model));
+      18: d[EJ_D_K_LSB+:8] = edge_value ? 8'(k_top + 1) : 8'($urandom_range(255, k_top + 1));
+      19: begin
+        count = $urandom_range(512, 3);
+        d[EJ_D_COUNT_LSB+:16] = 16'(count);
+        d[EJ_D_STEP_LSB+:16] = 16'(65535 / (count - 1));
+        d[255:240] = 16'((65536 + count - 2) / (count - 1) + $urandom_range(1) * $urandom_range(100));
+      end
+      20: begin
+        d[191:184] = '0;
+        d[224+(edge_value ? 31 * $urandom_range(1) : $urandom_range(31))] = 1'b1;
       end
       default: ;
     endcase
@@ -1296,7 +1375,7 @@ module ej_jobq_tb;
       logic [EJ_DESC_W-1:0] d;
       int flaw;
       slot = ring_base_sw[ring] + 40'(sw_prod[ring]) * 32;
-      flaw = ($urandom_range(99) < flaw_pct) ? $urandom_range(14, 1) : 0;
+      flaw = ($urandom_range(99) < flaw_pct) ? $urandom_range(20, 1) : 0;
       d = make_desc(next_tag++, flaw);
       desc_mem[slot] = d;
       desc_err.delete(slot);
@@ -2006,6 +2085,7 @@ module ej_jobq_tb;
     posted[0] = 0;
     posted[1] = 0;
     foreach (directed_code[t]) fail("directed job left over");
+    set_ly(0);
     for (int pass = 0; pass < 3; pass++) begin
       l = (pass == 0) ? 8 : ((pass == 1) ? 5 : 32);
       c = (l + 3) / 4;
@@ -2055,7 +2135,7 @@ module ej_jobq_tb;
       directed(plain_desc(next_tag++, l, 3, -4096, Top - 16 * c), EJ_CODE_OK, 4);
       directed(plain_desc(next_tag++, l, 3, -4096, Top - 16 * c + 16), EJ_CODE_MALFORMED, 0);
 
-      // reserved bytes 23 and 28 to 31
+      // MY with LY = 0, and bytes 28 to 31 of a 1-D job
       begin
         logic [EJ_DESC_W-1:0] d;
         d = plain_desc(next_tag++, l, 1, 16, 64'h4000);
@@ -2153,6 +2233,216 @@ module ej_jobq_tb;
     wr(EJ_REG_NRM_PROD, 32'(sw_prod[0]));
   endtask
 
+  // LY is configuration: refused while enabled or busy, and above 29
+  task automatic set_ly(input int value);
+    wr(EJ_REG_Y_ARM, 32'(value));
+    ly_model = value;
+  endtask
+
+  task automatic t_y_arm();
+    logic [31:0] status;
+    logic err;
+    rd_check(EJ_REG_Y_ARM, 0);
+    set_ly(29);
+    rd_check(EJ_REG_Y_ARM, 29);
+    if (reg_ly != 29) fail("LY output does not follow the register");
+    wr(EJ_REG_Y_ARM, 30, 1);
+    wr(EJ_REG_Y_ARM, 63, 1);
+    wr(EJ_REG_Y_ARM, 32'hFFFF_FFDE, 1);
+    rd_check(EJ_REG_Y_ARM, 29);
+    wr(EJ_REG_Y_ARM, 32'hFFFF_FFC5);
+    rd_check(EJ_REG_Y_ARM, 5);
+    set_ly(0);
+    rd_check(EJ_REG_Y_ARM, 0);
+    set_ly(28);
+    rd_check(EJ_REG_Y_ARM, 28);
+    u_apb.write(EJ_REG_Y_ARM, 7, 4'h1, 3'b000, err);
+    if (!err) fail("partial write of Y_ARM accepted");
+    rd_check(EJ_REG_Y_ARM, 28);
+    for (int v = 0; v < 64; v++) begin
+      wr(EJ_REG_Y_ARM, 32'(v), v > 29);
+      rd_check(EJ_REG_Y_ARM, (v > 29) ? 29 : v);
+    end
+    ly_model = 29;
+
+    // refused while enabled, and while busy after disabling
+    setup_rings(8, 8, 4);
+    posted[0] = 0;
+    posted[1] = 0;
+    set_ly(12);
+    wr(EJ_REG_CTRL, 1);
+    wr(EJ_REG_Y_ARM, 13, 1);
+    wr(EJ_REG_Y_ARM, 30, 1);
+    rd_check(EJ_REG_Y_ARM, 12);
+    wr(EJ_REG_CTRL, 0);
+    rd_check(EJ_REG_Y_ARM, 12);
+    chain_max = 300;
+    two_d_pct = 50;
+    wr(EJ_REG_CTRL, 1);
+    post(0, 3, 0, 0);
+    while (!jobq_busy) @(posedge clk);
+    wr(EJ_REG_CTRL, 0);
+    wr(EJ_REG_Y_ARM, 4, 1);
+    rd(EJ_REG_STATUS, status);
+    if (!status[EJ_STATUS_BUSY]) fail("engine idle before the refused Y_ARM write");
+    rd_check(EJ_REG_Y_ARM, 12);
+    wr(EJ_REG_CTRL, 1);
+    drain(4000);
+    wr(EJ_REG_CTRL, 0);
+    chain_max = 60;
+    two_d_pct = 0;
+    set_ly(4);
+    rd_check(EJ_REG_Y_ARM, 4);
+  endtask
+
+  // a 2-D job of one snapshot, y grid of 256 bins at a step of 64
+  function automatic logic [EJ_DESC_W-1:0] plain_2d(input logic [31:0] tag, input int l,
+                                                    input int m, input int my, input int k,
+                                                    input longint addr);
+    logic [EJ_DESC_W-1:0] d;
+    d = plain_desc(tag, l, 0, 0, addr);
+    d[EJ_D_M_LSB+:8] = 8'(m);
+    d[EJ_D_K_LSB+:8] = 8'(k);
+    d[191:184] = 8'(my);
+    d[239:224] = 16'hC000;
+    d[255:240] = 16'd64;
+    return d;
+  endfunction
+
+  task automatic t_desc_limits_2d();
+    localparam longint Top = 64'h100_0000_0000;
+    logic [EJ_DESC_W-1:0] d;
+    logic [EJ_CH_W-1:0] values[EJ_CH_MAX];
+    int c, n;
+    longint s;
+    for (int m = 0; m < EJ_CH_MAX; m++) values[m] = EJ_CH_W'(m);
+    write_map(values);
+    setup_rings(8, 8, 4);
+    posted[0] = 0;
+    posted[1] = 0;
+    set_ly(8);
+
+    // MY within 4 to 16 and at most LY
+    directed(plain_2d(next_tag++, 16, 4, 3, 1, 64'h1000), EJ_CODE_MALFORMED, 0);
+    directed(plain_2d(next_tag++, 16, 4, 4, 1, 64'h1000), EJ_CODE_OK, 1);
+    directed(plain_2d(next_tag++, 16, 4, 8, 1, 64'h1000), EJ_CODE_OK, 1);
+    directed(plain_2d(next_tag++, 16, 4, 9, 1, 64'h1000), EJ_CODE_MALFORMED, 0);
+    directed(plain_2d(next_tag++, 16, 4, 17, 1, 64'h1000), EJ_CODE_MALFORMED, 0);
+
+    // L + LY - 1 at 32 and 33
+    directed(plain_2d(next_tag++, 25, 4, 4, 1, 64'h1000), EJ_CODE_OK, 1);
+    directed(plain_2d(next_tag++, 26, 4, 4, 1, 64'h1000), EJ_CODE_MALFORMED, 0);
+
+    // K against M - 1, MY - 1 and 4
+    directed(plain_2d(next_tag++, 16, 16, 4, 3, 64'h1000), EJ_CODE_OK, 1);
+    directed(plain_2d(next_tag++, 16, 16, 4, 4, 64'h1000), EJ_CODE_MALFORMED, 0);
+    directed(plain_2d(next_tag++, 16, 4, 8, 3, 64'h1000), EJ_CODE_OK, 1);
+    directed(plain_2d(next_tag++, 16, 4, 8, 4, 64'h1000), EJ_CODE_MALFORMED, 0);
+    directed(plain_2d(next_tag++, 16, 5, 5, 4, 64'h1000), EJ_CODE_OK, 1);
+    directed(plain_2d(next_tag++, 16, 8, 8, 5, 64'h1000), EJ_CODE_MALFORMED, 0);
+    directed(plain_2d(next_tag++, 16, 8, 6, 0, 64'h1000), EJ_CODE_OK, 1);
+
+    // (COUNT - 1) x STEP_Y below 65536 and at it
+    d = plain_2d(next_tag++, 16, 4, 4, 1, 64'h2000);
+    d[EJ_D_COUNT_LSB+:16] = 16'd257;
+    d[255:240] = 16'd255;
+    directed(d, EJ_CODE_OK, 1);
+    d = plain_2d(next_tag++, 16, 4, 4, 1, 64'h2000);
+    d[EJ_D_COUNT_LSB+:16] = 16'd257;
+    d[255:240] = 16'd256;
+    directed(d, EJ_CODE_MALFORMED, 0);
+    d = plain_2d(next_tag++, 16, 4, 4, 1, 64'h2000);
+    d[EJ_D_COUNT_LSB+:16] = 16'd512;
+    d[EJ_D_STEP_LSB+:16] = 16'd0;
+    d[255:240] = 16'd128;
+    directed(d, EJ_CODE_OK, 1);
+    d[EJ_D_TAG_LSB+:32] = next_tag++;
+    d[255:240] = 16'd129;
+    directed(d, EJ_CODE_MALFORMED, 0);
+    d = plain_2d(next_tag++, 16, 4, 4, 1, 64'h2000);
+    d[EJ_D_COUNT_LSB+:16] = 16'd1;
+    d[255:240] = 16'hFFFF;
+    directed(d, EJ_CODE_OK, 1);
+
+    // bytes 28 to 31 must be zero in a 1-D job only
+    d = plain_desc(next_tag++, 16, 0, 0, 64'h3000);
+    d[224] = 1'b1;
+    directed(d, EJ_CODE_MALFORMED, 0);
+    d = plain_desc(next_tag++, 16, 0, 0, 64'h3000);
+    d[255] = 1'b1;
+    directed(d, EJ_CODE_MALFORMED, 0);
+    d = plain_2d(next_tag++, 16, 4, 4, 1, 64'h3000);
+    d[239:224] = 16'h8000;
+    d[255:240] = 16'd0;
+    directed(d, EJ_CODE_OK, 1);
+    run_directed();
+
+    // the reach of a 2-D snapshot counts L + LY - 1 channels
+    set_ly(16);
+    foreach (values[i]) values[i] = EJ_CH_W'(i);
+    for (int l = 13; l <= 17; l++) begin
+      c = (l + 15 + 3) / 4;
+      directed(plain_2d(next_tag++, l, 4, 4, 1, Top - 16 * c), EJ_CODE_OK, 1);
+      directed(plain_2d(next_tag++, l, 4, 4, 1, Top - 16 * c + 16), EJ_CODE_MALFORMED, 0);
+      n = $urandom_range(7, 1);
+      s = 16 * longint'($urandom_range(4096, 1));
+      d = plain_2d(next_tag++, l, 4, 4, 1, Top - 16 * c - n * s);
+      d[EJ_D_NX_LSB+:8] = 8'(n);
+      d[EJ_D_STRIDE_LSB+:32] = 32'(s);
+      directed(d, EJ_CODE_OK, n + 1);
+      d = plain_2d(next_tag++, l, 4, 4, 1, Top - 16 * c - n * s + 16);
+      d[EJ_D_NX_LSB+:8] = 8'(n);
+      d[EJ_D_STRIDE_LSB+:32] = 32'(s);
+      directed(d, EJ_CODE_MALFORMED, 0);
+
+      // last snapshot of a negative stride at 0 and at -16
+      d = plain_2d(next_tag++, l, 4, 4, 1, n * s);
+      d[EJ_D_NX_LSB+:8] = 8'(n);
+      d[EJ_D_STRIDE_LSB+:32] = 32'(-s);
+      directed(d, EJ_CODE_OK, n + 1);
+      d = plain_2d(next_tag++, l, 4, 4, 1, n * s - 16);
+      d[EJ_D_NX_LSB+:8] = 8'(n);
+      d[EJ_D_STRIDE_LSB+:32] = 32'(-s);
+      directed(d, EJ_CODE_MALFORMED, 0);
+    end
+
+    // L = LY = 16 at 2^40 - 64: a 1-D job fits, its 2-D snapshot of 31 channels does not
+    directed(plain_2d(next_tag++, 16, 4, 4, 1, Top - 64), EJ_CODE_MALFORMED, 0);
+    directed(plain_desc(next_tag++, 16, 0, 0, Top - 64), EJ_CODE_OK, 1);
+
+    // a 2-D snapshot across a 4 KB boundary asks for its whole length
+    directed(plain_2d(next_tag++, 16, 4, 4, 1, 64'h5000 - 48), EJ_CODE_OK, 1);
+    run_directed();
+
+    // with LY = 0 every 2-D descriptor is malformed
+    set_ly(0);
+    directed(plain_2d(next_tag++, 16, 4, 4, 1, 64'h6000), EJ_CODE_MALFORMED, 0);
+    directed(plain_desc(next_tag++, 16, 0, 0, 64'h6000), EJ_CODE_OK, 1);
+    run_directed();
+
+    // map entries 0 to L + LY - 2 below L + LY - 1 (23 channels with L = 16, LY = 8)
+    set_ly(8);
+    values[22] = 5'd23;
+    write_map(values);
+    directed(plain_2d(next_tag++, 16, 4, 4, 1, 64'h7000), EJ_CODE_MALFORMED, 0);
+    directed(plain_desc(next_tag++, 16, 0, 0, 64'h7000), EJ_CODE_OK, 1);
+    run_directed();
+    values[22] = 5'd22;
+    values[5] = 5'd22;
+    values[23] = 5'd31;
+    write_map(values);
+    directed(plain_2d(next_tag++, 16, 4, 4, 1, 64'h7000), EJ_CODE_OK, 1);
+    directed(plain_desc(next_tag++, 16, 0, 0, 64'h7000), EJ_CODE_MALFORMED, 0);
+    run_directed();
+    values[5] = 5'd23;
+    values[23] = 5'd23;
+    write_map(values);
+    directed(plain_2d(next_tag++, 16, 4, 4, 1, 64'h7000), EJ_CODE_MALFORMED, 0);
+    run_directed();
+    foreach (values[i]) values[i] = EJ_CH_W'(i);
+    write_map(values);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2170,6 +2460,7 @@ module ej_jobq_tb;
     t_store_irq();
     t_store_inject();
     t_store_random(150);
+    t_y_arm();
 
     setup_rings(8, 5, 4);
     posted[0] = 0;
@@ -2189,6 +2480,8 @@ module ej_jobq_tb;
     posted[1] = 0;
     lat_max = 30;
     ready_pct = 40;
+    set_ly(12);
+    two_d_pct = 40;
     store_noise(2, 1);
     t_traffic(120, 40, 15);
     store_noise(0, 0);
@@ -2197,7 +2490,27 @@ module ej_jobq_tb;
     lat_max = 12;
     ready_pct = 70;
 
+    // 2-D jobs at the longest and the shortest y arm
+    begin
+      logic [EJ_CH_W-1:0] values[EJ_CH_MAX];
+      for (int m = 0; m < EJ_CH_MAX; m++) values[m] = EJ_CH_W'(m);
+      write_map(values);
+    end
+    setup_rings(8, 8, 4);
+    posted[0] = 0;
+    posted[1] = 0;
+    set_ly(29);
+    two_d_pct = 60;
+    t_traffic(60, 20, 5);
+    setup_rings(8, 8, 4);
+    posted[0] = 0;
+    posted[1] = 0;
+    set_ly(4 + $urandom_range(12));
+    t_traffic(60, 30, 5);
+    two_d_pct = 0;
+
     t_desc_limits();
+    t_desc_limits_2d();
     t_snap_errors();
     for (int k = 0; k < 8; k++) begin
       t_abort_snapshot(k, 1'b0);
@@ -2217,10 +2530,22 @@ module ej_jobq_tb;
     t_coalesce();
     t_reset_traffic();
     t_store_reset();
-    t_reset_values();
 
-    $display("codes ok %0d malformed %0d desc %0d snap %0d aborted %0d", code_count[0],
-             code_count[1], code_count[2], code_count[3], code_count[4]);
+    // Y_ARM in the first cycle after reset
+    set_ly(9);
+    rd_first_cycle(EJ_REG_Y_ARM, 0);
+    ly_model = 0;
+    set_ly(9);
+    wr_first_cycle(EJ_REG_Y_ARM, 7);
+    ly_model = 7;
+    rd_check(EJ_REG_Y_ARM, 7);
+    rd_first_cycle(EJ_REG_Y_ARM, 0);
+    ly_model = 0;
+    t_reset_values();
+    if (ok_two_d == 0) fail("no 2-D job ended OK");
+
+    $display("codes ok %0d malformed %0d desc %0d snap %0d aborted %0d, 2-D ok %0d", code_count[0],
+             code_count[1], code_count[2], code_count[3], code_count[4], ok_two_d);
     if (errors == 0) $display("PASS ej_jobq_tb seed %0d", seed);
     else $display("FAIL ej_jobq_tb seed %0d: %0d errors", seed, errors);
     $finish;

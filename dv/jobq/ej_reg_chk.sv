@@ -4,11 +4,13 @@ module ej_reg_chk #(
     parameter int SIZE_W = 11,
     parameter int CH_MAX = 32,
     parameter int CH_W = 5,
-    parameter int CFG_W = 5 + 6 + 8 + 4 + 3,
+    parameter int CFG_W = 5 + 6 + 8 + 4 + 3 + 6,
     parameter int IRQ_W = 4,
     parameter int COUNT_W = 8,
     parameter int REPORT_W = 1 + 3 + 5 + 2,
-    parameter int INJ_W = 2
+    parameter int INJ_W = 2,
+    parameter int L_W = 6,
+    parameter int LY_MAX = 29
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +29,7 @@ module ej_reg_chk #(
     input logic reg_enable_o,
     input logic reg_abort_o,
     input logic [CFG_W-1:0] job_config,
+    input logic [L_W-1:0] reg_ly_o,
     input logic [ADDR_W-1:0] reg_urg_base_o,
     input logic [SIZE_W-1:0] reg_urg_size_o,
     input logic [IDX_W-1:0] reg_urg_prod_o,
@@ -64,6 +67,7 @@ module ej_reg_chk #(
 
   wire apb_done = psel_i & penable_i & pready_o;
   wire config_addr = (paddr_i >= 12'h020 && paddr_i < 12'h02C) || paddr_i[11:2] == 10'h00D ||
+      paddr_i[11:2] == 10'h00E ||
       (paddr_i >= 12'h040 && paddr_i < 12'h04C) || (paddr_i >= 12'h060 && paddr_i < 12'h06C) ||
       (paddr_i >= 12'h080 && paddr_i < 12'h08C) || (paddr_i >= 12'h100 && paddr_i < 12'h180) ||
       (paddr_i >= 12'h200 && paddr_i < 12'h400);
@@ -130,6 +134,16 @@ module ej_reg_chk #(
   assert property (apb_done && pwrite_i && paddr_i == 12'h004 && pwdata_i[0] && reg_res_size_o == 0
                    |-> pslverr_o)
   else $error("ej_reg_chk: ENABLE accepted while RES_SIZE is 0");
+
+  // LY above 29 leaves no x arm of 4 within 32 channels
+  a_ly_range :
+  assert property (reg_ly_o <= L_W'(LY_MAX))
+  else $error("ej_reg_chk: LY is %0d", reg_ly_o);
+
+  a_ly_refused :
+  assert property (apb_done && pwrite_i && paddr_i[11:2] == 10'h00E && int'(pwdata_i[L_W-1:0]) > LY_MAX
+                   |-> pslverr_o)
+  else $error("ej_reg_chk: LY of %0d accepted", pwdata_i[L_W-1:0]);
 
   a_enable_with_res_size :
   assert property (reg_enable_o |-> reg_res_size_o != 0)
@@ -321,11 +335,13 @@ bind ej_reg ej_reg_chk #(
     .SIZE_W(EJ_RING_SIZE_W),
     .CH_MAX(EJ_CH_MAX),
     .CH_W(EJ_CH_W),
-    .CFG_W(EJ_THRESH_W + EJ_LOAD_W + EJ_STARVE_W + 4 + 3),
+    .CFG_W(EJ_THRESH_W + EJ_LOAD_W + EJ_STARVE_W + 4 + 3 + EJ_L_W),
     .IRQ_W(EJ_IRQ_W),
     .COUNT_W(EJ_STORE_COUNT_W),
     .REPORT_W(1 + BANK_W + EJ_BANK_ADDR_W + EJ_MS_PHASE_W),
-    .INJ_W(EJ_INJ_W)
+    .INJ_W(EJ_INJ_W),
+    .L_W(EJ_L_W),
+    .LY_MAX(int'(EJ_LY_MAX))
 ) u_reg_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -341,7 +357,10 @@ bind ej_reg ej_reg_chk #(
     .irq_o(irq_o),
     .reg_enable_o(reg_enable_o),
     .reg_abort_o(reg_abort_o),
-    .job_config({reg_thresh_o, reg_load_o, reg_starve_o, reg_axi_cache_o, reg_axi_prot_o}),
+    .job_config({
+      reg_thresh_o, reg_load_o, reg_starve_o, reg_axi_cache_o, reg_axi_prot_o, reg_ly_o
+    }),
+    .reg_ly_o(reg_ly_o),
     .reg_urg_base_o(reg_urg_base_o),
     .reg_urg_size_o(reg_urg_size_o),
     .reg_urg_prod_o(reg_urg_prod_o),
@@ -355,7 +374,7 @@ bind ej_reg ej_reg_chk #(
     .reg_chmap_o(reg_chmap_o),
     .reg_chmap_pmax_o(reg_chmap_pmax_o),
     .prep_cal_rd_en_i(prep_cal_rd_en_i),
-    .walk_q(walk_q),
+    .walk_q(u_map.walk_q),
     .jobq_busy_i(jobq_busy_i),
     .jobq_abort_i(jobq_abort_i),
     .jobq_abort_done_i(jobq_abort_done_i),

@@ -55,7 +55,7 @@ UNITS = [
     ("cov", ["rtl/ej_cov.v", "rtl/ej_cov_scale.v", "rtl/ej_cov_group.v",
              "rtl/ej_cov_ops.v"], 3, "test-front"),
     ("jobq", ["rtl/ej_jobq.v"], 3, "test-jobq"),
-    ("reg", ["rtl/ej_reg.v", "rtl/ej_reg_irq.v"], 2, "test-jobq"),
+    ("reg", ["rtl/ej_reg.v", "rtl/ej_reg_irq.v", "rtl/ej_reg_map.v"], 2, "test-jobq"),
     ("dma", ["rtl/ej_dma.v"], 2, "test-dma"),
     ("prep", ["rtl/ej_prep.v"], 2, "test-front"),
     ("mdl", ["rtl/ej_mdl.v"], 2, "test-back"),

@@ -22,10 +22,6 @@ localparam EJ_D_STRIDE_LSB = 192;
 localparam EJ_D_MY_LSB = 184;
 localparam EJ_D_START_Y_LSB = 224;
 localparam EJ_D_STEP_Y_LSB = 240;
-localparam EJ_D_RSVD0_LSB = 184;
-localparam EJ_D_RSVD0_W = 8;
-localparam EJ_D_RSVD1_LSB = 224;
-localparam EJ_D_RSVD1_W = 32;
 
 // record, bit offsets in the 512-bit little-endian image
 localparam EJ_R_TAG_LSB = 0;
