@@ -55,6 +55,7 @@ module ej_res (
   localparam WORD_W = 32;
   localparam HALF_W = 16;
   localparam SLOT_W = EJ_ADDR_W - EJ_RES_RING_ALIGN;
+  localparam [EJ_FLAG_W-1:0] ARM0_FLAGS = (1 << EJ_FLAG_SWEEP_CAP) | (1 << EJ_FLAG_FEWER_PEAKS);
 
   // context fields
   wire [EJ_CODE_W-1:0] ctx_code;
@@ -67,6 +68,9 @@ module ej_res (
   wire [EJ_EXP_W-1:0] ctx_exp;
   wire [EJ_SAT_W-1:0] ctx_sat;
   wire [EJ_NOISE_W-1:0] ctx_noise;
+  wire ctx_arm;
+  wire ctx_two_d;
+  wire ctx_weak_pair;
 
   assign ctx_code = spec_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W];
   assign ctx_flag = spec_ctx_i[EJ_X_FLAG_LSB+:EJ_FLAG_W];
@@ -78,12 +82,32 @@ module ej_res (
   assign ctx_exp = spec_ctx_i[EJ_X_EXP_LSB+:EJ_EXP_W];
   assign ctx_sat = spec_ctx_i[EJ_X_SAT_LSB+:EJ_SAT_W];
   assign ctx_noise = spec_ctx_i[EJ_X_NOISE_LSB+:EJ_NOISE_W];
+  assign ctx_arm = spec_ctx_i[EJ_X_ARM_LSB];
+  assign ctx_two_d = spec_ctx_i[EJ_X_ALT_M_LSB+:EJ_M_W] != {EJ_M_W{1'b0}};
+  assign ctx_weak_pair = spec_ctx_i[EJ_X_WEAK_PAIR_LSB];
+
+  // Arm 0 of a 2-D job that ends well writes no record. Its x-arm fields wait
+  // here for arm 1, whose context carries the pairs and the y-arm fields.
+  wire rec_ok;
+  wire ctx_hold;
+  wire ctx_pairs;
+  reg held_q;
+  reg [EJ_SWEEP_W-1:0] held_sweeps_q;
+  reg [EJ_EXP_W-1:0] held_exp_q;
+  reg [EJ_NOISE_W-1:0] held_noise_q;
+  reg [EJ_FLAG_W-1:0] held_flag_q;
+
+  assign rec_ok = ctx_code == EJ_CODE_OK;
+  assign ctx_hold = ctx_two_d & ~ctx_arm & rec_ok & ~ctx_flag[EJ_FLAG_ZERO_SIGNAL];
+  assign ctx_pairs = ctx_two_d & ctx_arm & rec_ok;
+
+  wire [EJ_SWEEP_W-1:0] arm0_sweeps = held_q ? held_sweeps_q : {EJ_SWEEP_W{1'b0}};
+  wire [EJ_EXP_W-1:0] arm0_exp = held_q ? held_exp_q : {EJ_EXP_W{1'b0}};
+  wire [EJ_NOISE_W-1:0] arm0_noise = held_q ? held_noise_q : {EJ_NOISE_W{1'b0}};
+  wire [EJ_FLAG_W-1:0] arm0_flag = (held_q & ctx_pairs) ? held_flag_q : {EJ_FLAG_W{1'b0}};
 
   // record image
   reg [EJ_REC_W-1:0] rec_d;
-  wire rec_ok;
-
-  assign rec_ok = ctx_code == EJ_CODE_OK;
 
   integer n;
 
@@ -98,14 +122,10 @@ module ej_res (
     end
     rec_d[EJ_R_STATUS_LSB+EJ_ST_CODE_LSB+:EJ_CODE_W] = ctx_code;
     if (rec_ok) begin
-      rec_d[EJ_R_STATUS_LSB+EJ_ST_FLAG_LSB+:EJ_FLAG_W] = ctx_flag;
+      rec_d[EJ_R_STATUS_LSB+EJ_ST_FLAG_LSB+:EJ_FLAG_W] = ctx_flag | arm0_flag;
+      rec_d[EJ_R_STATUS_LSB+EJ_ST_TWO_D_BIT] = ctx_two_d;
       rec_d[EJ_R_K_LSB+:EJ_K_W] = ctx_k;
-      rec_d[EJ_R_SWEEPS_LSB+:EJ_SWEEP_W] = ctx_sweeps;
-      rec_d[EJ_R_EXP_LSB+:EJ_EXP_W] = ctx_exp;
       rec_d[EJ_R_SAT_LSB+:EJ_SAT_W] = ctx_sat;
-      rec_d[EJ_R_NOISE_LSB+:WORD_W] = {
-        {(WORD_W - EJ_NOISE_W) {ctx_noise[EJ_NOISE_W-1]}}, ctx_noise
-      };
       for (n = 0; n < EJ_K_MAX; n = n + 1) begin
         if (n < ctx_k) begin
           rec_d[EJ_R_ANGLE_LSB+n*HALF_W+:EJ_Q15_W] =
@@ -114,10 +134,41 @@ module ej_res (
               spec_ctx_i[EJ_X_PEAKM_LSB+n*EJ_PEAK_W+:EJ_PEAK_W];
           rec_d[EJ_R_PEAKE_LSB+n*BYTE_W+:EJ_PEAK_EXP_W] =
               spec_ctx_i[EJ_X_PEAKE_LSB+n*EJ_PEAK_EXP_W+:EJ_PEAK_EXP_W];
-          rec_d[EJ_R_EIG_LSB+n*EJ_R_EIG_W+:EJ_R_EIG_W] = {
-            {(EJ_R_EIG_W - EJ_A_W) {spec_ctx_i[EJ_X_EIG_LSB+n*EJ_A_W+EJ_A_W-1]}},
-            spec_ctx_i[EJ_X_EIG_LSB+n*EJ_A_W+:EJ_A_W]
-          };
+        end
+      end
+
+      // 2-D record: x arm from the held arm 0, y arm and v in the eigenvalue bytes
+      if (ctx_pairs) begin
+        rec_d[EJ_R_STATUS_LSB+EJ_ST_WEAK_PAIR_BIT] = ctx_weak_pair;
+        rec_d[EJ_R_SWEEPS_LSB+:EJ_SWEEP_W] = arm0_sweeps;
+        rec_d[EJ_R_EXP_LSB+:EJ_EXP_W] = arm0_exp;
+        rec_d[EJ_R_NOISE_LSB+:WORD_W] = {
+          {(WORD_W - EJ_NOISE_W) {arm0_noise[EJ_NOISE_W-1]}}, arm0_noise
+        };
+        rec_d[EJ_R_SWEEPS_Y_LSB+:EJ_SWEEP_W] = ctx_sweeps;
+        rec_d[EJ_R_EXP_Y_LSB+:EJ_EXP_W] = ctx_exp;
+        rec_d[EJ_R_NOISE_Y_LSB+:WORD_W] = {
+          {(WORD_W - EJ_NOISE_W) {ctx_noise[EJ_NOISE_W-1]}}, ctx_noise
+        };
+        for (n = 0; n < EJ_K_MAX; n = n + 1) begin
+          if (n < ctx_k) begin
+            rec_d[EJ_R_ANGLE_Y_LSB+n*HALF_W+:EJ_Q15_W] =
+                spec_ctx_i[EJ_X_ANGLE_Y_LSB+n*EJ_Q15_W+:EJ_Q15_W];
+          end
+        end
+      end else begin
+        rec_d[EJ_R_SWEEPS_LSB+:EJ_SWEEP_W] = ctx_sweeps;
+        rec_d[EJ_R_EXP_LSB+:EJ_EXP_W] = ctx_exp;
+        rec_d[EJ_R_NOISE_LSB+:WORD_W] = {
+          {(WORD_W - EJ_NOISE_W) {ctx_noise[EJ_NOISE_W-1]}}, ctx_noise
+        };
+        for (n = 0; n < EJ_K_MAX; n = n + 1) begin
+          if (n < ctx_k) begin
+            rec_d[EJ_R_EIG_LSB+n*EJ_R_EIG_W+:EJ_R_EIG_W] = {
+              {(EJ_R_EIG_W - EJ_A_W) {spec_ctx_i[EJ_X_EIG_LSB+n*EJ_A_W+EJ_A_W-1]}},
+              spec_ctx_i[EJ_X_EIG_LSB+n*EJ_A_W+:EJ_A_W]
+            };
+          end
         end
       end
     end
@@ -138,6 +189,7 @@ module ej_res (
   wire [EJ_RING_IDX_W-1:0] prod_next;
   wire ring_full;
   wire ctx_take;
+  wire hold_take;
   wire rec_take;
   wire [SLOT_W-1:0] slot_addr;
 
@@ -146,8 +198,10 @@ module ej_res (
   // a ring of size 0 counts as full until software sets a size
   assign ring_full = (prod_next == reg_res_cons_i) | (reg_res_size_i == {EJ_RING_SIZE_W{1'b0}});
 
-  assign res_ctx_ready_o = res_live_q & ~res_busy_q & ~ring_full;
-  assign ctx_take = res_ctx_ready_o & spec_ctx_valid_i;
+  // a held arm 0 needs no ring space and may pass a record write in progress
+  assign res_ctx_ready_o = res_live_q & (ctx_hold ? ~held_q : ~res_busy_q & ~ring_full);
+  assign hold_take = res_ctx_ready_o & spec_ctx_valid_i & ctx_hold;
+  assign ctx_take = res_ctx_ready_o & spec_ctx_valid_i & ~ctx_hold;
   assign rec_take = rec_valid_q & dma_rec_ready_i;
   assign slot_addr = reg_res_base_i[EJ_ADDR_W-1:EJ_RES_RING_ALIGN] +
       {{(SLOT_W - EJ_RING_IDX_W) {1'b0}}, prod_q};
@@ -169,6 +223,26 @@ module ej_res (
       end else if (rec_take) begin
         rec_valid_q <= 1'b0;
       end
+    end
+  end
+
+  // any record consumes the held arm 0, so none of it reaches a later job
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else if (hold_take) begin
+      held_q <= 1'b1;
+    end else if (ctx_take) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_take) begin
+      held_sweeps_q <= ctx_sweeps;
+      held_exp_q <= ctx_exp;
+      held_noise_q <= ctx_noise;
+      held_flag_q <= ctx_flag & ARM0_FLAGS;
     end
   end
 

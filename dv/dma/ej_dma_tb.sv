@@ -620,6 +620,12 @@ module ej_dma_tb;
   } rec_exp_t;
 
   rec_exp_t rec_expect[$];
+  bit model_held;
+  logic [EJ_CTX_W-1:0] model_arm0;
+  int holds;
+  int holds_ring_full;
+  int holds_during_write;
+  int records_two_d;
   int rec_sent;
   int rec_written;
   int rec_lost;
@@ -627,46 +633,98 @@ module ej_dma_tb;
   int ring_full_stalls;
   int fault_pct;
 
-  // record image from the record table of the interface specification
-  function automatic rec_bytes_t format_record(logic [EJ_CTX_W-1:0] c);
+  // arm 0 of a 2-D job that ends OK without ZERO_SIGNAL is held and writes no record
+  function automatic bit arm0_held(logic [EJ_CTX_W-1:0] c);
+    return c[EJ_X_ALT_M_LSB+:EJ_M_W] != 0 && !c[EJ_X_ARM_LSB] && c[EJ_X_CODE_LSB+:3] == 3'd0 &&
+        !c[EJ_X_FLAG_LSB+2];
+  endfunction
+
+  // record image from the record table of the interface specification, with the
+  // held arm 0 (if any) for the x arm of a 2-D record
+  function automatic rec_bytes_t format_record(logic [EJ_CTX_W-1:0] c, bit held,
+                                               logic [EJ_CTX_W-1:0] arm0);
     rec_bytes_t r;
     logic [2:0] code = c[EJ_X_CODE_LSB+:3];
     int k = int'(c[EJ_X_K_LSB+:3]);
     logic [31:0] tag = c[EJ_X_TAG_LSB+:32];
     logic [31:0] noise = 32'(signed'(c[EJ_X_NOISE_LSB+:24]));
+    logic [31:0] noise_x = held ? 32'(signed'(arm0[EJ_X_NOISE_LSB+:24])) : '0;
+    bit two_d = c[EJ_X_ALT_M_LSB+:EJ_M_W] != 0;
+    bit pairs = two_d && c[EJ_X_ARM_LSB];
     foreach (r[i]) r[i] = 8'h00;
     if (code == 3'd2) tag = {c[EJ_X_RING_LSB], 21'd0, c[EJ_X_INDEX_LSB+:10]};
     for (int i = 0; i < 4; i++) r[i] = tag[8*i+:8];
     r[4] = {5'd0, code};
     if (code != 3'd0) return r;
     r[4][6:4] = c[EJ_X_FLAG_LSB+:3];
+    r[4][7] = two_d;
     r[5] = 8'(k);
-    r[6] = 8'(c[EJ_X_SWEEPS_LSB+:4]);
-    r[7] = c[EJ_X_EXP_LSB+:8];
     r[8] = c[EJ_X_SAT_LSB+:8];
     r[9] = c[EJ_X_SAT_LSB+8+:8];
-    for (int i = 0; i < 4; i++) r[12+i] = noise[8*i+:8];
     for (int n = 0; n < 4 && n < k; n++) begin
       logic [15:0] angle = c[EJ_X_ANGLE_LSB+16*n+:16];
       logic [15:0] peak = c[EJ_X_PEAKM_LSB+16*n+:16];
-      logic [31:0] eig = 32'(signed'(c[EJ_X_EIG_LSB+24*n+:24]));
       r[16+2*n] = angle[7:0];
       r[17+2*n] = angle[15:8];
       r[24+2*n] = peak[7:0];
       r[25+2*n] = peak[15:8];
       r[32+n]   = c[EJ_X_PEAKE_LSB+8*n+:8];
-      for (int i = 0; i < 4; i++) r[40+4*n+i] = eig[8*i+:8];
     end
+    if (!pairs) begin
+      r[6] = 8'(c[EJ_X_SWEEPS_LSB+:4]);
+      r[7] = c[EJ_X_EXP_LSB+:8];
+      for (int i = 0; i < 4; i++) r[12+i] = noise[8*i+:8];
+      for (int n = 0; n < 4 && n < k; n++) begin
+        logic [31:0] eig = 32'(signed'(c[EJ_X_EIG_LSB+24*n+:24]));
+        for (int i = 0; i < 4; i++) r[40+4*n+i] = eig[8*i+:8];
+      end
+      return r;
+    end
+
+    // pairs: u, powers and y arm from arm 1, x arm and its flags from arm 0
+    r[4][3] = c[EJ_X_WEAK_PAIR_LSB];
+    if (held) begin
+      r[4][4] = r[4][4] | arm0[EJ_X_FLAG_LSB];
+      r[4][5] = r[4][5] | arm0[EJ_X_FLAG_LSB+1];
+      r[6] = 8'(arm0[EJ_X_SWEEPS_LSB+:4]);
+      r[7] = arm0[EJ_X_EXP_LSB+:8];
+    end
+    for (int i = 0; i < 4; i++) r[12+i] = noise_x[8*i+:8];
+    r[36] = 8'(c[EJ_X_SWEEPS_LSB+:4]);
+    r[37] = c[EJ_X_EXP_LSB+:8];
+    for (int n = 0; n < 4 && n < k; n++) begin
+      logic [15:0] angle_y = c[EJ_X_ANGLE_Y_LSB+16*n+:16];
+      r[40+2*n] = angle_y[7:0];
+      r[41+2*n] = angle_y[15:8];
+    end
+    for (int i = 0; i < 4; i++) r[48+i] = noise[8*i+:8];
     return r;
   endfunction
 
-  function automatic logic [EJ_CTX_W-1:0] random_ctx();
+  // kind 0 is a 1-D job, kind 1 arm 0 of a 2-D job and kind 2 its arm 1; every other
+  // field is random, so a 1-D record must ignore the 2-D ones
+  function automatic logic [EJ_CTX_W-1:0] random_ctx(int kind = 0);
     logic [EJ_CTX_W-1:0] c;
     int pick = $urandom % 10;
     for (int i = 0; i < EJ_CTX_W; i += 32) c[i+:32] = $urandom;
     c[EJ_X_CODE_LSB+:3] = (pick < 6) ? 3'd0 : 3'(rand_range(1, 4));
     if (pick == 9) c[EJ_X_CODE_LSB+:3] = 3'd2;
     c[EJ_X_K_LSB+:3] = 3'(rand_range(0, 4));
+    c[EJ_X_ARM_LSB] = kind == 2;
+    c[EJ_X_ALT_M_LSB+:EJ_M_W] = (kind == 0) ? '0 : EJ_M_W'(rand_range(4, 16));
+    if (kind == 0) c[EJ_X_ALT_L_LSB+:EJ_L_W] = '0;
+    return c;
+  endfunction
+
+  // arm 0 of a 2-D job, held unless forced to end the job
+  function automatic logic [EJ_CTX_W-1:0] arm0_ctx(bit ends);
+    logic [EJ_CTX_W-1:0] c = random_ctx(1);
+    if (!ends) begin
+      c[EJ_X_CODE_LSB+:3] = 3'd0;
+      c[EJ_X_FLAG_LSB+2]  = 1'b0;
+    end else if (c[EJ_X_CODE_LSB+:3] == 3'd0) begin
+      c[EJ_X_FLAG_LSB+2] = 1'b1;
+    end
     return c;
   endfunction
 
@@ -676,16 +734,30 @@ module ej_dma_tb;
     return (ring_base & ~longint'(63)) + 64 * slot;
   endfunction
 
+  task automatic send_ctx(logic [EJ_CTX_W-1:0] c, int gap);
+    repeat (rand_range(0, gap)) @(negedge clk);
+    ctx_valid = 1'b1;
+    ctx = c;
+    @(posedge clk);
+    while (!ctx_ready) @(posedge clk);
+    @(negedge clk);
+    ctx_valid = 1'b0;
+    ctx = random_ctx($urandom % 3);
+  endtask
+
+  // contexts in chain order: a 1-D job, or arm 0 of a 2-D job followed by its arm 1
+  // unless arm 0 ended the job
   task automatic rec_driver(int count);
     for (int n = 0; n < count; n++) begin
-      if (n > 0) repeat (rand_range(0, 30)) @(negedge clk);
-      ctx_valid = 1'b1;
-      ctx = random_ctx();
-      @(posedge clk);
-      while (!ctx_ready) @(posedge clk);
-      @(negedge clk);
-      ctx_valid = 1'b0;
-      ctx = random_ctx();
+      int gap = (n > 0) ? 30 : 0;
+      if ($urandom % 3 == 0) begin
+        send_ctx(random_ctx(0), gap);
+      end else if ($urandom % 4 == 0) begin
+        send_ctx(arm0_ctx(1'b1), gap);
+      end else begin
+        send_ctx(arm0_ctx(1'b0), gap);
+        send_ctx(random_ctx(2), 4);
+      end
     end
   endtask
 
@@ -725,11 +797,21 @@ module ej_dma_tb;
       else if (longint'(rec_addr) != slot_addr(rec_expect[0].slot))
         fail($sformatf("record address %h, expected %h", rec_addr, slot_addr(rec_expect[0].slot)));
     end
-    if (rst_n && checking && ctx_valid && ctx_ready) begin
+    if (rst_n && checking && ctx_valid && ctx_ready && arm0_held(ctx)) begin
+      if (model_held) fail("arm 0 taken while another is held");
+      model_held = 1'b1;
+      model_arm0 = ctx;
+      holds++;
+      if (((ring_prod + 1) % int'(res_size)) == int'(res_cons) || res_size == 0) holds_ring_full++;
+      if (rec_expect.size() != 0) holds_during_write++;
+    end else if (rst_n && checking && ctx_valid && ctx_ready) begin
       rec_exp_t exp;
-      exp.bytes = format_record(ctx);
+      exp.bytes = format_record(ctx, model_held, model_arm0);
       exp.slot  = ring_prod;
       exp.fault = ($urandom % 100) < fault_pct;
+      if (ctx[EJ_X_CODE_LSB+:3] == 3'd0 && ctx[EJ_X_ARM_LSB] && ctx[EJ_X_ALT_M_LSB+:EJ_M_W] != 0)
+        records_two_d++;
+      model_held = 1'b0;
       if (exp.fault)
         u_mem.add_error(slot_addr(exp.slot), slot_addr(exp.slot) + 64, EJ_AXI_RESP_SLVERR, 1'b0,
                         1'b1);
@@ -741,8 +823,9 @@ module ej_dma_tb;
   end
 
   a_ready_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n || !checking)
-      ctx_ready |-> res_size != 0 && ((int'(res_prod) + 1) % int'(res_size)) != int'(res_cons))
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) ctx_ready && !arm0_held(
+      ctx
+  ) |-> res_size != 0 && ((int'(res_prod) + 1) % int'(res_size)) != int'(res_cons))
   else fail("context taken while the result ring is full");
 
   // software consumes records now and then
@@ -837,6 +920,7 @@ module ej_dma_tb;
     snap_check_queue.delete();
     snap_plans.delete();
     rec_expect.delete();
+    model_held = 1'b0;
     buffer_busy[0] = 1'b0;
     buffer_busy[1] = 1'b0;
     foreach (shadow_known[b, n, w]) shadow_known[b][n][w] = 1'b0;
@@ -1019,6 +1103,83 @@ module ej_dma_tb;
       fail($sformatf("abort at snapshot %0d dropped %0d beats", k, beats_dropped - dropped_before));
   endtask
 
+  // offers a context for some cycles and withdraws it if it was not taken
+  task automatic offer_ctx(logic [EJ_CTX_W-1:0] c, int cycles, output bit taken);
+    ctx_valid = 1'b1;
+    ctx = c;
+    taken = 1'b0;
+    for (int i = 0; i < cycles && !taken; i++) begin
+      @(posedge clk);
+      taken = ctx_ready;
+    end
+    @(negedge clk);
+    ctx_valid = 1'b0;
+  endtask
+
+  // with the result ring full: arm 0 is taken at once, a second arm 0 waits while one is
+  // held, and arm 1 waits for ring space and then writes the 2-D record
+  task automatic hold_full_case();
+    bit taken;
+    int full_before;
+    abort_random = 1'b0;
+    fork
+      begin
+        for (int n = 0; n < int'(res_size) - 1; n++) send_ctx(random_ctx(0), 3);
+        while (rec_expect.size() != 0) @(negedge clk);
+        offer_ctx(random_ctx(0), 40, taken);
+        if (taken) fail("1-D context taken with the result ring full");
+        full_before = holds_ring_full;
+        offer_ctx(arm0_ctx(1'b0), 4, taken);
+        if (!taken || holds_ring_full != full_before + 1)
+          fail("arm 0 not taken at once with the result ring full");
+        offer_ctx(arm0_ctx(1'b0), 40, taken);
+        if (taken) fail("second arm 0 taken while one is held");
+        offer_ctx(random_ctx(2), 40, taken);
+        if (taken) fail("arm 1 taken with the result ring full");
+        res_cons = res_prod;
+        fork
+          consumer();
+        join_none
+        send_ctx(random_ctx(2), 0);
+        send_ctx(random_ctx(0), 10);
+        send_ctx(arm0_ctx(1'b0), 10);
+        send_ctx(random_ctx(2), 10);
+        while (rec_expect.size() != 0) @(negedge clk);
+      end
+      begin
+        repeat (20000) @(negedge clk);
+        fail("held arm 0 case timed out");
+      end
+    join_any
+    disable fork;
+  endtask
+
+  // 31-channel snapshots (L = LY = 16, eight beats) across a 4 KB boundary and ending
+  // at the top of the 40-bit space
+  task automatic two_d_snapshot_case();
+    snap_plan_t plan;
+    longint unsigned top = 64'h100_0000_0000;
+    abort_random = 1'b0;
+    for (longint unsigned b = top - 2 * PageBytes; b < top; b += BeatBytes)
+      u_mem.mem[b/BeatBytes] = pattern(b / BeatBytes, 77);
+    plan.count  = 2;
+    plan.beats  = 8;
+    plan.base   = SnapRegion + 3 * PageBytes - 3 * BeatBytes;
+    plan.stride = PageBytes;
+    snap_plans.push_back(plan);
+    plan.count  = 1;
+    plan.beats  = 8;
+    plan.base   = top - 8 * BeatBytes;
+    plan.stride = 0;
+    snap_plans.push_back(plan);
+    plan.count  = 2;
+    plan.beats  = 7;
+    plan.base   = top - 7 * BeatBytes;
+    plan.stride = -PageBytes;
+    snap_plans.push_back(plan);
+    traffic(2, 3, 4, 40000);
+  endtask
+
   initial begin
     automatic int runs = 30;
     void'($value$plusargs("seed=%d", seed));
@@ -1066,17 +1227,35 @@ module ej_dma_tb;
       abort_snapshot_case(k);
     end
 
-    // ring of size 0 never takes a record
+    // the held arm 0 with the result ring full, and 2-D snapshot lengths
+    for (int n = 0; n < 4; n++) begin
+      checking = 1'b0;
+      configure();
+      fault_pct = 0;
+      make_read_faults(0);
+      res_size = EJ_RING_SIZE_W'(rand_range(2, 6));
+      fill_memory(runs + EJ_SNAPS_MAX + n);
+      do_reset(2);
+      hold_full_case();
+      two_d_snapshot_case();
+    end
+
+    // ring of size 0 never takes a record, but takes an arm 0 to hold
     do_reset(2);
     res_size = '0;
     ctx_valid = 1'b1;
-    ctx = random_ctx();
+    ctx = random_ctx(0);
     repeat (20) @(negedge clk);
     if (ctx_ready || rec_valid) fail("record taken with a result ring of size 0");
     ctx_valid = 1'b0;
+    begin
+      bit taken;
+      offer_ctx(arm0_ctx(1'b0), 4, taken);
+      if (!taken) fail("arm 0 not taken with a result ring of size 0");
+    end
 
     // ring clear returns the producer index to zero
-    checking  = 1'b0;
+    checking = 1'b0;
     configure();
     fault_pct = 0;
     do_reset(2);
@@ -1089,7 +1268,8 @@ module ej_dma_tb;
 
     if (rec_written == 0 || rec_lost == 0 || snap_checked_words == 0 || snap_kept_words == 0 ||
         snap_split == 0 || ring_full_stalls == 0 || reads_open_max < 8 || mixed_reads == 0 ||
-        w_before_aw == 0 || snap_full_jobs == 0 || snap_back_jobs == 0 || snap_err_seen == 0)
+        w_before_aw == 0 || snap_full_jobs == 0 || snap_back_jobs == 0 || snap_err_seen == 0 ||
+        holds_ring_full == 0 || holds_during_write == 0 || records_two_d == 0)
       fail($sformatf(
            "coverage hole: written %0d lost %0d checked %0d kept %0d split %0d full %0d open %0d mixed %0d w first %0d eight %0d back %0d errors %0d",
            rec_written,
@@ -1106,6 +1286,8 @@ module ej_dma_tb;
            snap_err_seen
            ));
     $display("mixed reads %0d, write data before address %0d", mixed_reads, w_before_aw);
+    $display("arm 0 held %0d, with the ring full %0d, beside a record write %0d, 2-D records %0d",
+             holds, holds_ring_full, holds_during_write, records_two_d);
     if (errors == 0) $display("PASS ej_dma_tb seed %0d", seed);
     else $display("FAIL ej_dma_tb seed %0d: %0d errors", seed, errors);
     $finish;
