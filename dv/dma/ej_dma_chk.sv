@@ -92,6 +92,17 @@ module ej_dma_chk (
         jobq_snap_req_beats_i
     );
 
+  // the reach check of ej_jobq keeps a snapshot, 2-D ones included, below 2^40
+  a_snap_req_in_space :
+  assert property (disable iff (!rst_n) jobq_snap_req_valid_i |->
+      41'(jobq_snap_req_addr_i) + 41'(jobq_snap_req_beats_i) * 41'd16 <= 41'h100_0000_0000)
+  else
+    $error(
+        "ej_dma_chk: snapshot request at %h with %0d beats runs past 2^40 - 1",
+        jobq_snap_req_addr_i,
+        jobq_snap_req_beats_i
+    );
+
   a_rec_req_hold :
   assert property (disable iff (!rst_n) res_rec_valid_i && !dma_rec_ready_o |=>
       res_rec_valid_i && $stable(
@@ -125,6 +136,12 @@ module ej_dma_chk (
   assert property (disable iff (!rst_n) axi_arvalid_o |->
       {1'b0, axi_araddr_o[11:4]} + {1'b0, axi_arlen_o} < 9'd256)
   else $error("ej_dma_chk: read burst at %h, len %0d crosses 4 KB", axi_araddr_o, axi_arlen_o);
+
+  a_ar_in_space :
+  assert property (disable iff (!rst_n) axi_arvalid_o |->
+      41'(axi_araddr_o) + (41'(axi_arlen_o) + 41'd1) * 41'd16 <= 41'h100_0000_0000)
+  else
+    $error("ej_dma_chk: read burst at %h, len %0d wraps past 2^40 - 1", axi_araddr_o, axi_arlen_o);
 
   a_ar_hold :
   assert property (disable iff (!rst_n) axi_arvalid_o && !axi_arready_i |=>
