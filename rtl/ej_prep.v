@@ -23,6 +23,9 @@ module ej_prep (
     prep_snap_o,
     prep_snap_valid_o,
     cov_snap_next_i,
+    spec_arm0_stop_i,
+    spec_pair_next_i,
+    spec_pair_snap_i,
     prep_rot_valid_o,
     prep_rot_op_o,
     prep_rot_tag_o,
@@ -69,6 +72,9 @@ module ej_prep (
   output wire [EJ_CH_MAX*EJ_CPLX_W-1:0] prep_snap_o;
   output wire prep_snap_valid_o;
   input wire cov_snap_next_i;
+  input wire spec_arm0_stop_i;
+  input wire spec_pair_next_i;
+  input wire [EJ_SNAP_IDX_W-1:0] spec_pair_snap_i;
   output wire prep_rot_valid_o;
   output wire [EJ_ROT_OP_W-1:0] prep_rot_op_o;
   output wire [EJ_ROT_TAG_W-1:0] prep_rot_tag_o;
@@ -93,7 +99,9 @@ module ej_prep (
   localparam [ST_W-1:0] ST_CAL_WAIT = 3'd2;
   localparam [ST_W-1:0] ST_SCALE = 3'd3;
   localparam [ST_W-1:0] ST_NORM = 3'd4;
+  localparam [ST_W-1:0] ST_ARM = 3'd5;
   localparam [ST_W-1:0] ST_OUT = 3'd6;
+  localparam [ST_W-1:0] ST_PAIR = 3'd7;
 
   // calibrated part: 24-bit, at most 2^22 in magnitude
   localparam Z_W = EJ_LANE_A_W;
@@ -102,20 +110,12 @@ module ej_prep (
   localparam WORD_W = EJ_SNAP_WORD_W;
   localparam WORD_CNT_W = WORD_W + 1;
   localparam ZADDR_W = EJ_SNAP_IDX_W + WORD_W;
-  localparam ZWORDS = EJ_SNAPS_MAX * EJ_SNAP_BEATS_MAX;
   localparam CHAN_CNT_W = EJ_L_W;
   localparam NBITS_W = 5;
   localparam SHIFT_W = 6;
-  localparam SUM_W = Z_W + 1;
-  localparam SPREAD_W = SUM_W + EJ_SNAP_W - 1;
-  localparam X_W = EJ_SNAP_W + 1;
-  localparam BIAS_W = 8;
-  localparam [NBITS_W-1:0] ROUND_FROM = 5'd16;
   localparam [EJ_ROT_SHIFT_W-1:0] CAL_SHIFT = 6'd9;
   localparam signed [SHIFT_W-1:0] NORM_TARGET = 6'sd15;
   localparam signed [EJ_EXP_W-1:0] EXP_BIAS = 8'sd12;
-  localparam signed [X_W-1:0] PART_MAX = 17'sh07fff;
-  localparam signed [X_W-1:0] PART_MIN = -17'sh08000;
 
   integer i;
 
@@ -130,11 +130,21 @@ module ej_prep (
   wire prep_in_ok = jobq_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK;
 
   wire [EJ_L_W-1:0] prep_l = prep_ctx_q[EJ_X_L_LSB+:EJ_L_W];
-  wire [WORD_CNT_W-1:0] prep_words = prep_l[EJ_L_W-1:2] + {{(WORD_CNT_W - 1) {1'b0}}, |prep_l[1:0]};
-  wire [WORD_W-1:0] prep_word_last = prep_words[WORD_W-1:0] - 1'b1;
+  wire [EJ_L_W-1:0] prep_alt_l = prep_ctx_q[EJ_X_ALT_L_LSB+:EJ_L_W];
+  wire prep_two_d = prep_ctx_q[EJ_X_ALT_M_LSB+:EJ_M_W] != {EJ_M_W{1'b0}};
+  wire prep_arm = prep_ctx_q[EJ_X_ARM_LSB];
+  wire prep_ok = prep_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK;
   wire [EJ_CALSET_W-1:0] prep_calset = prep_ctx_q[EJ_X_CALSET_LSB+:EJ_CALSET_W];
   wire [EJ_SNAP_IDX_W-1:0] prep_nx = prep_ctx_q[EJ_X_NX_LSB+:EJ_SNAP_IDX_W];
   wire prep_buf = prep_ctx_q[EJ_X_BUF_LSB];
+
+  // arm lengths whichever arm the context carries, and the channels of the snapshot
+  wire [EJ_L_W-1:0] prep_x_l = prep_arm ? prep_alt_l : prep_l;
+  wire [EJ_L_W-1:0] prep_y_l = prep_arm ? prep_l : prep_alt_l;
+  wire [EJ_L_W-1:0] prep_chans = prep_two_d ? prep_l + prep_alt_l - 1'b1 : prep_l;
+  wire [WORD_CNT_W-1:0] prep_words = prep_chans[EJ_L_W-1:2] +
+      {{(WORD_CNT_W - 1) {1'b0}}, |prep_chans[1:0]};
+  wire [WORD_W-1:0] prep_word_last = prep_words[WORD_W-1:0] - 1'b1;
 
   // calibration pass: one virtual channel read per cycle, snapshot after snapshot
   reg [CHAN_CNT_W-1:0] prep_chan_q;
@@ -156,7 +166,7 @@ module ej_prep (
 
   wire [CHAN_CNT_W-1:0] prep_chan_end = {prep_words, 2'b00};
   wire prep_chan_last = prep_chan_q == prep_chan_end - 1'b1;
-  wire prep_chan_live = prep_chan_q < prep_l;
+  wire prep_chan_live = prep_chan_q < prep_chans;
   wire prep_cal_last = prep_chan_last && prep_cal_snap_q == prep_nx;
   reg [EJ_CH_W-1:0] prep_map_entry;
 
@@ -168,43 +178,30 @@ module ej_prep (
   reg [EJ_LANES*EJ_LANE_B_W-1:0] prep_req_b0_q;
   reg [EJ_LANES*EJ_LANE_B_W-1:0] prep_req_b1_q;
 
-  // block exponent
-  reg [Z_MAG_W-1:0] prep_umax_q;
-  reg signed [SHIFT_W-1:0] prep_scale_q;
+  // block exponents of the x arm, the y arm and the job
+  reg [Z_MAG_W-1:0] prep_umax_x_q;
+  reg [Z_MAG_W-1:0] prep_umax_y_q;
   reg [NBITS_W-1:0] prep_nbits_q;
-  reg [BIAS_W-1:0] prep_bias_q;
-  reg [BIAS_W-1:0] prep_bias_neg_q;
+  reg [NBITS_W-1:0] prep_nbits_y_q;
+  reg [NBITS_W-1:0] prep_nbits_job_q;
 
-  // window fill through the shifter
-  reg prep_norm_rd_q;
-  reg [WORD_W-1:0] prep_norm_cnt_q;
+  // window fills
   reg [EJ_SNAP_IDX_W-1:0] prep_norm_snap_q;
-  reg prep_norm_v1_q;
-  reg prep_norm_last_v1_q;
-  reg [WORD_W-1:0] prep_norm_word_v1_q;
-  reg prep_norm_v2_q;
-  reg prep_norm_last_v2_q;
-  reg [WORD_W-1:0] prep_norm_word_v2_q;
-  reg [EJ_LANES*2*SUM_W-1:0] prep_norm_sum_v2_q;
-  reg prep_snap_valid_q;
-  reg [EJ_CH_MAX*EJ_CPLX_W-1:0] prep_snap_q;
+  wire prep_fill_busy;
+  wire prep_fill_done;
+  wire prep_snap_valid;
 
   wire prep_res = rot_valid_i & prep_own_o;
   wire [ZADDR_W-1:0] prep_res_word = rot_tag_i[ZADDR_W-1:0];
   wire prep_res_end = prep_res && prep_res_word == {prep_nx, prep_word_last};
 
-  reg [Z_MAG_W-1:0] prep_res_umax;
+  reg [Z_MAG_W-1:0] prep_res_umax_x;
+  reg [Z_MAG_W-1:0] prep_res_umax_y;
+  reg [Z_MAG_W-1:0] prep_res_part;
   reg [ZWORD_W-1:0] prep_res_zword;
-  reg [NBITS_W-1:0] prep_nbits;
-  reg [EJ_LANES*2*SUM_W-1:0] prep_norm_sum;
-  reg [EJ_LANES*EJ_CPLX_W-1:0] prep_norm_xword;
-  wire [ZWORD_W-1:0] prep_zram_rd_data;
+  reg prep_res_in_x;
 
-  wire signed [SHIFT_W-1:0] prep_scale = $signed({1'b0, prep_nbits}) - NORM_TARGET;
-  wire [NBITS_W-1:0] prep_bias_pos = prep_nbits - ROUND_FROM;
-  wire [BIAS_W-1:0] prep_bias = prep_nbits >= ROUND_FROM ?
-      {{(BIAS_W - 1) {1'b0}}, 1'b1} << prep_bias_pos : {BIAS_W{1'b0}};
-  wire signed [EJ_EXP_W-1:0] prep_exp = {prep_scale_q[SHIFT_W-1], prep_scale_q, 1'b0} + EXP_BIAS;
+  wire [NBITS_W-1:0] prep_nbits_x = lead_bits(prep_umax_x_q);
 
   function [Z_MAG_W-1:0] redundant_sign;
     input [Z_W-1:0] part;
@@ -213,44 +210,44 @@ module ej_prep (
     end
   endfunction
 
-  // z plus the rounding constant of rnd(z, s), zero for s <= 0
-  function [SUM_W-1:0] round_bias;
-    input [Z_W-1:0] part;
-    input [BIAS_W-1:0] bias;
-    input [BIAS_W-1:0] bias_neg;
-    reg [BIAS_W-1:0] add;
+  // leading one of a sign-folded maximum
+  function [NBITS_W-1:0] lead_bits;
+    input [Z_MAG_W-1:0] umax;
+    integer bit_index;
     begin
-      add = part[Z_W-1] ? bias_neg : bias;
-      round_bias = {part[Z_W-1], part} + {{(SUM_W - BIAS_W) {1'b0}}, add};
-    end
-  endfunction
-
-  // the sum placed 15 bits up and shifted right by n gives z >> s and z << -s alike
-  function [EJ_SNAP_W-1:0] norm_part;
-    input [SUM_W-1:0] sum;
-    input [NBITS_W-1:0] nbits;
-    reg [SPREAD_W-1:0] spread;
-    reg [X_W-1:0] x;
-    begin
-      spread = {sum, {(EJ_SNAP_W - 1) {1'b0}}};
-      x = spread[{1'b0, nbits}+:X_W];
-      if ($signed(x) > PART_MAX) begin
-        norm_part = PART_MAX[EJ_SNAP_W-1:0];
-      end else if ($signed(x) < PART_MIN) begin
-        norm_part = PART_MIN[EJ_SNAP_W-1:0];
-      end else begin
-        norm_part = x[EJ_SNAP_W-1:0];
+      lead_bits = {NBITS_W{1'b0}};
+      for (bit_index = 0; bit_index < Z_MAG_W; bit_index = bit_index + 1) begin
+        if (umax[bit_index]) begin
+          lead_bits = bit_index[NBITS_W-1:0] + 1'b1;
+        end
       end
     end
   endfunction
 
-  // lane results of one word
+  function [EJ_EXP_W-1:0] block_exp;
+    input [NBITS_W-1:0] nbits;
+    reg signed [SHIFT_W-1:0] scale;
+    begin
+      scale = $signed({1'b0, nbits}) - NORM_TARGET;
+      block_exp = {scale[SHIFT_W-1], scale, 1'b0} + EXP_BIAS;
+    end
+  endfunction
+
+  // lane results of one word; the corner counts for both arms
   always @* begin
-    prep_res_umax  = {Z_MAG_W{1'b0}};
-    prep_res_zword = {ZWORD_W{1'b0}};
+    prep_res_umax_x = {Z_MAG_W{1'b0}};
+    prep_res_umax_y = {Z_MAG_W{1'b0}};
+    prep_res_zword  = {ZWORD_W{1'b0}};
     for (i = 0; i < EJ_LANES; i = i + 1) begin
-      prep_res_umax = prep_res_umax | redundant_sign(rot_r0_i[i*EJ_A_W+:Z_W]) |
+      prep_res_part = redundant_sign(rot_r0_i[i*EJ_A_W+:Z_W]) |
           redundant_sign(rot_r1_i[i*EJ_A_W+:Z_W]);
+      prep_res_in_x = {1'b0, prep_res_word[WORD_W-1:0], i[1:0]} < prep_l;
+      if (prep_res_in_x) begin
+        prep_res_umax_x = prep_res_umax_x | prep_res_part;
+      end
+      if (!prep_res_in_x || {prep_res_word[WORD_W-1:0], i[1:0]} == {EJ_CH_W{1'b0}}) begin
+        prep_res_umax_y = prep_res_umax_y | prep_res_part;
+      end
       prep_res_zword[i*2*Z_W+:2*Z_W] = {rot_r1_i[i*EJ_A_W+:Z_W], rot_r0_i[i*EJ_A_W+:Z_W]};
     end
   end
@@ -265,31 +262,40 @@ module ej_prep (
     end
   end
 
-  // leading one of the sign-folded maximum
-  always @* begin
-    prep_nbits = {NBITS_W{1'b0}};
-    for (i = 0; i < Z_MAG_W; i = i + 1) begin
-      if (prep_umax_q[i]) begin
-        prep_nbits = i[NBITS_W-1:0] + 1'b1;
-      end
-    end
-  end
+  // arm 1 goes once arm 0 has left the chain, unless spec ended the job with it
+  wire prep_arm_go = prep_state_q == ST_ARM && own_i == {EJ_OWN_W{1'b0}} && !prep_fill_busy;
+  wire prep_arm1_start = prep_arm_go && !spec_arm0_stop_i;
 
   // context, read only while the job is held
   always @(posedge clk) begin
     if (prep_accept) begin
       prep_ctx_q <= jobq_ctx_i;
+      prep_ctx_q[EJ_X_ARM_LSB] <= 1'b0;
       if (prep_in_ok && jobq_abort_i) begin
         prep_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
       end
     end else if (prep_state_q == ST_SCALE && jobq_abort_i) begin
       prep_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
     end else if (prep_state_q == ST_NORM) begin
-      prep_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] <= prep_exp;
+      prep_ctx_q[EJ_X_EXP_LSB+:EJ_EXP_W] <= block_exp(prep_nbits_q);
+      if (prep_two_d) begin
+        prep_ctx_q[EJ_X_JOB_EXP_LSB+:EJ_EXP_W] <= block_exp(prep_nbits_job_q);
+      end
+    end else if (prep_arm1_start) begin
+      prep_ctx_q[EJ_X_ARM_LSB] <= 1'b1;
+      prep_ctx_q[EJ_X_L_LSB+:EJ_L_W] <= prep_alt_l;
+      prep_ctx_q[EJ_X_ALT_L_LSB+:EJ_L_W] <= prep_l;
+      prep_ctx_q[EJ_X_M_LSB+:EJ_M_W] <= prep_ctx_q[EJ_X_ALT_M_LSB+:EJ_M_W];
+      prep_ctx_q[EJ_X_ALT_M_LSB+:EJ_M_W] <= prep_ctx_q[EJ_X_M_LSB+:EJ_M_W];
+      prep_ctx_q[EJ_X_START_LSB+:EJ_Q15_W] <= prep_ctx_q[EJ_X_ALT_START_LSB+:EJ_Q15_W];
+      prep_ctx_q[EJ_X_ALT_START_LSB+:EJ_Q15_W] <= prep_ctx_q[EJ_X_START_LSB+:EJ_Q15_W];
+      prep_ctx_q[EJ_X_STEP_LSB+:EJ_Q15_W] <= prep_ctx_q[EJ_X_ALT_STEP_LSB+:EJ_Q15_W];
+      prep_ctx_q[EJ_X_ALT_STEP_LSB+:EJ_Q15_W] <= prep_ctx_q[EJ_X_STEP_LSB+:EJ_Q15_W];
+      if (jobq_abort_i) begin
+        prep_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
+      end
     end
   end
-
-  wire prep_norm_done = prep_norm_v2_q & prep_norm_last_v2_q;
 
   // job control
   always @(posedge clk or negedge rst_n) begin
@@ -303,7 +309,7 @@ module ej_prep (
       prep_release_q <= prep_rd_valid_s2 & prep_rd_last_s2;
       prep_sat_clear_q <= 1'b0;
       case (prep_state_q)
-        ST_IDLE: begin
+        ST_IDLE, ST_PAIR: begin
           if (prep_accept) begin
             if (prep_in_ok && !jobq_abort_i) begin
               prep_state_q <= ST_CAL;
@@ -312,6 +318,8 @@ module ej_prep (
               prep_state_q   <= ST_OUT;
               prep_release_q <= prep_in_ok;
             end
+          end else if (own_i == {EJ_OWN_W{1'b0}} && !prep_fill_busy) begin
+            prep_state_q <= ST_IDLE;
           end
         end
         ST_CAL: begin
@@ -332,13 +340,30 @@ module ej_prep (
           end
         end
         ST_NORM: begin
-          if (prep_norm_done) begin
+          if (prep_fill_done) begin
             prep_state_q <= ST_OUT;
+          end
+        end
+        ST_ARM: begin
+          if (prep_arm_go) begin
+            if (spec_arm0_stop_i) begin
+              prep_state_q <= ST_IDLE;
+            end else if (jobq_abort_i) begin
+              prep_state_q <= ST_OUT;
+            end else begin
+              prep_state_q <= ST_NORM;
+            end
           end
         end
         ST_OUT: begin
           if (prep_handoff) begin
-            prep_state_q <= ST_IDLE;
+            if (prep_arm) begin
+              prep_state_q <= ST_PAIR;
+            end else if (prep_two_d && prep_ok) begin
+              prep_state_q <= ST_ARM;
+            end else begin
+              prep_state_q <= ST_IDLE;
+            end
           end
         end
         default: begin
@@ -475,131 +500,82 @@ module ej_prep (
   assign prep_rot_b2_o = {EJ_LANES * EJ_LANE_B_W{1'b0}};
   assign prep_rot_b3_o = {EJ_LANES * EJ_LANE_B_W{1'b0}};
 
-  // calibrated words, {snapshot, channel group}
-  ej_ram_1r1w #(
-      .DEPTH (ZWORDS),
-      .WIDTH (ZWORD_W),
-      .ADDR_W(ZADDR_W)
-  ) u_zram (
-      .clk(clk),
-      .rd_en_i(prep_norm_rd_q),
-      .rd_addr_i({prep_norm_snap_q, prep_norm_cnt_q}),
-      .rd_data_o(prep_zram_rd_data),
-      .wr_en_i(prep_res),
-      .wr_addr_i(prep_res_word),
-      .wr_mask_i({(ZWORD_W) {1'b1}}),
-      .wr_data_i(prep_res_zword)
-  );
-
   // exponent search over every snapshot of the job
   always @(posedge clk) begin
     if (prep_accept) begin
-      prep_umax_q <= {Z_MAG_W{1'b0}};
+      prep_umax_x_q <= {Z_MAG_W{1'b0}};
+      prep_umax_y_q <= {Z_MAG_W{1'b0}};
     end else if (prep_res) begin
-      prep_umax_q <= prep_umax_q | prep_res_umax;
+      prep_umax_x_q <= prep_umax_x_q | prep_res_umax_x;
+      prep_umax_y_q <= prep_umax_y_q | prep_res_umax_y;
     end
     if (prep_state_q == ST_SCALE) begin
-      prep_scale_q <= prep_scale;
-      prep_nbits_q <= prep_nbits;
-      prep_bias_q <= prep_bias;
-      prep_bias_neg_q <= prep_bias - {{(BIAS_W - 1) {1'b0}}, |prep_bias};
+      prep_nbits_y_q   <= lead_bits(prep_umax_y_q);
+      prep_nbits_job_q <= lead_bits(prep_umax_x_q | prep_umax_y_q);
+    end
+    if (prep_state_q == ST_SCALE) begin
+      prep_nbits_q <= prep_nbits_x;
+    end else if (prep_arm1_start) begin
+      prep_nbits_q <= prep_nbits_y_q;
     end
   end
 
-  // window fills, snapshot 0 before the handoff and the others on request
+  // Window fills: snapshot 0 of each arm before its handoff, the next snapshot of the
+  // arm on request of cov, and any snapshot in the pairing layout on request of spec.
   wire prep_fill_first = prep_state_q == ST_SCALE && !jobq_abort_i;
-  wire prep_fill_next = cov_snap_next_i && prep_snap_valid_q;
-  wire prep_fill_busy = prep_norm_rd_q | prep_norm_v1_q | prep_norm_v2_q;
+  wire prep_fill_arm1 = prep_arm1_start && !jobq_abort_i;
+  wire prep_fill_next = cov_snap_next_i && prep_snap_valid;
+  wire prep_fill_pair = prep_state_q == ST_PAIR && spec_pair_next_i && prep_snap_valid;
+  wire prep_fill_start = prep_fill_first | prep_fill_arm1 | prep_fill_next | prep_fill_pair;
+  wire prep_fill_y = prep_fill_arm1 | (prep_fill_next & prep_arm);
+  wire [EJ_L_W-1:0] prep_fill_count = prep_fill_pair ? prep_chans : prep_fill_y ? prep_y_l : prep_x_l;
+  wire [EJ_L_W-1:0] prep_fill_offset = prep_x_l - 1'b1;
+  wire [NBITS_W-1:0] prep_fill_nbits = prep_fill_first ? prep_nbits_x :
+      prep_fill_arm1 ? prep_nbits_y_q : prep_fill_pair ? prep_nbits_job_q : prep_nbits_q;
+  wire [EJ_SNAP_IDX_W-1:0] prep_fill_snap = prep_fill_pair ? spec_pair_snap_i :
+      prep_fill_next ? prep_norm_snap_q + 1'b1 : {EJ_SNAP_IDX_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prep_norm_rd_q <= 1'b0;
-      prep_norm_cnt_q <= {WORD_W{1'b0}};
       prep_norm_snap_q <= {EJ_SNAP_IDX_W{1'b0}};
-      prep_norm_v1_q <= 1'b0;
-      prep_norm_v2_q <= 1'b0;
-      prep_snap_valid_q <= 1'b0;
-    end else begin
-      prep_norm_v1_q <= prep_norm_rd_q;
-      prep_norm_v2_q <= prep_norm_v1_q;
-      if (prep_fill_first || prep_fill_next) begin
-        prep_norm_rd_q  <= 1'b1;
-        prep_norm_cnt_q <= {WORD_W{1'b0}};
-      end else if (prep_norm_rd_q) begin
-        prep_norm_rd_q  <= prep_norm_cnt_q != prep_word_last;
-        prep_norm_cnt_q <= prep_norm_cnt_q + 1'b1;
-      end
-      if (prep_fill_first) begin
-        prep_norm_snap_q <= {EJ_SNAP_IDX_W{1'b0}};
-      end else if (prep_fill_next) begin
-        prep_norm_snap_q <= prep_norm_snap_q + 1'b1;
-      end
-      if (prep_accept || cov_snap_next_i) begin
-        prep_snap_valid_q <= 1'b0;
-      end else if (prep_norm_done) begin
-        prep_snap_valid_q <= 1'b1;
-      end
+    end else if (prep_fill_start) begin
+      prep_norm_snap_q <= prep_fill_snap;
     end
   end
 
-  always @* begin
-    prep_norm_sum   = {EJ_LANES * 2 * SUM_W{1'b0}};
-    prep_norm_xword = {EJ_LANES * EJ_CPLX_W{1'b0}};
-    for (i = 0; i < 2 * EJ_LANES; i = i + 1) begin
-      prep_norm_sum[i*SUM_W+:SUM_W] =
-          round_bias(prep_zram_rd_data[i*Z_W+:Z_W], prep_bias_q, prep_bias_neg_q);
-      prep_norm_xword[i*EJ_SNAP_W+:EJ_SNAP_W] =
-          norm_part(prep_norm_sum_v2_q[i*SUM_W+:SUM_W], prep_nbits_q);
-    end
-  end
-
-  // fill tags beside the fill valids
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prep_norm_word_v1_q <= {WORD_W{1'b0}};
-      prep_norm_last_v1_q <= 1'b0;
-      prep_norm_word_v2_q <= {WORD_W{1'b0}};
-      prep_norm_last_v2_q <= 1'b0;
-    end else begin
-      prep_norm_word_v1_q <= prep_norm_cnt_q;
-      prep_norm_last_v1_q <= prep_norm_cnt_q == prep_word_last;
-      prep_norm_word_v2_q <= prep_norm_word_v1_q;
-      prep_norm_last_v2_q <= prep_norm_last_v1_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (prep_norm_v1_q) begin
-      prep_norm_sum_v2_q <= prep_norm_sum;
-    end
-  end
-
-  // prepared snapshot, words beyond L stay cleared from the accept
-  always @(posedge clk) begin
-    if (prep_accept) begin
-      prep_snap_q <= {EJ_CH_MAX * EJ_CPLX_W{1'b0}};
-    end else if (prep_norm_v2_q) begin
-      for (i = 0; i < EJ_SNAP_BEATS_MAX; i = i + 1) begin
-        if (prep_norm_word_v2_q == i[WORD_W-1:0]) begin
-          prep_snap_q[i*EJ_LANES*EJ_CPLX_W+:EJ_LANES*EJ_CPLX_W] <= prep_norm_xword;
-        end
-      end
-    end
-  end
+  ej_prep_fill u_fill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .prep_zram_wr_en_i(prep_res),
+      .prep_zram_wr_addr_i(prep_res_word),
+      .prep_zram_wr_data_i(prep_res_zword),
+      .prep_fill_start_i(prep_fill_start),
+      .prep_fill_y_i(prep_fill_y),
+      .prep_fill_count_i(prep_fill_count),
+      .prep_fill_offset_i(prep_fill_offset[EJ_CH_W-1:0]),
+      .prep_fill_snap_i(prep_fill_snap),
+      .prep_fill_nbits_i(prep_fill_nbits),
+      .prep_snap_drop_i(cov_snap_next_i | prep_fill_pair),
+      .prep_win_clear_i(prep_accept | prep_arm1_start),
+      .fill_busy_o(prep_fill_busy),
+      .fill_done_o(prep_fill_done),
+      .prep_snap_o(prep_snap_o),
+      .prep_snap_valid_o(prep_snap_valid)
+  );
 
   // accumulators belong to the dot operations of later owners
-  wire prep_unused = ^{rot_acc0_i, rot_acc1_i, rot_tag_i[EJ_ROT_TAG_W-1:ZADDR_W]};
+  wire prep_unused = ^{rot_acc0_i, rot_acc1_i, rot_tag_i[EJ_ROT_TAG_W-1:ZADDR_W],
+      prep_fill_offset[EJ_L_W-1:EJ_CH_W]};
 
   // no job is taken while reset is asserted or a fill of the last job's window runs
-  assign prep_ctx_ready_o = prep_live_q && prep_state_q == ST_IDLE &&
+  assign prep_ctx_ready_o = prep_live_q && (prep_state_q == ST_IDLE || prep_state_q == ST_PAIR) &&
       own_i == {EJ_OWN_W{1'b0}} && !prep_fill_busy;
   assign prep_ctx_valid_o = prep_state_q == ST_OUT;
   assign prep_ctx_o = prep_ctx_q;
-  assign prep_own_o = prep_state_q != ST_IDLE;
+  assign prep_own_o = prep_state_q != ST_IDLE && prep_state_q != ST_ARM && prep_state_q != ST_PAIR;
   assign prep_buf_release_o = prep_release_q;
   assign prep_buf_release_id_o = prep_buf;
   assign prep_sat_clear_o = prep_sat_clear_q;
-  assign prep_snap_o = prep_snap_q;
-  assign prep_snap_valid_o = prep_snap_valid_q;
+  assign prep_snap_valid_o = prep_snap_valid;
 
 endmodule

@@ -5,6 +5,7 @@ rtl/ej_reg_irq.v
 rtl/ej_reg.v
 rtl/ej_jobq.v
 rtl/ej_dma.v
+rtl/ej_prep_fill.v
 rtl/ej_prep.v
 rtl/ej_cov_scale.v
 rtl/ej_cov_group.v

@@ -294,6 +294,11 @@ module ej_top (
   wire [EJ_SNAP_BUF_ADDR_W-1:0] prep_snap_rd_addr;
   wire prep_snap_valid;
   wire cov_snap_next;
+
+  // pairing requests of ej_spec, not driven yet
+  wire spec_arm0_stop = 1'b0;
+  wire spec_pair_next = 1'b0;
+  wire [EJ_SNAP_IDX_W-1:0] spec_pair_snap = {EJ_SNAP_IDX_W{1'b0}};
   wire prep_snap_rd_en;
   wire reg_abort;
   wire [3:0] reg_axi_cache;
@@ -736,6 +741,9 @@ module ej_top (
       .prep_snap_o(prep_snap),
       .prep_snap_valid_o(prep_snap_valid),
       .cov_snap_next_i(cov_snap_next),
+      .spec_arm0_stop_i(spec_arm0_stop),
+      .spec_pair_next_i(spec_pair_next),
+      .spec_pair_snap_i(spec_pair_snap),
       .prep_rot_valid_o(prep_rot_valid),
       .prep_rot_op_o(prep_rot_op),
       .prep_rot_tag_o(prep_rot_tag),

@@ -4,7 +4,7 @@ FRONT_JOBS ?= 200
 FRONT_MODEL_C := $(filter-out %_cli.c %_selftest.c,$(wildcard dv/model/*.c))
 FRONT_MODEL_O := $(patsubst dv/model/%.c,$(FRONT_DIR)/model/%.o,$(FRONT_MODEL_C))
 FRONT_VLTSTD := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
-FRONT_RTL := rtl/ej_ram_1r1w.v rtl/ej_prep.v rtl/ej_cov_scale.v rtl/ej_cov_group.v rtl/ej_cov_ops.v rtl/ej_cov.v rtl/ej_rot.v rtl/ej_mstore.v
+FRONT_RTL := rtl/ej_ram_1r1w.v rtl/ej_prep_fill.v rtl/ej_prep.v rtl/ej_cov_scale.v rtl/ej_cov_group.v rtl/ej_cov_ops.v rtl/ej_cov.v rtl/ej_rot.v rtl/ej_mstore.v
 FRONT_SV := dv/front/ej_prep_chk.sv dv/front/ej_cov_chk.sv dv/jac/ej_mstore_chk.sv dv/front/tb_front.sv
 
 TESTS += test-front

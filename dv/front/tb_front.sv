@@ -114,6 +114,9 @@ module tb_front;
   wire [EJ_CH_MAX*EJ_CPLX_W-1:0] prep_snap;
   wire prep_snap_valid;
   wire cov_snap_next;
+  logic spec_arm0_stop;
+  logic spec_pair_next;
+  logic [EJ_SNAP_IDX_W-1:0] spec_pair_snap;
 
   wire prep_rot_valid;
   wire [EJ_ROT_OP_W-1:0] prep_rot_op;
@@ -239,6 +242,9 @@ module tb_front;
       .prep_snap_o(prep_snap),
       .prep_snap_valid_o(prep_snap_valid),
       .cov_snap_next_i(cov_snap_next),
+      .spec_arm0_stop_i(spec_arm0_stop),
+      .spec_pair_next_i(spec_pair_next),
+      .spec_pair_snap_i(spec_pair_snap),
       .prep_rot_valid_o(prep_rot_valid),
       .prep_rot_op_o(prep_rot_op),
       .prep_rot_tag_o(prep_rot_tag),
@@ -1270,6 +1276,9 @@ module tb_front;
     jobq_abort = 1'b0;
     jac_ctx_ready = 1'b0;
     jac_drop = 1'b0;
+    spec_arm0_stop = 1'b0;
+    spec_pair_next = 1'b0;
+    spec_pair_snap = '0;
     reg_chmap = '0;
     reg_load = '0;
     tb_rd_en = 1'b0;
