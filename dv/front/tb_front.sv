@@ -45,6 +45,17 @@ module tb_front;
     int abort_after;
     int set_inject;
     int want_inject;
+    // 2-D job: y arm, grids, and what the later chain does with arm 0
+    int ly;
+    int my;
+    int start;
+    int step;
+    int start_y;
+    int step_y;
+    bit stop_arm0;
+    bit abort_in_wait;
+    int pair_count;
+    int pair_snap[16];
     int map[32];
     int cal[4][32];
     int snap_re[Snaps][32];
@@ -61,6 +72,14 @@ module tb_front;
     int spec_trace;
     int spec_exp;
     bit spec_zero;
+    int spec_prep_y[Snaps*64];
+    longint spec_a_y[256];
+    int spec_trace_y;
+    int spec_exp_y;
+    bit spec_zero_y;
+    int spec_pair[Snaps*64];
+    int spec_job_exp;
+    int spec_shift[3];
   } job_t;
 
   // windows offered to cov during one job and its requests for the next
@@ -385,6 +404,9 @@ module tb_front;
   int unsigned sat_clears = 0;
   int unsigned aborted_mid = 0;
   int unsigned aborted_later = 0;
+  int unsigned two_d_arms = 0;
+  int unsigned two_d_apart = 0;
+  int two_d_open = 0;
   int unsigned cycles_prep[$];
   int unsigned cycles_cov[$];
   bit use_model = 1'b1;
@@ -410,12 +432,27 @@ module tb_front;
     return int'(shortint'(v));
   endfunction
 
-  function automatic void spec_job(ref job_t job);
-    longint z_re[Snaps][32];
-    longint z_im[Snaps][32];
-    longint u_all = 0;
+  function automatic longint norm(longint z, int s);
+    longint x;
+    if (s < 0) return z <<< -s;
+    x = rnd(z, s);
+    if (x > 32767) x = 32767;
+    if (x < -32768) x = -32768;
+    return x;
+  endfunction
+
+  function automatic int shift_of(longint u);
     int n = 0;
-    int s;
+    while ((longint'(1) <<< n) <= u && u != 0) n++;
+    return n - 15;
+  endfunction
+
+  // window, A, trace and exponent of one arm, given its channels in element order
+  function automatic void spec_arm(input longint z_re[Snaps][32], input longint z_im[Snaps][32],
+                                   input int chan[32], input int len, input int m_arm,
+                                   input int nx, input int load, input int s,
+                                   output int prep[Snaps*64], output longint a[256],
+                                   output int trace, output int exp_v, output bit zero);
     longint x_re[Snaps][32];
     longint x_im[Snaps][32];
     longint c[16][16];
@@ -424,79 +461,102 @@ module tb_front;
     longint tl;
     int e = 0;
     int sh = 0;
-    int h = job.m / 2;
-    int p_cnt = job.l - job.m + 1;
+    int h = m_arm / 2;
+    int p_cnt = len - m_arm + 1;
     longint k_sqrt2 = 92682;
-    for (int sn = 0; sn <= job.nx; sn++)
+    foreach (prep[i]) prep[i] = 0;
+    for (int sn = 0; sn < Snaps; sn++)
     for (int m = 0; m < 32; m++) begin
-      z_re[sn][m] = 0;
-      z_im[sn][m] = 0;
-      if (m < job.l) begin
-        longint xr = longint'(job.snap_re[sn][job.map[m]]);
-        longint xi = longint'(job.snap_im[sn][job.map[m]]);
-        longint gr = longint'(sext16(job.cal[job.calset][m]));
-        longint gi = longint'(sext16(job.cal[job.calset][m] >>> 16));
-        z_re[sn][m] = rnd(xr * gr - xi * gi, 9);
-        z_im[sn][m] = rnd(xr * gi + xi * gr, 9);
-        u_all |= (z_re[sn][m] < 0) ? -z_re[sn][m] - 1 : z_re[sn][m];
-        u_all |= (z_im[sn][m] < 0) ? -z_im[sn][m] - 1 : z_im[sn][m];
+      x_re[sn][m] = m < len ? norm(z_re[sn][chan[m]], s) : 0;
+      x_im[sn][m] = m < len ? norm(z_im[sn][chan[m]], s) : 0;
+      if (sn <= nx) begin
+        prep[64*sn+2*m]   = int'(x_re[sn][m]);
+        prep[64*sn+2*m+1] = int'(x_im[sn][m]);
       end
-    end
-    while ((longint'(1) <<< n) <= u_all && u_all != 0) n++;
-    s = n - 15;
-    foreach (job.spec_prep[i]) job.spec_prep[i] = 0;
-    for (int sn = 0; sn <= job.nx; sn++)
-    for (int m = 0; m < 32; m++) begin
-      if (s >= 0) begin
-        x_re[sn][m] = rnd(z_re[sn][m], s);
-        x_im[sn][m] = rnd(z_im[sn][m], s);
-        if (x_re[sn][m] > 32767) x_re[sn][m] = 32767;
-        if (x_im[sn][m] > 32767) x_im[sn][m] = 32767;
-        if (x_re[sn][m] < -32768) x_re[sn][m] = -32768;
-        if (x_im[sn][m] < -32768) x_im[sn][m] = -32768;
-      end else begin
-        x_re[sn][m] = z_re[sn][m] <<< -s;
-        x_im[sn][m] = z_im[sn][m] <<< -s;
-      end
-      job.spec_prep[64*sn+2*m]   = int'(x_re[sn][m]);
-      job.spec_prep[64*sn+2*m+1] = int'(x_im[sn][m]);
     end
     foreach (c[i, j]) c[i][j] = 0;
-    for (int sn = 0; sn <= job.nx; sn++)
+    for (int sn = 0; sn <= nx; sn++)
     for (int p = 0; p < p_cnt; p++) begin
       longint y_re[16];
       longint y_im[16];
       for (int i = 0; i < h; i++) begin
         int lo = p + i;
-        int hi = p + job.m - 1 - i;
+        int hi = p + m_arm - 1 - i;
         y_re[2*i]   = x_re[sn][lo] + x_re[sn][hi];
         y_im[2*i]   = x_im[sn][lo] + x_im[sn][hi];
         y_re[2*i+1] = x_im[sn][lo] - x_im[sn][hi];
         y_im[2*i+1] = x_re[sn][hi] - x_re[sn][lo];
       end
-      if (job.m % 2 == 1) begin
-        y_re[job.m-1] = rnd(k_sqrt2 * x_re[sn][p+h], 16);
-        y_im[job.m-1] = rnd(k_sqrt2 * x_im[sn][p+h], 16);
+      if (m_arm % 2 == 1) begin
+        y_re[m_arm-1] = rnd(k_sqrt2 * x_re[sn][p+h], 16);
+        y_im[m_arm-1] = rnd(k_sqrt2 * x_im[sn][p+h], 16);
       end
-      for (int i = 0; i < job.m; i++)
-      for (int j = 0; j < job.m; j++) c[i][j] += y_re[i] * y_re[j] + y_im[i] * y_im[j];
+      for (int i = 0; i < m_arm; i++)
+      for (int j = 0; j < m_arm; j++) c[i][j] += y_re[i] * y_re[j] + y_im[i] * y_im[j];
     end
-    for (int i = 0; i < job.m; i++) t += c[i][i];
-    if (job.load != 0 && job.load < 62) delta = (t + (longint'(1) <<< (job.load - 1))) >>> job.load;
-    tl = t + job.m * delta;
-    job.spec_zero = tl == 0;
+    for (int i = 0; i < m_arm; i++) t += c[i][i];
+    if (load != 0 && load < 62) delta = (t + (longint'(1) <<< (load - 1))) >>> load;
+    tl = t + m_arm * delta;
+    zero = tl == 0;
     if (tl != 0) begin
       while ((longint'(1) <<< (e + 1)) <= tl) e++;
       sh = e - 21;
     end
-    job.spec_trace = 0;
-    for (int i = 0; i < 256; i++) job.spec_a[i] = 0;
-    for (int i = 0; i < job.m; i++)
-    for (int j = 0; j < job.m; j++) begin
-      job.spec_a[16*i+j] = rnd(c[i][j] + ((i == j) ? delta : 0), sh);
-      if (i == j) job.spec_trace += int'(job.spec_a[16*i+j]);
+    trace = 0;
+    for (int i = 0; i < 256; i++) a[i] = 0;
+    for (int i = 0; i < m_arm; i++)
+    for (int j = 0; j < m_arm; j++) begin
+      a[16*i+j] = rnd(c[i][j] + ((i == j) ? delta : 0), sh);
+      if (i == j) trace += int'(a[16*i+j]);
     end
-    job.spec_exp = job.spec_zero ? 0 : 2 * s + 12 + sh;
+    exp_v = zero ? 0 : 2 * s + 12 + sh;
+  endfunction
+
+  // calibration of every channel, one shift for each arm and one for the job
+  function automatic void spec_job(ref job_t job);
+    longint z_re[Snaps][32];
+    longint z_im[Snaps][32];
+    longint u_x = 0;
+    longint u_y = 0;
+    int chans = job.my != 0 ? job.l + job.ly - 1 : job.l;
+    int chan[32];
+    int unused_trace;
+    int unused_exp;
+    bit unused_zero;
+    longint unused_a[256];
+    for (int sn = 0; sn < Snaps; sn++)
+    for (int m = 0; m < 32; m++) begin
+      z_re[sn][m] = 0;
+      z_im[sn][m] = 0;
+      if (sn <= job.nx && m < chans) begin
+        longint xr = longint'(job.snap_re[sn][job.map[m]]);
+        longint xi = longint'(job.snap_im[sn][job.map[m]]);
+        longint gr = longint'(sext16(job.cal[job.calset][m]));
+        longint gi = longint'(sext16(job.cal[job.calset][m] >>> 16));
+        longint u;
+        z_re[sn][m] = rnd(xr * gr - xi * gi, 9);
+        z_im[sn][m] = rnd(xr * gi + xi * gr, 9);
+        u = ((z_re[sn][m] < 0) ? -z_re[sn][m] - 1 : z_re[sn][m]) |
+            ((z_im[sn][m] < 0) ? -z_im[sn][m] - 1 : z_im[sn][m]);
+        if (m < job.l) u_x |= u;
+        if (m == 0 || m >= job.l) u_y |= u;
+      end
+    end
+    job.spec_shift[0] = shift_of(u_x);
+    job.spec_shift[1] = shift_of(u_y);
+    job.spec_shift[2] = shift_of(u_x | u_y);
+    job.spec_job_exp = 2 * job.spec_shift[2] + 12;
+    for (int m = 0; m < 32; m++) chan[m] = m;
+    spec_arm(z_re, z_im, chan, job.l, job.m, job.nx, job.load, job.spec_shift[0], job.spec_prep,
+             job.spec_a, job.spec_trace, job.spec_exp, job.spec_zero);
+    if (job.my == 0) return;
+    for (int m = 1; m < 32; m++) chan[m] = m + job.l - 1 < 32 ? m + job.l - 1 : 0;
+    chan[0] = 0;
+    spec_arm(z_re, z_im, chan, job.ly, job.my, job.nx, job.load, job.spec_shift[1],
+             job.spec_prep_y, job.spec_a_y, job.spec_trace_y, job.spec_exp_y, job.spec_zero_y);
+    for (int m = 0; m < 32; m++) chan[m] = m;
+    spec_arm(z_re, z_im, chan, chans, 4, job.nx, 0, job.spec_shift[2], job.spec_pair, unused_a,
+             unused_trace, unused_exp, unused_zero);
   endfunction
 
   // model image of one job
@@ -595,9 +655,23 @@ module tb_front;
   endfunction
 
   function automatic void random_map(ref job_t job);
+    int chans = job.my != 0 ? job.l + job.ly - 1 : job.l;
     for (int m = 0; m < 32; m++) job.map[m] = m;
-    for (int m = 0; m < job.l; m++) job.map[m] = $urandom_range(job.l - 1);
-    for (int m = job.l; m < 32; m++) job.map[m] = $urandom_range(31);
+    for (int m = 0; m < chans; m++) job.map[m] = $urandom_range(chans - 1);
+    for (int m = chans; m < 32; m++) job.map[m] = $urandom_range(31);
+  endfunction
+
+  // the y arm of an L-shaped subarray; pairing asks for every snapshot, the last twice
+  function automatic void set_two_d(ref job_t job, input int ly, input int my);
+    job.ly = ly;
+    job.my = my;
+    job.start = $urandom_range(16'hffff);
+    job.step = $urandom_range(16'h7fff);
+    job.start_y = $urandom_range(16'hffff);
+    job.step_y = $urandom_range(16'h7fff);
+    job.pair_count = 0;
+    for (int sn = job.nx; sn >= 0; sn--) job.pair_snap[job.pair_count++] = sn;
+    job.pair_snap[job.pair_count++] = 0;
   endfunction
 
   function automatic job_t new_job(string name, int l, int m, int load);
@@ -616,6 +690,15 @@ module tb_front;
     job.set_inject = -1;
     job.want_inject = 0;
     job.have_model = 1'b0;
+    job.ly = 0;
+    job.my = 0;
+    job.start = 0;
+    job.step = 0;
+    job.start_y = 0;
+    job.step_y = 0;
+    job.stop_arm0 = 1'b0;
+    job.abort_in_wait = 1'b0;
+    job.pair_count = 0;
     for (int set = 0; set < 4; set++) for (int ch = 0; ch < 32; ch++) job.cal[set][ch] = CalUnity;
     for (int ch = 0; ch < 32; ch++) job.map[ch] = ch;
     flat_snapshot(job, 0, 0);
@@ -632,10 +715,15 @@ module tb_front;
     next_buf ^= 1;
     if (job.code == EJ_CODE_OK && !job.abort_at_start) begin
       spec_job(job);
-      if (use_model) model_job(job);
+      if (use_model && job.my == 0) model_job(job);
     end
     // the previous job has left prep, so cov has taken its loading field
     while (prep_own || prep_ctx_valid) @(negedge clk);
+    // A 2-D job ahead still sends its arm 1 through cov, which reads the loading then.
+    // A job with the same loading and no abort or inject is offered at once.
+    if (job.load != reg_load || job.set_inject >= 0 || job.abort_at_start || job.abort_after >= 0)
+      while (two_d_open != 0) @(negedge clk);
+    if (job.my != 0) two_d_open++;
     // an abort must not reach the job ahead of this one
     if (job.abort_at_start) while (cov_own || jac_own) @(negedge clk);
     // STORE_INJECT is configuration, written with no job in the chain
@@ -662,6 +750,12 @@ module tb_front;
     ctx[EJ_X_BUF_LSB] = job.buf_id[0];
     ctx[EJ_X_NX_LSB+:EJ_SNAP_IDX_W] = job.nx[EJ_SNAP_IDX_W-1:0];
     ctx[EJ_X_CODE_LSB+:EJ_CODE_W] = job.code[EJ_CODE_W-1:0];
+    ctx[EJ_X_START_LSB+:EJ_Q15_W] = job.start[EJ_Q15_W-1:0];
+    ctx[EJ_X_STEP_LSB+:EJ_Q15_W] = job.step[EJ_Q15_W-1:0];
+    ctx[EJ_X_ALT_L_LSB+:EJ_L_W] = job.ly[EJ_L_W-1:0];
+    ctx[EJ_X_ALT_M_LSB+:EJ_M_W] = job.my[EJ_M_W-1:0];
+    ctx[EJ_X_ALT_START_LSB+:EJ_Q15_W] = job.start_y[EJ_Q15_W-1:0];
+    ctx[EJ_X_ALT_STEP_LSB+:EJ_Q15_W] = job.step_y[EJ_Q15_W-1:0];
     pending.push_back(job);
     jobq_ctx = ctx;
     jobq_ctx_valid = 1'b1;
@@ -771,9 +865,8 @@ module tb_front;
     expect_eq($sformatf("%s injection taken", job.name), seen.want, job.want_inject);
   endtask
 
-  // the job leaves cov: take it as jac would, then read A and V back
-  task automatic receive();
-    job_t job;
+  // one arm leaves cov: take it as jac would, then read A and V back
+  task automatic receive_arm(input job_t job, input bit arm, output bit more);
     logic [EJ_CTX_W-1:0] ctx;
     logic [EJ_A_W-1:0] a_rd[16][16];
     logic [EJ_V_W-1:0] v_rd[16][16];
@@ -793,7 +886,7 @@ module tb_front;
     jac_ctx_ready = 1'b1;
     @(negedge clk);
     jac_ctx_ready = 1'b0;
-    job = pending.pop_front();
+    if (arm && job.abort_in_wait) jobq_abort = 1'b0;
     if (window_log.size() == 0) fail($sformatf("%s: no window record", job.name));
     else windows = window_log.pop_front();
     code = int'(ctx[EJ_X_CODE_LSB+:EJ_CODE_W]);
@@ -806,17 +899,21 @@ module tb_front;
     expect_eq($sformatf("%s tag", job.name), int'(ctx[EJ_X_TAG_LSB+:32]), job.tag);
     expect_eq($sformatf("%s L", job.name), ctx[EJ_X_L_LSB+:EJ_L_W], job.l);
     expect_eq($sformatf("%s M", job.name), ctx[EJ_X_M_LSB+:EJ_M_W], job.m);
+    expect_eq($sformatf("%s ARM", job.name), ctx[EJ_X_ARM_LSB], arm);
+    expect_eq($sformatf("%s ALT_L", job.name), ctx[EJ_X_ALT_L_LSB+:EJ_L_W], job.ly);
+    expect_eq($sformatf("%s ALT_M", job.name), ctx[EJ_X_ALT_M_LSB+:EJ_M_W], job.my);
+    expect_eq($sformatf("%s START", job.name), ctx[EJ_X_START_LSB+:EJ_Q15_W], job.start);
+    expect_eq($sformatf("%s STEP", job.name), ctx[EJ_X_STEP_LSB+:EJ_Q15_W], job.step);
+    expect_eq($sformatf("%s ALT_START", job.name), ctx[EJ_X_ALT_START_LSB+:EJ_Q15_W], job.start_y);
+    expect_eq($sformatf("%s ALT_STEP", job.name), ctx[EJ_X_ALT_STEP_LSB+:EJ_Q15_W], job.step_y);
     if (job.code != EJ_CODE_OK || job.abort_at_start) begin
       expect_eq($sformatf("%s code", job.name), code,
                 job.abort_at_start && job.code == EJ_CODE_OK ? EJ_CODE_ABORTED : job.code);
       expect_eq($sformatf("%s trace untouched", job.name), trace, 0);
-      expect_eq($sformatf("%s exp untouched", job.name), exp_field, 0);
+      if (!arm) expect_eq($sformatf("%s exp untouched", job.name), exp_field, 0);
       expect_eq($sformatf("%s windows", job.name), windows.fills, 0);
       expect_eq($sformatf("%s requests for the next window", job.name), windows.pulses, 0);
-      jac_drop = 1'b1;
-      @(negedge clk);
-      jac_drop = 1'b0;
-      jobs_done++;
+      release_chain(job, arm, ctx, more);
       return;
     end
     if (job.abort_after >= 0 && code == EJ_CODE_ABORTED) begin
@@ -827,10 +924,7 @@ module tb_front;
                        windows.pulses));
       if (windows.pulses != 0) aborted_later++;
       aborted_mid++;
-      jac_drop = 1'b1;
-      @(negedge clk);
-      jac_drop = 1'b0;
-      jobs_done++;
+      release_chain(job, arm, ctx, more);
       return;
     end
     expect_eq($sformatf("%s code", job.name), code, EJ_CODE_OK);
@@ -884,9 +978,7 @@ module tb_front;
                     field == EJ_INJ_A ? EJ_MS_FIELD_A : EJ_MS_FIELD_V);
       end
     end
-    jac_drop = 1'b1;
-    @(negedge clk);
-    jac_drop = 1'b0;
+    release_chain(job, arm, ctx, more);
 
     // invariants
     for (int i = 0; i < job.m; i++)
@@ -948,21 +1040,116 @@ module tb_front;
       expect_eq($sformatf("%s ZERO_SIGNAL (model)", job.name), flags[EJ_FLAG_ZERO_SIGNAL],
                 job.model_flags >> EJ_FLAG_ZERO_SIGNAL & 1);
     end
+    expect_eq($sformatf("%s JOB_EXP", job.name), $signed(ctx[EJ_X_JOB_EXP_LSB+:EJ_EXP_W]),
+              job.my != 0 ? job.spec_job_exp : 0);
     expect_eq($sformatf("%s lane saturations", job.name), rot_sat_count, 0);
+  endtask
+
+  // The rest of the chain as ej_spec leaves it: after arm 0 the stop flag, after arm 1 the
+  // pairing fills, then the chain is free.
+  int unsigned pair_fills = 0;
+  int unsigned pair_fill_cycles = 0;
+
+  task automatic pair_fill(input job_t job, input int sn);
+    int unsigned wait_cycles = 0;
+    checks++;
+    if (!prep_snap_valid) fail($sformatf("%s: window not valid for pairing", job.name));
+    while (!prep_snap_valid) @(negedge clk);
+    spec_pair_next = 1'b1;
+    spec_pair_snap = sn[EJ_SNAP_IDX_W-1:0];
+    @(negedge clk);
+    spec_pair_next = 1'b0;
+    spec_pair_snap = '0;
+    expect_eq($sformatf("%s pairing window dropped", job.name), prep_snap_valid, 0);
+    while (!prep_snap_valid && wait_cycles < 100) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (wait_cycles > pair_fill_cycles) pair_fill_cycles = wait_cycles;
+    pair_fills++;
+    for (int m = 0; m < 32; m++) begin
+      expect_eq($sformatf("%s pairing %0d re[%0d] (spec)", job.name, sn, m),
+                sext16(prep_snap[32*m+:16]), job.spec_pair[64*sn+2*m]);
+      expect_eq($sformatf("%s pairing %0d im[%0d] (spec)", job.name, sn, m),
+                sext16(prep_snap[32*m+16+:16]), job.spec_pair[64*sn+2*m+1]);
+    end
+    repeat ($urandom_range(2)) @(negedge clk);
+  endtask
+
+  task automatic release_chain(input job_t job, input bit arm, input logic [EJ_CTX_W-1:0] ctx,
+                               output bit more);
+    bit ok = ctx[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK && !ctx[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL];
+    more = 1'b0;
+    if (job.my != 0 && !arm) begin
+      more = ok && !job.stop_arm0;
+      spec_arm0_stop = !more;
+      if (more && job.abort_in_wait) jobq_abort = 1'b1;
+    end
+    if (arm && ctx[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK)
+      for (int k = 0; k < job.pair_count; k++) pair_fill(job, job.pair_snap[k]);
+    jac_drop = 1'b1;
+    @(negedge clk);
+    jac_drop = 1'b0;
+  endtask
+
+  // arm 1 as cov sees it: the y geometry in L, M, START and STEP
+  function automatic job_t arm1_view(input job_t job);
+    job_t arm_job = job;
+    arm_job.name = {job.name, "_arm1"};
+    arm_job.l = job.ly;
+    arm_job.m = job.my;
+    arm_job.ly = job.l;
+    arm_job.my = job.m;
+    arm_job.start = job.start_y;
+    arm_job.step = job.step_y;
+    arm_job.start_y = job.start;
+    arm_job.step_y = job.step;
+    arm_job.spec_prep = job.spec_prep_y;
+    arm_job.spec_a = job.spec_a_y;
+    arm_job.spec_trace = job.spec_trace_y;
+    arm_job.spec_exp = job.spec_exp_y;
+    arm_job.spec_zero = job.spec_zero_y;
+    arm_job.have_model = 1'b0;
+    arm_job.set_inject = -1;
+    arm_job.want_inject = 0;
+    arm_job.abort_after = -1;
+    arm_job.abort_at_start = job.abort_in_wait;
+    return arm_job;
+  endfunction
+
+  task automatic receive();
+    job_t job;
+    bit more;
+    while (!cov_ctx_valid) @(negedge clk);
+    job = pending.pop_front();
+    receive_arm(job, 1'b0, more);
+    if (more) begin
+      receive_arm(arm1_view(job), 1'b1, more);
+      two_d_arms++;
+      if (job.spec_shift[0] != job.spec_shift[1]) two_d_apart++;
+    end
+    if (job.my != 0) two_d_open--;
     jobs_done++;
   endtask
 
   // every window that prep offers and every request for the next, kept per job from its accept
   window_t window_log[$];
   logic snap_valid_q;
+  logic prep_own_q;
+  logic accept_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       window_log.delete();
       snap_valid_q <= 1'b0;
+      prep_own_q <= 1'b0;
+      accept_q <= 1'b0;
     end else begin
       snap_valid_q <= prep_snap_valid;
-      if (jobq_ctx_valid && prep_ctx_ready) begin
+      prep_own_q <= prep_own;
+      accept_q <= jobq_ctx_valid && prep_ctx_ready;
+      // prep takes ownership again without a new job when it starts arm 1
+      if ((jobq_ctx_valid && prep_ctx_ready) || (prep_own && !prep_own_q && !accept_q)) begin
         window_t entry;
         entry.fills  = 0;
         entry.pulses = 0;
@@ -1006,7 +1193,6 @@ module tb_front;
   end
 
   job_t plan[$];
-  int budget_n8 = 0;
   int ok_jobs = 0;
   int ok_in_jobs = 0;
   int bad_jobs = 0;
@@ -1206,6 +1392,128 @@ module tb_front;
     job = new_job("inject_used_up", 32, 16, 1);
     random_snapshot(job, 0);
     add(job);
+    // 2-D jobs at every L mod 4 and LY mod 4, then the arms far apart in level
+    for (int lx = 8; lx < 12; lx++)
+    for (int ly = 12; ly < 16; ly++) begin
+      job = new_job($sformatf("two_d_l%0d_ly%0d", lx, ly), lx, $urandom_range(lx, 4),
+                    $urandom_range(4));
+      set_snaps(job, $urandom_range(7));
+      set_two_d(job, ly, $urandom_range(ly, 4));
+      random_snapshot(job, $urandom_range(4));
+      random_cal(job);
+      random_map(job);
+      add(job);
+    end
+    begin
+      int shapes[6][4] = '{
+          '{4, 4, 29, 16},
+          '{29, 16, 4, 4},
+          '{16, 12, 16, 12},
+          '{5, 5, 28, 7},
+          '{27, 9, 6, 5},
+          '{4, 4, 4, 4}
+      };
+      foreach (shapes[k]) begin
+        job = new_job($sformatf("two_d_shape%0d_l%0d_ly%0d", k, shapes[k][0], shapes[k][2]),
+                      shapes[k][0], shapes[k][1], k % 3);
+        set_snaps(job, k == 0 ? 7 : k);
+        set_two_d(job, shapes[k][2], shapes[k][3]);
+        random_snapshot(job, 0);
+        random_cal(job);
+        random_map(job);
+        add(job);
+      end
+    end
+    // one arm 90 dB under the other, with the corner on the quiet side
+    for (int quiet_y = 0; quiet_y < 2; quiet_y++)
+    for (int level = 5; level <= 15; level += 10) begin
+      job = new_job($sformatf("two_d_%s_quiet_%0d", quiet_y ? "y" : "x", level), 16, 12, 1);
+      set_snaps(job, 2);
+      set_two_d(job, 16, 12);
+      random_snapshot(job, 0);
+      for (int sn = 0; sn < Snaps; sn++)
+      for (int ch = 0; ch < 32; ch++)
+      if ((ch >= 16) == quiet_y || ch == 0) begin
+        job.snap_re[sn][ch] = sext16($urandom()) >>> level;
+        job.snap_im[sn][ch] = sext16($urandom()) >>> level;
+      end
+      add(job);
+    end
+    job = new_job("two_d_min", 16, 12, 0);
+    set_two_d(job, 16, 12);
+    flat_snapshot(job, -32768, -32768);
+    add(job);
+    job = new_job("two_d_max_n8", 13, 7, 4);
+    set_snaps(job, 7);
+    set_two_d(job, 20, 9);
+    flat_snapshot(job, 32767, -32768);
+    add(job);
+    // the y arm silent: arm 1 has a zero trace
+    job = new_job("two_d_y_zero", 12, 8, 0);
+    set_two_d(job, 10, 6);
+    random_snapshot(job, 3);
+    for (int ch = 12; ch < 32; ch++) begin
+      job.snap_re[0][ch] = 0;
+      job.snap_im[0][ch] = 0;
+    end
+    job.snap_re[0][0] = 0;
+    job.snap_im[0][0] = 0;
+    add(job);
+    // the job ends with arm 0: a zero trace, a stop from later units, an abort in its pass
+    job = new_job("two_d_x_zero", 12, 8, 0);
+    set_two_d(job, 10, 6);
+    random_snapshot(job, 3);
+    for (int ch = 0; ch < 12; ch++) begin
+      job.snap_re[0][ch] = 0;
+      job.snap_im[0][ch] = 0;
+    end
+    add(job);
+    job = new_job("two_d_stop", 20, 10, 2);
+    set_snaps(job, 3);
+    set_two_d(job, 9, 5);
+    random_snapshot(job, 1);
+    job.stop_arm0 = 1'b1;
+    add(job);
+    // the next job is offered while arm 0 is downstream, with the same loading
+    job = new_job("after_stop_same_load", 20, 10, 2);
+    random_snapshot(job, 1);
+    add(job);
+    for (int n = 0; n < 3; n++) begin
+      job = new_job($sformatf("two_d_abort_arm0_%0d", n), 24, 16, 1);
+      set_snaps(job, 2);
+      set_two_d(job, 9, 8);
+      random_snapshot(job, 0);
+      job.abort_after = 40 + 200 * n;
+      add(job);
+    end
+    job = new_job("two_d_abort_in_wait", 14, 6, 1);
+    set_snaps(job, 1);
+    set_two_d(job, 14, 6);
+    random_snapshot(job, 0);
+    job.abort_in_wait = 1'b1;
+    add(job);
+    job = new_job("two_d_malformed", 14, 6, 1);
+    job.code = int'(EJ_CODE_MALFORMED);
+    set_two_d(job, 14, 6);
+    add(job);
+    job = new_job("two_d_inject", 18, 9, 1);
+    set_two_d(job, 15, 11);
+    random_snapshot(job, 2);
+    job.set_inject = 3;
+    job.want_inject = 3;
+    add(job);
+    // back to back 2-D jobs with one loading, then a 1-D job
+    for (int n = 0; n < 3; n++) begin
+      job = new_job($sformatf("two_d_chain%0d", n), 7 + 5 * n, 4 + n, 3);
+      set_snaps(job, n);
+      set_two_d(job, 13 - 2 * n, 4 + 2 * n);
+      random_snapshot(job, n);
+      random_map(job);
+      add(job);
+    end
+    job = new_job("after_two_d_same_load", 32, 16, 3);
+    random_snapshot(job, 0);
+    add(job);
     // random jobs
     for (int n = 0; n < random_jobs; n++) begin
       int m = $urandom_range(16, 4);
@@ -1227,12 +1535,23 @@ module tb_front;
       set_snaps(job, ($urandom_range(1) == 0) ? 0 : $urandom_range(7));
       add(job);
     end
+    for (int n = 0; n < random_jobs / 2; n++) begin
+      int l = $urandom_range(28, 4);
+      int ly = $urandom_range(33 - l, 4);
+      job = new_job($sformatf("random_two_d%0d_l%0d_ly%0d", n, l, ly), l,
+                    $urandom_range(l > 16 ? 16 : l, 4), $urandom_range(4));
+      set_snaps(job, $urandom_range(7));
+      set_two_d(job, ly, $urandom_range(ly > 16 ? 16 : ly, 4));
+      random_snapshot(job, ($urandom_range(1) == 0) ? 0 : $urandom_range(15));
+      random_cal(job);
+      random_map(job);
+      add(job);
+    end
     job = new_job("budget_m16_l32_n8", 32, 16, 0);
     set_snaps(job, 7);
     random_snapshot(job, 0);
     random_map(job);
     add(job);
-    budget_n8 = plan.size() - 1;
     job = new_job("budget_m16_l32", 32, 16, 0);
     random_snapshot(job, 0);
     random_map(job);
@@ -1297,9 +1616,13 @@ module tb_front;
 
     run_plan();
     $display("M = 16, L = 32, N = 1: prep owns the job %0d cycles, cov %0d cycles %s",
-             cycles_prep[plan.size()-1], cycles_cov[plan.size()-1], "with the handoff taken at once");
+             cycles_prep[cycles_prep.size()-1], cycles_cov[cycles_cov.size()-1],
+             "with the handoff taken at once");
     $display("M = 16, L = 32, N = 8: prep owns the job %0d cycles, cov %0d cycles %s",
-             cycles_prep[budget_n8], cycles_cov[budget_n8], "with the handoff taken at once");
+             cycles_prep[cycles_prep.size()-2], cycles_cov[cycles_cov.size()-2],
+             "with the handoff taken at once");
+    $display("%0d 2-D jobs with an arm 1 (%0d with unequal arm shifts), %0d pairing fills of %0d cycles at most",
+             two_d_arms, two_d_apart, pair_fills, pair_fill_cycles);
     expect_eq("buffer releases", releases[0] + releases[1], ok_in_jobs);
     expect_eq("saturation clears", sat_clears, ok_jobs);
 
@@ -1323,6 +1646,7 @@ module tb_front;
       tb_rd_keep_v = '0;
       reg_inject = '0;
       pending.delete();
+      two_d_open = 0;
       repeat (2) @(negedge clk);
       plan.delete();
       job = new_job($sformatf("after_cut%0d_a", n), 32 - n, 9 + n, n);
