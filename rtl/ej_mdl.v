@@ -181,6 +181,10 @@ module ej_mdl (
   wire [SPAN_W-1:0] mdl_in_span;
 
   assign mdl_in_nx = jac_ctx_i[EJ_X_NX_LSB+:EJ_SNAP_IDX_W];
+
+  // in an arm of a 2-D job a requested K only caps the estimate
+  wire [EJ_K_W-1:0] mdl_in_kreq = jac_ctx_i[EJ_X_KREQ_LSB+:EJ_K_W];
+  wire mdl_in_two_d = jac_ctx_i[EJ_X_ALT_M_LSB+:EJ_M_W] != {EJ_M_W{1'b0}};
   assign mdl_in_pairs = mdl_in_l - {1'b0, mdl_in_m} + {{(EJ_L_W - 1) {1'b0}}, 1'b1};
   assign mdl_in_pairs_wide = {{(SPAN_W - EJ_L_W) {1'b0}}, mdl_in_pairs};
   assign mdl_in_span = mdl_in_pairs_wide
@@ -190,14 +194,17 @@ module ej_mdl (
 
   reg [N_W-1:0] mdl_n_q;
   reg mdl_automatic_q;
+  reg mdl_k_cap_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mdl_n_q <= {N_W{1'b0}};
       mdl_automatic_q <= 1'b0;
+      mdl_k_cap_q <= 1'b0;
     end else if (mdl_accept) begin
       mdl_n_q <= {mdl_in_span, 1'b0};
-      mdl_automatic_q <= (jac_ctx_i[EJ_X_KREQ_LSB+:EJ_K_W] == {EJ_K_W{1'b0}});
+      mdl_automatic_q <= mdl_in_kreq == {EJ_K_W{1'b0}} || mdl_in_two_d;
+      mdl_k_cap_q <= mdl_in_kreq != {EJ_K_W{1'b0}} && mdl_in_two_d;
     end
   end
 
@@ -459,7 +466,8 @@ module ej_mdl (
   wire [EJ_K_W-1:0] mdl_order_k;
 
   assign mdl_order_done = mdl_sums_done_q && (!mdl_automatic_q || (mdl_p2_count_q == {1'b0, mdl_kmax_q} + 4'd1));
-  assign mdl_order_k = mdl_automatic_q ? mdl_best_k_q : mdl_ctx_kreq;
+  assign mdl_order_k = !mdl_automatic_q ||
+      (mdl_k_cap_q && mdl_ctx_kreq < mdl_best_k_q) ? mdl_ctx_kreq : mdl_best_k_q;
 
   // noise mean
   wire [EJ_M_W-1:0] mdl_noise_count;

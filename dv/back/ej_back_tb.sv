@@ -402,6 +402,7 @@ module ej_back_tb;
   int seed = 1;
   int backpressure = 1;
   int jobs_run = 0;
+  int capped_jobs = 0;
   int spec_cycles;
   int mdl_cycles;
 
@@ -766,13 +767,40 @@ module ej_back_tb;
         store_error_job("last element below M", ctx_in, job_m - 1, exp_eigidx[exp_k-1], 20, 1'b1);
         write_v();
       end
+
+      // in an arm of a 2-D job a requested K caps the estimate, so the expected fields are
+      // those of the automatic estimate or of an override by the cap, whichever K is smaller
+      if (j < 12) begin
+        int auto_k;
+        int kept_kreq = job_kreq;
+        ej_dpi_back_nx(job_m, job_l, job_nx, 0, job_flag, job_start, job_step, job_count, job_eig,
+                       job_idx, job_v, exp_k, exp_noise, exp_eig, exp_eigidx, exp_angle, exp_peakm,
+                       exp_peake, exp_flag);
+        auto_k = exp_k;
+        for (int cap = 1; cap <= 4 && cap < job_m; cap++) begin
+          ej_dpi_back_nx(job_m, job_l, job_nx, cap < auto_k ? cap : 0, job_flag, job_start,
+                         job_step, job_count, job_eig, job_idx, job_v, exp_k, exp_noise, exp_eig,
+                         exp_eigidx, exp_angle, exp_peakm, exp_peake, exp_flag);
+          job_kreq = cap;
+          ctx_in = make_ctx(j, EJ_CODE_OK);
+          ctx_in[EJ_X_ALT_L_LSB+:EJ_L_W] = 6'd9;
+          ctx_in[EJ_X_ALT_M_LSB+:EJ_M_W] = 5'd5;
+          write_v();
+          run_job(ctx_in, 0, 1'b0, ctx_out);
+          check_fields(ctx_out, ctx_in);
+          if (cap < auto_k) capped_jobs++;
+        end
+        job_kreq = kept_kreq;
+      end
     end
     $fclose(fd);
     check("store parity reports as expected", perr_mismatches, 0);
     check("parity tests run", longint'(parity_done && unkept_done), 1);
+    check("2-D arms with K capped below the estimate", longint'(capped_jobs > 0), 1);
 
     if (failures == 0) begin
-      $display("PASS ej_back_tb: %0d jobs, %0d checks", jobs_run, checks);
+      $display("PASS ej_back_tb: %0d jobs, %0d checks, %0d 2-D arms with K capped", jobs_run,
+               checks, capped_jobs);
     end else begin
       $fatal(1, "FAIL ej_back_tb: %0d of %0d checks failed over %0d jobs", failures, checks,
              jobs_run);
