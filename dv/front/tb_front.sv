@@ -1174,6 +1174,9 @@ module tb_front;
 
   // cycles each unit owns a job, without the cycles cov waits for the testbench to take it
   int unsigned own_prep_cycles = 0;
+  int unsigned arm1_prep_cycles[64];
+  int unsigned next_cycles[2][64];
+  int next_wait = -1;
   int unsigned own_cov_cycles = 0;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1182,7 +1185,16 @@ module tb_front;
     end else if (prep_own) own_prep_cycles++;
     else if (own_prep_cycles != 0) begin
       cycles_prep.push_back(own_prep_cycles);
+      if (prep_ctx[EJ_X_ARM_LSB]) arm1_prep_cycles[prep_ctx[EJ_X_L_LSB+:EJ_L_W]] = own_prep_cycles;
       own_prep_cycles = 0;
+    end
+    // window fills of cov, from the pulse to the valid window, by arm and arm length
+    if (!rst_n) next_wait = -1;
+    else if (cov_snap_next) next_wait = 0;
+    else if (next_wait >= 0 && !prep_snap_valid) next_wait++;
+    else if (next_wait >= 0) begin
+      next_cycles[prep_ctx[EJ_X_ARM_LSB]][prep_ctx[EJ_X_L_LSB+:EJ_L_W]] = next_wait;
+      next_wait = -1;
     end
     if (rst_n && cov_own) begin
       if (!cov_ctx_valid || jac_ctx_ready) own_cov_cycles++;
@@ -1623,6 +1635,10 @@ module tb_front;
              "with the handoff taken at once");
     $display("%0d 2-D jobs with an arm 1 (%0d with unequal arm shifts), %0d pairing fills of %0d cycles at most",
              two_d_arms, two_d_apart, pair_fills, pair_fill_cycles);
+    $display("arm 1 held by prep: %0d cycles at LY = 16, %0d at LY = 29",
+             arm1_prep_cycles[16], arm1_prep_cycles[29]);
+    $display("window fill after a pulse: %0d cycles at L = 32, %0d in the y layout at LY = 16, %0d at LY = 29",
+             next_cycles[0][32], next_cycles[1][16], next_cycles[1][29]);
     expect_eq("buffer releases", releases[0] + releases[1], ok_in_jobs);
     expect_eq("saturation clears", sat_clears, ok_jobs);
 
