@@ -524,6 +524,16 @@ after the last calibration result has returned, and a job, whose
 calibration writes the array, is taken only when no fill is running, so no
 read meets a write.
 
+The array, the fill path and the window are placed in ``ej_prep_fill``,
+which takes the layout, the number of elements, the snapshot and n of a fill
+when the fill starts. A fill in the y layout first reads word 0 of the
+snapshot and keeps its channel 0 as the corner, then reads the array words
+from floor((L - 1) / 4) upwards. The first of these only loads the carry, so
+the fill takes ceil(LY / 4) + 2 reads. The word address wraps within the
+snapshot, and a word read past word 7 supplies only elements at or above LY,
+which are zeroed. If ``jobq_abort_i`` is high when prep starts arm 1, the
+context gets ABORTED and is handed on without a fill.
+
 .. list-table:: Cycles at M = 16, L = 32 (``make test-front``)
    :header-rows: 1
 
@@ -536,6 +546,12 @@ read meets a write.
    * - Job held by prep, N = 8
      - 275
    * - Window fill after a pulse (``prep_snap_valid_o`` low)
+     - 10
+   * - Arm 1 held by prep, LY = 16
+     - 9
+   * - Window fill in the y layout after a pulse, LY = 16
+     - 8
+   * - Pairing fill after a pulse, C = 32
      - 10
 
 .. list-table:: Checks bound into ej_prep
@@ -563,6 +579,18 @@ read meets a write.
        since reset
    * - ``a_fill_not_owned``
      - No job is taken while a fill after the handoff is running
+   * - ``a_take_when_free``
+     - No job is taken while a 2-D job waits for its arm 1
+   * - ``a_arm1_after_chain``, ``a_arm1_not_stopped``
+     - Arm 1 starts only when no unit owns the chain and no fill runs, and
+       never after a stop
+   * - ``a_arm1_from_arm0``, ``a_arm1_swapped``
+     - Prep waits for arm 1 only after arm 0 of a 2-D job left with code OK,
+       and arm 1 carries the tag, JOB_EXP and swapped geometry of arm 0
+   * - ``a_pair_in_job``, ``a_pair_drops_valid``
+     - A pulse of ``spec_pair_next_i`` comes only while the window is valid
+       and prep holds a 2-D job after the handoff of arm 1, and clears the
+       window's valid in the next cycle
 
 Covariance (ej_cov)
 -------------------
