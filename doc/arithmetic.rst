@@ -1549,6 +1549,203 @@ unchanged. An abort is taken at a bin boundary: no new bin is started, the
 outstanding results are drained, the code is set to ABORTED, and ANGLE, PEAKM,
 PEAKE and FEWER_PEAKS are zero while SAT is still written.
 
+Pairing
+~~~~~~~
+
+A 2-D job runs the x arm and then the y arm through the chain as two 1-D
+jobs, and ``ej_spec`` then pairs the angles that the two scans found. The
+beams of both arms are referred to the corner channel, so a source gives
+beams of the same phase on both arms, and the pairing metric of two angles is
+the real part of the product of their beams summed over the snapshots.
+
+Inputs
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Meaning
+   * - Fx, u_0 .. u_(Fx-1)
+     - the angles that the x arm (arm 0) reported, in its ANGLE order
+       (strongest peak first), as signed Q1.15 codes
+   * - Fy, v_0 .. v_(Fy-1)
+     - the angles that the y arm's own scan reported, in the same order
+   * - L, LY
+     - the arm lengths (x arm and y arm)
+   * - x^(n)_c
+     - channel c = 0 .. L + LY - 2 of the pairing window of snapshot
+       n = 0 .. ``NX``, 16-bit complex parts at the job shift s_job
+   * - s_job
+     - the shift of the job, from which prep forms JOB_EXP = 2 s_job + 12
+
+The number of reported angles of an arm is min(K, number of minima) of its
+scan, and 0 for K = 0. Element e of an arm is the virtual channel ch(e):
+ch(e) = e on the x arm (e = 0 .. L - 1), and on the y arm ch(0) = 0 (the
+corner) and ch(e) = L - 1 + e for e = 1 .. LY - 1.
+
+Steering values
+^^^^^^^^^^^^^^^
+
+The steering value of angle code U at element e is exp(j pi e U / 2^15). Its
+phase as a 24-bit binary angle is
+
+  Z_e(U) = (e U 2^8) mod 2^24
+
+with U read as signed. A phase accumulator produces it from 0 at e = 0,
+adding U 2^8 modulo 2^24 for each further element. Element 0 is rotated like
+any other. One ROTATE request with ``cor_gain_i`` = 0 (g = 1) and z = Z_e(U)
+returns cos and sin in Q2.22, x_o and y_o, which are rounded to Q2.16 lane
+operands:
+
+  c_e(U) = (x_o + 2^5) >> 6,   s_e(U) = (y_o + 2^5) >> 6
+
+Both lie within -2^16 - 1 .. 2^16 + 1, inside the 18-bit b operands.
+
+Beams
+^^^^^
+
+The beam of an angle is the sum over its arm's elements of
+conj(a_e) x_ch(e), formed with one DOT request for the first element and one
+DOTACC request for each further element on one lane:
+
+.. list-table::
+   :header-rows: 1
+
+   * - a0
+     - a1
+     - b0
+     - b1
+     - b2
+     - b3
+   * - Re x_ch(e)
+     - Im x_ch(e)
+     - c_e(U)
+     - s_e(U)
+     - -s_e(U)
+     - c_e(U)
+
+a0 and a1 are the window parts sign-extended to 24 bits. After the last
+element, acc0 is the real part R and acc1 the imaginary part I of the beam,
+with LSB 2^-16 of the window LSB. The sums are exact in any element order,
+because ``|R|`` and ``|I|`` stay below 2^36.5 and the accumulators cannot
+saturate. Both parts are rounded with one shift for the whole job:
+
+  t = 15 + ceil(log2 max(L, LY))   (17 .. 20)
+
+  B_r = (R + 2^(t-1)) >> t,   B_i = (I + 2^(t-1)) >> t
+
+The beam magnitude is at most max(L, LY) 2^31.5 (1 + 2^-15) before the
+shift, so B_r and B_i lie within -92685 .. 92685 and need no clamp. bx_i
+is the rounded beam of u_i on the x arm, by_j that of v_j on the y arm, and
+a superscript (n) names the snapshot.
+
+Pair sums
+^^^^^^^^^
+
+.. code-block:: text
+
+   P[i][j] = sum over n of  Re bx_i Re by_j + Im bx_i Im by_j
+   G[i][k] = sum over n of  Re b_i Re b_k + Im b_i Im b_k     (i < k)
+
+P is formed for every i < Fx and j < Fy. G is formed only when Fx differs
+from Fy, over the beams b of the long arm defined below. Each term of a
+snapshot is one DOT result, with the first beam in a0 and a1 and the second in
+b0 and b1 (or b2 and b3 for acc1), and the terms are summed over the
+snapshots exactly. Every term lies below 2^33.01 in magnitude, so P and G lie
+below 2^36.01 and fit in 38-bit signed values. Pairing cannot saturate a
+lane, so it adds nothing to SAT.
+
+Map search
+^^^^^^^^^^
+
+The long arm is the x arm when Fx >= Fy and the y arm otherwise, and the other
+arm is the short arm. F_long and F_short are their angle counts and L_long
+and L_short their lengths (L or LY). A candidate is a vector
+m = (m_0 .. m_(F_long - 1)) with every m_i in 0 .. F_short - 1 and every
+value of 0 .. F_short - 1 taken at least once, which maps long-arm angle i to
+short-arm angle m_i. P(i, m_i) is P[i][m_i] when the long arm is x and
+P[m_i][i] otherwise. The score of a candidate is
+
+.. code-block:: text
+
+   S(m) = L_long (sum over i of P(i, m_i))
+          - L_short (sum over i < k with m_i = m_k of G[i][k])
+
+It is exact in 46-bit signed arithmetic. The products by L_long and L_short
+are formed from shifts and adds. With Fx = Fy no two angles share a short-arm
+angle, so no G term enters and the candidates are the permutations.
+
+The candidates are taken in increasing order of the number
+m_0 F_short^(F_long - 1) + m_1 F_short^(F_long - 2) + .. + m_(F_long - 1),
+so in lexicographic order with m_0 most significant. The chosen map is the
+first candidate whose score is not exceeded by any other, so a later
+candidate replaces the best only with a strictly greater score. Four angles
+onto three give 36 candidates and four onto four give 24.
+
+Pairs and powers
+^^^^^^^^^^^^^^^^
+
+The job has K = F_long pairs, one for each long-arm angle i. Its angles are
+(u_i, v_(m_i)) when the long arm is x and (u_(m_i), v_i) otherwise, and its
+power is W = P(i, m_i). The pairs are ordered by W (signed) descending, and
+equal powers keep the order of i. Pair q of that order gives ANGLE[q] = u,
+ANGLE_Y[q] = v and the power fields below. Entries K .. 3 of ANGLE,
+ANGLE_Y, PEAKM and PEAKE are zero.
+
+A positive W is written as a truncated 16-bit mantissa with bit 15 set and a
+signed 8-bit exponent. With e = lead(W) (0 .. 36):
+
+.. code-block:: text
+
+   PEAKM = (W << 15) >> e
+   PEAKE = e + 2 t + 2 s_job - 42 = e + 2 t + JOB_EXP - 54     (-38 .. 50)
+
+so that PEAKM 2^(PEAKE - 15) is W in squared input LSBs of the calibrated
+samples (X G / 2^14 in the preparation section). For a single source of
+amplitude a it is about L LY (``NX`` + 1) abs(a)^2. A pair with W <= 0
+has PEAKM = 0 and PEAKE = 0 and sets the WEAK_PAIR flag of the context.
+
+Context of a 2-D job
+^^^^^^^^^^^^^^^^^^^^
+
+Arm 0 leaves ``ej_spec`` with the fields of a 1-D job. Arm 1 leaves with the
+fields below in place of its own scan results. SAT is written as for a 1-D
+job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case of arm 1
+     - K
+     - ANGLE, ANGLE_Y, PEAKM, PEAKE
+     - Flags
+   * - code OK, Fx >= 1 and Fy >= 1
+     - F_long
+     - the pairs
+     - FEWER_PEAKS of the y scan, WEAK_PAIR
+   * - code OK, no ZERO_SIGNAL, Fx = 0 or Fy = 0
+     - 0
+     - zero
+     - FEWER_PEAKS
+   * - code OK with ZERO_SIGNAL
+     - 0
+     - zero
+     - unchanged
+   * - abort or parity mark before the pairs are written
+     - unchanged
+     - zero
+     - code ABORTED or STORE_ERROR, FEWER_PEAKS and WEAK_PAIR clear
+   * - code not OK on arrival
+     - unchanged
+     - unchanged
+     - unchanged
+
+Pairing reads no store word, so no parity report arises from it. The parity
+mark is still tested with the abort at every pairing step, and STORE_ERROR
+wins over ABORTED as in the scan. An arm 0 whose code is not OK or whose
+ZERO_SIGNAL flag is set ends the job, so no arm 1 and no pairing follow.
+
 Model entry point
 -----------------
 
