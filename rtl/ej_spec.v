@@ -46,7 +46,12 @@ module ej_spec (
     spec_ms_v_rd_half_o,
     ms_v_rd_data_i,
     spec_ms_v_rd_keep_o,
-    ms_perr_valid_i
+    ms_perr_valid_i,
+    spec_arm0_stop_o,
+    spec_pair_next_o,
+    spec_pair_snap_o,
+    prep_snap_i,
+    prep_snap_valid_i
 );
 
   `include "ej_defs.vh"
@@ -107,6 +112,11 @@ module ej_spec (
   output wire [EJ_IDX_W-1:0] spec_ms_v_rd_line_o;
   output wire spec_ms_v_rd_half_o;
   input wire [EJ_BANKS*EJ_V_W-1:0] ms_v_rd_data_i;
+  output wire spec_arm0_stop_o;
+  output wire spec_pair_next_o;
+  output wire [EJ_SNAP_IDX_W-1:0] spec_pair_snap_o;
+  input wire [EJ_CH_MAX*EJ_CPLX_W-1:0] prep_snap_i;
+  input wire prep_snap_valid_i;
 
   // states
   localparam STATE_W = 4;
@@ -119,6 +129,7 @@ module ej_spec (
   localparam [STATE_W-1:0] SPEC_VTX = 4'd6;
   localparam [STATE_W-1:0] SPEC_PEAK = 4'd7;
   localparam [STATE_W-1:0] SPEC_OUT = 4'd8;
+  localparam [STATE_W-1:0] SPEC_PAIR = 4'd9;
 
   // number widths
   localparam SPEC_SLOT_W = EJ_K_MAX;
@@ -156,6 +167,13 @@ module ej_spec (
   assign spec_in_k = mdl_ctx_i[EJ_X_K_LSB+:EJ_K_W];
   assign spec_in_m = mdl_ctx_i[EJ_X_M_LSB+:SPEC_ELEM_W+1];
   assign spec_in_start = mdl_ctx_i[EJ_X_START_LSB+:EJ_Q15_W];
+
+  // arm 1 of a 2-D job is paired with the angles kept from arm 0
+  wire spec_in_pair;
+
+  assign spec_in_pair = (spec_in_code == EJ_CODE_OK) && !jobq_abort_i &&
+      (mdl_ctx_i[EJ_X_ALT_M_LSB+:EJ_M_W] != {EJ_M_W{1'b0}}) && mdl_ctx_i[EJ_X_ARM_LSB] &&
+      !mdl_ctx_i[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL];
 
   wire spec_accept;
   wire spec_hand_off;
@@ -353,11 +371,73 @@ module ej_spec (
       .peak_expo_o(spec_out_expo)
   );
 
+  // pairing
+  reg spec_pair_job_q;
+  reg spec_pair_go_q;
+  wire spec_pair_done;
+  wire spec_pair_stopped;
+  wire spec_pair_cor_valid;
+  wire [EJ_ANG_W-1:0] spec_pair_cor_z;
+  wire [EJ_COR_TAG_W-1:0] spec_pair_cor_tag;
+  wire spec_pair_rot_valid;
+  wire [EJ_ROT_OP_W-1:0] spec_pair_rot_op;
+  wire [EJ_ROT_TAG_W-1:0] spec_pair_rot_tag;
+  wire [EJ_LANES*EJ_LANE_A_W-1:0] spec_pair_rot_a0;
+  wire [EJ_LANES*EJ_LANE_A_W-1:0] spec_pair_rot_a1;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] spec_pair_rot_b0;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] spec_pair_rot_b1;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] spec_pair_rot_b2;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] spec_pair_rot_b3;
+  reg [EJ_CTX_W-1:0] spec_ctx_out;
+  wire spec_fields;
+  wire spec_issue_busy;
+
+  assign spec_fields = spec_worked_q && (spec_code_q == EJ_CODE_OK);
+
+  ej_spec_pair u_pair (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pair_hand_off_i(spec_hand_off),
+      .pair_found_i(spec_fields ? spec_found : {EJ_K_W{1'b0}}),
+      .pair_ctx_i(spec_ctx_out),
+      .pair_start_i(spec_pair_go_q),
+      .pair_stop_i(jobq_abort_i || spec_perr_q),
+      .pair_own_i(spec_own_q),
+      .issue_busy_i(spec_issue_busy),
+      .prep_snap_i(prep_snap_i),
+      .prep_snap_valid_i(prep_snap_valid_i),
+      .cor_valid_i(cor_valid_i),
+      .cor_tag_i(cor_tag_i),
+      .cor_x_i(cor_x_i),
+      .cor_y_i(cor_y_i),
+      .rot_valid_i(rot_valid_i),
+      .rot_tag_i(rot_tag_i),
+      .rot_acc0_i(rot_acc0_i),
+      .rot_acc1_i(rot_acc1_i),
+      .pair_ctx_o(spec_ctx_o),
+      .pair_arm0_stop_o(spec_arm0_stop_o),
+      .pair_next_o(spec_pair_next_o),
+      .pair_snap_o(spec_pair_snap_o),
+      .pair_cor_valid_o(spec_pair_cor_valid),
+      .pair_cor_z_o(spec_pair_cor_z),
+      .pair_cor_tag_o(spec_pair_cor_tag),
+      .pair_rot_valid_o(spec_pair_rot_valid),
+      .pair_rot_op_o(spec_pair_rot_op),
+      .pair_rot_tag_o(spec_pair_rot_tag),
+      .pair_rot_a0_o(spec_pair_rot_a0),
+      .pair_rot_a1_o(spec_pair_rot_a1),
+      .pair_rot_b0_o(spec_pair_rot_b0),
+      .pair_rot_b1_o(spec_pair_rot_b1),
+      .pair_rot_b2_o(spec_pair_rot_b2),
+      .pair_rot_b3_o(spec_pair_rot_b3),
+      .pair_done_o(spec_pair_done),
+      .pair_stopped_o(spec_pair_stopped)
+  );
+
   // shared lane and cordic requests
   wire spec_steer_issue;
   wire spec_recip_issue;
   wire spec_lane_peak;
-  wire spec_issue_busy;
 
   assign spec_steer_issue = (spec_state_q == SPEC_SCAN);
   assign spec_recip_issue = spec_item_issue &&
@@ -389,6 +469,18 @@ module ej_spec (
       .peak_rot_shift_i(spec_peak_rot_shift),
       .peak_rot_a0_i(spec_peak_rot_a0),
       .peak_rot_b0_i(spec_peak_rot_b0),
+      .pair_cor_valid_i(spec_pair_cor_valid),
+      .pair_cor_z_i(spec_pair_cor_z),
+      .pair_cor_tag_i(spec_pair_cor_tag),
+      .pair_rot_valid_i(spec_pair_rot_valid),
+      .pair_rot_op_i(spec_pair_rot_op),
+      .pair_rot_tag_i(spec_pair_rot_tag),
+      .pair_rot_a0_i(spec_pair_rot_a0),
+      .pair_rot_a1_i(spec_pair_rot_a1),
+      .pair_rot_b0_i(spec_pair_rot_b0),
+      .pair_rot_b1_i(spec_pair_rot_b1),
+      .pair_rot_b2_i(spec_pair_rot_b2),
+      .pair_rot_b3_i(spec_pair_rot_b3),
       .cor_valid_i(cor_valid_i),
       .rot_valid_i(rot_valid_i),
       .issue_cor_valid_o(spec_cor_valid_o),
@@ -439,7 +531,10 @@ module ej_spec (
       spec_worked_q <= 1'b0;
       spec_item_q <= {SPEC_ITEM_W{1'b0}};
       spec_back_q <= {SPEC_ITEM_W{1'b0}};
+      spec_pair_job_q <= 1'b0;
+      spec_pair_go_q <= 1'b0;
     end else begin
+      spec_pair_go_q <= 1'b0;
       if (spec_item_issue) begin
         spec_item_q <= spec_item_q + {{(SPEC_ITEM_W - 1) {1'b0}}, 1'b1};
       end
@@ -452,11 +547,13 @@ module ej_spec (
             spec_own_q <= 1'b1;
             spec_abort_q <= 1'b0;
             spec_worked_q <= 1'b0;
+            spec_pair_job_q <= spec_in_pair;
             if (spec_in_code == EJ_CODE_OK) begin
               if (jobq_abort_i) begin
                 spec_state_q <= SPEC_OUT;
               end else if (spec_in_k == {EJ_K_W{1'b0}}) begin
-                spec_state_q <= SPEC_OUT;
+                spec_pair_go_q <= spec_in_pair;
+                spec_state_q   <= spec_in_pair ? SPEC_PAIR : SPEC_OUT;
               end else begin
                 spec_worked_q <= 1'b1;
                 spec_state_q  <= SPEC_LOAD;
@@ -500,6 +597,16 @@ module ej_spec (
         end
         SPEC_PEAK: begin
           if (spec_phase_done) begin
+            if (spec_pair_job_q && !jobq_abort_i && !spec_perr_q) begin
+              spec_pair_go_q <= 1'b1;
+              spec_state_q   <= SPEC_PAIR;
+            end else begin
+              spec_state_q <= SPEC_OUT;
+            end
+          end
+        end
+        SPEC_PAIR: begin
+          if (spec_pair_done) begin
             spec_state_q <= SPEC_OUT;
           end
         end
@@ -541,6 +648,9 @@ module ej_spec (
       if ((spec_state_q == SPEC_PEAK) && spec_phase_done && (jobq_abort_i || spec_perr_q)) begin
         spec_code_q <= spec_stop_code;
       end
+      if ((spec_state_q == SPEC_PAIR) && spec_pair_done && spec_pair_stopped) begin
+        spec_code_q <= spec_stop_code;
+      end
     end
   end
 
@@ -553,12 +663,7 @@ module ej_spec (
     end
   end
 
-  // outgoing context
-  reg [EJ_CTX_W-1:0] spec_ctx_out;
-  wire spec_fields;
-
-  assign spec_fields = spec_worked_q && (spec_code_q == EJ_CODE_OK);
-
+  // outgoing context, completed by the pairing
   always @(*) begin
     spec_ctx_out = spec_ctx_q;
     spec_ctx_out[EJ_X_CODE_LSB+:EJ_CODE_W] = spec_code_q;
@@ -586,7 +691,6 @@ module ej_spec (
 
   assign spec_ctx_ready_o = (spec_state_q == SPEC_IDLE);
   assign spec_ctx_valid_o = (spec_state_q == SPEC_OUT);
-  assign spec_ctx_o = spec_ctx_out;
   assign spec_own_o = spec_own_q;
 
   assign spec_rot_vsat_o = 1'b0;

@@ -22,6 +22,18 @@ module ej_spec_issue (
     peak_rot_shift_i,
     peak_rot_a0_i,
     peak_rot_b0_i,
+    pair_cor_valid_i,
+    pair_cor_z_i,
+    pair_cor_tag_i,
+    pair_rot_valid_i,
+    pair_rot_op_i,
+    pair_rot_tag_i,
+    pair_rot_a0_i,
+    pair_rot_a1_i,
+    pair_rot_b0_i,
+    pair_rot_b1_i,
+    pair_rot_b2_i,
+    pair_rot_b3_i,
     cor_valid_i,
     rot_valid_i,
     issue_cor_valid_o,
@@ -70,6 +82,18 @@ module ej_spec_issue (
   input wire [EJ_ROT_SHIFT_W-1:0] peak_rot_shift_i;
   input wire [EJ_LANES*EJ_LANE_A_W-1:0] peak_rot_a0_i;
   input wire [EJ_LANES*EJ_LANE_B_W-1:0] peak_rot_b0_i;
+  input wire pair_cor_valid_i;
+  input wire [EJ_ANG_W-1:0] pair_cor_z_i;
+  input wire [EJ_COR_TAG_W-1:0] pair_cor_tag_i;
+  input wire pair_rot_valid_i;
+  input wire [EJ_ROT_OP_W-1:0] pair_rot_op_i;
+  input wire [EJ_ROT_TAG_W-1:0] pair_rot_tag_i;
+  input wire [EJ_LANES*EJ_LANE_A_W-1:0] pair_rot_a0_i;
+  input wire [EJ_LANES*EJ_LANE_A_W-1:0] pair_rot_a1_i;
+  input wire [EJ_LANES*EJ_LANE_B_W-1:0] pair_rot_b0_i;
+  input wire [EJ_LANES*EJ_LANE_B_W-1:0] pair_rot_b1_i;
+  input wire [EJ_LANES*EJ_LANE_B_W-1:0] pair_rot_b2_i;
+  input wire [EJ_LANES*EJ_LANE_B_W-1:0] pair_rot_b3_i;
   input wire cor_valid_i;
   input wire rot_valid_i;
   output wire issue_cor_valid_o;
@@ -107,11 +131,13 @@ module ej_spec_issue (
       spec_cor_gain_q <= 1'b0;
       spec_cor_tag_q <= {EJ_COR_TAG_W{1'b0}};
     end else begin
-      spec_cor_valid_q <= issue_steer_i || issue_recip_i;
-      spec_cor_op_q <= issue_steer_i ? EJ_COR_OP_ROTATE : EJ_COR_OP_RECIP;
+      spec_cor_valid_q <= issue_steer_i || issue_recip_i || pair_cor_valid_i;
+      spec_cor_op_q <= (issue_steer_i || pair_cor_valid_i) ? EJ_COR_OP_ROTATE : EJ_COR_OP_RECIP;
       spec_cor_gain_q <= issue_steer_i;
       if (issue_steer_i) begin
         spec_cor_tag_q <= scan_cor_tag_i;
+      end else if (pair_cor_valid_i) begin
+        spec_cor_tag_q <= pair_cor_tag_i;
       end else if (issue_recip_i) begin
         spec_cor_tag_q <= peak_cor_tag_i;
       end else begin
@@ -127,6 +153,8 @@ module ej_spec_issue (
     spec_cor_z_q <= {EJ_ANG_W{1'b0}};
     if (issue_steer_i) begin
       spec_cor_z_q <= scan_cor_z_i;
+    end else if (pair_cor_valid_i) begin
+      spec_cor_z_q <= pair_cor_z_i;
     end else if (issue_recip_i) begin
       spec_cor_x_q <= peak_cor_x_i;
       spec_cor_y_q <= peak_cor_y_i;
@@ -151,9 +179,17 @@ module ej_spec_issue (
       spec_req_op_q <= EJ_ROT_OP_DOT;
       spec_req_tag_q <= {EJ_ROT_TAG_W{1'b0}};
     end else begin
-      spec_req_valid_q <= scan_rot_valid_i || issue_peak_i;
-      spec_req_op_q <= issue_peak_i ? EJ_ROT_OP_CMUL : EJ_ROT_OP_DOT;
-      spec_req_tag_q <= issue_peak_i ? peak_rot_tag_i : scan_rot_tag_i;
+      spec_req_valid_q <= scan_rot_valid_i || issue_peak_i || pair_rot_valid_i;
+      if (issue_peak_i) begin
+        spec_req_op_q  <= EJ_ROT_OP_CMUL;
+        spec_req_tag_q <= peak_rot_tag_i;
+      end else if (pair_rot_valid_i) begin
+        spec_req_op_q  <= pair_rot_op_i;
+        spec_req_tag_q <= pair_rot_tag_i;
+      end else begin
+        spec_req_op_q  <= EJ_ROT_OP_DOT;
+        spec_req_tag_q <= scan_rot_tag_i;
+      end
     end
   end
 
@@ -166,6 +202,14 @@ module ej_spec_issue (
       spec_req_b1_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
       spec_req_b2_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
       spec_req_b3_q <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
+    end else if (pair_rot_valid_i) begin
+      spec_req_shift_q <= {EJ_ROT_SHIFT_W{1'b0}};
+      spec_req_a0_q <= pair_rot_a0_i;
+      spec_req_a1_q <= pair_rot_a1_i;
+      spec_req_b0_q <= pair_rot_b0_i;
+      spec_req_b1_q <= pair_rot_b1_i;
+      spec_req_b2_q <= pair_rot_b2_i;
+      spec_req_b3_q <= pair_rot_b3_i;
     end else begin
       spec_req_shift_q <= {EJ_ROT_SHIFT_W{1'b0}};
       spec_req_a0_q <= scan_rot_a0_i;
@@ -201,7 +245,7 @@ module ej_spec_issue (
 
   assign spec_busy = (spec_cor_pend_q != {SPEC_PEND_W{1'b0}}) ||
       (spec_rot_pend_q != {SPEC_PEND_W{1'b0}}) || spec_cor_valid_q || spec_req_valid_q ||
-      scan_rot_valid_i;
+      scan_rot_valid_i || pair_rot_valid_i;
 
   assign issue_cor_valid_o = spec_cor_valid_q;
   assign issue_cor_op_o = spec_cor_op_q;

@@ -26,6 +26,8 @@ rtl/ej_spec_rank.v
 rtl/ej_spec_scan.v
 rtl/ej_spec_peak.v
 rtl/ej_spec_issue.v
+rtl/ej_spec_pair_map.v
+rtl/ej_spec_pair.v
 rtl/ej_spec.v
 rtl/ej_res.v
 rtl/ej_top_rot_mux.v

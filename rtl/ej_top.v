@@ -294,6 +294,9 @@ module ej_top (
   wire [EJ_SNAP_BUF_ADDR_W-1:0] prep_snap_rd_addr;
   wire prep_snap_valid;
   wire cov_snap_next;
+  wire spec_arm0_stop;
+  wire spec_pair_next;
+  wire [EJ_SNAP_IDX_W-1:0] spec_pair_snap;
   wire prep_snap_rd_en;
   wire reg_abort;
   wire [3:0] reg_axi_cache;
@@ -953,7 +956,12 @@ module ej_top (
       .spec_ms_v_rd_half_o(spec_ms_v_rd_half),
       .ms_v_rd_data_i(ms_v_rd_data),
       .spec_ms_v_rd_keep_o(spec_ms_v_rd_keep),
-      .ms_perr_valid_i(ms_perr_valid)
+      .ms_perr_valid_i(ms_perr_valid),
+      .spec_arm0_stop_o(spec_arm0_stop),
+      .spec_pair_next_o(spec_pair_next),
+      .spec_pair_snap_o(spec_pair_snap),
+      .prep_snap_i(prep_snap),
+      .prep_snap_valid_i(prep_snap_valid)
   );
 
   ej_res u_res (

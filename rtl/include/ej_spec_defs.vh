@@ -24,3 +24,27 @@ localparam ROT_TAG_OP = 4;
 localparam ROT_TAG_ITEM = 6;
 localparam [1:0] ROT_PEAK_DLT = 2'd1;
 localparam [1:0] ROT_PEAK_VTX = 2'd2;
+
+// pairing of a 2-D job
+localparam PAIR_BEAM_W = 18;
+localparam PAIR_SUM_W = 38;
+localparam PAIR_SCORE_W = 48;
+localparam PAIR_POS_W = 5;
+localparam PAIR_LONG_MAX = 4;
+localparam PAIR_G_TERMS = 6;
+
+// cordic tag of pairing requests: lane in bits 1:0, first and last element
+// in COR_TAG_FIRST and COR_TAG_LAST
+localparam [1:0] COR_KIND_PAIR = 2'd3;
+localparam COR_TAG_PAIR_ARM = 2;
+localparam COR_TAG_PAIR_LANE_LAST = 7;
+
+// lane tag of pairing requests, never with ROT_TAG_DOT or ROT_TAG_SQ set
+localparam [1:0] ROT_PAIR = 2'd3;
+localparam ROT_TAG_PAIR_LAST = 1;
+localparam ROT_TAG_PAIR_ARM = 2;
+localparam ROT_TAG_PAIR_KIND = 6;
+localparam [1:0] ROT_PAIR_BEAM = 2'd0;
+localparam [1:0] ROT_PAIR_P01 = 2'd1;
+localparam [1:0] ROT_PAIR_P23 = 2'd2;
+localparam [1:0] ROT_PAIR_G = 2'd3;
