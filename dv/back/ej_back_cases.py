@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the job list of the model-order and spectrum testbench.
+"""Write the job lists of the model-order, spectrum and pairing testbench.
 
 Each job is one line: name, M, L, NX, KREQ, FLAG, START, STEP, COUNT, the K
 and NOISE of the MDL reference below, the 16 sorted eigenvalue codes, their
@@ -8,10 +8,17 @@ unitary covariance of NX + 1 snapshots with spatial smoothing, as the chain
 forms it, scaled so that its trace lies in [1/4, 1/2) of the A format. The
 plateau job is searched for with the model's CORDIC and lane arithmetic, so
 the model library is needed.
+
+A pairing case is a 2-D job: a header line (name, L, LY, NX, JOB_EXP), the job
+lines of the x arm and the y arm, the pairing windows of the snapshots (32
+channels of real and imaginary part each) and the expected pairs (K,
+FEWER_PEAKS, WEAK_PAIR and ANGLE, ANGLE_Y, PEAKM, PEAKE of four slots). The arm
+angles come from the model, and the pairs from the pairing reference below.
 """
 
 import argparse
 import ctypes
+import itertools
 import os
 
 import numpy as np
@@ -184,6 +191,11 @@ class Spectrum:
     def cordic_rotate(self, phase):
         out = [ctypes.c_int() for _ in range(4)]
         self.lib.ej_model_cordic(self.ROTATE, 1, 0, 0, phase, *[ctypes.byref(o) for o in out])
+        return out[0].value, out[1].value
+
+    def cordic_rotate_g1(self, phase):
+        out = [ctypes.c_int() for _ in range(4)]
+        self.lib.ej_model_cordic(self.ROTATE, 0, 0, 0, phase, *[ctypes.byref(o) for o in out])
         return out[0].value, out[1].value
 
     def dot(self, a0, a1, b0, b1, b2, b3):
@@ -364,12 +376,184 @@ def snapshot_jobs(seed):
     return jobs
 
 
+# pairing of the arithmetic specification, kept apart from the model
+CORDIC_ANGLES = [536870912, 316933406, 167458907, 85004756, 42667331, 21354465, 10679838,
+                 5340245, 2670163, 1335087, 667544, 333772]
+CORDIC_START_G1 = 163008225
+
+
+def rotate_g1(phase):
+    """ROTATE with g = 1: cos and sin of a 24-bit binary angle in Q2.22."""
+    z, sign = phase & 0xFFFFFF, 1
+    if ((z >> 23) & 1) != ((z >> 22) & 1):
+        z, sign = z ^ 0x800000, -1
+    z = (z - (1 << 24) if z & 0x800000 else z) << 8
+    x, y = sign * CORDIC_START_G1, 0
+    for i, angle in enumerate(CORDIC_ANGLES):
+        if z >= 0:
+            x, y, z = x - (y >> i), y + (x >> i), z - angle
+        else:
+            x, y, z = x + (y >> i), y - (x >> i), z + angle
+    zr = (z * 25736) >> 17
+    return ((x << 21) - (y >> 6) * zr + (1 << 26)) >> 27, ((y << 21) + (x >> 6) * zr + (1 << 26)) >> 27
+
+
+def arm_channels(l, ly, arm):
+    return list(range(l)) if arm == 0 else [0] + [l - 1 + j for j in range(1, ly)]
+
+
+def beam(window, angle, channels, shift):
+    """Rounded beam of one angle over the channels of its arm, both parts."""
+    re = im = 0
+    for element, channel in enumerate(channels):
+        x_o, y_o = rotate_g1(element * angle * 256)
+        c, s = (x_o + 32) >> 6, (y_o + 32) >> 6
+        xr, xi = window[channel]
+        re += xr * c + xi * s
+        im += xi * c - xr * s
+    assert max(abs(re), abs(im)) < 1 << 39
+    result = ((re + (1 << (shift - 1))) >> shift, (im + (1 << (shift - 1))) >> shift)
+    assert all(-(1 << 17) <= part < 1 << 17 for part in result)
+    return result
+
+
+def pair_reference(us, vs, l, ly, windows, job_exp):
+    """K, FEWER_PEAKS, WEAK_PAIR and the four slots of the pairing section."""
+    empty = [(0, 0, 0, 0)] * 4
+    if not us or not vs:
+        return 0, 1, 0, empty
+    shift = 15 + (max(l, ly) - 1).bit_length()
+    x_long = len(us) >= len(vs)
+    n_long, n_short = (len(us), len(vs)) if x_long else (len(vs), len(us))
+    l_long, l_short = (l, ly) if x_long else (ly, l)
+    p = [[0] * len(vs) for _ in us]
+    g = {}
+    for window in windows:
+        bx = [beam(window, u, arm_channels(l, ly, 0), shift) for u in us]
+        by = [beam(window, v, arm_channels(l, ly, 1), shift) for v in vs]
+        for i, b_i in enumerate(bx):
+            for j, b_j in enumerate(by):
+                p[i][j] += b_i[0] * b_j[0] + b_i[1] * b_j[1]
+        long_beams = bx if x_long else by
+        for i, k in itertools.combinations(range(n_long), 2):
+            b_i, b_k = long_beams[i], long_beams[k]
+            g[i, k] = g.get((i, k), 0) + b_i[0] * b_k[0] + b_i[1] * b_k[1]
+
+    def power(i, m):
+        return p[i][m] if x_long else p[m][i]
+
+    best = None
+    for m in itertools.product(range(n_short), repeat=n_long):
+        if len(set(m)) != n_short:
+            continue
+        score = l_long * sum(power(i, m[i]) for i in range(n_long))
+        if n_long != n_short:
+            score -= l_short * sum(g[i, k] for i, k in itertools.combinations(range(n_long), 2)
+                                   if m[i] == m[k])
+        assert abs(score) < 1 << 45
+        if best is None or score > best[0]:
+            best = (score, m)
+    m = best[1]
+    order = sorted(range(n_long), key=lambda i: (-power(i, m[i]), i))
+    slots, weak = [], 0
+    for i in order:
+        w = power(i, m[i])
+        u, v = (us[i], vs[m[i]]) if x_long else (us[m[i]], vs[i])
+        if w > 0:
+            lead = w.bit_length() - 1
+            slots.append((u, v, (w << 15) >> lead, lead + 2 * shift + job_exp - 54))
+        else:
+            weak = 1
+            slots.append((u, v, 0, 0))
+    return n_long, 0, weak, slots + empty[len(slots):]
+
+
+def arm_covariance(snapshots, m):
+    qh = unitary(m)
+    c = np.zeros((m, m))
+    for x in snapshots:
+        for p in range(len(x) - m + 1):
+            y = qh @ x[p:p + m]
+            c += np.outer(y.real, y.real) + np.outer(y.imag, y.imag)
+    return c
+
+
+def pair_case(rng, spectrum, name, l, ly, m, my, nx, kreq, sources, snr_db, job_exp=6,
+              grid=(-1.0, 256, 256), flat_x=False):
+    """Snapshots of an L-shaped array, each arm's job line and the expected pairs."""
+    channels = l + ly - 1
+    snapshots = []
+    for _ in range(nx + 1):
+        x = np.zeros(channels, dtype=complex)
+        for u, v, power_db in sources:
+            amp = 10 ** (power_db / 20) * np.exp(2j * np.pi * rng.random())
+            x[:l] += amp * np.exp(1j * np.pi * np.arange(l) * u)
+            x[l:] += amp * np.exp(1j * np.pi * np.arange(1, ly) * v)
+        sigma = 10 ** (-snr_db / 20)
+        x += sigma * (rng.standard_normal(channels) + 1j * rng.standard_normal(channels)) / np.sqrt(2)
+        snapshots.append(x)
+    scale = 2 ** 14.5 / max(np.max(np.abs(np.r_[x.real, x.imag])) for x in snapshots)
+    windows = []
+    for x in snapshots:
+        parts = [(int(np.clip(np.round(z.real * scale), -32768, 32767)),
+                  int(np.clip(np.round(z.imag * scale), -32768, 32767))) for z in x]
+        windows.append(parts + [(0, 0)] * (32 - channels))
+    start, step, count = q15(grid[0]), grid[1], grid[2]
+    lines, angles = [], []
+    for arm, (size, length) in enumerate(((m, l), (my, ly))):
+        arm_x = [np.array([x[c] for c in arm_channels(l, ly, arm)]) for x in snapshots]
+        if arm == 0 and flat_x:
+            eig = np.zeros(M_MAX, dtype=np.int64)
+            eig[:size] = 1 << 19
+            idx, v = np.arange(M_MAX), np.zeros((M_MAX, M_MAX), dtype=np.int64)
+        else:
+            eig, idx, v = quantize(rng, arm_covariance(arm_x, size))
+        lines.append(job_line(f"{name}_arm{arm}", size, length, kreq, 0, start, step, count, eig,
+                              idx, v, nx))
+        angles.append(spectrum.run_back(size, length, nx, kreq, 0, start, step, count, eig, idx,
+                                        v)[2])
+    k, fewer, weak, slots = pair_reference(angles[0], angles[1], l, ly, windows, job_exp)
+    numbers = [k, fewer, weak] + [n for slot in slots for n in slot]
+    return "\n".join([f"{name} {l} {ly} {nx} {job_exp}"] + lines +
+                      [" ".join(f"{re} {im}" for w in windows for re, im in w),
+                       " ".join(str(n) for n in numbers)])
+
+
+def pair_cases(seed, spectrum):
+    # the model's ROTATE and this reference's must agree before the reference is trusted
+    for phase in range(0, 1 << 24, 9973):
+        if spectrum.cordic_rotate_g1(phase) != rotate_g1(phase):
+            raise SystemExit(f"pairing reference: ROTATE of {phase} differs from the model")
+    rng = np.random.default_rng([seed, 3])
+    return [
+        pair_case(rng, spectrum, "pair_two", 16, 16, 12, 12, 0, 2,
+                  [(0.2, -0.3, 0), (-0.4, 0.25, 0)], 20),
+        pair_case(rng, spectrum, "pair_three_on_two", 16, 16, 12, 12, 0, 3,
+                  [(0.0, 0.0, 0), (0.3, 0.0, 0), (-0.3, 0.3, 0)], 25),
+        pair_case(rng, spectrum, "pair_y_long", 16, 16, 12, 12, 1, 0,
+                  [(0.1, -0.2, 0), (0.1, 0.4, 0)], 25),
+        pair_case(rng, spectrum, "pair_nx3_l12_ly9", 12, 9, 8, 6, 3, 2,
+                  [(-0.25, 0.5, 0), (0.35, -0.1, -3)], 20, job_exp=-14),
+        pair_case(rng, spectrum, "pair_four", 16, 16, 12, 12, 1, 4,
+                  [(-0.6, 0.1, 0), (-0.2, -0.5, 0), (0.25, 0.6, -2), (0.7, -0.1, -1)], 30),
+        pair_case(rng, spectrum, "pair_four_spurious", 16, 16, 12, 12, 0, 4,
+                  [(-0.6, 0.1, 0), (-0.2, -0.5, 0), (0.25, 0.1, 0), (0.7, 0.6, -1)], 30),
+        pair_case(rng, spectrum, "pair_four_on_three", 16, 16, 12, 12, 3, 0,
+                  [(-0.6, 0.1, 0), (-0.2, -0.5, 0), (0.25, 0.1, 0), (0.7, 0.6, -1)], 30),
+        pair_case(rng, spectrum, "pair_l29_ly4", 29, 4, 16, 4, 7, 1, [(0.45, -0.3, 0)], 20,
+                  job_exp=28),
+        pair_case(rng, spectrum, "pair_no_x_angle", 8, 8, 6, 6, 0, 0, [(0.2, 0.3, 0)], 20,
+                  flat_x=True),
+    ]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--random", type=int, default=40)
     parser.add_argument("--lib", default="build/model/libejmodel.so")
+    parser.add_argument("--pairs", help="file of the pairing cases")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     spectrum = Spectrum(args.lib)
@@ -391,6 +575,12 @@ def main():
         out.write(f"{len(jobs)}\n")
         for line in jobs:
             out.write(line + "\n")
+    if args.pairs:
+        cases = pair_cases(args.seed, spectrum)
+        with open(args.pairs, "w", encoding="ascii") as out:
+            out.write(f"{len(cases)}\n")
+            for case in cases:
+                out.write(case + "\n")
 
 
 if __name__ == "__main__":

@@ -85,6 +85,14 @@ module ej_back_tb;
   logic [EJ_SAT_W-1:0] rot_sat_count;
 
   // cordic requests
+  logic spec_arm0_stop;
+  logic spec_pair_next;
+  logic [EJ_SNAP_IDX_W-1:0] spec_pair_snap;
+  logic [EJ_CH_MAX*EJ_CPLX_W-1:0] window_data[EJ_SNAPS_MAX];
+  logic [EJ_CH_MAX*EJ_CPLX_W-1:0] window = '0;
+  logic window_valid = 1'b1;
+  logic [EJ_SNAP_IDX_W-1:0] window_snap = '0;
+  int window_wait = 0;
   logic spec_cor_valid;
   logic [EJ_COR_OP_W-1:0] spec_cor_op;
   logic [EJ_COR_TAG_W-1:0] spec_cor_tag;
@@ -209,8 +217,35 @@ module ej_back_tb;
       .spec_ms_v_rd_half_o(spec_ms_v_rd_half),
       .ms_v_rd_data_i(ms_v_rd_data),
       .spec_ms_v_rd_keep_o(spec_ms_v_rd_keep),
-      .ms_perr_valid_i(ms_perr_valid)
+      .ms_perr_valid_i(ms_perr_valid),
+      .spec_arm0_stop_o(spec_arm0_stop),
+      .spec_pair_next_o(spec_pair_next),
+      .spec_pair_snap_o(spec_pair_snap),
+      .prep_snap_i(window),
+      .prep_snap_valid_i(window_valid)
   );
+
+  // cycles of the pairing phase
+  int pair_cycles = 0;
+
+  always @(posedge clk) begin
+    if (u_spec.u_pair.spec_state_q != 0) pair_cycles++;
+  end
+
+  // pairing window, refilled a few cycles after each request as prep does
+  always @(posedge clk) begin
+    if (spec_pair_next) begin
+      window_valid <= 1'b0;
+      window_snap <= spec_pair_snap;
+      window_wait <= 6;
+    end else if (window_wait > 0) begin
+      window_wait <= window_wait - 1;
+      if (window_wait == 1) begin
+        window <= window_data[window_snap];
+        window_valid <= 1'b1;
+      end
+    end
+  end
 
   ej_res u_res (
       .clk(clk),
@@ -630,6 +665,173 @@ module ej_back_tb;
     end
   endtask
 
+  // one job line of a case file into the job image
+  task automatic read_job(input int fd);
+    int code;
+    code = $fscanf(
+        fd,
+        "%s %d %d %d %d %d %d %d %d %d %d",
+        name,
+        job_m,
+        job_l,
+        job_nx,
+        job_kreq,
+        job_flag,
+        job_start,
+        job_step,
+        job_count,
+        ref_k,
+        ref_noise
+    );
+    check("case line fields", code, 11);
+    for (int r = 0; r < 16; r++) code = $fscanf(fd, "%d", job_eig[r]);
+    for (int r = 0; r < 16; r++) code = $fscanf(fd, "%d", job_idx[r]);
+    for (int r = 0; r < 256; r++) code = $fscanf(fd, "%d", job_v[r]);
+  endtask
+
+  // job image kept in a queue while the other arm runs
+  function automatic void save_job(ref int image[$]);
+    image = {job_m, job_l, job_nx, job_kreq, job_flag, job_start, job_step, job_count};
+    for (int r = 0; r < 16; r++) image.push_back(job_eig[r]);
+    for (int r = 0; r < 16; r++) image.push_back(job_idx[r]);
+    for (int r = 0; r < 256; r++) image.push_back(job_v[r]);
+  endfunction
+
+  function automatic void load_job(ref int image[$]);
+    {job_m, job_l, job_nx, job_kreq, job_flag, job_start, job_step, job_count} = {
+      image[0], image[1], image[2], image[3], image[4], image[5], image[6], image[7]
+    };
+    for (int r = 0; r < 16; r++) job_eig[r] = image[8+r];
+    for (int r = 0; r < 16; r++) job_idx[r] = image[24+r];
+    for (int r = 0; r < 256; r++) job_v[r] = image[40+r];
+  endfunction
+
+  // 2-D job: arm 0, then arm 1 with its pairing, against the pairing reference of the case script
+  task automatic run_pairs(input string path);
+    int fd;
+    int cases;
+    int code;
+    string pair_name;
+    int pair_l;
+    int pair_ly;
+    int pair_nx;
+    int job_exp;
+    int want_k;
+    int want_fewer;
+    int want_weak;
+    int want[4][4];
+    int part_re;
+    int part_im;
+    int full_cycles;
+    int arm0_job[$];
+    int arm1_job[$];
+    logic [EJ_CTX_W-1:0] ctx_arm0;
+    logic [EJ_CTX_W-1:0] ctx_arm1;
+    logic [EJ_CTX_W-1:0] ctx_out;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL cannot open %s", path);
+      failures++;
+      return;
+    end
+    code = $fscanf(fd, "%d", cases);
+    check("pairing cases", longint'(cases > 0), 1);
+    for (int c = 0; c < cases; c++) begin
+      code = $fscanf(fd, "%s %d %d %d %d", pair_name, pair_l, pair_ly, pair_nx, job_exp);
+      read_job(fd);
+      save_job(arm0_job);
+      read_job(fd);
+      save_job(arm1_job);
+      for (int n = 0; n < EJ_SNAPS_MAX; n++) window_data[n] = '0;
+      for (int n = 0; n <= pair_nx; n++) begin
+        for (int ch = 0; ch < EJ_CH_MAX; ch++) begin
+          code = $fscanf(fd, "%d %d", part_re, part_im);
+          window_data[n][ch*EJ_CPLX_W+:EJ_CPLX_W] = {part_im[EJ_SNAP_W-1:0], part_re[EJ_SNAP_W-1:0]};
+        end
+      end
+      code = $fscanf(fd, "%d %d %d", want_k, want_fewer, want_weak);
+      for (int s = 0; s < 4; s++) begin
+        for (int f = 0; f < 4; f++) code = $fscanf(fd, "%d", want[s][f]);
+      end
+
+      // arm 1 carries the x arm in the ALT fields, and arm 0 the y arm
+      load_job(arm1_job);
+      ctx_arm1 = make_ctx(1000 + c, EJ_CODE_OK);
+      load_job(arm0_job);
+      ctx_arm0 = make_ctx(1000 + c, EJ_CODE_OK);
+      ctx_arm0[EJ_X_ALT_L_LSB+:EJ_L_W] = ctx_arm1[EJ_X_L_LSB+:EJ_L_W];
+      ctx_arm0[EJ_X_ALT_M_LSB+:EJ_M_W] = ctx_arm1[EJ_X_M_LSB+:EJ_M_W];
+      ctx_arm0[EJ_X_ALT_START_LSB+:EJ_Q15_W] = ctx_arm1[EJ_X_START_LSB+:EJ_Q15_W];
+      ctx_arm0[EJ_X_ALT_STEP_LSB+:EJ_Q15_W] = ctx_arm1[EJ_X_STEP_LSB+:EJ_Q15_W];
+      ctx_arm0[EJ_X_JOB_EXP_LSB+:EJ_EXP_W] = job_exp[EJ_EXP_W-1:0];
+      ctx_arm1[EJ_X_ARM_LSB] = 1'b1;
+      ctx_arm1[EJ_X_ALT_L_LSB+:EJ_L_W] = ctx_arm0[EJ_X_L_LSB+:EJ_L_W];
+      ctx_arm1[EJ_X_ALT_M_LSB+:EJ_M_W] = ctx_arm0[EJ_X_M_LSB+:EJ_M_W];
+      ctx_arm1[EJ_X_ALT_START_LSB+:EJ_Q15_W] = ctx_arm0[EJ_X_START_LSB+:EJ_Q15_W];
+      ctx_arm1[EJ_X_ALT_STEP_LSB+:EJ_Q15_W] = ctx_arm0[EJ_X_STEP_LSB+:EJ_Q15_W];
+      ctx_arm1[EJ_X_JOB_EXP_LSB+:EJ_EXP_W] = job_exp[EJ_EXP_W-1:0];
+      check("arm lengths of the case", longint'(ctx_arm0[EJ_X_L_LSB+:EJ_L_W] == pair_l &&
+                                                ctx_arm1[EJ_X_L_LSB+:EJ_L_W] == pair_ly), 1);
+
+      // arm 0: the fields of a 1-D job, and no stop
+      name = {pair_name, " arm 0"};
+      ej_dpi_back_nx(job_m, job_l, job_nx, job_kreq, job_flag, job_start, job_step, job_count,
+                     job_eig, job_idx, job_v, exp_k, exp_noise, exp_eig, exp_eigidx, exp_angle,
+                     exp_peakm, exp_peake, exp_flag);
+      write_v();
+      run_job(ctx_arm0, 0, 1'b0, ctx_out);
+      show(ctx_out);
+      check_fields(ctx_out, ctx_arm0);
+      check("arm 0 does not stop the job", spec_arm0_stop, 0);
+
+      // arm 1: the y scan, then the pairs in place of its peaks
+      name = {pair_name, " arm 1"};
+      load_job(arm1_job);
+      ej_dpi_back_nx(job_m, job_l, job_nx, job_kreq, job_flag, job_start, job_step, job_count,
+                     job_eig, job_idx, job_v, exp_k, exp_noise, exp_eig, exp_eigidx, exp_angle,
+                     exp_peakm, exp_peake, exp_flag);
+      write_v();
+      pair_cycles = 0;
+      run_job(ctx_arm1, 0, 1'b0, ctx_out);
+      full_cycles = spec_cycles;
+      $display("INFO %s: %0d pairs, fewer %0d, weak %0d, spec %0d cycles, pairing %0d cycles",
+               name, ctx_out[EJ_X_K_LSB+:EJ_K_W], ctx_out[EJ_X_FLAG_LSB+EJ_FLAG_FEWER_PEAKS],
+               ctx_out[EJ_X_WEAK_PAIR_LSB], spec_cycles, pair_cycles);
+      check("code", ctx_out[EJ_X_CODE_LSB+:EJ_CODE_W], EJ_CODE_OK);
+      check("pairs", ctx_out[EJ_X_K_LSB+:EJ_K_W], want_k);
+      check("noise", ctx_out[EJ_X_NOISE_LSB+:EJ_NOISE_W], exp_noise);
+      check("fewer peaks", ctx_out[EJ_X_FLAG_LSB+EJ_FLAG_FEWER_PEAKS],
+            exp_flag[EJ_FLAG_FEWER_PEAKS] | want_fewer);
+      check("weak pair", ctx_out[EJ_X_WEAK_PAIR_LSB], want_weak);
+      for (int s = 0; s < 4; s++) begin
+        check($sformatf("u[%0d]", s), $signed(ctx_out[EJ_X_ANGLE_LSB+s*EJ_Q15_W+:EJ_Q15_W]),
+              want[s][0]);
+        check($sformatf("v[%0d]", s), $signed(ctx_out[EJ_X_ANGLE_Y_LSB+s*EJ_Q15_W+:EJ_Q15_W]),
+              want[s][1]);
+        check($sformatf("power mantissa[%0d]", s),
+              ctx_out[EJ_X_PEAKM_LSB+s*EJ_PEAK_W+:EJ_PEAK_W], want[s][2]);
+        check($sformatf("power exponent[%0d]", s),
+              $signed(ctx_out[EJ_X_PEAKE_LSB+s*EJ_PEAK_EXP_W+:EJ_PEAK_EXP_W]), want[s][3]);
+      end
+      jobs_run += 2;
+
+      // an abort in the pairing of a job of several snapshots ends it at the next window
+      if (pair_nx > 0 && want_k > 0) begin
+        name = {pair_name, " abort in pairing"};
+        run_job(ctx_arm1, full_cycles - 200, 1'b0, ctx_out);
+        check("code", ctx_out[EJ_X_CODE_LSB+:EJ_CODE_W], EJ_CODE_ABORTED);
+        check("no pairs", ctx_out[EJ_X_ANGLE_LSB+:4*EJ_Q15_W], 0);
+        check("no v", ctx_out[EJ_X_ANGLE_Y_LSB+:4*EJ_Q15_W], 0);
+        check("no powers", ctx_out[EJ_X_PEAKM_LSB+:4*EJ_PEAK_W], 0);
+        check("no weak pair", ctx_out[EJ_X_WEAK_PAIR_LSB], 0);
+        check("abort latency", longint'(spec_cycles < full_cycles - 200 + 250), 1);
+        $display("INFO %s: ends %0d cycles after the abort", name, spec_cycles - full_cycles + 200);
+      end
+    end
+    $fclose(fd);
+  endtask
+
   initial begin
     int fd;
     int jobs;
@@ -637,6 +839,7 @@ module ej_back_tb;
     logic [EJ_CTX_W-1:0] ctx_in;
     logic [EJ_CTX_W-1:0] ctx_out;
     string cases;
+    string pairs;
     bit parity_done;
     bit unkept_done;
     int unread_col;
@@ -768,6 +971,7 @@ module ej_back_tb;
       end
     end
     $fclose(fd);
+    if ($value$plusargs("pairs=%s", pairs)) run_pairs(pairs);
     check("store parity reports as expected", perr_mismatches, 0);
     check("parity tests run", longint'(parity_done && unkept_done), 1);
 

@@ -5,7 +5,7 @@ TOP_MODEL_O := $(patsubst dv/model/%.c,$(TOP_OUT)/model/%.o,$(TOP_MODEL_C))
 TOP_VLTSTD := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 TOP_CHK := dv/chain/ej_chain_chk.sv dv/dma/ej_dma_chk.sv dv/dma/ej_res_chk.sv \
   dv/jobq/ej_reg_chk.sv dv/jobq/ej_jobq_chk.sv dv/front/ej_prep_chk.sv dv/front/ej_cov_chk.sv \
-  dv/jac/ej_jac_chk.sv dv/jac/ej_mstore_chk.sv dv/back/ej_mdl_chk.sv dv/back/ej_spec_chk.sv \
+  dv/jac/ej_jac_chk.sv dv/jac/ej_mstore_chk.sv dv/back/ej_mdl_chk.sv dv/back/ej_spec_chk.sv dv/back/ej_spec_pair_chk.sv \
   dv/rot/ej_rot_chk.sv dv/cordic/ej_cordic_chk.sv dv/formal/ej_cordic_tag_chk.sv \
   dv/formal/ej_mstore_map_chk.sv dv/formal/ej_mstore_keep_chk.sv dv/formal/ej_jac_order_chk.sv \
   dv/formal/ej_job_flow_chk.sv
