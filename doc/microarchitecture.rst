@@ -839,6 +839,144 @@ accumulator, the request operands, the buffered columns and the window,
 minimum and peak values are always written before they are read and have no
 reset.
 
+Pairing (ej_spec_pair)
+~~~~~~~~~~~~~~~~~~~~~~
+
+``ej_spec`` pairs the angles of the two arms of a 2-D job in a phase of its
+own after arm 1's peaks. ``ej_spec_pair`` holds the x-arm angles, fetches the
+pairing windows, forms the steering values and beams and completes arm 1's
+outgoing context. ``ej_spec_pair_map`` sums P and G over the snapshots, runs
+the map search and orders and formats the pairs. Their lane and CORDIC
+requests pass through ``ej_spec_issue`` like those of the scan.
+
+.. list-table:: Pairing ports of ej_spec
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``spec_arm0_stop_o``
+     - out
+     - Loaded at the output handshake of a 2-D arm-0 context, high when its
+       code is not OK or its ZERO_SIGNAL flag is set, held until the next
+       such handshake
+   * - ``spec_pair_next_o``
+     - out
+     - One-cycle request for the pairing window of a snapshot, given only
+       while ``prep_snap_valid_i`` is high
+   * - ``spec_pair_snap_o``
+     - out
+     - Snapshot index of the request, valid with it
+   * - ``prep_snap_i``
+     - in
+     - The window, channel c in bits 32c + 31 to 32c (real part low)
+   * - ``prep_snap_valid_i``
+     - in
+     - Low from the cycle after a request until the fill is complete
+
+At the output handshake of a 2-D arm-0 context (ALT_M non-zero, ARM = 0)
+``ej_spec_pair`` keeps the context's ANGLE field and the number of reported
+angles as Fx. An arm-1 context that arrives with code OK, without ZERO_SIGNAL
+and without an abort is a pairing job. Its scan runs as in a 1-D job, and
+when the peaks are done spec enters the pairing state instead of the output
+state. A pairing job with K = 0 enters it directly.
+
+Each snapshot n = 0 .. ``NX`` is taken in these steps:
+
+#. Spec requests window n and waits for ``prep_snap_valid_i``.
+#. The steering requests are issued one a cycle: for every x-arm element
+   one ROTATE for each x angle, then for every y-arm element one for each y
+   angle, with one phase register a lane. The lane of an angle is its index
+   in its arm, so the x beams sit on lanes 0 to Fx - 1 and then the y beams
+   on lanes 0 to Fy - 1.
+#. When the last angle of an element returns, spec issues one lane request
+   for the element: DOT for element 0 and DOTACC for the others, with the
+   element's window channel in a0 and a1 of every used lane. Spec reads
+   the window only in these requests.
+#. The result of an arm's last element is rounded into 18-bit beams, x
+   beams in slots 0 to 3 and y beams in slots 4 to 7.
+#. Three DOT requests form the products of the snapshot (table below),
+   and their results are added into P and G, or loaded for snapshot 0.
+#. After the last snapshot the map search runs.
+
+.. list-table:: Product requests of a snapshot, lane l
+   :header-rows: 1
+
+   * - Request
+     - a
+     - b0, b1
+     - b2, b3
+     - acc0, acc1
+   * - P01
+     - x beam l
+     - y beam 0
+     - y beam 1
+     - P[l][0], P[l][1]
+   * - P23
+     - x beam l
+     - y beam 2
+     - y beam 3
+     - P[l][2], P[l][3]
+   * - G
+     - long beam 0, 0, 1, 2 on lanes 0 to 3
+     - long beam 1, 3, 2, 3
+     - long beam 2, none, 3, none
+     - G01 and G02, G03, G12 and G13, G23
+
+The CORDIC tag of a steering request carries kind 3, the lane, the arm, the
+first and last element and the last lane of the element. The lane tag of a
+pairing request carries op field 3 in bits 5 to 4, the arm, the last element
+and the request kind (beam, P01, P23, G) in bits 7 to 6, and never sets the
+bits that the scan decodes (bits 0 and 3).
+
+The map search is a sequencer over the map vector, one digit of two bits for
+each long-arm angle. A vector that is not onto takes one cycle. A candidate
+takes one cycle to start, one cycle for each of its terms (F_long P terms, or
+six steps that add a P and a G term each when Fx differs from Fy), six cycles
+that form L_long sum P - L_short sum G from the bits of the two lengths with
+one shift and add a cycle, and one compare. The chosen map's powers are then
+read one a cycle, ranked by six signed compares, and formatted one a cycle
+with a 37-bit leading-one search into the slot of their rank.
+
+Each window request is a step boundary. A stop (``jobq_abort_i`` or the
+parity mark) seen there ends the pairing: no window is requested, the
+outstanding results are drained and spec hands on the context with the stop
+code. The search also takes a stop before every map vector. Pairing reads no
+store word, so the parity mark can only come from the y arm's column load,
+which the scan's own boundaries have already acted on.
+
+At L = LY = 16 with two angles on each arm a snapshot takes 64 steering
+cycles, about 25 cycles of CORDIC and lane latency and about 10 for the
+products, plus the window fill. The search of two angles on two takes about 30
+cycles. The back-end testbench, whose window fill takes six cycles, measures
+136 cycles of pairing for one snapshot, and each further snapshot adds about
+100. The longest search (four angles onto three) takes 36 candidates of 14
+cycles and 45 vectors of one cycle, about 550 cycles. Because the stop is
+taken before every vector, the abort latency of pairing is at most one
+snapshot.
+
+.. list-table:: Checks bound into ej_spec_pair
+   :header-rows: 1
+
+   * - Rule
+     - Meaning
+   * - ownership
+     - No steering, lane or window request without the chain
+   * - window
+     - One request at a time, only while the window is filled, a pulse of one
+       cycle, and no beam request during a fill
+   * - step boundary
+     - No window request in the cycle after a stop, and no request at all
+       once the pairing has stopped
+   * - handoff
+     - The pairing ends only with no result outstanding, and the search
+       starts only when the three products of the last snapshot are back
+
+The state, counters, tags, request flags, Fx and the arm-0 stop bit have an
+asynchronous reset. The kept angles, phases, steering values, beams, P, G,
+powers, ranks and pair fields are written before they are read and have no
+reset.
+
 Snapshot fetch
 --------------
 
