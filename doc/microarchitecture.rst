@@ -972,10 +972,12 @@ snapshot.
      - The pairing ends only with no result outstanding, and the search
        starts only when the three products of the last snapshot are back
 
-The state, counters, tags, request flags, Fx and the arm-0 stop bit have an
-asynchronous reset. The kept angles, phases, steering values, beams, P, G,
-powers, ranks and pair fields are written before they are read and have no
-reset.
+The state, counters, tags, request flags, Fx, the weak flag and the arm-0 stop
+bit have an asynchronous reset. The kept angles, phases, steering values,
+beams, P, G, the sums and scores of the search, the chosen map, powers, ranks,
+mantissas and exponents are written before they are read and have no reset.
+The angles of the pairs are selected from the kept angles by rank and map
+when the context leaves, so they take no register.
 
 Snapshot fetch
 --------------

@@ -309,8 +309,6 @@ module ej_spec_pair_map (
   wire map_positive;
   wire [EJ_PEAK_EXP_W-1:0] map_expo;
   wire [DIGIT_W-1:0] map_slot;
-  wire [EJ_Q15_W-1:0] map_long_angle;
-  wire [EJ_Q15_W-1:0] map_short_angle;
 
   always @(*) begin
     map_power = map_power_q[map_term_q[1:0]*PAIR_SUM_W+:PAIR_SUM_W];
@@ -326,13 +324,7 @@ module ej_spec_pair_map (
   assign map_positive = !map_power[PAIR_SUM_W-1] && (map_power != {PAIR_SUM_W{1'b0}});
   assign map_expo = {2'b00, map_lead} + {5'd0, map_tsel_i, 1'b0} + map_job_exp_i - 8'd20;
   assign map_slot = map_rank_q[map_term_q[1:0]*DIGIT_W+:DIGIT_W];
-  assign map_long_angle = map_long_y_q ? map_v_i[map_term_q[1:0]*EJ_Q15_W+:EJ_Q15_W] :
-      map_u_i[map_term_q[1:0]*EJ_Q15_W+:EJ_Q15_W];
-  assign map_short_angle = map_long_y_q ? map_u_i[map_digit*EJ_Q15_W+:EJ_Q15_W] :
-      map_v_i[map_digit*EJ_Q15_W+:EJ_Q15_W];
 
-  reg [EJ_K_MAX*EJ_Q15_W-1:0] map_angle_q;
-  reg [EJ_K_MAX*EJ_Q15_W-1:0] map_angle_y_q;
   reg [EJ_K_MAX*EJ_PEAK_W-1:0] map_mant_q;
   reg [EJ_K_MAX*EJ_PEAK_EXP_W-1:0] map_expo_q;
   reg map_weak_q;
@@ -349,17 +341,37 @@ module ej_spec_pair_map (
 
   always @(posedge clk) begin
     if (map_start_i) begin
-      map_angle_q   <= {(EJ_K_MAX * EJ_Q15_W) {1'b0}};
-      map_angle_y_q <= {(EJ_K_MAX * EJ_Q15_W) {1'b0}};
-      map_mant_q    <= {(EJ_K_MAX * EJ_PEAK_W) {1'b0}};
-      map_expo_q    <= {(EJ_K_MAX * EJ_PEAK_EXP_W) {1'b0}};
+      map_mant_q <= {(EJ_K_MAX * EJ_PEAK_W) {1'b0}};
+      map_expo_q <= {(EJ_K_MAX * EJ_PEAK_EXP_W) {1'b0}};
     end else if (map_state_q == MAP_FORM) begin
-      map_angle_q[map_slot*EJ_Q15_W+:EJ_Q15_W] <= map_long_y_q ? map_short_angle : map_long_angle;
-      map_angle_y_q[map_slot*EJ_Q15_W+:EJ_Q15_W] <= map_long_y_q ? map_long_angle : map_short_angle;
       map_mant_q[map_slot*EJ_PEAK_W+:EJ_PEAK_W] <= map_positive ?
           map_norm[LEAD_TOP-:EJ_PEAK_W] : {EJ_PEAK_W{1'b0}};
       map_expo_q[map_slot*EJ_PEAK_EXP_W+:EJ_PEAK_EXP_W] <= map_positive ? map_expo :
           {EJ_PEAK_EXP_W{1'b0}};
+    end
+  end
+
+  // angles of each slot, from the ranks and the chosen map
+  reg [EJ_K_MAX*EJ_Q15_W-1:0] map_angle;
+  reg [EJ_K_MAX*EJ_Q15_W-1:0] map_angle_y;
+  reg [DIGIT_W-1:0] map_pair_slot;
+  reg [DIGIT_W-1:0] map_pair_short;
+
+  always @(*) begin
+    map_angle   = {(EJ_K_MAX * EJ_Q15_W) {1'b0}};
+    map_angle_y = {(EJ_K_MAX * EJ_Q15_W) {1'b0}};
+    for (digit = 0; digit < EJ_K_MAX; digit = digit + 1) begin
+      map_pair_slot  = map_rank_q[digit*DIGIT_W+:DIGIT_W];
+      map_pair_short = map_best_vec_q[digit*DIGIT_W+:DIGIT_W];
+      if (digit < map_long_q) begin
+        if (map_long_y_q) begin
+          map_angle[map_pair_slot*EJ_Q15_W+:EJ_Q15_W] = map_u_i[map_pair_short*EJ_Q15_W+:EJ_Q15_W];
+          map_angle_y[map_pair_slot*EJ_Q15_W+:EJ_Q15_W] = map_v_i[digit*EJ_Q15_W+:EJ_Q15_W];
+        end else begin
+          map_angle[map_pair_slot*EJ_Q15_W+:EJ_Q15_W] = map_u_i[digit*EJ_Q15_W+:EJ_Q15_W];
+          map_angle_y[map_pair_slot*EJ_Q15_W+:EJ_Q15_W] = map_v_i[map_pair_short*EJ_Q15_W+:EJ_Q15_W];
+        end
+      end
     end
   end
 
@@ -460,8 +472,8 @@ module ej_spec_pair_map (
   assign map_done_o = map_state_q == MAP_DONE;
   assign map_stopped_o = map_stopped_q;
   assign map_weak_o = map_weak_q;
-  assign map_angle_o = map_angle_q;
-  assign map_angle_y_o = map_angle_y_q;
+  assign map_angle_o = map_angle;
+  assign map_angle_y_o = map_angle_y;
   assign map_mant_o = map_mant_q;
   assign map_expo_o = map_expo_q;
 
