@@ -768,7 +768,8 @@ STORE_FAULT (0x02C)
      - ``FIELD``
      - RO
      - 0
-     - Matrix of the error, 0 for A and 1 for V
+     - Matrix of the element in error, 0 for A and 1 for V. A read of V
+       that finds A's parity failing reports 0.
    * - 4:2
      - ``BANK``
      - RO
@@ -785,13 +786,16 @@ STORE_FAULT (0x02C)
      - RO
      - 0
      - Pass whose read found the error: 0 A pass, 1 V pass, 2 off-norm
-       pass, 3 spectrum
+       pass, 3 spectrum, also for an error of A found by a read of V
 
 ``FIELD``, ``BANK``, ``WORD`` and ``PHASE`` are loaded by an error that finds
 ``VALID`` at 0, and by one that arrives in the same cycle as the write that
 clears ``VALID``. They hold their value otherwise, also when ``VALID`` is
 cleared. When one store read finds errors in several banks, or in A and V,
-the error reported is the one in A before V and then in the lowest bank.
+the error reported is the one in A before V and then in the lowest bank. A
+read of V that finds A's parity failing in any bank therefore reports the
+lowest such bank as an error of A, also when V fails in a lower bank or in
+the same element.
 
 STORE_COUNT (0x030)
 ~~~~~~~~~~~~~~~~~~~
@@ -1294,11 +1298,21 @@ never checked.
 Element (i, j) is held in bank (i + j) mod 8 at word address w = 2i +
 floor(j / 8), five bits. Its parity bit p is chosen so that the XOR of p, the
 element's data bits (24 for A, 21 for V) and the five bits of w is zero, and
-a read checks that XOR with the address that the read names. A word read from
-its own address therefore passes, and so does any word whose data and parity
-are intact. A read that returns the word of another address w' fails when w
-and w' differ in an odd number of bits, so a fault on any one line of a
-bank's read address is caught, except for V as stated below.
+a read checks that XOR with the address that the read names. A(i, j) and
+V(i, j) share one word of the bank. A read of A checks the parity of A, and a
+read of V checks the parity of V and also that of A in the same word. A
+failure of A's parity found by a read of V is reported as an error of A
+(``FIELD`` = A) at that element, with the phase of the V read. A corrupted A
+element is therefore reported by the first read of its word after the
+corruption, whether that read is of A or of V, and a corrupted V element by
+the first read of V that reaches it.
+
+A word read from its own address passes, and so does any word whose data and
+parity are intact. A read that returns the word of another address w' fails
+the check of A when w and w' differ in an odd number of bits, so a fault on
+any one line of a bank's read address is caught for reads of A and of V. Such
+a read of V is reported as an error of A, because the parity bits of V are
+held apart from the bank's word and come from the named address.
 
 The check does not catch the following:
 
@@ -1308,11 +1322,6 @@ The check does not catch the following:
   old contents with their good parity. The word it overwrote fails the check
   when a read of the job reaches it, if its address differs from the named
   one in an odd number of bits.
-* A fault of V inside a bank macro that returns another word. V's parity bits
-  are held beside the macros and are read from the named word, so such a read
-  fails only when the two V values differ in parity. A fault on the read
-  address before it reaches the macro and the V parity bits is caught as for
-  A.
 
 .. list-table::
    :header-rows: 1
@@ -1327,21 +1336,31 @@ The check does not catch the following:
      - A of every element of the rows read
    * - V pass (1)
      - Rows of V in the V pass of every Jacobi step
-     - V of every element of the rows read
+     - V and A of every element of the rows read
    * - Off-norm pass (2)
      - Rows of A after the last step of each sweep
      - A of every element of the rows read, the diagonal included
    * - Spectrum (3)
      - The K signal columns of V before the scan
-     - V of every element of the columns read
+     - V and A of every element of the columns read
 
 The covariance pass writes every element of A and V that a job uses before
 the Jacobi phase reads it, and every Jacobi step writes back every row it
 reads, so a parity error always means a word corrupted after it was written.
+The V pass of a Jacobi step reads each row after the A pass of that step has
+written it back. An A element corrupted after the A write of a step is
+therefore reported by the V pass of that step (``FIELD`` A, ``PHASE`` 1), and
+only one corrupted after that V read is reported by the next A pass or
+off-norm pass.
+
 The eigenvalue sort takes the diagonal from registers loaded in the last
-Jacobi step and reads no store word, so an A word corrupted after the last
-off-norm pass is never checked and does not change the record. A V word of
-a signal column is still checked by the spectrum's column load.
+Jacobi step and reads no store word, so an A element corrupted after the last
+off-norm pass does not change the record. Its word is still read by the
+spectrum's column load if the element lies in one of the K signal columns.
+The load then reports an error of A in the spectrum phase, and the job ends
+STORE_ERROR although its record would have been correct, because the fault is
+real. An A element of any other column corrupted after the last off-norm
+pass, and a V element corrupted after its last read, are never checked.
 
 A parity error has these effects:
 

@@ -226,6 +226,16 @@ same enable and address as the macro, so a V field and its bit arrive in the
 same cycle. The array has no reset, because an element is checked only after
 the job has written it.
 
+Because the array is read from the named word, the address term of V's check
+cancels when a bank macro returns another word, and such a read passes V's
+check whenever the two V values have the same parity. A V read therefore also
+checks A's bit of the word it receives, which is written with the word
+address. The A error bit of a bank is registered when either read keeps the
+bank's element, and an error of A found by a V read is reported as field A
+with the phase of the V read. A V element that a job reads always has its A
+element written in the same job (``v_kept_a_written`` in
+``ej_mstore_keep_chk`` and the schedule proofs).
+
 .. list-table:: Parity ports of ``ej_mstore``
    :header-rows: 1
    :widths: 30 10 60
@@ -266,8 +276,9 @@ A read with request in cycle R is checked as follows:
    * - R + 1
      - The macro word and the V parity register arrive. One XOR tree per field
        and bank works on them and on the bank's read address, formed again
-       from the registered place, and the per-bank error bits of A and V are
-       registered.
+       from the registered place. The A error bit of a bank is registered
+       when the A or the V check bit of the bank is set, the V error bit when
+       the V check bit is set.
    * - R + 2
      - The report is selected from the error registers and
        ``ms_perr_valid_o`` is high for this cycle only.
@@ -284,7 +295,11 @@ that the read named. The phase comes from the port and the direction:
 an A read is the A pass, or the off-norm pass with ``ms_a_rd_off_i``, a V row
 read is the V pass and a V column read is the spectrum. An A read and a V read
 in the same cycle name one word in every bank, share the macro read and are
-checked together, and an error in A is then reported before one in V.
+checked together, and an error in A is then reported before one in V. An
+error in A takes the phase of the A read when the cycle had one, and that of
+the V read otherwise. The OR of the two check bits is taken after their
+registers, so the path from the macro's read data to the error registers is
+the XOR tree and one AND-OR gate.
 
 The readers set the keep bits of the elements they use and of no other
 (see Jacobi passes and the store, and Spectrum (ej_spec)). Elements M to 15 of a line and
@@ -327,16 +342,20 @@ checkers bound to the store read the counts.
    * - ``report_follows_parity``
      - A report two cycles after a read exactly when a kept element of the
        words that the banks returned fails the XOR with the address that the
-       read named, and then of the field and bank that the priority gives
+       read named, A's XOR for an element kept by either read and V's for one
+       kept by the V read, and then of the field and bank that the priority
+       gives
    * - ``report_after_kept_a``, ``report_after_kept_v``
-     - The reported bank held a kept element of a read of the reported field
-       two cycles earlier, at the reported word and in the reported phase
+     - The reported bank held a kept element two cycles earlier, of any read
+       for an error of A and of a V read for an error of V, at the reported
+       word and in the reported phase
    * - ``a_read_data``, ``v_read_data``
      - Every read returns the last write of each known element. A bank whose
        bits were flipped is forgotten until its elements are written again,
        and a read served by a misread is not compared.
-   * - ``perr_a_apass``, ``perr_a_off``, ``perr_v_vpass``, ``perr_v_spec``
-     - Cover points of an error in A and in V in each phase that reads them
+   * - ``perr_a_apass``, ``perr_a_off``, ``perr_a_vpass``, ``perr_a_spec``,
+       ``perr_v_vpass``, ``perr_v_spec``
+     - Cover points of an error in A and in V in each phase that checks them
 
 Jacobi passes and the store
 ---------------------------

@@ -99,12 +99,14 @@ module ej_mstore (
 
   reg [EJ_BANKS-1:0] ms_a_chk_q;
   reg [EJ_BANKS-1:0] ms_v_chk_q;
+  reg ms_chk_a_rd_q;
   reg ms_chk_off_q;
   reg ms_chk_col_q;
   reg [EJ_IDX_W-1:0] ms_chk_line_q;
   reg ms_chk_half_q;
   reg [EJ_BANKS-1:0] ms_a_err_q;
   reg [EJ_BANKS-1:0] ms_v_err_q;
+  reg ms_err_a_rd_q;
   reg ms_err_off_q;
   reg ms_err_col_q;
   reg [EJ_IDX_W-1:0] ms_err_line_q;
@@ -260,12 +262,14 @@ module ej_mstore (
     if (!rst_n) begin
       ms_a_chk_q <= {EJ_BANKS{1'b0}};
       ms_v_chk_q <= {EJ_BANKS{1'b0}};
+      ms_chk_a_rd_q <= 1'b0;
       ms_chk_off_q <= 1'b0;
       ms_chk_col_q <= 1'b0;
       ms_chk_line_q <= {EJ_IDX_W{1'b0}};
       ms_chk_half_q <= 1'b0;
       ms_a_err_q <= {EJ_BANKS{1'b0}};
       ms_v_err_q <= {EJ_BANKS{1'b0}};
+      ms_err_a_rd_q <= 1'b0;
       ms_err_off_q <= 1'b0;
       ms_err_col_q <= 1'b0;
       ms_err_line_q <= {EJ_IDX_W{1'b0}};
@@ -273,12 +277,16 @@ module ej_mstore (
     end else begin
       ms_a_chk_q <= ms_a_rd_check;
       ms_v_chk_q <= ms_v_rd_check;
+      ms_chk_a_rd_q <= ms_a_rd_en_i;
       ms_chk_off_q <= ms_a_rd_en_i & ms_a_rd_off_i;
       ms_chk_col_q <= ms_a_rd_en_i ? ms_a_rd_col_i : ms_v_rd_col_i;
       ms_chk_line_q <= ms_a_rd_en_i ? ms_a_rd_line_i : ms_v_rd_line_i;
       ms_chk_half_q <= ms_a_rd_en_i ? ms_a_rd_half_i : ms_v_rd_half_i;
-      ms_a_err_q <= ms_a_chk_q & ms_a_rd_fail;
+      // A V read checks A's bit of its word as well, because V's own bit is
+      // read from the named word and cannot show that the macro returned another.
+      ms_a_err_q <= (ms_a_chk_q | ms_v_chk_q) & ms_a_rd_fail;
       ms_v_err_q <= ms_v_chk_q & ms_v_rd_fail;
+      ms_err_a_rd_q <= ms_chk_a_rd_q;
       ms_err_off_q <= ms_chk_off_q;
       ms_err_col_q <= ms_chk_col_q;
       ms_err_line_q <= ms_chk_line_q;
@@ -311,7 +319,7 @@ module ej_mstore (
   assign ms_perr_bank_o = ms_err_bank;
   assign ms_perr_word_o = ms_err_col_q ?
       {ms_err_half_q, ms_err_elem, ms_err_line_q[EJ_IDX_W-1]} : {ms_err_line_q, ms_err_half_q};
-  assign ms_perr_phase_o = ms_err_a ?
+  assign ms_perr_phase_o = (ms_err_a & ms_err_a_rd_q) ?
       (ms_err_off_q ? EJ_MS_PHASE_OFF : EJ_MS_PHASE_APASS) :
       (ms_err_col_q ? EJ_MS_PHASE_SPEC : EJ_MS_PHASE_VPASS);
 

@@ -95,6 +95,12 @@ module ej_mstore_keep_chk (
       v_written_q, ms_v_rd_col_i, ms_v_rd_line_i, ms_v_rd_half_i, ms_v_rd_keep_i
   ));
 
+  // a V read also checks the A parity bit of its word
+  v_kept_a_written :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_v_rd_en_i |-> kept_written(
+      a_written_q, ms_v_rd_col_i, ms_v_rd_line_i, ms_v_rd_half_i, ms_v_rd_keep_i
+  ));
+
   a_kept_read :
   cover property (@(posedge clk) disable iff (!rst_n) ms_a_rd_en_i && ms_a_rd_keep_i != '0);
   v_kept_row_read :

@@ -285,6 +285,7 @@ module ej_mstore_chk (
   logic [7:0] v_kept_q[REPORT_LAG];
   logic [8*5-1:0] a_addr_q[REPORT_LAG];
   logic [8*5-1:0] v_addr_q[REPORT_LAG];
+  logic a_read_q[REPORT_LAG];
   logic a_off_q[REPORT_LAG];
   logic v_col_q[REPORT_LAG];
 
@@ -314,15 +315,29 @@ module ej_mstore_chk (
   always @(posedge clk) begin
     a_addr_q[0] <= a_rd_addr;
     v_addr_q[0] <= v_rd_addr;
+    a_read_q[0] <= ms_a_rd_en_i;
     a_off_q[0]  <= ms_a_rd_off_i;
     v_col_q[0]  <= ms_v_rd_col_i;
     for (int d = 1; d < REPORT_LAG; d++) begin
       a_addr_q[d] <= a_addr_q[d-1];
       v_addr_q[d] <= v_addr_q[d-1];
+      a_read_q[d] <= a_read_q[d-1];
       a_off_q[d]  <= a_off_q[d-1];
       v_col_q[d]  <= v_col_q[d-1];
     end
   end
+
+  // A's bit is checked by every read that keeps its element, at the address
+  // and in the phase of that read. A V read shares its cycle only with an A
+  // read of the same words.
+  function automatic logic [4:0] a_check_addr(int d, int b);
+    return a_read_q[d] ? a_addr_q[d][5*b+:5] : v_addr_q[d][5*b+:5];
+  endfunction
+
+  function automatic logic [1:0] a_check_phase(int d);
+    if (a_read_q[d]) return a_off_q[d] ? PHASE_OFF : PHASE_APASS;
+    return v_col_q[d] ? PHASE_SPEC : PHASE_VPASS;
+  endfunction
 
   // The report follows the words that the banks returned, checked against
   // the address each bank was read at: A before V, then the lowest bank.
@@ -334,8 +349,8 @@ module ej_mstore_chk (
 
   always_comb begin
     for (int b = 0; b < 8; b++) begin
-      a_fail[b] = a_kept_q[0][b] && ^{
-        bank_rd_word[46*b+:24], bank_rd_word[46*b+45], a_addr_q[0][5*b+:5]
+      a_fail[b] = (a_kept_q[0][b] || v_kept_q[0][b]) && ^{
+        bank_rd_word[46*b+:24], bank_rd_word[46*b+45], a_check_addr(0, b)
       };
       v_fail[b] = v_kept_q[0][b] && ^{
         bank_rd_word[46*b+24+:21], bank_rd_vpar[b], v_addr_q[0][5*b+:5]
@@ -368,10 +383,10 @@ module ej_mstore_chk (
   report_after_kept_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       ms_perr_valid_o && !ms_perr_field_o |->
-      a_kept_q[REPORT_LAG-1][ms_perr_bank_o] &&
-      a_addr_q[REPORT_LAG-1][5*ms_perr_bank_o+:5] == ms_perr_word_o &&
-      ms_perr_phase_o == (a_off_q[REPORT_LAG-1] ? PHASE_OFF : PHASE_APASS))
-  else $error("ej_mstore: A parity report without a kept A read of bank %0d", ms_perr_bank_o);
+      (a_kept_q[REPORT_LAG-1][ms_perr_bank_o] || v_kept_q[REPORT_LAG-1][ms_perr_bank_o]) &&
+      a_check_addr(REPORT_LAG - 1, ms_perr_bank_o) == ms_perr_word_o &&
+      ms_perr_phase_o == a_check_phase(REPORT_LAG - 1))
+  else $error("ej_mstore: A parity report without a kept read of bank %0d", ms_perr_bank_o);
 
   report_after_kept_v :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -387,6 +402,12 @@ module ej_mstore_chk (
   perr_a_off :
   cover property (@(posedge clk) disable iff (!rst_n)
       ms_perr_valid_o && !ms_perr_field_o && ms_perr_phase_o == PHASE_OFF);
+  perr_a_vpass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ms_perr_valid_o && !ms_perr_field_o && ms_perr_phase_o == PHASE_VPASS);
+  perr_a_spec :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ms_perr_valid_o && !ms_perr_field_o && ms_perr_phase_o == PHASE_SPEC);
   perr_v_vpass :
   cover property (@(posedge clk) disable iff (!rst_n)
       ms_perr_valid_o && ms_perr_field_o && ms_perr_phase_o == PHASE_VPASS);
