@@ -39,6 +39,16 @@ void ej_model_job_inject(const int32_t *cfg, const uint8_t *desc, const uint8_t 
                          int desc_err, int snap_err, int inject, uint8_t *rec, int *taken, uint32_t *fault,
                          int *count);
 
+/* STORE_FAULT value of a field (A 0, V 1) of element (row, col) corrupted before read first of its word in a job
+   of size m that ran the given sweeps, signal set if the spectrum reads its column; read is the read that reports
+   it, or -1 with a value of 0 when no read checks it */
+uint32_t ej_model_store_flip(int field, int row, int col, int m, int sweeps, int signal, int first, int *read);
+
+/* STORE_FAULT value of read n of element (row, col) served from word other of its bank, 0 when the check
+   passes */
+uint32_t ej_model_store_misread(int row, int col, int other, int m, int sweeps, int signal, int read,
+                                int v_parity_differs);
+
 void ej_model_job_trace(int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out, int32_t *eig,
                         int32_t *idx, int *trace, int *blk_exp, int *sweeps);
 

@@ -47,6 +47,16 @@ void ej_dpi_job_trace(int *snap_prep, int *a_in, int *a_out, int *v_out, int *ei
   ej_model_job_trace(snap_prep, a_in, a_out, v_out, eig, idx, trace, blk_exp, sweeps);
 }
 
+int ej_dpi_store_flip(int field, int row, int col, int m, int sweeps, int signal, int first, int *read)
+{
+  return (int)ej_model_store_flip(field, row, col, m, sweeps, signal, first, read);
+}
+
+int ej_dpi_store_misread(int row, int col, int other, int m, int sweeps, int signal, int read, int v_parity_differs)
+{
+  return (int)ej_model_store_misread(row, col, other, m, sweeps, signal, read, v_parity_differs);
+}
+
 void ej_dpi_prep_cov(const int *cfg, const unsigned char *desc, const unsigned char *snap, int *snap_prep, int *a_in,
                      int *trace, int *blk_exp, int *flags)
 {

@@ -217,6 +217,7 @@ void ej_mdl(struct ej_job *job);
 void ej_spec(struct ej_job *job);
 uint32_t ej_store_fault_word(int field, int row, int col, int phase);
 void ej_store_inject(struct ej_job *job, int inject);
+int ej_store_read_phase(int m, int sweeps, int signal, int read);
 
 void ej_job_run(struct ej_job *job, const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index,
                 int desc_err, int snap_err);

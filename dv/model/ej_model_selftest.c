@@ -1308,6 +1308,31 @@ static void test_store(void)
   check(ej_store_fault_word(EJ_MS_FIELD_V, 15, 15, EJ_MS_PHASE_SPEC) == 0x33fb, "store fault v at (15, 15)");
   check(ej_store_fault_word(EJ_MS_FIELD_A, 5, 9, EJ_MS_PHASE_OFF) == 0x2179, "store fault a at (5, 9)");
 
+  /* M = 4 in two sweeps: read 0 the first A pass, A and V reads in three steps, an off-norm read after each sweep,
+     and read 15 the spectrum's */
+  check(ej_store_read_phase(4, 2, 1, 7) == EJ_MS_PHASE_OFF && ej_store_read_phase(4, 2, 1, 8) == EJ_MS_PHASE_APASS &&
+            ej_store_read_phase(4, 2, 1, 13) == EJ_MS_PHASE_VPASS &&
+            ej_store_read_phase(4, 2, 1, 15) == EJ_MS_PHASE_SPEC && ej_store_read_phase(4, 2, 0, 15) < 0,
+        "store read schedule at m = 4");
+  check(ej_store_read_phase(5, 1, 0, 10) == EJ_MS_PHASE_VPASS && ej_store_read_phase(5, 1, 0, 11) == EJ_MS_PHASE_OFF,
+        "store read schedule at m = 5");
+
+  /* a corrupted A is reported by the next read of its word, V only by a V pass or the spectrum */
+  check(ej_model_store_flip(EJ_MS_FIELD_A, 0, 0, 4, 2, 1, 2, &n) == 0x1001 && n == 2, "a flip found by a v read");
+  check(ej_model_store_flip(EJ_MS_FIELD_A, 0, 0, 4, 2, 1, 3, &n) == 0x0001 && n == 3, "a flip found by an a read");
+  check(ej_model_store_flip(EJ_MS_FIELD_V, 0, 0, 4, 2, 1, 7, &n) == 0x1003 && n == 9, "v flip past the norm pass");
+  check(ej_model_store_flip(EJ_MS_FIELD_A, 3, 2, 4, 2, 1, 15, &n) == 0x30d5 && n == 15, "a flip found by the spectrum");
+  check(ej_model_store_flip(EJ_MS_FIELD_A, 3, 2, 4, 2, 0, 15, &n) == 0 && n == -1, "a flip after the last read");
+  check(ej_model_store_flip(EJ_MS_FIELD_V, 3, 2, 4, 2, 1, 16, &n) == 0 && n == -1, "v flip after the spectrum");
+  check(ej_model_store_flip(EJ_MS_FIELD_A, 1, 4, 4, 2, 1, 0, &n) == 0 && n == -1, "flip beyond m");
+
+  /* a misread fails A's check at an odd address distance, and V's when the two V values differ in parity */
+  check(ej_model_store_misread(0, 0, 2, 4, 2, 1, 2, 0) == 0x1001, "misread in the v pass reported as a");
+  check(ej_model_store_misread(0, 0, 7, 4, 2, 1, 15, 1) == 0x3001, "misread in the spectrum reported as a");
+  check(ej_model_store_misread(0, 0, 3, 4, 2, 1, 2, 1) == 0x1003, "even misread with v parity changed");
+  check(ej_model_store_misread(0, 0, 3, 4, 2, 1, 3, 1) == 0, "even misread in an a pass");
+  check(ej_model_store_misread(0, 0, 1, 4, 2, 1, 0, 0) == 0x0001, "misread in the first a pass");
+
   for (m = EJ_M_MIN; m <= EJ_M_MAX; m++) {
     struct scenario sc;
     int reads = m <= 8 ? m : 2 * m;

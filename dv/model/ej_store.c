@@ -32,3 +32,66 @@ void ej_store_inject(struct ej_job *job, int inject)
   job->store_count = reads;
   job->code = EJ_CODE_STORE_ERROR;
 }
+
+/* Reads of a kept element in a job that ran the given sweeps: the first A pass, an A and a V read in every step,
+   an off-norm read after every sweep, and the spectrum's column load last if the column is a signal column */
+int ej_store_read_phase(int m, int sweeps, int signal, int read)
+{
+  int steps = m % 2 == 0 ? m - 1 : m;
+  int sweep_reads = 2 * steps + 1;
+  int along;
+
+  if (read == 0)
+    return EJ_MS_PHASE_APASS;
+  if (read < 0 || read > sweeps * sweep_reads + signal)
+    return -1;
+  if (read == sweeps * sweep_reads + 1)
+    return EJ_MS_PHASE_SPEC;
+  along = (read - 1) % sweep_reads;
+  if (along == 2 * steps)
+    return EJ_MS_PHASE_OFF;
+  return along % 2 == 0 ? EJ_MS_PHASE_APASS : EJ_MS_PHASE_VPASS;
+}
+
+/* Every read of the element checks A's bit, so a corrupted A is reported by the next read whatever its phase.
+   V's bit is checked only by the V pass and the spectrum. */
+uint32_t ej_model_store_flip(int field, int row, int col, int m, int sweeps, int signal, int first, int *read)
+{
+  int n;
+  int phase;
+
+  *read = -1;
+  if (row >= m || col >= m)
+    return 0;
+  for (n = first; (phase = ej_store_read_phase(m, sweeps, signal, n)) >= 0; n++) {
+    if (field == EJ_MS_FIELD_A || phase == EJ_MS_PHASE_VPASS || phase == EJ_MS_PHASE_SPEC) {
+      *read = n;
+      return ej_store_fault_word(field, row, col, phase);
+    }
+  }
+  return 0;
+}
+
+/* The macro returns the word at other with its own A and A parity, while V's parity bit comes from the named
+   word. A's check fails when the two addresses differ in an odd number of bits, V's when the two V values differ
+   in parity, and A is reported first. */
+uint32_t ej_model_store_misread(int row, int col, int other, int m, int sweeps, int signal, int read,
+                                int v_parity_differs)
+{
+  int word = 2 * row + col / EJ_BANKS;
+  int phase = ej_store_read_phase(m, sweeps, signal, read);
+  int distance = word ^ other;
+  int a_fail = 0;
+
+  if (row >= m || col >= m || phase < 0)
+    return 0;
+  while (distance) {
+    a_fail ^= distance & 1;
+    distance >>= 1;
+  }
+  if (a_fail)
+    return ej_store_fault_word(EJ_MS_FIELD_A, row, col, phase);
+  if (v_parity_differs && (phase == EJ_MS_PHASE_VPASS || phase == EJ_MS_PHASE_SPEC))
+    return ej_store_fault_word(EJ_MS_FIELD_V, row, col, phase);
+  return 0;
+}

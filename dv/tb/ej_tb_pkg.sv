@@ -28,6 +28,31 @@ package ej_tb_pkg;
     output int count
   );
 
+  // STORE_FAULT of a field of element (row, col) corrupted before read first
+  // of its word, and the read that reports it (-1 for none)
+  import "DPI-C" function int ej_dpi_store_flip(
+    input int field,
+    input int row,
+    input int col,
+    input int m,
+    input int sweeps,
+    input int signal,
+    input int first,
+    output int read
+  );
+
+  // STORE_FAULT of read n of element (row, col) served from word other
+  import "DPI-C" function int ej_dpi_store_misread(
+    input int row,
+    input int col,
+    input int other,
+    input int m,
+    input int sweeps,
+    input int signal,
+    input int read,
+    input int v_parity_differs
+  );
+
   import "DPI-C" function void ej_dpi_job_trace(
     output int snap_prep[512],
     output int a_in[256],
