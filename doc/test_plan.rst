@@ -167,13 +167,6 @@ plan, and two of them are not reached by any test: ``job_full_flight``
 ``c_desc_withdrawn`` (``dv/jobq/ej_jobq_chk.sv``, a descriptor request
 withdrawn because acceptance stopped before the DMA took it).
 
-The three misread points of ``ej_cover.sv`` (cp_ms_misread_apass,
-cp_ms_misread_vpass and cp_ms_misread_spec) are reached only by
-``test-top-store_addr_m4`` and ``test-top-store_addr_m16``. Both tests fail in
-their V cases and are listed in ``dv/known_failures.txt``, so they are left
-out of the measurement, and the three points are not cover points of this
-plan until the tests pass.
-
 A point that no compliant stimulus can reach is not a cover point of this
 plan. An EXOKAY read response is such a case: the block issues no exclusive
 access, so a compliant memory never returns EXOKAY, and ``ej_cover.sv`` has no
@@ -510,22 +503,26 @@ is a top-level one is not covered until that test passes.
      - ``test-top-every_m``, ``test-jac``
      - ``cg_record_ok.m``, ``cg_jac.m``
    * - Matrix-store parity errors found by the A pass, the V pass, the
-       off-norm pass and the spectrum, the STORE_ERROR record, an error and
-       an abort in one job, also while the next job fetches its snapshots,
-       and the saturated error count
+       off-norm pass and the spectrum, errors of A found by the V pass and
+       the spectrum, the STORE_ERROR record, an error and an abort in one
+       job, also while the next job fetches its snapshots, and the saturated
+       error count
      - ``test-top-store_flip_m4``, ``test-top-store_flip_m5``,
-       ``test-top-store_flip_m16``, ``test-top-store_abort``,
-       ``test-top-store_prefetch_abort``, ``test-top-store_rules``,
-       ``test-top-random-1`` to ``test-top-random-4``
+       ``test-top-store_flip_m16``, ``test-top-store_unread``,
+       ``test-top-store_abort``, ``test-top-store_prefetch_abort``,
+       ``test-top-store_rules``, ``test-top-random-1`` to
+       ``test-top-random-4``
      - ``cp_ms_perr_a_apass``, ``cp_ms_perr_v_vpass``,
-       ``cp_ms_perr_a_off``, ``cp_ms_perr_v_spec``, ``cg_record.code``,
+       ``cp_ms_perr_a_off``, ``cp_ms_perr_v_spec``, ``cp_ms_perr_a_vpass``,
+       ``cp_ms_perr_a_spec``, ``cg_record.code``,
        ``cp_top_store_error_abort``, ``cp_top_store_count_saturated``
    * - Matrix-store reads served from the word of an address one bit away
        in the A pass, the V pass and the spectrum's column load, from one
        two bits away (not detected), and a fault on a word that no read
        addresses
      - ``test-top-store_addr_m4``, ``test-top-store_addr_m16``
-     - none while both tests are known failures (see below)
+     - ``cp_ms_misread_apass``, ``cp_ms_misread_vpass``,
+       ``cp_ms_misread_spec``
    * - Parity injection of A, of V and of both, taken by a ZERO_SIGNAL job
        and passed over by a MALFORMED one, also on jobs of several snapshots
      - ``test-top-store_inject``, ``test-top-store_doppler``,
@@ -537,9 +534,9 @@ is a top-level one is not covered until that test passes.
      - ``test-top-store_inject_back``
      - ``cp_top_cov_after_inject``
    * - No parity error from a word that no read checks: elements at index M
-       or above, words rewritten before their next read, words corrupted
-       after the last off-norm pass, and random words in every bank at
-       power-up
+       or above, words rewritten before their next read, V corrupted after
+       its last read, A outside the signal columns corrupted after the last
+       off-norm pass, and random words in every bank at power-up
      - ``test-top-store_unread``, ``test-top-store_power_up``
      - None
    * - Reset while ``STORE_FAULT`` holds an error, and reads of the parity
@@ -769,19 +766,28 @@ abort latency.
        step 1 of the last sweep and in the off-norm pass of sweep 0, and a V
        bit in the V pass of step 0 and in the spectrum's load of a signal
        column, each in the first and in the last bank and word that the job
-       uses. The logged reads of the word must follow the schedule of the
-       interface, given the model's sweeps and signal columns. The record
-       must hold only the tag and STORE_ERROR and be written within 512
-       cycles of ``IRQ_STATUS.STORE_FAULT``, ``STORE_FAULT`` must give the
-       field, bank, word and phase of the flip, ``STORE_COUNT`` must be 1
-       and ``irq`` high with its enable. The next job must match the model.
+       uses. The A bit aimed at the A pass of a step and at the off-norm pass
+       is flipped again right before that read, once each. The logged reads
+       of the word must follow the schedule of the interface, given the
+       model's sweeps and signal columns. The model names the read that finds
+       the flip (an A bit flipped after the A write of a step is found by the
+       V pass of that step) and gives its ``STORE_FAULT``, whose field, bank
+       and word must be those of the flip. The job must reach that read, the
+       record must hold only the tag and STORE_ERROR and be written within
+       512 cycles of ``IRQ_STATUS.STORE_FAULT``, ``STORE_FAULT`` must equal
+       the model's report, ``STORE_COUNT`` must be 1 and ``irq`` high with
+       its enable. The next job must match the model.
    * - ``test-top-store_unread``
      - Bits inverted between a read and the write of the same step, before
        the covariance pass, in elements at index M or above (M = 4, 5 and
-       12, the phantom's row included), and after the last off-norm pass
-       (A of a signal column, V of it after the spectrum's load, and V of a
-       column that is not loaded). Each record must match the model and the
-       parity registers must stay zero.
+       12, the phantom's row included), and after the last off-norm pass (V
+       of a signal column after the spectrum's load, and V of a column that
+       is not loaded). Each record must match the model and the parity
+       registers must stay zero. At M = 4 and 16 the A bit of a signal
+       column is then inverted after the last off-norm pass. The spectrum's
+       load finds it, and the job must end STORE_ERROR with the model's
+       report (field A, phase spectrum, the flipped word) as in the flip
+       tests.
    * - ``test-top-store_inject``
      - ``STORE_INJECT`` A and V alone at M = 4, 5, 12 and 16, and both at
        M = 5 and 16. The job ends STORE_ERROR, ``STORE_FAULT`` gives bank 0,
@@ -806,8 +812,9 @@ abort latency.
        M = 16 saturate the count at 255.
    * - ``test-top-store_abort``
      - ABORT written after the first read of an injected job's first A pass,
-       and after the first A read of step 1 before, and after, the read of a
-       flipped A bit in that step. Each record must be STORE_ERROR, written
+       and after the first A read of step 1 before, and after, the read of an
+       A bit flipped right before it in that step, which the model finds in
+       that read. Each record must be STORE_ERROR, written
        within 512 cycles of the cause, with ``ABORT_DONE`` and ``ENABLE``
        as after any abort.
    * - ``test-top-store_reset``
@@ -899,7 +906,9 @@ abort latency.
        words differ in one address bit, bits 1 and 2 at M = 4 and every bit
        at M = 16, in several banks. The record must hold only the tag and
        STORE_ERROR, within 512 cycles of the cause, ``STORE_FAULT`` must
-       give the field, the bank, the word as addressed and the phase,
+       equal the model's report, which gives field A also for a read of V,
+       the bank, the word as addressed and the phase of the read. The model
+       must give the same report for the V values that the two words held,
        ``STORE_COUNT`` must be 1, the macro model must have served the misread,
        and the next job must match the model. In the first A pass, A (i, j)
        served from A (j, i), two address bits away in the same bank, must

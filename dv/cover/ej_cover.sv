@@ -337,6 +337,10 @@ module ej_cover_mstore (
       perr_valid && perr_field == EJ_MS_FIELD_A && perr_phase == EJ_MS_PHASE_OFF);
   cp_ms_perr_v_spec : cover property (@(posedge clk) disable iff (!rst_n)
       perr_valid && perr_field == EJ_MS_FIELD_V && perr_phase == EJ_MS_PHASE_SPEC);
+  cp_ms_perr_a_vpass : cover property (@(posedge clk) disable iff (!rst_n)
+      perr_valid && perr_field == EJ_MS_FIELD_A && perr_phase == EJ_MS_PHASE_VPASS);
+  cp_ms_perr_a_spec : cover property (@(posedge clk) disable iff (!rst_n)
+      perr_valid && perr_field == EJ_MS_FIELD_A && perr_phase == EJ_MS_PHASE_SPEC);
 
   cp_ms_inject_a : cover property (@(posedge clk) disable iff (!rst_n)
       inject_end && inject_a && !inject_v);

@@ -456,11 +456,96 @@ endtask
 
 // flipped bits that a read checks
 
-// Runs the job once to log the store, then again with one bit flipped right
-// after the last write of its field before the read that the case aims at.
-task automatic store_flip_case(input int m, input int at, input bit last, input bit clear_after);
-  job_t job;
+// Runs a logged job again with one bit of an element flipped once event
+// after of its word has been carried out. The model names the read that
+// finds the flip and the report, which must be that of the flipped word.
+task automatic store_flip_run(inout job_t job, input int m, input int sweeps, input bit signal,
+                              input store_elem_t elem, input bit field_v, input int after,
+                              input int bit_index, input string what, input bit clear_after);
   rec_t bare;
+  int index = store_index(elem);
+  int first = 0;
+  int found;
+  int pos;
+  int unsigned taken;
+  bit cause_before;
+  longint unsigned rise_before;
+  int flips_before;
+  logic [31:0] report;
+  logic [31:0] status;
+  store_event_t reference[$];
+
+  reference = store_log[index];
+  for (int p = 0; p < after && p < reference.size(); p++)
+    if (reference[p].kind == StoreRead) first++;
+  report = ej_dpi_store_flip(int'(field_v), elem.row, elem.col, m, sweeps, int'(signal), first,
+                             found);
+  what = $sformatf("%s, bit %0d", what, bit_index);
+  if (found < 0) begin
+    fail($sformatf("%s: the model finds the flip in no read (log %s)", what, store_log_text(index)));
+    return;
+  end
+  if (report != store_fault_value(field_v, elem.bank, elem.word, int'(report[
+      EJ_STORE_FAULT_PHASE_LSB+:EJ_MS_PHASE_W]))) begin
+    fail($sformatf("%s: the model reports %h, not the flipped word", what, report));
+    return;
+  end
+  pos = store_read_pos(index, found);
+  if (pos < 0) begin
+    fail($sformatf("%s: the log lacks read %0d (log %s)", what, found, store_log_text(index)));
+    return;
+  end
+  $display("%s: found by read %0d of the word, report %h", what, found, report);
+
+  job.tag = store_tag++;
+  place_job(job, 1'b0);
+  bare_record(bare, job.tag, EJ_CODE_STORE_ERROR);
+  sb.expect_record(bare, $sformatf("%s, tag %h", what, job.tag));
+  reg_read(EJ_REG_IRQ_STATUS, status);
+  cause_before = status[EJ_IRQ_STORE_FAULT];
+  store_log_clear();
+  store_flips.delete();
+  store_arm_flip(elem.bank, elem.word, after, bit_index);
+  flips_before  = store_flip_total();
+  rise_before   = store_irq_rise_at;
+  store_logging = 1'b1;
+  doorbell(1'b0);
+  collect(1, 4_000_000, taken);
+  store_logging = 1'b0;
+
+  if (!store_flips[0].done || store_flip_total() != flips_before + 1) begin
+    fail($sformatf("%s: the flip never landed", what));
+    return;
+  end
+  if (store_log[index].size() <= pos) begin
+    fail($sformatf(
+         "%s: the job ended before the read that finds the flip (log %s)",
+         what,
+         store_log_text(
+             index
+         )
+         ));
+    return;
+  end
+  for (int p = 0; p <= pos; p++)
+    if (store_log[index][p].kind != reference[p].kind) begin
+      fail($sformatf("%s: the store schedule differs from the first run at event %0d", what, p));
+      break;
+    end
+  if (!cause_before) store_check_latency(what, rise_before, store_log[index][pos].at);
+  store_expect_error(report, 1);
+  store_check_regs(what, 1'b1);
+  if (clear_after) store_clear(1'b1);
+endtask
+
+// Runs the job once to log the store, then again with one bit flipped right
+// after the last write of its field before the read that the case aims at,
+// or with late set right before that read. An A bit is found by the first
+// read of its word after the flip, which can be a V read before the one
+// aimed at.
+task automatic store_flip_case(input int m, input int at, input bit last, input bit clear_after,
+                               input bit late = 1'b0);
+  job_t job;
   int k;
   int sweeps;
   int idx[16];
@@ -470,17 +555,11 @@ task automatic store_flip_case(input int m, input int at, input bit last, input 
   int target;
   int pos;
   int flip_after;
-  int phase;
   int bit_index;
-  int unsigned taken;
   bit field_v = (at == AtVPass || at == AtSpectrum);
-  bit cause_before;
-  longint unsigned rise_before;
-  int flips_before;
+  bit signal;
   store_elem_t elem;
-  store_event_t reference[$];
   string what;
-  logic [31:0] status;
 
   job = find_case(m, 1);
   store_reference(job, k, sweeps, idx);
@@ -491,10 +570,12 @@ task automatic store_flip_case(input int m, input int at, input bit last, input 
   end
   elem = store_pick(m, at, last, k, idx);
   index = store_index(elem);
+  signal = store_is_signal(elem.col, k, idx);
   what = $sformatf("M = %0d, %s bit in the %s, %s", m, field_v ? "V" : "A", at_names[at],
                    store_elem_name(elem));
+  if (late) what = {what, ", flipped right before its read"};
   reads = store_read_count(index);
-  reads_expected = store_reads_expected(m, sweeps, store_is_signal(elem.col, k, idx));
+  reads_expected = store_reads_expected(m, sweeps, signal);
   if (reads != reads_expected) begin
     fail($sformatf(
          "%s: %0d reads in %0d sweeps, the schedule gives %0d (log %s)",
@@ -509,77 +590,25 @@ task automatic store_flip_case(input int m, input int at, input bit last, input 
     return;
   end
   case (at)
-    AtPivot: begin
-      target = 0;
-      phase  = EJ_MS_PHASE_APASS;
-    end
-    AtStep: begin
-      target = store_read_apass(m, (sweeps - 1) * store_steps(m) + 1);
-      phase  = EJ_MS_PHASE_APASS;
-    end
-    AtVPass: begin
-      target = store_read_apass(m, 0) + 1;
-      phase  = EJ_MS_PHASE_VPASS;
-    end
-    AtOffNorm: begin
-      target = store_read_offnorm(m, 0);
-      phase  = EJ_MS_PHASE_OFF;
-    end
-    default: begin
-      target = reads - 1;
-      phase  = EJ_MS_PHASE_SPEC;
-    end
+    AtPivot: target = 0;
+    AtStep: target = store_read_apass(m, (sweeps - 1) * store_steps(m) + 1);
+    AtVPass: target = store_read_apass(m, 0) + 1;
+    AtOffNorm: target = store_read_offnorm(m, 0);
+    default: target = reads - 1;
   endcase
   pos = store_read_pos(index, target);
   flip_after = store_write_before(index, pos, field_v ? StoreWriteV : StoreWriteA) + 1;
   if (flip_after == 0) begin
     fail($sformatf(
-         "%s: no write of the field before read %0d (log %s)", what, target, store_log_text(index)
-         ));
+         "%s: no write of the field before read %0d (log %s)", what, target, store_log_text(index)));
     return;
   end
-  reference = store_log[index];
-
-  // the same job with the flip
-  job.tag   = store_tag++;
-  place_job(job, 1'b0);
-  bare_record(bare, job.tag, EJ_CODE_STORE_ERROR);
-  sb.expect_record(bare, $sformatf("%s, tag %h", what, job.tag));
+  if (late) flip_after = pos;
   bit_index = store_random_bit(field_v);
 
   // the parity bit alone, with the data intact, once for every M
   if (at == AtOffNorm && last) bit_index = EJ_MS_APAR_BIT;
-  reg_read(EJ_REG_IRQ_STATUS, status);
-  cause_before = status[EJ_IRQ_STORE_FAULT];
-  store_log_clear();
-  store_flips.delete();
-  store_arm_flip(elem.bank, elem.word, flip_after, bit_index);
-  flips_before  = store_flip_total();
-  rise_before   = store_irq_rise_at;
-  store_logging = 1'b1;
-  doorbell(1'b0);
-  collect(1, 4_000_000, taken);
-  store_logging = 1'b0;
-  what = $sformatf("%s, bit %0d", what, bit_index);
-
-  if (!store_flips[0].done || store_flip_total() != flips_before + 1) begin
-    fail($sformatf("%s: the flip never landed", what));
-    return;
-  end
-  if (store_log[index].size() <= pos) begin
-    fail($sformatf(
-         "%s: the job ended before the read it aims at (log %s)", what, store_log_text(index)));
-    return;
-  end
-  for (int p = 0; p <= pos; p++)
-    if (store_log[index][p].kind != reference[p].kind) begin
-      fail($sformatf("%s: the store schedule differs from the first run at event %0d", what, p));
-      break;
-    end
-  if (!cause_before) store_check_latency(what, rise_before, store_log[index][pos].at);
-  store_expect_error(store_fault_value(field_v, elem.bank, elem.word, phase), 1);
-  store_check_regs(what, 1'b1);
-  if (clear_after) store_clear(1'b1);
+  store_flip_run(job, m, sweeps, signal, elem, field_v, flip_after, bit_index, what, clear_after);
 endtask
 
 task automatic test_store_flip(input int m);
@@ -594,6 +623,10 @@ task automatic test_store_flip(input int m);
     store_flip_case(m, at, 1'b0, 1'b1);
     store_flip_case(m, at, 1'b1, 1'b1);
   end
+
+  // A flips that no V read reaches before the A pass and the off-norm pass
+  store_flip_case(m, AtStep, 1'b0, 1'b1, 1'b1);
+  store_flip_case(m, AtOffNorm, 1'b1, 1'b1, 1'b1);
 
   // the job after the last error
   job = find_case(m, 1);
@@ -647,6 +680,7 @@ task automatic test_store_unread();
   int sweeps;
   int idx[16];
   int after;
+  int a_after;
   int last;
   int spare;
   store_elem_t elem;
@@ -699,9 +733,10 @@ task automatic test_store_unread();
   store_log_clear();
   store_clean_run(job, "M = 12, flips in elements 12 to 15");
 
-  // after the last off-norm pass: A of a signal column that the spectrum
-  // still reads, V of that column after the spectrum has read it, and V of a
-  // column that the spectrum never reads
+  // After the last off-norm pass: V of a signal column after the spectrum
+  // has read it and V of a column that the spectrum never reads go unread.
+  // A of that signal column is then flipped before the spectrum's read, which
+  // checks A's bit too and must end the job.
   for (int m = 4; m <= 16; m += 12) begin
     string what = $sformatf("M = %0d, flips after the last off-norm pass", m);
     job = find_case(m, 1);
@@ -709,6 +744,7 @@ task automatic test_store_unread();
     elem  = store_elem(0, idx[0]);
     after = store_read_pos(store_index(elem), store_read_offnorm(m, sweeps - 1)) + 1;
     last  = store_read_pos(store_index(elem), store_read_offnorm(m, sweeps - 1) + 1) + 1;
+    a_after = after;
     if (after == 0 || last == 0)
       fail($sformatf(
            "%s: %s lacks its last off-norm or spectrum read (log %s)",
@@ -720,10 +756,7 @@ task automatic test_store_unread();
                store_index(elem)
            )
            ));
-    else begin
-      store_arm_flip(elem.bank, elem.word, after, store_random_bit(1'b0));
-      store_arm_flip(elem.bank, elem.word, last, store_random_bit(1'b1));
-    end
+    else store_arm_flip(elem.bank, elem.word, last, store_random_bit(1'b1));
     spare = -1;
     for (int col = m - 1; col >= 0 && spare < 0; col--)
     if (!store_is_signal(col, k, idx)) spare = col;
@@ -753,6 +786,12 @@ task automatic test_store_unread();
     end
     store_log_clear();
     store_clean_run(job, what);
+
+    store_reference(job, k, sweeps, idx);
+    if (a_after > 0)
+      store_flip_run(job, m, sweeps, 1'b1, elem, 1'b0, a_after, store_random_bit(1'b0), $sformatf(
+                     "M = %0d, A of %s flipped after the last off-norm pass", m, store_elem_name(elem)
+                     ), 1'b1);
   end
 endtask
 
@@ -1095,6 +1134,8 @@ task automatic test_store_abort();
   int pos;
   int first_pos;
   int last_pos;
+  int found;
+  logic [31:0] report;
   longint unsigned first_at;
   longint unsigned last_at;
   longint unsigned start;
@@ -1126,8 +1167,10 @@ task automatic test_store_abort();
   store_fault_shadow[EJ_STORE_FAULT_VALID] = 1'b0;
   store_count_shadow = 0;
 
-  // a flipped A bit read late in the A pass of step 1, with ABORT written
-  // after the first A read of that step and then after the flipped read
+  // A flipped A bit read late in the A pass of step 1, with ABORT written
+  // after the first A read of that step and then after the flipped read. The
+  // bit is flipped right before that read, because the V pass of step 0
+  // would find it after the A write.
   job = find_case(16, 1);
   store_reference(job, k, sweeps, idx);
   first_at = 0;
@@ -1159,14 +1202,20 @@ task automatic test_store_abort();
     fail("the A pass of step 1 is too short to land ABORT before its last read");
     return;
   end
-  index = store_index(last);
-  pos   = store_write_before(index, last_pos, StoreWriteA) + 1;
+  index  = store_index(last);
+  report = ej_dpi_store_flip(0, last.row, last.col, 16, sweeps, int'(store_is_signal(
+                             last.col, k, idx)), store_read_apass(16, 1), found);
+  if (found != store_read_apass(16, 1)) begin
+    fail($sformatf("the model finds the flip of %s in read %0d, not in step 1",
+                   store_elem_name(last), found));
+    return;
+  end
   for (int variant = 0; variant < 2; variant++) begin
     string what = "ABORT after the flipped read in one step";
     if (variant == 0) what = "ABORT before the flipped read in one step";
     store_log_clear();
     store_flips.delete();
-    store_arm_flip(last.bank, last.word, pos, store_random_bit(1'b0));
+    store_arm_flip(last.bank, last.word, last_pos, store_random_bit(1'b0));
     store_trigger_bank  = variant == 0 ? first.bank : last.bank;
     store_trigger_word  = variant == 0 ? first.word : last.word;
     store_trigger_after = (variant == 0 ? first_pos : last_pos) + 1;
@@ -1176,7 +1225,7 @@ task automatic test_store_abort();
       return;
     end
     store_check_latency(what, rise_before, store_log[index][last_pos].at);
-    store_expect_error(store_fault_value(1'b0, last.bank, last.word, EJ_MS_PHASE_APASS), 1);
+    store_expect_error(report, 1);
     store_check_regs(what, 1'b1);
     store_clear(1'b1);
   end

@@ -140,9 +140,10 @@ endfunction
 // misreads that a read checks
 
 // Runs the job once to log the store, then again with the read aimed at
-// served from the word whose address differs in the bits of flip. With an
-// odd number of bits the job must end STORE_ERROR with the addressed word in
-// the report, with an even number it must end with the model's record.
+// served from the word whose address differs in the bits of flip. The model
+// gives the report, which must name the addressed word. A case whose report
+// would depend on the V values of the two words is refused. A misread that
+// the model does not catch must end with the model's record.
 task automatic store_addr_case(input int m, input int at, input int step, input int row,
                                input int col, input int flip);
   job_t job;
@@ -155,12 +156,12 @@ task automatic store_addr_case(input int m, input int at, input int step, input 
   int reads;
   int target;
   int pos;
-  int phase;
   int served_before;
   int flips_before;
   int unsigned taken;
   bit field_v = (at == AtVPass || at == AtSpectrum);
-  bit caught = $countones(flip) % 2 == 1;
+  bit signal;
+  bit caught;
   int kind = field_v ? StoreWriteV : StoreWriteA;
   bit cause_before;
   bit found;
@@ -169,6 +170,7 @@ task automatic store_addr_case(input int m, input int at, input int step, input 
   store_elem_t other;
   store_event_t reference[$];
   logic [31:0] status;
+  logic [31:0] report;
   string pass;
   string what;
 
@@ -215,25 +217,14 @@ task automatic store_addr_case(input int m, input int at, input int step, input 
 
   // the read aimed at
   reads = store_read_count(index);
+  signal = store_is_signal(elem.col, k, idx);
   case (at)
-    AtPivot: begin
-      target = 0;
-      phase  = EJ_MS_PHASE_APASS;
-    end
-    AtStep: begin
-      target = store_read_apass(m, step);
-      phase  = EJ_MS_PHASE_APASS;
-    end
-    AtVPass: begin
-      target = store_read_apass(m, step) + 1;
-      phase  = EJ_MS_PHASE_VPASS;
-    end
-    default: begin
-      target = reads - 1;
-      phase  = EJ_MS_PHASE_SPEC;
-    end
+    AtPivot: target = 0;
+    AtStep: target = store_read_apass(m, step);
+    AtVPass: target = store_read_apass(m, step) + 1;
+    default: target = reads - 1;
   endcase
-  if (reads != store_reads_expected(m, sweeps, store_is_signal(elem.col, k, idx)) ||
+  if (reads != store_reads_expected(m, sweeps, signal) ||
     step >= sweeps * store_steps(m)) begin
     fail($sformatf(
          "%s: %0d reads in %0d sweeps (log %s)", what, reads, sweeps, store_log_text(index)));
@@ -256,6 +247,14 @@ task automatic store_addr_case(input int m, input int at, input int step, input 
     return;
   end
   reference = store_log[index];
+  report = ej_dpi_store_misread(elem.row, elem.col, other.word, m, sweeps, int'(signal), target, 0);
+  caught = report != 0;
+  if (caught && report != store_fault_value(report[EJ_STORE_FAULT_FIELD], elem.bank, elem.word,
+      int'(report[EJ_STORE_FAULT_PHASE_LSB+:EJ_MS_PHASE_W]))) begin
+    fail($sformatf("%s: the model reports %h, not the addressed word", what, report));
+    return;
+  end
+  $display("%s: the model reports %h", what, report);
 
   // the same job with the misread
   job.tag = store_tag++;
@@ -307,6 +306,21 @@ task automatic store_addr_case(input int m, input int at, input int step, input 
   $display("%s: parity of the data %0d as addressed, %0d as served", what,
            store_parity(store_misreads[0].addressed_value, field_v),
            store_parity(store_misreads[0].other_value, field_v));
+  if (ej_dpi_store_misread(
+          elem.row,
+          elem.col,
+          other.word,
+          m,
+          sweeps,
+          int'(signal),
+          target,
+          int'(store_parity(
+              store_misreads[0].addressed_value, 1'b1
+          ) != store_parity(
+              store_misreads[0].other_value, 1'b1
+          ))
+      ) != report)
+    fail($sformatf("%s: the report depends on the V values of the two words", what));
 
   if (!caught) begin
     // the job can only match the model if both words hold the same A code
@@ -322,7 +336,7 @@ task automatic store_addr_case(input int m, input int at, input int step, input 
     return;
   end
   if (!cause_before) store_check_latency(what, rise_before, store_log[index][pos].at);
-  store_expect_error(store_fault_value(field_v, elem.bank, elem.word, phase), 1);
+  store_expect_error(report, 1);
   store_check_regs(what, 1'b1);
   store_clear(1'b1);
   store_normal_job(m, 1, {what, ", next job"});
