@@ -60,8 +60,12 @@ proof task takes 12 s to 15 s (``make formal-mstore-sched4`` to
 ``make formal-mstore`` runs its three tasks in 9 min 3 s, of which the
 schedule cover task takes 8 min 17 s to depth 84. At M = 6 that task reaches
 a read of A row 5 with element 5 checked at step 18, an A row write at step
-68, and a V row read with element 5 checked at step 80. A whole
-``make formal`` run with these tasks was not timed. With abc pdr and without
+68, and a V row read with element 5 checked at step 80. With the misread
+proof and its cover task, ``make formal-mstore JOBS=1`` runs five tasks in
+4 min 57 s wall-clock on a shared 8-core machine, and the cover task reaches
+a V row read and a V column read served from another word with A's parity
+failing at step 3. A whole ``make formal`` run with these tasks was not
+timed. With abc pdr and without
 the pass windows of its harness, the schedule proof took 380 s at M = 4 and
 465 s at M = 6 on a shared 8-core machine, where the task at M = 5 had proved
 8 of its 17 outputs when it was stopped after 6,037 s. In a CI run on 8
@@ -109,6 +113,18 @@ harness at once, and the time given is the wall-clock time of that job.
      - smtbmc bitwuzla
      - k-induction, depth 5
      - proved, about 4 minutes
+   * - A V read with no A read in its cycle that keeps element (i, j),
+       i, j < 16, flags an error of A in bank (i + j) mod 8 two cycles later
+       exactly when the A data and A parity bit of the word that the bank
+       returned fail the XOR with the named word address. The report is
+       then valid, of field A, in the V pass or the spectrum phase by the
+       direction of the read, and of that bank or a lower one. The read
+       registers of the banks are cut free and tied to the word that the
+       harness serves, which in the watched bank may be any other word.
+     - ej_mstore
+     - smtbmc bitwuzla
+     - k-induction, depth 5
+     - proved, about 1 minute alone
    * - With ``ej_jac`` driving the store at M = 4, 5 and 6, no bank reads and
        writes one word in the same cycle, an A read and a V read in one cycle
        name the same word in every bank, and so do an A write and a V write
@@ -120,7 +136,9 @@ harness at once, and the time given is the wall-clock time of that job.
    * - With ``ej_jac`` driving the store at M = 4, 5 and 6, every element
        that a read of A or V checks for parity (its bit of
        ``ms_a_rd_keep_i`` or ``ms_v_rd_keep_i`` set) was written in the same
-       job before the read, by the covariance pass or by ``ej_jac``.
+       job before the read, by the covariance pass or by ``ej_jac``, and so
+       was the A element in the word of every V element that a read checks,
+       because a read of V also checks A's parity bit.
      - ej_jac, ej_mstore
      - smtbmc yices
      - k-induction, depth 3, M = 4, 5, 6
@@ -503,9 +521,10 @@ that a read checks shows only through its parity, as an error that fails
 the record and ``no_false_error``, and ``test-top-store_power_up`` gives
 every A word wrong parity before its jobs. The
 column reads of V by ``ej_spec`` are outside the harness and are also checked
-in simulation only, as is the rule above M = 6. The parity bits themselves
-(their generation, the checks, the error report and the inject path) are not
-proved.
+in simulation only, as is the rule above M = 6. The error report is proved
+only for a V read of the watched element. Its priority over several banks
+and fields, the check of A reads served from another word, and the inject
+path through ``ej_cov`` are checked in simulation.
 
 Simulation checkers
 -------------------
@@ -590,17 +609,19 @@ doppler_malformed, doppler_full_scale, doppler_pages, doppler_waits,
 doppler_rings, doppler_reset, store_doppler and store_prefetch_abort, and
 none fired. The other top-level tests run them as well.
 
-``ej_mstore_keep_chk`` is the simulation form of the written rule. It keeps
-a written flag for every element of A and V and clears them all at the first
+``ej_mstore_keep_chk`` is the simulation form of the written rule. It keeps a
+written flag for every element of A and V and clears them all at the first
 store write after ``ej_jac`` has owned the store, which is the first write of
 the next covariance pass (of the loader in tb_jac). The spectrum reads of a
 job come before that write, so they are checked against the writes of their
-own job. The checker reaches ``ej_jac`` through the upward name ``u_jac``,
-the instance name in ej_top and in tb_jac. Its assertions ``a_kept_written``
-and ``v_kept_written`` require every element with a keep bit set in a read
-to have been written in the job. The loader of tb_jac writes every element
-of both matrices before most jobs, so there the rule is tested by the jobs
-that load only the elements below M, as the covariance pass of tb_top does.
+own job. The checker reaches ``ej_jac`` through the upward name ``u_jac``, the
+instance name in ej_top and in tb_jac. Its assertions ``a_kept_written`` and
+``v_kept_written`` require every element with a keep bit set in a read to have
+been written in the job, and ``v_kept_a_written`` requires the same of the A
+element in the word of every kept V element. The loader of tb_jac writes every
+element of both matrices before most jobs, so there the rule is tested by the
+jobs that load only the elements below M, as the covariance pass of tb_top
+does.
 
 The parity tests flip bits of the bank macros through the fault hook of the
 macro model, which counts the flips but names neither the word nor the bit.

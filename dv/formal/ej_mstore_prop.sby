@@ -5,6 +5,8 @@ sched4
 sched5
 sched6
 sched_cover
+misread
+misread_cover
 
 [options]
 prove: mode prove
@@ -22,6 +24,10 @@ sched6: depth 3
 sched_cover: mode cover
 # the last cover, a V row read at M = 6, is reached at step 80
 sched_cover: depth 84
+misread: mode prove
+misread: depth 5
+misread_cover: mode cover
+misread_cover: depth 8
 
 [engines]
 # bitwuzla, because yices needs minutes a step on the XOR trees of the parity bits
@@ -31,16 +37,25 @@ sched4: smtbmc yices
 sched5: smtbmc yices
 sched6: smtbmc yices
 sched_cover: smtbmc yices
+misread: smtbmc bitwuzla
+misread_cover: smtbmc yices
 
 [script]
 prove: read_slang -I. ej_ram_1r1w.v ej_mstore.v ej_mstore_prop.sv --top ej_mstore_prop
 cover: read_slang -I. ej_ram_1r1w.v ej_mstore.v ej_mstore_prop.sv --top ej_mstore_prop
+misread: read_slang -D MISREAD -I. ej_ram_1r1w.v ej_mstore.v ej_mstore_prop.sv --top ej_mstore_prop
+misread_cover: read_slang -D MISREAD -I. ej_ram_1r1w.v ej_mstore.v ej_mstore_prop.sv --top ej_mstore_prop
 sched4: read_slang -I. -G M_LOW=4 -G M_HIGH=4 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac_pass.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
 sched5: read_slang -I. -G M_LOW=5 -G M_HIGH=5 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac_pass.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
 sched6: read_slang -I. -G M_LOW=6 -G M_HIGH=6 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac_pass.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
 sched_cover: read_slang -I. -G M_LOW=4 -G M_HIGH=6 ej_ram_1r1w.v ej_mstore.v ej_jac_order.v ej_jac_angle.v ej_jac_sort.v ej_jac_rows.v ej_jac_pass.v ej_jac.v ej_mstore_sched_prop.sv --top ej_mstore_sched_prop
 prove: prep -top ej_mstore_prop
 cover: prep -top ej_mstore_prop
+# the banks' read registers are cut free and tied to the word served by the harness
+misread: prep -top ej_mstore_prop
+misread: cutpoint w:*rd_data_q
+misread_cover: prep -top ej_mstore_prop
+misread_cover: cutpoint w:*rd_data_q
 sched4: prep -top ej_mstore_sched_prop
 sched5: prep -top ej_mstore_sched_prop
 sched6: prep -top ej_mstore_sched_prop

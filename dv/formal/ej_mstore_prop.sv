@@ -27,7 +27,9 @@ module ej_mstore_prop (
     input logic ms_a_rd_off_i,
     input logic [7:0] ms_v_rd_keep_i,
     input logic ms_a_wr_inject_i,
-    input logic ms_v_wr_inject_i
+    input logic ms_v_wr_inject_i,
+    input logic misread_i,
+    input logic [4:0] misread_word_i
 );
 
   `include "ej_defs.vh"
@@ -36,6 +38,11 @@ module ej_mstore_prop (
 
   logic [EJ_BANKS*EJ_A_W-1:0] ms_a_rd_data_o;
   logic [EJ_BANKS*EJ_V_W-1:0] ms_v_rd_data_o;
+  logic ms_perr_valid_o;
+  logic ms_perr_field_o;
+  logic [2:0] ms_perr_bank_o;
+  logic [EJ_BANK_ADDR_W-1:0] ms_perr_word_o;
+  logic [EJ_MS_PHASE_W-1:0] ms_perr_phase_o;
 
   ej_mstore u_mstore (
       .clk             (clk),
@@ -67,11 +74,11 @@ module ej_mstore_prop (
       .ms_v_rd_keep_i  (ms_v_rd_keep_i),
       .ms_a_wr_inject_i(ms_a_wr_inject_i),
       .ms_v_wr_inject_i(ms_v_wr_inject_i),
-      .ms_perr_valid_o (),
-      .ms_perr_field_o (),
-      .ms_perr_bank_o  (),
-      .ms_perr_word_o  (),
-      .ms_perr_phase_o ()
+      .ms_perr_valid_o (ms_perr_valid_o),
+      .ms_perr_field_o (ms_perr_field_o),
+      .ms_perr_bank_o  (ms_perr_bank_o),
+      .ms_perr_word_o  (ms_perr_word_o),
+      .ms_perr_phase_o (ms_perr_phase_o)
   );
 
   // reset first, then at any time
@@ -271,10 +278,12 @@ module ej_mstore_prop (
     v_fail_expect_q <= v_inject_q;
   end
 
+`ifndef MISREAD
   always_comb begin
     if (rst_n && a_check_q) assert (ms_a_rd_data_o[EJ_A_W*a_place_q+:EJ_A_W] == a_expect_q);
     if (rst_n && v_check_q) assert (ms_v_rd_data_o[EJ_V_W*v_place_q+:EJ_V_W] == v_expect_q);
   end
+`endif
 
   // bank (i + j) mod 8, address 2i + j / 8
   logic [ELEM_W-1:0] watch_bank;
@@ -353,9 +362,107 @@ module ej_mstore_prop (
   always_comb begin
     if (rst_n && a_known_q) assert (a_parity_stored == ^{a_value_q, watch_addr, a_inject_q});
     if (rst_n && v_known_q) assert (v_parity_stored == ^{v_value_q, watch_addr, v_inject_q});
+`ifndef MISREAD
     if (rst_n && a_check_q) assert (a_read_fail == a_fail_expect_q);
     if (rst_n && v_check_q) assert (v_read_fail == v_fail_expect_q);
+`endif
   end
+
+`ifdef MISREAD
+  // The read register of every bank is cut free by the task and tied here to
+  // the word that the macro serves, which in the watched bank can be any word
+  // chosen by misread_i and misread_word_i. Stored words are not touched.
+  logic [EJ_BANK_ADDR_W-1:0] serve_addr[EJ_BANKS];
+
+  for (genvar b = 0; b < EJ_BANKS; b++) begin : g_serve
+    logic [EJ_MS_WORD_W-1:0] served_q;
+
+    assign serve_addr[b] = (misread_i && watch_bank == b) ? misread_word_i : rd_addr[b];
+
+    always_ff @(posedge clk) begin
+      if (rd_en[b]) served_q <= u_mstore.g_bank[b].u_ram.g_flop.mem[serve_addr[b]];
+    end
+
+    always_comb begin
+      assume (u_mstore.g_bank[b].u_ram.rd_data_o == served_q);
+    end
+  end
+
+  // A V read alone that keeps the watched element
+  logic v_alone;
+  logic v_alone_q;
+  logic v_alone_qq;
+  logic v_col_q;
+  logic v_col_qq;
+  logic misread_q;
+  logic misread_qq;
+  logic [EJ_BANK_ADDR_W-1:0] served_word_q;
+  logic [EJ_BANK_ADDR_W-1:0] served_word_qq;
+  logic a_wrong;
+  logic a_wrong_q;
+  logic [EJ_MS_WORD_W-1:0] returned;
+
+  assign v_alone = ms_v_rd_en_i && !ms_a_rd_en_i && holds(
+      ms_v_rd_col_i, ms_v_rd_line_i, ms_v_rd_half_i
+  ) && ms_v_rd_keep_i[place(
+      ms_v_rd_col_i
+  )];
+
+  always_comb begin
+    case (watch_bank_q)
+      3'd0: returned = u_mstore.g_bank[0].u_ram.rd_data_o;
+      3'd1: returned = u_mstore.g_bank[1].u_ram.rd_data_o;
+      3'd2: returned = u_mstore.g_bank[2].u_ram.rd_data_o;
+      3'd3: returned = u_mstore.g_bank[3].u_ram.rd_data_o;
+      3'd4: returned = u_mstore.g_bank[4].u_ram.rd_data_o;
+      3'd5: returned = u_mstore.g_bank[5].u_ram.rd_data_o;
+      3'd6: returned = u_mstore.g_bank[6].u_ram.rd_data_o;
+      default: returned = u_mstore.g_bank[7].u_ram.rd_data_o;
+    endcase
+    a_wrong = ^{returned[EJ_MS_APAR_BIT], returned[EJ_A_W-1:0], watch_addr};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_alone_q  <= 1'b0;
+      v_alone_qq <= 1'b0;
+    end else begin
+      v_alone_q  <= v_alone;
+      v_alone_qq <= v_alone_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    v_col_q <= ms_v_rd_col_i;
+    v_col_qq <= v_col_q;
+    misread_q <= misread_i;
+    misread_qq <= misread_q;
+    served_word_q <= serve_addr[watch_bank];
+    served_word_qq <= served_word_q;
+    a_wrong_q <= a_wrong;
+  end
+
+  // A's bit wrong for the named word flags an error of A in the phase of the
+  // V read, reported in the watched bank or a lower one
+  always_comb begin
+    if (rst_n && v_alone_qq) begin
+      assert (u_mstore.ms_a_err_q[watch_bank] == a_wrong_q);
+      if (a_wrong_q) begin
+        assert (ms_perr_valid_o && ms_perr_field_o == EJ_MS_FIELD_A);
+        assert (ms_perr_phase_o == (v_col_qq ? EJ_MS_PHASE_SPEC : EJ_MS_PHASE_VPASS));
+        assert (ms_perr_bank_o <= watch_bank);
+      end
+    end
+  end
+
+  // non-vacuity: another word served to a V row read and a V column read
+  always_comb begin
+    if (rst_n) begin
+      cover (v_alone_qq && misread_qq && served_word_qq != watch_addr && a_wrong_q && !v_col_qq);
+      cover (v_alone_qq && misread_qq && served_word_qq != watch_addr && a_wrong_q && v_col_qq);
+    end
+  end
+`endif
 
   // non-vacuity: A written by row, V read through a column
   logic a_row_written_q;

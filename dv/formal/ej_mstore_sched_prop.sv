@@ -582,6 +582,7 @@ module ej_mstore_sched_prop #(
         end
         if (ms_v_rd_en && ms_v_rd_keep[t]) begin
           assert (was_written(v_written_q, element(1'b0, ms_v_rd_line, ms_v_rd_half, t)));
+          assert (was_written(a_written_q, element(1'b0, ms_v_rd_line, ms_v_rd_half, t)));
         end
       end
       assert (!(cov_own_q && jac_own));

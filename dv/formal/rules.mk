@@ -22,7 +22,7 @@ $(filter-out formal-mstore $(FORMAL_SCHED) $(FORMAL_JOBQ),$(FORMAL_TARGETS)): fo
 
 formal-mstore:
 	@mkdir -p $(FORMAL_OUT)
-	$(SBY) -f -j $(JOBS) --prefix $(FORMAL_OUT)/mstore dv/formal/ej_mstore_prop.sby prove cover sched_cover
+	$(SBY) -f -j $(JOBS) --prefix $(FORMAL_OUT)/mstore dv/formal/ej_mstore_prop.sby prove cover sched_cover misread misread_cover
 
 $(FORMAL_SCHED): formal-mstore-%:
 	@mkdir -p $(FORMAL_OUT)
