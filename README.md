@@ -74,11 +74,11 @@ and every check that fails.
   stall, write-error stop, interrupt coalescing by count and timeout.
 - Parity on every element of A and V in the matrix store over its data and
   its word address in the bank, checked on the elements that each Jacobi and
-  spectrum read uses. A read of A that a bank macro serves from another word
-  whose address differs in one bit is always caught, a read of V only when
-  the two V values differ in parity (known issues). A parity error ends
-  its job with status STORE_ERROR at the next step boundary and is reported
-  in `STORE_FAULT` (field, bank, word and phase of the first error),
+  spectrum read uses. A read of V also checks A's parity bit of its word, so
+  a read that a bank macro serves from another word whose address differs in
+  one bit is caught for A and for V, and reported as an error of A. A parity
+  error ends its job with status STORE_ERROR at the next step boundary and is
+  reported in `STORE_FAULT` (field, bank, word and phase of the first error),
   `STORE_COUNT` and the interrupt cause `STORE_FAULT`. `STORE_INJECT` stores
   A or V of the next computed job with inverted parity to test the path.
 - 19 multipliers: 16 in the lanes and 3 in the CORDIC tail.
@@ -148,12 +148,12 @@ RTL with the macro models unless it says model.
 | MDL picks the true K, 20 dB, M = 16, L = 32, 200 trials each on the model | one snapshot: 1 source 82.5 %, 2 76.0 %, 3 72.5 %, 4 100 %; four snapshots: 93.0 %, 88.5 %, 93.5 %, 100 % | figure only | `make mdl-rate` |
 | abort latency at zero wait with ring space, landings in every phase | worst 147 cycles (a Jacobi step) | at most 512 | `make test-top-abort` |
 | matrix-store parity: one flipped bit in every phase that reads the store at M = 4, 5 and 16, injection of A and V at M = 4, 5, 12 and 16, every M from random store contents | every record, `STORE_FAULT` field, `STORE_COUNT` and interrupt as specified, no error without a fault | | `make test-top-store_flip_m4` (and `_m5`, `_m16`, `store_inject`, `store_power_up`, `store_unread`, `store_rules`, `store_abort`, `store_reset`, `store_race`), `make test-jac` |
-| matrix-store reads that a bank macro serves from the word one address bit away, at M = 4 and 16 | caught in the A pass; in the V pass and the spectrum only when the two V values differ in parity, so both tests fail (known issues); reads two address bits away are not caught, as specified | every case caught | `make test-top-store_addr_m4`, `make test-top-store_addr_m16` |
+| matrix-store reads that a bank macro serves from the word one address bit away, at M = 4 and 16 | every case caught with the addressed word in the report, as an error of A in the phase of the read, also in the V pass and the spectrum; reads two address bits away are not caught, as specified | every case caught | `make test-top-store_addr_m4`, `make test-top-store_addr_m16` |
 | ring placed to end exactly at 2^40 - 1 and one slot beyond, for each ring | jobs run through the top slot and back to slot 0; `ENABLE` refused with PSLVERR beyond | | `make test-top-ring_reach` |
 | `STORE_INJECT` with computed jobs back to back | only the first computed job takes the injection; the shortest gap from its handoff to the next job taken by cov was 20 cycles | | `make test-top-store_inject_back` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
 | line and branch coverage | 99.7 % of lines (3,988 of 3,999) and 99.4 % of branches (1,940 of 1,951), 164 of 164 plan cover points | at least 90 %, every plan point | `make coverage` (in `make ci`) |
-| formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, Jacobi ordering at M = 4, 5, 6 and 16, job path with every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, and bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 27 cycles and an abort completes within 20 | proved | `make formal` |
+| formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, a V read that a bank serves from another word flagged through A's parity bit, Jacobi ordering at M = 4, 5, 6 and 16, job path with every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, and bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 27 cycles and an abort completes within 20 | proved | `make formal` |
 | mutants, 34 live (`doc/mutants.rst`) | 30 killed, 2 proved equivalent (m08, m14), 2 waived (m13, m36) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14` |
 | standard-cell area, ASAP7, after synthesis, macros excluded (commit 4917ca9, known issues) | 33,351 um^2 | at most 35,000 um^2 | `make synth` |
 | register-file macros | 20 (8 of 32x46, 10 of 64x64, 2 of 128x64), 3,503 um^2 | | `make synth` |
@@ -191,14 +191,16 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 | `ej_res` | full | 2,799 | 343 | 24 % | +87 / +195 | +22 / +19 | 0 | yes | pass | release 1.0 |
 
 `ej_spec` and `ej_prep` pass with the RTL and constraints of this tree.
-`ej_mstore` passes with the RTL of commit 4917ca9, in which a V read also
-checked the A parity bit of its word (an OR of the two check results in each
-of the eight banks). That check was taken out afterwards (known issues), and
-the layout, `make synth` and `make gls` were not run again without it. The
-other lines are layouts of the release named in the last column. Every one
-of those units has changed since: their control flags gained resets, `ej_jac`
-and `ej_reg` were split into submodules and `ej_reg` refuses `ENABLE` while a
-ring ends above 2^40 - 1, so their lines do not describe this tree. `ej_reg`
+`ej_mstore` passes with the RTL of commit 4917ca9, in which a V read
+already checked the A parity bit of its word (an OR of the two check results
+in each of the eight banks) but reported a failure as an error of V. This
+tree reports it as an error of A with the phase of the V read, which adds two
+flip-flops and the phase select, and the layout, `make synth` and `make gls`
+were not run again on it (known issues). The other lines are layouts of the
+release named in the last column. Every one of those units has changed
+since: their control flags gained resets, `ej_jac` and `ej_reg` were split
+into submodules and `ej_reg` refuses `ENABLE` while a ring ends above
+2^40 - 1, so their lines do not describe this tree. `ej_reg`
 was laid out with `cov_inject_done_i` arriving at 70 % of the period, later
 than the default (60 %) that `syn/constraint.sdc` gives it. `ej_cov` has
 no finished layout of this tree (known issues). Its release 1.0 line is in
@@ -230,11 +232,11 @@ that they run in CI without failing it.
   ran), and the second was stopped at 90 % of the first iteration, with
   10,262 violations still open, to give the CI run the machine.
 - The figures of `make synth` (area, cells, slack), `make gls` and the layout
-  of `ej_mstore` were measured on commit 4917ca9, which also checked the A
-  parity bit of the word on every V read of the matrix store. That check was
-  taken out afterwards because it changes the specified report of a flipped
-  A bit, and none of the three was run again. It was eight OR gates and their
-  wiring in `ej_mstore`.
+  of `ej_mstore` were measured on commit 4917ca9, which checked the A parity
+  bit of the word on every V read of the matrix store but reported a failure
+  as an error of V. This tree reports it as an error of A in the phase of the
+  V read, with two more flip-flops and the phase select in `ej_mstore`, and
+  none of the three was run again.
 - The hold buffers of `ej_cov` (1,206 in the layout of release 1.0) were
   649 in release 1.1 and are 527 in the unfinished layout of this tree. Of
   the 898 that its clock tree synthesis inserted with the
@@ -294,19 +296,6 @@ that they run in CI without failing it.
   (`ej_top_rot_mux`, `ej_top_cor_mux`, `ej_top_ms_mux`), and `ej_jac_rows`
   with 623, which its new resets took from 613 past 600. The next largest
   are `ej_reg` (590), `ej_cov` (564) and `ej_jac` (557).
-- `test-top-store_addr_m4` and `test-top-store_addr_m16` fail in their V pass
-  and spectrum cases: a read of V that a bank macro serves from another word
-  is caught only when the two V values differ in parity. V's parity bits sit
-  in flip-flops beside the macro, because the 46-bit word holds A (24 bits),
-  V (21 bits) and A's parity bit with no bit to spare, and they are read from
-  the named word, so the address term cancels. A fault on the address in
-  `ej_mstore` before it reaches the macro and the parity flip-flops is caught
-  for V as for A. Checking A's parity bit on every V read would catch such a
-  misread, but it also reports A faults at V reads, which changes the
-  specified report of a flipped A bit that only a V read reaches
-  (`test-top-store_flip_m4`, `_m5`, `_m16` and `test-top-store_unread` then
-  fail), so it is not in this tree. A wider store word (a macro of 47 bits or
-  more) would fix it.
 - The word address folds into one parity bit per element, so a read served
   from another word is caught only when the two addresses differ in an odd
   number of bits, and a write that lands on the wrong word is caught only
