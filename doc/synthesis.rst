@@ -661,8 +661,10 @@ one of those units has changed since (resets of control flags, the splits of
 not describe this tree. ``ej_cov`` has no finished layout of this tree, and
 its line is that of release 1.0. ``ej_mstore`` was laid out at commit
 4917ca9, in which a V read also checked the A parity bit of its word (an OR
-of the two check results in each bank). That check was taken out afterwards,
-and the layout was not run again. The figures of ``make synth`` in this
+of the two check results in each bank) and reported a failure as an error of
+V. This tree reports it as an error of A in the phase of the V read, which
+adds two flip-flops and the phase select, and the layout was not run again.
+The figures of ``make synth`` in this
 document and of ``make gls`` come from the same commit. ``ej_reg`` was laid
 out with ``cov_inject_done_i`` arriving at 70 % of the period, which is later
 than the default of 60 % in ``syn/constraint.sdc`` and so stricter.
