@@ -258,6 +258,7 @@ void ej_mdl(struct ej_job *job);
 void ej_spec(struct ej_job *job);
 uint32_t ej_store_fault_word(int field, int row, int col, int phase);
 void ej_store_inject(struct ej_job *job, int inject);
+int ej_store_read_phase(int m, int sweeps, int signal, int read);
 
 void ej_two(struct ej_job *job, struct ej_job *arms, const uint8_t *snap);
 void ej_two_inject(struct ej_job *job, struct ej_job *arms, int inject);
