@@ -2414,6 +2414,13 @@ module ej_jobq_tb;
     directed(plain_2d(next_tag++, 16, 4, 4, 1, 64'h5000 - 48), EJ_CODE_OK, 1);
     run_directed();
 
+    // MY at 16 and 17 with LY = 17, so that only the MY limit decides
+    set_ly(17);
+    directed(plain_2d(next_tag++, 16, 4, 16, 1, 64'h6000), EJ_CODE_OK, 1);
+    directed(plain_2d(next_tag++, 16, 4, 17, 1, 64'h6000), EJ_CODE_MALFORMED, 0);
+    directed(plain_2d(next_tag++, 17, 4, 16, 1, 64'h6000), EJ_CODE_MALFORMED, 0);
+    run_directed();
+
     // with LY = 0 every 2-D descriptor is malformed
     set_ly(0);
     directed(plain_2d(next_tag++, 16, 4, 4, 1, 64'h6000), EJ_CODE_MALFORMED, 0);
