@@ -8,7 +8,12 @@ the fast corner (BC) for hold. ``make synth`` reads the files of
 ``EJ_RAM_MACRO``, so that ``ej_ram_1r1w`` builds its arrays from the
 register-file macros ``fakeregfile_32x46`` and ``fakeregfile_64x64`` wherever
 the shape fits. It keeps each unit as a module of its own, maps the design to
-the ASAP7 standard cells and times the netlist with OpenSTA. The whole design
+the ASAP7 standard cells and times the netlist with OpenSTA. ``DFFHQx4`` is on
+the list of cells not used (``DONT_USE_CELLS`` in ``syn/config.mk``), because
+Yosys otherwise maps every flip-flop without reset to it (0.365 um²), while
+``DFFHQNx1`` with an inverter takes 0.335 um². On the tree that first carried
+2-D jobs this took 1,722 um² off the standard-cell area and the worst setup
+slack rose from +332 ps to +369 ps. The whole design
 is too large for one layout on the project's machines, so ``make pnr`` lays
 out the units one at a time from the same configuration and constraints.
 ``make gls`` runs two jobs on the synthesized netlist in Icarus Verilog.

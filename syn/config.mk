@@ -25,6 +25,10 @@ export ADDER_MAP_FILE :=
 # units stay separate modules so that the area report is per unit
 export SYNTH_HIERARCHICAL = 1
 
+# a flop without reset maps to DFFHQNx1 and an inverter (0.335 um2) instead of the
+# larger DFFHQx4 (0.365 um2), which dfflibmap otherwise takes as the only direct match
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* DFFHQx4_ASAP7*
+
 # register-file macros behind ej_ram_1r1w
 MACRO_LIB_64X64 = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 

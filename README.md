@@ -330,6 +330,3 @@ that they run in CI without failing it.
   points, are never reached: the largest number of jobs in flight and a
   descriptor request withdrawn because acceptance stopped before the DMA took
   it (`doc/test_plan.rst`). No test aims at either.
-- `make synth` maps a flip-flop without reset to `DFFHQx4` rather than the
-  smaller `DFFHQNx1` with an inverter, so removing a reset saved about 4 % of
-  a flop instead of the 30 % the storage plan assumed.
