@@ -6,7 +6,9 @@ quantized matrix A that the model hands to its eigensolver, the model's
 eigenvalues and V, and SciPy's float64 eigendecomposition of the same A.
 music() is a float64 unitary MUSIC with forward-backward spatial smoothing on
 the descriptor's grid, with the same minimum rule and parabolic refinement as
-the hardware.
+the hardware. music_2d() is the float64 form of a 2-D job on the L-shaped
+subarray: one such scan on each arm with the arm's model order, then the
+least-squares pairing of the u and v estimates.
 
     python3 dv/scen/float_ref.py --lib build/model/libejmodel.so \\
         --cases dv/tests/cases/every_m.hex --job 5
@@ -14,6 +16,7 @@ the hardware.
 
 import argparse
 import ctypes
+import itertools
 import os
 
 import numpy as np
@@ -118,7 +121,45 @@ def spectrum_float(x, l, m, k, sines):
 def music(x, l, m, k, start, step, count):
     """Angles (strongest first) with the hardware's minimum and refinement rules."""
     sines = grid_sines(start, step, count)
-    d = spectrum_float(x, l, m, k, sines)
+    return scan(spectrum_float(x, l, m, k, sines), sines, step, count, k)
+
+
+def smoothed_cov(cells, l, m):
+    """Forward-backward averaged covariance of the M-element subarrays."""
+    r = np.zeros((m, m), dtype=complex)
+    for cell in cells:
+        for p in range(l - m + 1):
+            sub = cell[p:p + m]
+            r += np.outer(sub, sub.conj())
+    exchange = np.eye(m)[::-1]
+    return (r + exchange @ r.conj() @ exchange) / 2
+
+
+def mdl_order(w, m, observations):
+    """MDL estimate on the r = min(M, N) largest eigenvalues.
+
+    Each eigenvalue is floored at one LSB of the 24-bit matrix, whose trace is
+    scaled into [1/4, 1/2), as the hardware takes codes below 1 as 1.
+    """
+    w = np.sort(np.asarray(w, dtype=float))[::-1]
+    trace = np.sum(w)
+    if trace <= 0:
+        return 0
+    exponent = -np.floor(np.log2(trace)) - 2
+    w = np.maximum(w * 2.0 ** (exponent + 23), 1.0)
+    r = min(m, observations)
+    best, best_k = None, 0
+    for k in range(min(4, r - 1) + 1):
+        tail = w[k:r]
+        x = (r - k) * (np.log2(np.mean(tail)) - np.mean(np.log2(tail)))
+        value = observations * x + k * (2 * r - k) / 2 * np.log2(observations)
+        if best is None or value < best:
+            best, best_k = value, k
+    return best_k
+
+
+def scan(d, sines, step, count, k):
+    """Minima of D with the hardware's rules, refined, strongest first."""
     circle = count * step == 2 * Q15
     found = []
     for b in range(count):
@@ -143,6 +184,114 @@ def music(x, l, m, k, start, step, count):
         peaks.append((vertex, u))
     peaks.sort(key=lambda p: p[0])
     return [u for _, u in peaks]
+
+
+def arm_music(cells, l, m, kreq, start, step, count):
+    """One arm of a 2-D job: K is the MDL estimate, limited by a non-zero
+    KREQ, and the angles are those of the scan, strongest first."""
+    r = smoothed_cov(cells, l, m)
+    w, e = linalg.eigh(r)
+    if np.sum(w) <= 0:
+        return []
+    k = mdl_order(w, m, 2 * (l - m + 1) * len(cells))
+    if kreq:
+        k = min(k, kreq)
+    if k == 0:
+        return []
+    signal = e[:, np.argsort(w)[::-1][:k]]
+    sines = grid_sines(start, step, count)
+    phase = np.pi * np.outer(np.arange(m) - (m - 1) / 2, sines)
+    proj = signal.conj().T @ np.exp(1j * phase)
+    d = np.maximum(m - np.sum(np.abs(proj) ** 2, axis=0), 0.0)
+    return scan(d, sines, step, count, k)
+
+
+def arms(cells, l, ly):
+    """The x arm (channels 0 to L - 1) and the y arm (the corner, then
+    channels L to L + LY - 2) of every snapshot."""
+    xs = [cell[:l] for cell in cells]
+    ys = [np.concatenate(([cell[0]], cell[l:l + ly - 1])) for cell in cells]
+    return xs, ys
+
+
+def beams(arm_cells, angles):
+    """a(u)^H x of every snapshot (rows) and angle (columns), referred to
+    the corner element."""
+    length = len(arm_cells[0])
+    steer = np.exp(1j * np.pi * np.outer(np.arange(length), angles))
+    return np.array([steer.conj().T @ cell for cell in arm_cells])
+
+
+def onto_maps(long_count, short_count):
+    """Maps from the long arm's angles onto the short arm's, in the order
+    of (map[0], map[1], ...) read as digits."""
+    for digits in itertools.product(range(short_count), repeat=long_count):
+        if len(set(digits)) == short_count:
+            yield digits
+
+
+def pair(xs, ys, us, vs):
+    """Least-squares pairing: (u, v, P) of every pair, largest P first."""
+    if not us or not vs:
+        return []
+    bx = beams(xs, us)
+    by = beams(ys, vs)
+    p = np.real(bx.T @ by.conj())
+    x_long = len(us) >= len(vs)
+    long_beams, long_len, short_len = (bx, len(xs[0]), len(ys[0])) if x_long else \
+        (by, len(ys[0]), len(xs[0]))
+    p_long = p if x_long else p.T
+    g = np.real(long_beams.T @ long_beams.conj())
+    best, best_map = None, None
+    for mapping in onto_maps(p_long.shape[0], p_long.shape[1]):
+        total_p = sum(p_long[i, j] for i, j in enumerate(mapping))
+        total_g = sum(g[i, k] for i in range(len(mapping)) for k in range(i + 1, len(mapping))
+                      if mapping[i] == mapping[k])
+        value = long_len * total_p - short_len * total_g
+        if best is None or value > best:
+            best, best_map = value, mapping
+    pairs = []
+    for i, j in enumerate(best_map):
+        if x_long:
+            pairs.append((us[i], vs[j], p[i, j]))
+        else:
+            pairs.append((us[j], vs[i], p[j, i]))
+    pairs.sort(key=lambda t: -t[2])
+    return pairs
+
+
+def music_2d(cells, l, ly, m, my, kreq, start, step, start_y, step_y, count):
+    """Pairs (u, v, P) of a 2-D job, largest P first, none if an arm found
+    no angle."""
+    xs, ys = arms(cells, l, ly)
+    us = arm_music(xs, l, m, kreq, start, step, count)
+    vs = arm_music(ys, ly, my, kreq, start_y, step_y, count)
+    return pair(xs, ys, us, vs)
+
+
+def record_2d(rec):
+    """Fields of a 2-D record."""
+    def signed(value, bits):
+        return value - (1 << bits) if value >> (bits - 1) else value
+
+    k = rec[5]
+    angle = [signed(int.from_bytes(rec[16 + 2 * j:18 + 2 * j], "little"), 16) / Q15
+             for j in range(4)]
+    angle_y = [signed(int.from_bytes(rec[40 + 2 * j:42 + 2 * j], "little"), 16) / Q15
+               for j in range(4)]
+    return {
+        "tag": int.from_bytes(rec[0:4], "little"),
+        "code": rec[4] & 7,
+        "weak_pair": (rec[4] >> 3) & 1,
+        "flags": (rec[4] >> 4) & 7,
+        "two_d": rec[4] >> 7,
+        "k": k,
+        "sweeps": (rec[6], rec[36]),
+        "exp": (signed(rec[7], 8), signed(rec[37], 8)),
+        "pairs": [(angle[j], angle_y[j]) for j in range(min(k, 4))],
+        "power": [(int.from_bytes(rec[24 + 2 * j:26 + 2 * j], "little"), signed(rec[32 + j], 8))
+                  for j in range(min(k, 4))],
+    }
 
 
 def load_cases(path):

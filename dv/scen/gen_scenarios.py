@@ -8,11 +8,12 @@ Writes the job sets and register images read by dv/tb into dv/tests/cases:
 Every file starts with a comment line that names the command which wrote it.
 A job set then holds its job count, the number of words per job (0 for 40)
 and six zero words. Each job has tag, {calset, K, M, L}, {step, start},
-count, flags, NX, STRIDE, a zero word, the 32 channels of snapshot 0 as
-{imag, real}, and then 32 words for each of snapshots 1 to NX, padded with
-zero words to 40 + 32 times the largest NX of the set. A register image is
-the model's 256-word configuration (threshold, loading, channel map,
-calibration).
+count, {LY, MY, urgent}, NX, STRIDE, {STEP_Y, START_Y}, the 32 channels of
+snapshot 0 as {imag, real}, and then 32 words for each of snapshots 1 to NX,
+padded with zero words to 40 + 32 times the largest NX of the set. MY, LY
+and the y grid are zero in a 1-D job, and LY is the Y_ARM value that a 2-D
+job was drawn for. A register image is the model's 256-word configuration
+(threshold, loading, LY, channel map, calibration).
 """
 
 import argparse
@@ -23,6 +24,8 @@ import numpy as np
 CHANNELS = 32
 Q15 = 32768
 CAL_ONE = 1 << 14
+# configuration word of the Y_ARM register's LY
+CFG_LY = 2
 
 
 def steering(u, channels=CHANNELS):
@@ -113,7 +116,10 @@ def desc_bytes(job, addr=None):
     out[18:20] = (job["step"] & 0xFFFF).to_bytes(2, "little")
     out[20:22] = (job["count"] & 0xFFFF).to_bytes(2, "little")
     out[22] = nx
+    out[23] = job.get("my", 0)
     out[24:28] = (stride & 0xFFFFFFFF).to_bytes(4, "little")
+    out[28:30] = (job.get("start_y", 0) & 0xFFFF).to_bytes(2, "little")
+    out[30:32] = (job.get("step_y", 0) & 0xFFFF).to_bytes(2, "little")
     return bytes(out)
 
 
@@ -138,10 +144,11 @@ def grid_angles(rng, start, step, count, sources, separation=0.08):
     return list(np.linspace(low + margin, high - margin, sources))
 
 
-def cfg_image(thresh, load, chmap=None, cal=None):
+def cfg_image(thresh, load, chmap=None, cal=None, ly=0):
     cfg = [0] * 256
     cfg[0] = thresh
     cfg[1] = load
+    cfg[CFG_LY] = ly
     for m in range(CHANNELS):
         cfg[32 + m] = m if chmap is None else chmap[m]
     for i in range(128):
@@ -202,12 +209,19 @@ def write_jobs(path, jobs, seed, origin=None):
         for job in jobs:
             nx = job.get("nx", 0)
             stride = job.get("stride", 0)
-            angles = " ".join(f"{u:+.4f}" for u in job["angles"])
             cells = f" N {nx + 1} stride {stride}" if nx else ""
-            f.write(f"// tag {job['tag']:08x} M {job['m']} L {job['l']} K {job['k']}{cells} u {angles}\n")
+            my = job.get("my", 0)
+            arms = f" MY {my} LY {job['ly']}" if my else ""
+            if my:
+                angles = "u v " + " ".join(f"{u:+.4f} {v:+.4f}" for u, v in job["angles"])
+            else:
+                angles = "u " + " ".join(f"{u:+.4f}" for u in job["angles"])
+            f.write(f"// tag {job['tag']:08x} M {job['m']} L {job['l']}{arms} K {job['k']}{cells} "
+                    f"{angles}\n")
             head = [job["tag"], job["l"] | job["m"] << 8 | job["k"] << 16 | job["calset"] << 24,
                     (job["start"] & 0xFFFF) | (job["step"] & 0xFFFF) << 16, job["count"],
-                    job["urgent"], nx, stride & 0xFFFFFFFF, 0]
+                    job["urgent"] | my << 8 | job.get("ly", 0) << 16, nx, stride & 0xFFFFFFFF,
+                    (job.get("start_y", 0) & 0xFFFF) | (job.get("step_y", 0) & 0xFFFF) << 16]
             f.write(" ".join(f"{w:08x}" for w in head) + "\n")
             cell_words = [snap_words(re, im) for re, im in job_cells(job)]
             cell_words += [[0] * CHANNELS] * (nx_max - nx)
