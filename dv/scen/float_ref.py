@@ -318,6 +318,9 @@ def load_cases(path):
                "im": cells[0][1], "angles": []}
         if nx:
             job.update(nx=nx, stride=((w[6] ^ 0x80000000) - 0x80000000), cells=cells[1:])
+        if (w[4] >> 8) & 0xFF:
+            job.update(my=(w[4] >> 8) & 0xFF, ly=(w[4] >> 16) & 0xFF,
+                       start_y=((w[7] & 0xFFFF) ^ 0x8000) - 0x8000, step_y=w[7] >> 16)
         jobs.append(job)
     return jobs
 

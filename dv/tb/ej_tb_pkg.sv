@@ -53,6 +53,7 @@ package ej_tb_pkg;
   // configuration image, laid out as the model takes it
   localparam int CfgThresh = 0;
   localparam int CfgLoad = 1;
+  localparam int CfgYArm = 2;
   localparam int CfgMap = 32;
   localparam int CfgCal = 128;
   localparam int CalUnity = 32'h0000_4000;
@@ -86,6 +87,10 @@ package ej_tb_pkg;
     int nx;
     int stride;
     snap_t extra[7];
+    int my;
+    int ly;
+    int start_y;
+    int step_y;
   } job_t;
 
   function automatic void put_bytes(ref desc_t desc, input int offset, input int count,
@@ -106,7 +111,10 @@ package ej_tb_pkg;
     put_bytes(job.desc, 18, 2, longint'(job.step));
     put_bytes(job.desc, 20, 2, longint'(job.count));
     job.desc[22] = byte'(job.nx);
+    job.desc[23] = byte'(job.my);
     put_bytes(job.desc, 24, 4, longint'(job.stride));
+    put_bytes(job.desc, 28, 2, longint'(job.start_y));
+    put_bytes(job.desc, 30, 2, longint'(job.step_y));
   endfunction
 
   // snapshots 0 to 7 of a job, whatever its nx
@@ -192,6 +200,11 @@ package ej_tb_pkg;
     int field_lsb[$];
     int field_width[$];
 
+    // fields of a record with TWO_D set
+    string field2_name[$];
+    int field2_lsb[$];
+    int field2_width[$];
+
     function new();
       foreach (codes[i]) codes[i] = 0;
       add_field("tag", 0, 32);
@@ -211,12 +224,40 @@ package ej_tb_pkg;
       for (int k = 0; k < 4; k++) add_field($sformatf("eig[%0d]", k), 320 + 32 * k, 32);
       add_field("reserved56", 448, 32);
       add_field("reserved60", 480, 32);
+
+      add_field2("tag", 0, 32);
+      add_field2("status.code", 32, 3);
+      add_field2("status.weak_pair", 35, 1);
+      add_field2("status.flags", 36, 3);
+      add_field2("status.two_d", 39, 1);
+      add_field2("k", 40, 8);
+      add_field2("sweeps", 48, 8);
+      add_field2("block_exp", 56, 8);
+      add_field2("sat_count", 64, 32);
+      add_field2("noise", 96, 32);
+      for (int k = 0; k < 4; k++) add_field2($sformatf("u[%0d]", k), 128 + 16 * k, 16);
+      for (int k = 0; k < 4; k++) add_field2($sformatf("power_mant[%0d]", k), 192 + 16 * k, 16);
+      for (int k = 0; k < 4; k++) add_field2($sformatf("power_exp[%0d]", k), 256 + 8 * k, 8);
+      add_field2("sweeps_y", 288, 8);
+      add_field2("block_exp_y", 296, 8);
+      add_field2("reserved38", 304, 16);
+      for (int k = 0; k < 4; k++) add_field2($sformatf("v[%0d]", k), 320 + 16 * k, 16);
+      add_field2("noise_y", 384, 32);
+      add_field2("reserved52", 416, 32);
+      add_field2("reserved56", 448, 32);
+      add_field2("reserved60", 480, 32);
     endfunction
 
     function void add_field(string name, int lsb, int width);
       field_name.push_back(name);
       field_lsb.push_back(lsb);
       field_width.push_back(width);
+    endfunction
+
+    function void add_field2(string name, int lsb, int width);
+      field2_name.push_back(name);
+      field2_lsb.push_back(lsb);
+      field2_width.push_back(width);
     endfunction
 
     // a job that ends STORE_ERROR keeps that code through an abort, and one
@@ -249,12 +290,27 @@ package ej_tb_pkg;
 
     function int diff(string name, rec_t expected, rec_t seen);
       int count = 0;
+      if (expected[4][7]) return diff_2d(name, expected, seen);
       foreach (field_name[i]) begin
         longint unsigned want = rec_field(expected, field_lsb[i], field_width[i]);
         longint unsigned got = rec_field(seen, field_lsb[i], field_width[i]);
         if (want != got) begin
           if (count == 0) $display("  record mismatch, %s:", name);
           $display("    %-14s expected %h seen %h", field_name[i], want, got);
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
+    function int diff_2d(string name, rec_t expected, rec_t seen);
+      int count = 0;
+      foreach (field2_name[i]) begin
+        longint unsigned want = rec_field(expected, field2_lsb[i], field2_width[i]);
+        longint unsigned got = rec_field(seen, field2_lsb[i], field2_width[i]);
+        if (want != got) begin
+          if (count == 0) $display("  record mismatch, %s (2-D):", name);
+          $display("    %-16s expected %h seen %h", field2_name[i], want, got);
           count++;
         end
       end
@@ -306,12 +362,21 @@ package ej_tb_pkg;
       end
       entry = pending.pop_front();
       if (entry.capped) begin
-        if (rec_tag(seen) == rec_tag(entry.rec) && rec_code(seen) == CodeOk &&
-            rec_flags(seen)[0] && rec_field(seen, 48, 8) == 10)
+        if (rec_tag(
+                seen
+            ) == rec_tag(
+                entry.rec
+            ) && rec_code(
+                seen
+            ) == CodeOk && rec_flags(
+                seen
+            ) [0] && rec_field(
+                seen, 48, 8
+            ) == 10)
           return 1'b1;
         $display("  record %s: tag %h code %0d flags %0h sweeps %0d, expected the sweep cap",
-                 entry.name, rec_tag(seen), rec_code(seen), rec_flags(seen),
-                 rec_field(seen, 48, 8));
+                 entry.name, rec_tag(seen), rec_code(seen), rec_flags(seen), rec_field(seen, 48, 8
+                 ));
         mismatches++;
         return 1'b0;
       end

@@ -19,7 +19,8 @@ TOP_NAMES := smoke_m4 smoke_m4_waits desc_checks bus_errors priority res_full co
   store_race doppler_basic doppler_stride doppler_corners doppler_errors doppler_abort \
   doppler_malformed doppler_full_scale doppler_pages doppler_waits doppler_rings doppler_reset \
   store_doppler store_prefetch_abort speed_n8 speed_n8_cap_forced compat10 ring_reach \
-  store_inject_back store_addr_m4 store_addr_m16
+  store_inject_back store_addr_m4 store_addr_m16 two_d_basic two_d_sources two_d_abort two_d_store \
+  two_d_reset two_d_flow two_d_malformed speed_2d speed_2d_n8
 TOP_TARGETS := $(addprefix test-top-,$(TOP_NAMES))
 
 TESTS += $(TOP_TARGETS)
@@ -69,10 +70,11 @@ $(TOP_RANDOM_TARGETS): test-top-random-%: $(TOP_OUT)/Vtb_top
 	  if [ $$status -ne 0 ] || ! grep -q "^PASS random" $(TOP_OUT)/random-$*.log; then echo "FAIL random-$*"; exit 1; fi
 
 # float references and the accuracy and resolution targets
-TOP_PY_TARGETS := test-top-accuracy test-top-resolution
+TOP_PY_TARGETS := test-top-accuracy test-top-resolution test-top-resolution_2d
 TESTS += $(TOP_PY_TARGETS)
 
-.PHONY: $(TOP_PY_TARGETS) top-cases resolution-auto resolution-doppler mdl-rate
+.PHONY: $(TOP_PY_TARGETS) top-cases resolution-auto resolution-doppler mdl-rate resolution-2d \
+  resolution-2d-auto resolution-2d-same-u resolution-2d-same-u-auto
 
 test-top-accuracy: $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/accuracy.py --lib $< --jobs 200
@@ -94,6 +96,28 @@ resolution-doppler: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/resolution.py --lib $(BUILD)/model/libejmodel.so --trials 500 --cells 4 \
 	  --snr 10 --figure --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_n4_10db
 
+# 2-D jobs: the suite checks every record of 40 trials against the model, and
+# the figures of the plan's scenarios with their verdicts run outside it
+test-top-resolution_2d: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution_2d.py --lib $(BUILD)/model/libejmodel.so --trials 40 --figure \
+	  --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_2d_check
+
+resolution-2d: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution_2d.py --lib $(BUILD)/model/libejmodel.so --trials 500 \
+	  --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_2d
+
+resolution-2d-auto: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution_2d.py --lib $(BUILD)/model/libejmodel.so --trials 500 --k 0 \
+	  --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_2d_auto
+
+resolution-2d-same-u: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution_2d.py --lib $(BUILD)/model/libejmodel.so --trials 500 --same-u \
+	  --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_2d_same_u
+
+resolution-2d-same-u-auto: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution_2d.py --lib $(BUILD)/model/libejmodel.so --trials 500 --same-u \
+	  --k 0 --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_2d_same_u_auto
+
 mdl-rate: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/mdl_rate.py --lib $(BUILD)/model/libejmodel.so --trials 200 \
 	  --sim $(TOP_OUT)/Vtb_top --rtl-trials 10 --out $(TOP_OUT)/mdl_rate --cells 1 4
@@ -101,3 +125,4 @@ mdl-rate: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
 # rewrites the scenario files read by the top-level tests
 top-cases:
 	$(PYTHON) dv/scen/gen_scenarios.py --seed 1
+	$(PYTHON) dv/scen/gen_2d.py --seed 2

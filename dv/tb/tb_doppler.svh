@@ -109,7 +109,8 @@ endfunction
 // the snapshot bursts of a placed job, in the order they must be issued
 function automatic void snap_bursts(input job_t job, ref longint unsigned addrs[$],
                                     ref int unsigned lens[$]);
-  int beats = (4 * int'(job.desc[12]) + 15) / 16;
+  int channels = int'(job.desc[12]) + ((job.desc[23] != 0) ? cfg[CfgYArm] - 1 : 0);
+  int beats = (4 * channels + 15) / 16;
   for (int n = 0; n <= desc_nx(job); n++) begin
     longint unsigned first = longint'(snap_at(job, n)) & (AddrSpan - 1);
     int room = 256 - int'(first[11:4]);

@@ -116,7 +116,7 @@ task automatic check_no_snapshot_read(ref probe_t probes[$]);
     longint unsigned addr = u_mem.ar_addr(n);
     foreach (probes[i]) begin
       longint unsigned low = probes[i].job.snap_addr & 64'hFF_FFFF_FFF0;
-      if (probes[i].code != CodeOk && addr >= low && addr < low + 4 * probes[i].job.l)
+      if (probes[i].code != CodeOk && addr >= low && addr < low + snap_len(probes[i].job))
         fail($sformatf("snapshot of a malformed job read (%s)", probes[i].what));
     end
   end
@@ -786,6 +786,8 @@ localparam int EvSpecDone = 2;
 localparam int EvRecWrite = 3;
 localparam int EvFetched = 4;
 localparam int EvRead = 5;
+localparam int EvOwnArm1 = 6;
+localparam int EvPairing = 7;
 localparam int AbortBound = 512;
 
 string unit_names[5] = '{"prep", "cov", "jac", "mdl", "spec"};
@@ -820,16 +822,36 @@ longint unsigned land_accepted = 0;
 longint unsigned land_formed = 0;
 bit land_spec_waiting = 1'b0;
 
+// arm of a 2-D job in the chain, from its context as cov takes it and from
+// the first pairing fill that spec asks of prep
+bit chain_two_d = 1'b0;
+bit chain_arm = 1'b0;
+bit chain_pairing = 1'b0;
+bit chain_snap_valid_before = 1'b0;
+longint unsigned arm1_cov_at = 0;
+longint unsigned arm1_spec_at = 0;
+
 function automatic bit is_desc_addr(longint unsigned addr);
   return (addr >= UrgBase && addr < UrgBase + DescSlot * 1024) ||
       (addr >= NrmBase && addr < NrmBase + DescSlot * 1024);
+endfunction
+
+// A context that spec hands on gives a record, unless it is arm 0 of a 2-D
+// job that goes on to arm 1, which ej_res holds without writing.
+function automatic bit spec_ctx_ends_job();
+  logic [EJ_CTX_W-1:0] ctx = u_dut.u_spec.spec_ctx_o;
+  return ctx[EJ_X_ALT_M_LSB+:EJ_M_W] == 0 || ctx[EJ_X_ARM_LSB] ||
+      ctx[EJ_X_CODE_LSB+:EJ_CODE_W] != EJ_CODE_OK || ctx[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL];
 endfunction
 
 // what the engine holds in the cycle the abort reaches the units
 function automatic void phase_parts(ref string parts[$]);
   parts.delete();
   for (int u = 0; u < 5; u++) begin
-    if (u_dut.own[u]) parts.push_back((u == EJ_OWN_JAC && at_cap) ? "jac at cap" : unit_names[u]);
+    string name = (u == EJ_OWN_JAC && at_cap) ? "jac at cap" : unit_names[u];
+    if (chain_two_d) name = {name, chain_arm ? " arm 1" : " arm 0"};
+    if (u == EJ_OWN_SPEC && chain_pairing) name = "pairing";
+    if (u_dut.own[u]) parts.push_back(name);
   end
   if (desc_out != 0) parts.push_back("descriptor read");
   if (snap_out != 0) parts.push_back("snapshot read");
@@ -852,8 +874,11 @@ always @(posedge clk) begin
     rd_is_desc.delete();
     desc_out = 0;
     snap_out = 0;
-    ar_open  = 1'b0;
-    aw_open  = 1'b0;
+    ar_open = 1'b0;
+    aw_open = 1'b0;
+    chain_two_d = 1'b0;
+    chain_arm = 1'b0;
+    chain_pairing = 1'b0;
   end else begin
     if (rvalid && rready && rlast && rd_is_desc.size() != 0) begin
       if (rd_is_desc.pop_front()) desc_out--;
@@ -874,7 +899,7 @@ always @(posedge clk) begin
     aw_open = awvalid && !awready;
     if (bvalid && bready) mon_rec_done++;
     if (u_dut.jobq_ctx_valid && u_dut.prep_ctx_ready) mon_started++;
-    if (u_dut.spec_ctx_valid && u_dut.res_ctx_ready) begin
+    if (u_dut.spec_ctx_valid && u_dut.res_ctx_ready && spec_ctx_ends_job()) begin
       mon_formed++;
       formed_at = cycle;
     end
@@ -882,6 +907,27 @@ always @(posedge clk) begin
       if (u_dut.own[u] && !own_before[u]) own_rise[u] = cycle;
       if (!u_dut.own[u] && own_before[u]) own_fall[u] = cycle;
     end
+
+    // arm 0 of a 2-D job leaving spec is followed by arm 1, or by the next job
+    if (u_dut.jobq_ctx_valid && u_dut.prep_ctx_ready) begin
+      chain_two_d = 1'b0;
+      chain_arm = 1'b0;
+      chain_pairing = 1'b0;
+    end
+    if (own_before[EJ_OWN_SPEC] && !u_dut.own[EJ_OWN_SPEC]) begin
+      chain_arm = chain_two_d && !chain_arm;
+      chain_pairing = 1'b0;
+    end
+    if (u_dut.u_cov.prep_ctx_valid_i && u_dut.u_cov.cov_ctx_ready_o) begin
+      chain_two_d = u_dut.u_cov.prep_ctx_i[EJ_X_ALT_M_LSB+:EJ_M_W] != 0;
+      chain_arm   = chain_two_d && u_dut.u_cov.prep_ctx_i[EJ_X_ARM_LSB];
+      if (chain_arm) arm1_cov_at = cycle;
+    end
+    if (chain_arm && u_dut.own[EJ_OWN_SPEC] && !own_before[EJ_OWN_SPEC]) arm1_spec_at = cycle;
+    if (chain_arm && u_dut.own[EJ_OWN_SPEC] && chain_snap_valid_before &&
+        !u_dut.u_prep.prep_snap_valid_o)
+      chain_pairing = 1'b1;
+    chain_snap_valid_before = u_dut.u_prep.prep_snap_valid_o;
     own_before = u_dut.own;
 
     if (psel && penable && pready && pwrite && paddr == EJ_REG_CTRL && pwdata[EJ_CTRL_ABORT])
@@ -894,7 +940,7 @@ always @(posedge clk) begin
       phase_parts(land_parts);
       land_accepted = mon_accepted;
       land_formed = mon_formed;
-      land_spec_waiting = u_dut.spec_ctx_valid && !u_dut.res_ctx_ready;
+      land_spec_waiting = u_dut.spec_ctx_valid && !u_dut.res_ctx_ready && spec_ctx_ends_job();
     end
     abort_before = u_dut.jobq_abort;
     if (irq && !irq_before) irq_rise_at = cycle;
@@ -918,6 +964,8 @@ function automatic bit land_hit();
     EvRecWrite: return mon_rec_issued >= land_arg;
     EvFetched: return u_dut.jobq_ctx_valid && !u_dut.prep_ctx_ready;
     EvRead: return arvalid && araddr == land_arg[EJ_ADDR_W-1:0];
+    EvOwnArm1: return u_dut.own[land_arg] && chain_arm;
+    EvPairing: return chain_pairing;
     default: return 1'b1;
   endcase
 endfunction
@@ -1792,6 +1840,15 @@ task automatic run_test(input string name);
     "speed_n8_cap_forced": test_sweep_cap_forced(1'b1, "speed_doppler_cap.hex");
     "ring_reach": test_ring_reach();
     "store_inject_back": test_store_inject_back();
+    "two_d_basic": test_two_d_basic();
+    "two_d_sources": test_two_d_sources();
+    "two_d_abort": test_two_d_abort();
+    "two_d_store": test_two_d_store();
+    "two_d_reset": test_two_d_reset();
+    "two_d_flow": test_two_d_flow();
+    "two_d_malformed": test_two_d_malformed();
+    "speed_2d": test_speed_2d("speed_2d.hex");
+    "speed_2d_n8": test_speed_2d("speed_2d_n8.hex");
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

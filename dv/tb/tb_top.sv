@@ -454,6 +454,7 @@ module tb_top;
     foreach (cfg[i]) cfg[i] = 0;
     cfg[CfgThresh] = 16;
     cfg[CfgLoad]   = 0;
+    cfg[CfgYArm]   = 0;
     for (int m = 0; m < 32; m++) cfg[CfgMap+m] = m;
     for (int i = 0; i < 128; i++) cfg[CfgCal+i] = CalUnity;
     urg_prod = 0;
@@ -493,8 +494,14 @@ module tb_top;
     cfg[CfgCal+32*set+ch] = word;
   endtask
 
+  task automatic set_y_arm(input int ly);
+    reg_write(EJ_REG_Y_ARM, 32'(ly));
+    cfg[CfgYArm] = ly;
+  endtask
+
   task automatic apply_cfg(input cfg_t image);
     set_job_cfg(image[CfgThresh], image[CfgLoad]);
+    if (image[CfgYArm] != cfg[CfgYArm]) set_y_arm(image[CfgYArm]);
     for (int m = 0; m < 32; m++) if (image[CfgMap+m] != cfg[CfgMap+m]) set_map(m, image[CfgMap+m]);
     for (int i = 0; i < 128; i++)
       if (image[CfgCal+i] != cfg[CfgCal+i]) set_cal(i / 32, i % 32, image[CfgCal+i]);
@@ -563,7 +570,8 @@ module tb_top;
   endtask
 
   // scenario files, with a job size in header word 1 (0 for the 40 words of a
-  // single snapshot) and nx and stride in words 5 and 6 of each job
+  // single snapshot), and in each job MY and LY in word 4, nx and stride in
+  // words 5 and 6 and the y grid in word 7
   localparam int CaseWords = 1 << 18;
   logic [31:0] words[CaseWords];
 
@@ -600,6 +608,10 @@ module tb_top;
       job.raw_desc = 0;
       job.nx = int'(words[base+5]);
       job.stride = int'(words[base+6]);
+      job.my = int'(words[base+4][15:8]);
+      job.ly = int'(words[base+4][23:16]);
+      job.start_y = int'($signed(words[base+7][15:0]));
+      job.step_y = int'(words[base+7][31:16]);
       if (job.nx < 0 || 40 + 32 * job.nx > size) begin
         fail($sformatf("%s: job %0d has nx %0d in %0d words", file, n, job.nx, size));
         return;
@@ -625,13 +637,19 @@ module tb_top;
     return addr;
   endfunction
 
+  // bytes of one snapshot, L + LY - 1 channels in a 2-D job with LY from Y_ARM
+  function automatic int snap_len(input job_t job);
+    int channels = (job.my != 0) ? job.l + cfg[CfgYArm] - 1 : job.l;
+    return 4 * ((channels < 0) ? 0 : channels);
+  endfunction
+
   // one region for every snapshot of a job, with snapshot 0 at its top when
   // the stride is negative
   function automatic longint unsigned alloc_job_snaps(input job_t job);
     longint span = longint'(job.nx) * longint'(job.stride);
     longint unsigned low;
-    if (job.nx == 0 || job.nx > 7) return alloc_snap(4 * job.l);
-    low = alloc_snap((span < 0 ? -span : span) + 4 * job.l);
+    if (job.nx == 0 || job.nx > 7) return alloc_snap(snap_len(job));
+    low = alloc_snap((span < 0 ? -span : span) + snap_len(job));
     if (snap_next > 64'h100_0000_0000)
       fail($sformatf("snapshot region past 2^40 at %h", snap_next));
     return (span < 0) ? low - span : low;
@@ -667,13 +685,14 @@ module tb_top;
     job.index  = prod;
     if (job.snap_addr == 0) job.snap_addr = alloc_job_snaps(job);
     if (!job.raw_desc) pack_desc(job);
-    for (int i = 0; i < 4 * job.l && i < 128; i++) u_mem.write_byte(job.snap_addr + i, job.snap[i]);
+    for (int i = 0; i < snap_len(job) && i < 128; i++)
+      u_mem.write_byte(job.snap_addr + i, job.snap[i]);
 
     // snapshots of a malformed job may lie outside memory, and are left out
     for (int n = 1; n <= job.nx && n < 8; n++) begin
       longint addr = snap_addr_of(job, n);
-      if (addr >= 0 && addr + 4 * job.l <= 64'h100_0000_0000)
-        for (int i = 0; i < 4 * job.l && i < 128; i++)
+      if (addr >= 0 && addr + snap_len(job) <= 64'h100_0000_0000)
+        for (int i = 0; i < snap_len(job) && i < 128; i++)
         u_mem.write_byte(addr + i, job.extra[n-1][i]);
     end
     slot = slot_addr(ring, prod);
@@ -902,6 +921,7 @@ module tb_top;
   `include "tb_compat.svh"
   `include "tb_reach.svh"
   `include "tb_inject_back.svh"
+  `include "tb_2d.svh"
 
   initial begin
     int unsigned seed;
