@@ -2,7 +2,8 @@
 
 localparam int TrafficStreakTop = 255;
 localparam longint unsigned TrafficStallLimit = 400_000;
-localparam int TrafficKinds = 17;
+localparam int TrafficKinds = 21;
+localparam int TrafficBreakKinds = 17;
 localparam int TrafficPrintLimit = 8;
 localparam int TrafficRaceDelays = 40;
 localparam longint unsigned TrafficFarBase = 64'h80_0000_0000;
@@ -35,7 +36,11 @@ string traffic_kind_name[TrafficKinds] = '{
     "NX above 7",
     "STRIDE bits 3:0",
     "STRIDE 0 with NX",
-    "snapshot address range"
+    "snapshot address range",
+    "MY",
+    "LY below MY",
+    "L + LY - 1 above 32",
+    "y grid span"
 };
 
 bit traffic_on = 1'b0;
@@ -122,6 +127,14 @@ int unsigned traffic_negative = 0;
 int unsigned traffic_split_later = 0;
 int unsigned traffic_later_errors = 0;
 int unsigned traffic_far = 0;
+int unsigned traffic_two_d = 0;
+int unsigned traffic_two_d_lys[30];
+
+// 2-D jobs and LY, drawn from a generator of their own so that the draws of
+// 1-D jobs keep their sequence, and +two_d=0 leaves them out
+bit two_d_on = 1'b1;
+int unsigned two_d_rng = 1;
+int unsigned two_d_next_kind = 0;
 
 // matrix-store parity injection, drawn from a generator of its own so that
 // +store_inject=0 leaves the rest of the traffic as it is without the feature
@@ -154,6 +167,13 @@ int unsigned parity_passed[8];
 int unsigned parity_refused = 0;
 int unsigned parity_checks = 0;
 int unsigned parity_saturated = 0;
+
+function automatic int unsigned two_d_rand();
+  two_d_rng = two_d_rng ^ (two_d_rng << 13);
+  two_d_rng = two_d_rng ^ (two_d_rng >> 17);
+  two_d_rng = two_d_rng ^ (two_d_rng << 5);
+  return two_d_rng;
+endfunction
 
 function automatic int unsigned parity_rand();
   parity_rng = parity_rng ^ (parity_rng << 13);
@@ -466,21 +486,26 @@ function automatic int unsigned traffic_checks(job_t job);
   int count = {job.desc[21], job.desc[20]};
   int nx = desc_nx(job);
   longint stride = desc_stride(job);
-  int reserved[5] = '{23, 28, 29, 30, 31};
+  int my = job.desc[23];
+  int step_y = {job.desc[31], job.desc[30]};
+  int ly = cfg[CfgYArm];
+  int channels = (my != 0) ? l + ly - 1 : l;
+  int reserved[4] = '{28, 29, 30, 31};
   for (int i = 0; i < 8; i++) addr |= longint'(job.desc[i]) << (8 * i);
   if (m < 4) mask |= 1 << 0;
   if (m > 16) mask |= 1 << 1;
   if (l < m) mask |= 1 << 2;
   if (l > 32) mask |= 1 << 3;
   if (k > traffic_min(4, m - 1)) mask |= 1 << 4;
+  if (my != 0 && k > traffic_min(4, my - 1)) mask |= 1 << 4;
   if (calset > 3) mask |= 1 << 5;
   if (count == 0) mask |= 1 << 6;
   if (count > 512) mask |= 1 << 7;
   if (count > 0 && longint'(count - 1) * longint'(step) >= 65536) mask |= 1 << 8;
-  foreach (reserved[i]) if (job.desc[reserved[i]] != 0) mask |= 1 << 9;
+  if (my == 0) foreach (reserved[i]) if (job.desc[reserved[i]] != 0) mask |= 1 << 9;
   if (addr[3:0] != 0) mask |= 1 << 10;
   if (addr[63:40] != 0) mask |= 1 << 11;
-  if (traffic_map_top(l) >= l) mask |= 1 << 12;
+  if (channels >= 0 && traffic_map_top(channels) >= channels) mask |= 1 << 12;
   if (nx > 7) mask |= 1 << 13;
   if (stride[3:0] != 0) mask |= 1 << 14;
   if (stride == 0 && nx != 0) mask |= 1 << 15;
@@ -489,8 +514,16 @@ function automatic int unsigned traffic_checks(job_t job);
   if (addr[63:40] == 0) begin
     for (int n = 0; n <= nx; n += (nx == 0) ? 1 : nx) begin
       longint first = longint'(addr) + longint'(n) * stride;
-      if (first < 0 || first + 4 * l - 1 > 64'shFF_FFFF_FFFF) mask |= 1 << 16;
+      if (first < 0 || first + 4 * channels - 1 > 64'shFF_FFFF_FFFF) mask |= 1 << 16;
     end
+  end
+
+  // 2-D jobs
+  if (my != 0) begin
+    if (my < 4 || my > 16) mask |= 1 << 17;
+    if (ly < my) mask |= 1 << 18;
+    if (l + ly - 1 > 32) mask |= 1 << 19;
+    if (count > 0 && longint'(count - 1) * longint'(step_y) >= 65536) mask |= 1 << 20;
   end
   return mask;
 endfunction
@@ -575,6 +608,7 @@ function automatic void traffic_draw(ref job_t job);
     job.step = (tb_rand() % 4 == 0) ? top : int'(tb_rand() % (top + 1));
   end
   traffic_fill_snap(job);
+  traffic_draw_2d(job);
 
   // room for 32 channels of every snapshot, so a descriptor broken later never
   // spills into the snapshots of another job
@@ -587,9 +621,61 @@ function automatic void traffic_draw(ref job_t job);
   job.raw_desc = 1'b0;
 endfunction
 
+// About three jobs in ten are 2-D. An L that leaves no room for the y arm,
+// an MY above LY, and a channel map that does not fit are mostly redrawn.
+function automatic void traffic_draw_2d(ref job_t job);
+  int ly = cfg[CfgYArm];
+  int k_max;
+  int fits[$];
+  job.my = 0;
+  job.start_y = 0;
+  job.step_y = 0;
+  if (!two_d_on || two_d_rand() % 10 >= 3) return;
+  job.my = 4 + int'(two_d_rand() % 13);
+  if (ly >= 4 && job.my > ly && two_d_rand() % 5 != 0)
+    job.my = 4 + int'(two_d_rand() % (traffic_min(16, ly) - 3));
+  if (ly >= 4 && (job.l + ly - 1 > 32 || traffic_map_top(
+          job.l + ly - 1
+      ) >= job.l + ly - 1) && two_d_rand() % 5 != 0) begin
+    for (int l = 4; l + ly - 1 <= 32; l++)
+    if (traffic_map_top(l + ly - 1) < l + ly - 1) fits.push_back(l);
+    if (fits.size() != 0) begin
+      job.l = fits[two_d_rand()%fits.size()];
+      if (job.m > job.l) job.m = 4 + int'(two_d_rand() % (job.l - 3));
+    end
+  end
+  k_max = traffic_min(traffic_min(4, job.m - 1), job.my - 1);
+  if (job.k > k_max) job.k = int'(two_d_rand() % (k_max + 1));
+  job.start_y = int'($signed(16'(two_d_rand())));
+  if (job.count == 1) job.step_y = int'(two_d_rand() % 65536);
+  else begin
+    int top = 65535 / (job.count - 1);
+    job.step_y = (two_d_rand() % 4 == 0) ? top : int'(two_d_rand() % (top + 1));
+  end
+endfunction
+
+// one check of a 2-D descriptor broken on purpose, the kinds taken in turn
+function automatic void traffic_break_2d(ref job_t job);
+  case (
+  two_d_next_kind++
+  % 4)
+    0:
+    job.my = (two_d_rand() % 2 == 0) ? 1 + int'(two_d_rand() % 3) : 17 + int'(two_d_rand() % 239);
+    1: begin
+      if (cfg[CfgYArm] < 16) job.my = cfg[CfgYArm] + 1 + int'(two_d_rand() % (16 - cfg[CfgYArm]));
+      else job.my = 17;
+    end
+    2: job.l = 33 - cfg[CfgYArm] + 1 + int'(two_d_rand() % 8);
+    default: begin
+      if (job.count < 3) job.count = 3 + int'(two_d_rand() % 510);
+      job.step_y = 65535 / (job.count - 1) + 1 + int'(two_d_rand() % 4);
+    end
+  endcase
+endfunction
+
 // one descriptor check broken on purpose, the kinds taken in turn
 function automatic void traffic_break(ref job_t job);
-  int kind = int'(traffic_next_kind++ % TrafficKinds);
+  int kind = int'(traffic_next_kind++ % TrafficBreakKinds);
   int fits[$];
   if (kind == 12) begin
     for (int l = job.m; l <= 32; l++) if (traffic_map_top(l) >= l) fits.push_back(l);
@@ -613,6 +699,7 @@ function automatic void traffic_break(ref job_t job);
       pack_desc(job);
       job.desc[reserved[tb_rand()%5]] = byte'(1 + tb_rand() % 255);
       job.raw_desc = 1'b1;
+      job.my = job.desc[23];
     end
     10: job.snap_addr += 1 + tb_rand() % 15;
     11: job.snap_addr |= 64'h1 << (40 + tb_rand() % 24);
@@ -639,9 +726,9 @@ endfunction
 function automatic void traffic_out_of_range(ref job_t job);
   longint span = 0;
   if (job.nx > 0 && job.stride > 0) span = longint'(job.nx) * longint'(job.stride);
-  if (tb_rand() % 2 == 0 && 4 * job.l + span >= 32) begin
-    longint over = 16 * (1 + longint'(tb_rand()) % ((4 * job.l + span) / 16 - 1));
-    job.snap_addr = longint'(64'h100_0000_0000) - 4 * job.l - span + over;
+  if (tb_rand() % 2 == 0 && snap_len(job) + span >= 32) begin
+    longint over = 16 * (1 + longint'(tb_rand()) % ((snap_len(job) + span) / 16 - 1));
+    job.snap_addr = longint'(64'h100_0000_0000) - snap_len(job) - span + over;
     job.snap_addr &= ~64'hF;
   end else begin
     longint room;
@@ -698,6 +785,7 @@ task automatic traffic_post(input int ring);
 
   traffic_draw(job);
   if (tb_rand() % 4 == 0) traffic_break(job);
+  if (job.my != 0 && !job.raw_desc && two_d_rand() % 4 == 0) traffic_break_2d(job);
   slot = slot_addr(ring, prod);
   if (tb_rand() % 16 == 0) begin
     job.desc_err = 1'b1;
@@ -708,7 +796,7 @@ task automatic traffic_post(input int ring);
     pack_desc(job);
     if (traffic_checks(job) == 0) begin
       int n = int'(tb_rand() % (job.nx + 1));
-      beats = (4 * job.l + 15) / 16;
+      beats = (snap_len(job) + 15) / 16;
       job.snap_err = 1'b1;
       if (n != 0) traffic_later_errors++;
       slot = longint'(snap_addr_of(job, n)) + 16 * (tb_rand() % beats);
@@ -832,10 +920,14 @@ function automatic void traffic_check(traffic_entry_t entry, rec_t seen);
     if (job.m % 2 != 0) traffic_odd_m++;
     else traffic_even_m++;
     traffic_n[desc_nx(job)]++;
+    if (job.desc[23] != 0) begin
+      traffic_two_d++;
+      traffic_two_d_lys[cfg[CfgYArm]]++;
+    end
     if (desc_nx(job) != 0 && desc_stride(job) < 0) traffic_negative++;
     for (int n = 1; n <= desc_nx(job); n++) begin
       longint first = snap_at(job, n);
-      if (first / 4096 != (first + 4 * job.l - 1) / 4096) begin
+      if (first / 4096 != (first + snap_len(job) - 1) / 4096) begin
         traffic_split_later++;
         break;
       end
@@ -1257,6 +1349,8 @@ function automatic void traffic_draw_cfg(ref cfg_t image);
   image = cfg;
   image[CfgThresh] = 12 + int'(tb_rand() % 9);
   image[CfgLoad] = (tb_rand() % 3 == 0) ? 0 : int'(tb_rand() % 9);
+  image[CfgYArm] = !two_d_on ? 0 : (two_d_rand() % 10 == 0) ? int'(two_d_rand() % 4) :
+      4 + int'(two_d_rand() % 26);
   for (int m = 0; m < 32; m++) image[CfgMap+m] = m;
   case (style)
     1: for (int m = 0; m < 32; m++) image[CfgMap+m] = int'(tb_rand() % 32);
@@ -1453,6 +1547,12 @@ task automatic traffic_epoch(input int unsigned count, input bit with_reset);
   else traffic_settle();
 endtask
 
+function automatic int unsigned two_d_ly_count(int low, int high);
+  int unsigned total = 0;
+  for (int ly = low; ly <= high; ly++) total += traffic_two_d_lys[ly];
+  return total;
+endfunction
+
 task automatic traffic_summary();
   string kinds = "";
   for (int kind = 0; kind < TrafficKinds; kind++) begin
@@ -1473,6 +1573,8 @@ task automatic traffic_summary();
       traffic_desc_errors[0], traffic_desc_errors[1], traffic_snap_errors[0],
       traffic_snap_errors[1], traffic_rec_errors[0], traffic_rec_errors[1]);
   $display("  malformed: %s", kinds);
+  $display("  2-D: %0d computed records, %0d of them at LY 4 to 16, %0d at LY 17 to 29",
+           traffic_two_d, two_d_ly_count(4, 16), two_d_ly_count(17, 29));
   $display("  computed records: M %0d to %0d (%0d odd, %0d even), L %0d to %0d", traffic_m_low,
            traffic_m_high, traffic_odd_m, traffic_even_m, traffic_l_low, traffic_l_high);
   $display(
@@ -1565,8 +1667,11 @@ task automatic test_random();
   void'($value$plusargs("jobs=%d", jobs));
   if ($value$plusargs("traffic_trace=%d", flag)) traffic_trace = flag != 0;
   if ($value$plusargs("store_inject=%d", flag)) parity_on = flag != 0;
+  if ($value$plusargs("two_d=%d", flag)) two_d_on = flag != 0;
   parity_rng = rng ^ 32'h5A3C_96E1;
   if (parity_rng == 0) parity_rng = 1;
+  two_d_rng = rng ^ 32'h2D2D_C3A5;
+  if (two_d_rng == 0) two_d_rng = 1;
   first_reset  = 1 + tb_rand() % (epochs / 2);
   second_reset = epochs / 2 + tb_rand() % (epochs - epochs / 2);
   load_cases("every_m.hex");
@@ -1590,13 +1695,14 @@ task automatic test_random();
   if (traffic_desc_errors[0] + traffic_desc_errors[1] == 0) fail("no descriptor read error");
   if (traffic_snap_errors[0] + traffic_snap_errors[1] == 0) fail("no snapshot read error");
   if (traffic_lost == 0) fail("no record write error");
-  for (int kind = 0; kind < TrafficKinds; kind++)
+  for (int kind = 0; kind < (two_d_on ? TrafficKinds : TrafficBreakKinds); kind++)
     if (traffic_kinds[kind] == 0)
       fail($sformatf("no malformed descriptor of kind %s", traffic_kind_name[kind]));
   if (traffic_checked == 0) fail("no record checked");
   for (int n = 0; n < 8; n++)
     if (traffic_n[n] == 0) fail($sformatf("no computed record with N = %0d", n + 1));
   if (traffic_negative == 0) fail("no computed record with a negative stride");
+  if (two_d_on && traffic_two_d == 0) fail("no computed 2-D record");
   if (traffic_split_later == 0) fail("no computed record with a later snapshot split at 4 KB");
   if (traffic_starved == 0) fail("no normal job taken by the starvation rule");
   if (traffic_urgent_first == 0) fail("no urgent job taken with the normal ring waiting");
