@@ -792,6 +792,187 @@ module ej_cover_spec_min (
 
 endmodule
 
+// 2-D jobs: outcomes at the record handshake, and aborts by arm and in pairing
+module ej_cover_two_d (
+    input logic clk,
+    input logic rst_n,
+    input logic record,
+    input logic two_d,
+    input logic arm,
+    input logic [2:0] code,
+    input logic [2:0] flag,
+    input logic weak_pair,
+    input logic [2:0] k,
+    input logic [2:0] nx,
+    input logic abort_req,
+    input logic [4:0] own,
+    input logic cov_take,
+    input logic cov_take_two_d,
+    input logic cov_take_arm,
+    input logic snap_valid
+);
+
+  `include "ej_defs.vh"
+
+  logic record_ok;
+  logic abort_before;
+  logic abort_start;
+  logic chain_two_d;
+  logic chain_arm;
+  logic pairing;
+  logic snap_valid_before;
+  logic spec_before;
+
+  assign record_ok = record && two_d && code == EJ_CODE_OK;
+  assign abort_start = abort_req && !abort_before;
+
+  // the arm in the chain, from the context cov takes; pairing starts with the
+  // first fill that spec asks of prep while it holds arm 1
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_before <= 1'b0;
+      chain_two_d <= 1'b0;
+      chain_arm <= 1'b0;
+      pairing <= 1'b0;
+      snap_valid_before <= 1'b0;
+      spec_before <= 1'b0;
+    end else begin
+      abort_before <= abort_req;
+      snap_valid_before <= snap_valid;
+      spec_before <= own[EJ_OWN_SPEC];
+      if (cov_take) begin
+        chain_two_d <= cov_take_two_d;
+        chain_arm <= cov_take_two_d && cov_take_arm;
+      end else if (spec_before && !own[EJ_OWN_SPEC]) begin
+        chain_arm <= chain_two_d && !chain_arm;
+      end
+      if (spec_before && !own[EJ_OWN_SPEC]) pairing <= 1'b0;
+      else if (chain_arm && own[EJ_OWN_SPEC] && snap_valid_before && !snap_valid) pairing <= 1'b1;
+    end
+  end
+
+  covergroup cg_two_d;
+    k: coverpoint k {
+      bins k0 = {0};
+      bins k1 = {1};
+      bins k2 = {2};
+      bins k3 = {3};
+      bins k4 = {4};
+    }
+    n: coverpoint nx {
+      bins n1 = {0};
+      bins n2_7 = {[1 : 6]};
+      bins n8 = {7};
+    }
+  endgroup
+
+  cg_two_d two_d_results = new();
+
+  always @(posedge clk) begin
+    if (record_ok && arm) two_d_results.sample();
+  end
+
+  // outcomes
+  cp_2d_ok : cover property (@(posedge clk) disable iff (!rst_n)
+      record_ok && arm && k != 0 && !weak_pair);
+  cp_2d_weak_pair : cover property (@(posedge clk) disable iff (!rst_n)
+      record_ok && arm && weak_pair);
+  cp_2d_fewer_pairs : cover property (@(posedge clk) disable iff (!rst_n)
+      record_ok && arm && k == 0 && flag[EJ_FLAG_FEWER_PEAKS] && !flag[EJ_FLAG_ZERO_SIGNAL]);
+  cp_2d_fewer_peaks_paired : cover property (@(posedge clk) disable iff (!rst_n)
+      record_ok && arm && k != 0 && flag[EJ_FLAG_FEWER_PEAKS]);
+  cp_2d_zero_arm0 : cover property (@(posedge clk) disable iff (!rst_n)
+      record_ok && !arm && flag[EJ_FLAG_ZERO_SIGNAL]);
+  cp_2d_zero_arm1 : cover property (@(posedge clk) disable iff (!rst_n)
+      record_ok && arm && flag[EJ_FLAG_ZERO_SIGNAL]);
+  cp_2d_store_error_arm0 : cover property (@(posedge clk) disable iff (!rst_n)
+      record && two_d && !arm && code == EJ_CODE_STORE_ERROR);
+  cp_2d_store_error_arm1 : cover property (@(posedge clk) disable iff (!rst_n)
+      record && two_d && arm && code == EJ_CODE_STORE_ERROR);
+  cp_2d_aborted_arm0 : cover property (@(posedge clk) disable iff (!rst_n)
+      record && two_d && !arm && code == EJ_CODE_ABORTED);
+  cp_2d_aborted_arm1 : cover property (@(posedge clk) disable iff (!rst_n)
+      record && two_d && arm && code == EJ_CODE_ABORTED);
+
+  // where an abort lands
+  cp_2d_abort_arm0 : cover property (@(posedge clk) disable iff (!rst_n)
+      abort_start && chain_two_d && !chain_arm && own != 0);
+  cp_2d_abort_arm1 : cover property (@(posedge clk) disable iff (!rst_n)
+      abort_start && chain_arm && !pairing && own != 0);
+  cp_2d_abort_pairing : cover property (@(posedge clk) disable iff (!rst_n)
+      abort_start && pairing);
+
+endmodule
+
+// Descriptor checks of 2-D jobs, one point per check. Bound into the unit
+// that makes the checks once it has them.
+module ej_cover_two_d_check (
+    input logic clk,
+    input logic rst_n,
+    input logic check_done,
+    input logic my_bad,
+    input logic ly_below_my,
+    input logic channels_bad,
+    input logic k_my_bad,
+    input logic map_bad,
+    input logic span_y_bad,
+    input logic y_grid_bad,
+    input logic reach_bad
+);
+
+  cp_2d_check_my : cover property (@(posedge clk) disable iff (!rst_n) check_done && my_bad);
+  cp_2d_check_ly : cover property (@(posedge clk) disable iff (!rst_n) check_done && ly_below_my);
+  cp_2d_check_channels : cover property (@(posedge clk) disable iff (!rst_n)
+      check_done && channels_bad);
+  cp_2d_check_k : cover property (@(posedge clk) disable iff (!rst_n) check_done && k_my_bad);
+  cp_2d_check_map : cover property (@(posedge clk) disable iff (!rst_n) check_done && map_bad);
+  cp_2d_check_span_y : cover property (@(posedge clk) disable iff (!rst_n)
+      check_done && span_y_bad);
+  cp_2d_check_y_grid : cover property (@(posedge clk) disable iff (!rst_n)
+      check_done && y_grid_bad);
+  cp_2d_check_reach : cover property (@(posedge clk) disable iff (!rst_n) check_done && reach_bad);
+
+endmodule
+
+// Candidate classes of the pairing map search, by the angle counts of the x
+// and y arms. Bound into the unit that pairs once it exists.
+module ej_cover_pair (
+    input logic clk,
+    input logic rst_n,
+    input logic search,
+    input logic [2:0] fx,
+    input logic [2:0] fy
+);
+
+  covergroup cg_pair;
+    counts: coverpoint {fx, fy} {
+      bins equal_1 = {6'o11};
+      bins equal_2 = {6'o22};
+      bins equal_3 = {6'o33};
+      bins equal_4 = {6'o44};
+      bins x_2_y_1 = {6'o21};
+      bins x_3_y_1 = {6'o31};
+      bins x_3_y_2 = {6'o32};
+      bins x_4_y_1 = {6'o41};
+      bins x_4_y_2 = {6'o42};
+      bins x_4_y_3 = {6'o43};
+      bins x_1_y_2 = {6'o12};
+      bins x_1_y_3 = {6'o13};
+      bins x_2_y_3 = {6'o23};
+      bins x_1_y_4 = {6'o14};
+      bins x_2_y_4 = {6'o24};
+      bins x_3_y_4 = {6'o34};
+    }
+  endgroup
+
+  cg_pair pair_counts = new();
+
+  always @(posedge clk) begin
+    if (rst_n && search) pair_counts.sample();
+  end
+
+endmodule
+
 bind ej_top ej_cover_top u_cover (
     .clk(clk),
     .rst_n(rst_n),
@@ -1031,4 +1212,23 @@ bind ej_spec_min ej_cover_spec_min u_cover (
     .single_bin(min_end_q == END_LAST && min_single),
     .flat_pair(min_fine_d && min_dc_d == min_dp_d),
     .candidate(min_cand_d)
+);
+
+bind ej_top ej_cover_two_d u_cover_two_d (
+    .clk(clk),
+    .rst_n(rst_n),
+    .record(spec_ctx_valid && res_ctx_ready),
+    .two_d(spec_ctx[EJ_X_ALT_M_LSB+:EJ_M_W] != 0),
+    .arm(spec_ctx[EJ_X_ARM_LSB]),
+    .code(spec_ctx[EJ_X_CODE_LSB+:EJ_CODE_W]),
+    .flag(spec_ctx[EJ_X_FLAG_LSB+:EJ_FLAG_W]),
+    .weak_pair(spec_ctx[EJ_X_WEAK_PAIR_LSB]),
+    .k(spec_ctx[EJ_X_K_LSB+:EJ_K_W]),
+    .nx(spec_ctx[EJ_X_NX_LSB+:EJ_SNAP_IDX_W]),
+    .abort_req(jobq_abort),
+    .own(own),
+    .cov_take(u_cov.prep_ctx_valid_i && u_cov.cov_ctx_ready_o),
+    .cov_take_two_d(u_cov.prep_ctx_i[EJ_X_ALT_M_LSB+:EJ_M_W] != 0),
+    .cov_take_arm(u_cov.prep_ctx_i[EJ_X_ARM_LSB]),
+    .snap_valid(u_prep.prep_snap_valid_o)
 );
