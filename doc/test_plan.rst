@@ -242,7 +242,8 @@ and ``+jobs=`` change the length of a run.
        offsets
    * - Configuration
      - ``STARVE_LIMIT`` 0, 1, 2, 3, 4 or 255, ``THRESH`` 12 to 20, ``LOAD``
-       0 to 8, any ``AXI_ATTR``. The channel map is the identity, random,
+       0 to 8, any ``AXI_ATTR``, ``Y_ARM.LY`` 4 to 29, or 0 to 3 in one
+       epoch of ten. The channel map is the identity, random,
        shuffled within blocks of 4 or 8, or the identity with three random
        entries. Each calibration set is unity, near unity or random.
    * - Descriptor
@@ -251,6 +252,13 @@ and ``+jobs=`` change the length of a run.
        ``START``, and ``STEP`` up to the span limit, at the limit in one case
        of four. An L that the channel map does not fit is redrawn in four
        cases of five. ``NX`` is 0 in four jobs of ten and 0 to 7 otherwise.
+   * - 2-D jobs
+     - Three jobs in ten are 2-D, with ``MY`` 4 to 16 (redrawn below
+       ``LY`` in four cases of five), any ``START_Y`` and ``STEP_Y`` up to
+       the span limit, at the limit in one case of four. An L that leaves
+       no room for the y arm, or whose C = L + ``LY`` - 1 channels the map
+       does not fit, is redrawn in four cases of five, and K is redrawn
+       when it is above min(4, M - 1, ``MY`` - 1).
    * - Stride
      - 8 to 16 beats (40 %), 1 to 7 beats, so that the snapshots overlap
        (15 %), 4,096 bytes give or take 8 beats (25 %), up to 1 MB (10 %),
@@ -269,7 +277,11 @@ and ``+jobs=`` change the length of a run.
        0, ``COUNT`` above 512, span, reserved byte, ``ADDR`` bits 3:0,
        ``ADDR`` bits 63:40, channel map, ``NX`` above 7, ``STRIDE`` bits
        3:0, ``STRIDE`` 0 with ``NX`` not 0, and a snapshot with its first
-       byte below 0 or its last byte above 2^40 - 1.
+       byte below 0 or its last byte above 2^40 - 1. One 2-D descriptor in
+       four also breaks one 2-D check, the kinds taken in turn: ``MY``
+       outside 4 to 16, ``MY`` above ``LY``, L + ``LY`` - 1 above 32, and the
+       span of the y grid. The reserved-byte kind then counts bytes 28 to 31
+       of a 1-D descriptor, and byte 23 is ``MY``.
    * - Bus errors
      - SLVERR or DECERR on one beat of one descriptor read in 16, on one
        beat of any snapshot of one well-formed job in 12, and on up to two
@@ -323,7 +335,11 @@ injected jobs. A write of ``STORE_INJECT`` while enabled must complete with
 ``pslverr`` and leave the register as it was. ``+store_inject=0`` turns the
 injection and its checks off. The injection draws from a random generator of
 its own, so the rest of the traffic is then that of a run without the
-feature.
+feature. The 2-D draws (the share of 2-D jobs, ``MY``, the y grid, ``LY``
+and the redraws of L, M and K for the y arm) also come from a generator of
+their own, so the 1-D draws of a seed keep their sequence, although the
+traffic differs because 2-D jobs take longer. ``+two_d=0`` leaves 2-D jobs
+and ``LY`` out.
 
 The run also checks the following:
 
@@ -399,8 +415,9 @@ or a record taken by software while work is outstanding. It also fails when
 it saw no reset, abort, error of each transfer, malformed descriptor of each
 kind, normal job taken by the starvation rule, urgent job taken while the
 normal ring was waiting, injected job ending STORE_ERROR, refused write of
-``STORE_INJECT``, or computed record of each N from 1 to 8, with a negative
-stride and with a snapshot after the first split at 4 KB. Its summary lists
+``STORE_INJECT``, computed 2-D record, or computed record of each N from 1
+to 8, with a negative stride and with a snapshot after the first split at
+4 KB. Its summary lists
 the jobs, the records checked, lost and dropped, the aborts and resets, the
 errors per transfer and response, the malformed kinds, the M, L and N of the
 computed records, the ring choices, the cycles with the result ring full,
@@ -1023,6 +1040,127 @@ the bytes they share.
        the first 12 jobs of ``speed_doppler_cap.hex``, with the convergence
        test forced false, at most 28,000.
 
+2-D jobs
+--------
+
+A 2-D job has ``MY`` not zero and takes its y arm's length from
+``Y_ARM.LY``. The tests below compare every record with the model, bit for
+bit, with the 2-D field names (u, v, pair powers, the y arm's sweeps,
+exponent and noise) in the mismatch report. The model is given the whole
+snapshot of C = L + ``LY`` - 1 channels and the configuration with ``LY``.
+Each test also checks the model's record against the outcome that the
+interface specification gives for the case (code, and the ``TWO_D``,
+``WEAK_PAIR`` and flag bits that must be set or clear, and K where the case
+fixes it), so a test cannot pass on a model that does not compute 2-D jobs.
+The snapshot reads at the AXI port must be the bursts of ceil(C / 4) beats of
+each snapshot, split at 4 KB, as for the Doppler tests.
+
+The scenarios are written by ``dv/scen/gen_2d.py --seed 2`` (``make
+top-cases``). A source at (u, v) reaches element i of the x arm with phase
+pi i u and element j of the y arm with phase pi j v, so channel 0, the
+corner, belongs to both arms. Each job draws its sources' phases and the noise
+of every snapshot, with the noise at a per-channel SNR against the strongest
+source, and is quantized to int16 like the 1-D scenarios. A weak arm is
+scaled with the corner, so its own normalization shift has to lift it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Jobs and checks
+   * - ``test-top-two_d_basic``
+     - The 29 jobs of ``two_d.hex`` with the calibration and channel map of
+       ``cfg_cal.hex``, grouped by ``LY`` and posted on the two rings in
+       turn: L + ``LY`` - 1 = 32 (L 16, 17, 20, 6 and 29), the smallest
+       arms (L and ``LY`` of 4 and 5), M = L with ``MY`` = ``LY``, odd and
+       even M and ``MY``, one job for each of the 16 pairs of L mod 4 and
+       ``LY`` mod 4, N of 1, 2 and 8, K given, at its limit and automatic,
+       and every ``CALSET``. One job in three is placed so that a snapshot
+       splits at 4 KB. The jobs run again with every AXI channel stalling
+       in 45 % of cycles, and the records must be identical.
+   * - ``test-top-two_d_sources``
+     - Three equal sources at (0, 0), (0.3, 0) and (-0.3, 0.3), so that one
+       v holds two of them, at N = 1, 2 and 4 with K given as 3 and
+       automatic, and once in phase. Two sources at (0, 0) and (0, 0.3) with
+       K of 2 and 0 at N = 1 and 2. One arm 15 dB and 90 dB under the other,
+       each way, at three geometries. A y arm of noise alone and a zero
+       corner beside one source on the x arm, whose automatic K of 0 must
+       give K = 0 and ``FEWER_PEAKS``. The x arm and the corner zero
+       (``ZERO_SIGNAL`` from arm 0, K = 0) at N = 1 and 8, the y arm and
+       the corner zero (``ZERO_SIGNAL`` from arm 1). The y arm at -32768
+       with the x arm zero but channel 8 at 1. ``STEP`` 0 and ``STEP_Y`` 0,
+       whose single-valued grid gives one minimum, so that one arm finds
+       fewer minima than K and ``FEWER_PEAKS`` is set. Every input at
+       -32768 with 31 and 32 channels, N = 1 and 8, ``LOAD`` 0 and 4.
+   * - ``test-top-two_d_abort``
+     - Two jobs of N = 8 (L = ``LY`` = 16, M = ``MY`` = 12, K = 2, 256
+       bins), with ABORT written when each chain unit takes arm 0 and arm
+       1 and a unit's spread later, and 0, 150, 400, 800 and 1,300 cycles
+       after the first pairing fill, at zero wait and under stalls. The
+       outcome rule of ``test-top-abort`` applies, with arm 0 of a 2-D job
+       handed to ``ej_res`` counting as no record. The abort must complete
+       within 512 cycles at zero wait, and the test fails if no landing at
+       zero wait falls in prep, in cov, jac, mdl and spec of each arm and
+       in pairing.
+   * - ``test-top-two_d_store``
+     - A bit flipped after the last write of its field before arm 1's first
+       Jacobi read of element (0, 0), at N = 1 and 2, and a V bit before
+       arm 1's last scan read. The record must hold only the tag and
+       STORE_ERROR within 512 cycles of the cause, and ``STORE_FAULT`` must
+       give the field, bank, word and phase with ``STORE_COUNT`` 1.
+       ``STORE_INJECT`` with A and with V on a 2-D job of one and of four
+       snapshots, which arm 0 takes, each followed by a clean 2-D job.
+   * - ``test-top-two_d_reset``
+     - A reset of a job of N = 8 with a second one fetched behind it, in cov
+       and jac of arm 0, in prep, jac and spec of arm 1, and in pairing,
+       at zero wait and under stalls. ``Y_ARM`` read with its setup phase
+       in the first cycle after reset must return 0 without ``pslverr`` and
+       take as many cycles as the ``STATUS`` read after it. The two jobs
+       must then match the model.
+   * - ``test-top-two_d_flow``
+     - A 1-D job, a 2-D job and a 1-D job with a result ring of two slots,
+       so that ``ej_res`` holds arm 0 while the ring is full. Arm 1 must then
+       wait at spec with one record written. Then nine 1-D and 2-D jobs in
+       a row that contains every order of two, on each ring, and three
+       urgent and three normal jobs of both kinds rung before ``ENABLE``
+       with ``STARVE_LIMIT`` 1, in the order of the ring choice rule.
+   * - ``test-top-two_d_malformed``
+     - ``Y_ARM`` written as 29, 30 and 63 (the last two with ``pslverr``
+       and no change) and while enabled (``pslverr``). Each 2-D check on
+       both sides of its limit: ``MY`` 3, 4, 16 and 17; ``MY`` 16 with
+       ``LY`` 15 and 16, and ``MY`` 4 with ``LY`` 3; L + ``LY`` - 1 of 32
+       and 33; K of 3 and 4 with ``MY`` 4 and 4 with ``MY`` 5; ``COUNT``
+       257 with ``STEP_Y`` 255 and 256, and ``COUNT`` 2 with ``STEP_Y``
+       65535; bytes 28 to 31 each not zero with ``MY`` 0; map entry 30 at
+       31 (2-D malformed, 1-D well-formed at L = 16) and entry 5 at 30
+       (the other way round); 31 channels ending at 2^40 - 5 and at
+       2^40 + 11, at 2^40 - 64 (in reach for L alone), and the last of two
+       snapshots on both sides of the top.
+   * - ``test-top-speed_2d``, ``test-top-speed_2d_n8``
+     - Cycles between record writes of the 200 jobs of ``speed_2d.hex``
+       (N = 1) and ``speed_2d_n8.hex`` (N = 8) in the plan's scenario, at
+       zero wait: the mean and the worst are printed. The requirements set
+       no target for 2-D jobs, so the test fails only on a record.
+   * - ``test-top-resolution_2d``
+     - The first 40 trials of the 2-D resolution figure through the top
+       level with every record compared with the model.
+
+The following cover points of ``ej_cover.sv`` belong to 2-D jobs:
+``cp_2d_ok``, ``cp_2d_weak_pair``, ``cp_2d_fewer_pairs``,
+``cp_2d_fewer_peaks_paired``, ``cp_2d_zero_arm0``, ``cp_2d_zero_arm1``,
+``cp_2d_store_error_arm0``, ``cp_2d_store_error_arm1``,
+``cp_2d_aborted_arm0``, ``cp_2d_aborted_arm1``, ``cp_2d_abort_arm0``,
+``cp_2d_abort_arm1``, ``cp_2d_abort_pairing`` and ``cg_two_d.k`` at the
+record handshake of ``ej_top``; ``cp_2d_check_my``, ``cp_2d_check_ly``,
+``cp_2d_check_channels``, ``cp_2d_check_k``, ``cp_2d_check_map``,
+``cp_2d_check_span_y``, ``cp_2d_check_y_grid`` and ``cp_2d_check_reach``
+at the descriptor checks; and ``cg_pair.counts``, the angle counts Fx and Fy
+of every map search, with Fx = Fy from 1 to 4 and every Fx > Fy and
+Fx < Fy up to 4. A job that ends in arm 0 is reported at the handoff of arm
+0, and a pairing abort is one that reaches the units after the first pairing
+fill of arm 1.
+
 Release 1.0 descriptors
 -----------------------
 
@@ -1055,6 +1193,24 @@ RMS error of those trials is at most 1.25 times that of a float64 MUSIC with
 the same grid, minimum rule and refinement. The script prints the model's
 figures beside the RTL's. ``make resolution-auto`` runs the same trials with
 K left to the automatic model order, outside the suite.
+
+``make resolution-2d`` runs 500 seeded trials of the plan's 2-D scenario
+through the top level (``dv/scen/resolution_2d.py``): two uncorrelated
+sources of equal power at (u, v) = (0, 0) and (0.1, 0.1), 20 dB
+per-channel SNR, L = ``LY`` = 16, M = ``MY`` = 12, K given as 2 and the
+256-bin grid of the speed runs on both arms. A source is found when one of
+the two strongest pairs lies within 0.05 of it in u and in v, each pair
+serving one source, so a wrongly paired (u, v) is not counted. The run passes
+when both sources are found in at least 90 % of the trials and the RMS
+errors of u and of v are each at most 1.25 times those of a float64 model of
+the same method on the same snapshots (``music_2d`` in
+``dv/scen/float_ref.py``): a unitary MUSIC scan on each arm with the
+forward-backward smoothed covariance, the arm's MDL estimate limited by K,
+the same grids, minimum rule and refinement, and then the least-squares
+pairing with the candidate order and ties of the arithmetic specification.
+``make resolution-2d-auto`` runs the same with automatic K, and ``make
+resolution-2d-same-u`` and ``make resolution-2d-same-u-auto`` with sources at
+(0, 0) and (0, 0.3). These four runs are outside the suite.
 
 Automatic model order
 ---------------------
@@ -1159,4 +1315,26 @@ The numbers are those of the design review table.
      - None
    * - 24
      - ``test-top-speed_n8``, ``test-top-speed_n8_cap_forced``
+     - None
+   * - 25
+     - ``test-top-two_d_sources``, ``make resolution-2d``
+     - ``cg_pair.counts``
+   * - 26
+     - ``test-top-two_d_sources``, ``make resolution-2d-same-u`` and
+       ``make resolution-2d-same-u-auto``
+     - ``cg_pair.counts``
+   * - 27
+     - ``test-top-two_d_sources``
+     - ``cp_2d_zero_arm0``, ``cp_2d_zero_arm1``
+   * - 28
+     - ``test-top-two_d_abort``
+     - ``cp_2d_abort_arm0``, ``cp_2d_abort_arm1``, ``cp_2d_abort_pairing``
+   * - 29
+     - ``test-top-two_d_malformed``, ``test-top-two_d_basic``
+     - ``cp_2d_check_reach``
+   * - 30
+     - Every 2-D test, with the record fields compared by name
+     - ``cp_2d_ok``
+   * - 31
+     - ``test-top-two_d_basic``
      - None
