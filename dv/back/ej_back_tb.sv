@@ -107,6 +107,7 @@ module ej_back_tb;
   logic [EJ_BANKS*EJ_V_W-1:0] ms_v_rd_data;
   logic [EJ_BANKS*EJ_A_W-1:0] ms_a_rd_data;
   logic tb_v_wr_en = 1'b0;
+  logic tb_a_wr_en = 1'b0;
   logic [EJ_IDX_W-1:0] tb_v_wr_line = '0;
   logic tb_v_wr_half = 1'b0;
   logic [EJ_BANKS*EJ_V_W-1:0] tb_v_wr_data = '0;
@@ -298,11 +299,11 @@ module ej_back_tb;
       .ms_a_rd_line_i('0),
       .ms_a_rd_half_i(1'b0),
       .ms_a_rd_data_o(ms_a_rd_data),
-      .ms_a_wr_en_i(1'b0),
+      .ms_a_wr_en_i(tb_a_wr_en),
       .ms_a_wr_col_i(1'b0),
-      .ms_a_wr_line_i('0),
-      .ms_a_wr_half_i(1'b0),
-      .ms_a_wr_mask_i('0),
+      .ms_a_wr_line_i(tb_v_wr_line),
+      .ms_a_wr_half_i(tb_v_wr_half),
+      .ms_a_wr_mask_i({EJ_BANKS{1'b1}}),
       .ms_a_wr_data_i('0),
       .ms_v_rd_en_i(spec_own & spec_ms_v_rd_en),
       .ms_v_rd_col_i(spec_own & spec_ms_v_rd_col),
@@ -416,10 +417,15 @@ module ej_back_tb;
   task automatic write_v();
     for (int row = 0; row < 16; row++) begin
       for (int half = 0; half < 2; half++) begin
+        // A of the word first, because a V read also checks A's parity bit
         @(negedge clk);
-        tb_v_wr_en   = 1'b1;
+        tb_v_wr_en   = 1'b0;
+        tb_a_wr_en   = 1'b1;
         tb_v_wr_line = row[EJ_IDX_W-1:0];
         tb_v_wr_half = half[0];
+        @(negedge clk);
+        tb_a_wr_en   = 1'b0;
+        tb_v_wr_en   = 1'b1;
         for (int t = 0; t < 8; t++) begin
           tb_v_wr_data[t*EJ_V_W+:EJ_V_W] = job_v[16*row+8*half+t][EJ_V_W-1:0];
         end
