@@ -187,6 +187,10 @@ class Spectrum:
         self.back.argtypes = [ctypes.c_int] * 8 + [ctypes.POINTER(ctypes.c_int32)] * 3 + \
             [ctypes.POINTER(ctypes.c_int)] * 2 + [ctypes.POINTER(ctypes.c_int32)] * 5 + \
             [ctypes.POINTER(ctypes.c_int)]
+        self.back_arm = self.lib.ej_model_back_arm
+        self.back_arm.argtypes = [ctypes.c_int] * 9 + [ctypes.POINTER(ctypes.c_int32)] * 3 + \
+            [ctypes.POINTER(ctypes.c_int)] * 2 + [ctypes.POINTER(ctypes.c_int32)] * 5 + \
+            [ctypes.POINTER(ctypes.c_int)] * 2
 
     def cordic_rotate(self, phase):
         out = [ctypes.c_int() for _ in range(4)]
@@ -234,6 +238,17 @@ class Spectrum:
         self.back(m, l, nx, kreq, flag, start, step, count, ints(eig, 16), ints(idx, 16),
                   ints(np.asarray(v).reshape(-1), 256), ctypes.byref(k), ctypes.byref(noise),
                   *out, ctypes.byref(flags))
+        return k.value, noise.value, list(out[2])[:k.value]
+
+    def run_back_arm(self, m, l, nx, kreq, alt_m, start, step, count, eig, idx, v):
+        def ints(values, n):
+            return (ctypes.c_int32 * n)(*[int(x) for x in values])
+
+        k, noise, flags, found = ctypes.c_int(), ctypes.c_int(), ctypes.c_int(), ctypes.c_int()
+        out = [(ctypes.c_int32 * 4)() for _ in range(5)]
+        self.back_arm(m, l, nx, kreq, alt_m, 0, start, step, count, ints(eig, 16), ints(idx, 16),
+                      ints(np.asarray(v).reshape(-1), 256), ctypes.byref(k), ctypes.byref(noise),
+                      *out, ctypes.byref(flags), ctypes.byref(found))
         return k.value, noise.value, list(out[2])[:k.value]
 
     def angles(self, m, l, kreq, start, step, count, eig, idx, v):
@@ -510,8 +525,9 @@ def pair_case(rng, spectrum, name, l, ly, m, my, nx, kreq, sources, snr_db, job_
             eig, idx, v = quantize(rng, arm_covariance(arm_x, size))
         lines.append(job_line(f"{name}_arm{arm}", size, length, kreq, 0, start, step, count, eig,
                               idx, v, nx))
-        angles.append(spectrum.run_back(size, length, nx, kreq, 0, start, step, count, eig, idx,
-                                        v)[2])
+        other_m = my if arm == 0 else m
+        angles.append(spectrum.run_back_arm(size, length, nx, kreq, other_m, start, step, count,
+                                            eig, idx, v)[2])
     k, fewer, weak, slots = pair_reference(angles[0], angles[1], l, ly, windows, job_exp)
     numbers = [k, fewer, weak] + [n for slot in slots for n in slot]
     return "\n".join([f"{name} {l} {ly} {nx} {job_exp}"] + lines +

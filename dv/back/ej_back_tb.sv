@@ -27,6 +27,30 @@ module ej_back_tb;
     output int flags_out
   );
 
+  import "DPI-C" function void ej_dpi_back_arm(
+    input int m,
+    input int l,
+    input int nx,
+    input int kreq,
+    input int alt_m,
+    input int flags,
+    input int start,
+    input int step,
+    input int count,
+    input int eig[16],
+    input int idx[16],
+    input int v[256],
+    output int k,
+    output int noise,
+    output int eig_out[4],
+    output int eigidx[4],
+    output int angle[4],
+    output int peakm[4],
+    output int peake[4],
+    output int flags_out,
+    output int found
+  );
+
   localparam int TIMEOUT = 40000;
 
   logic clk = 1'b0;
@@ -439,6 +463,7 @@ module ej_back_tb;
   int backpressure = 1;
   int jobs_run = 0;
   int capped_jobs = 0;
+  int arm_found;
   int spec_cycles;
   int mdl_cycles;
 
@@ -783,9 +808,9 @@ module ej_back_tb;
 
       // arm 0: the fields of a 1-D job, and no stop
       name = {pair_name, " arm 0"};
-      ej_dpi_back_nx(job_m, job_l, job_nx, job_kreq, job_flag, job_start, job_step, job_count,
-                     job_eig, job_idx, job_v, exp_k, exp_noise, exp_eig, exp_eigidx, exp_angle,
-                     exp_peakm, exp_peake, exp_flag);
+      ej_dpi_back_arm(job_m, job_l, job_nx, job_kreq, ctx_arm0[EJ_X_ALT_M_LSB+:EJ_M_W], job_flag,
+                      job_start, job_step, job_count, job_eig, job_idx, job_v, exp_k, exp_noise,
+                      exp_eig, exp_eigidx, exp_angle, exp_peakm, exp_peake, exp_flag, arm_found);
       write_v();
       run_job(ctx_arm0, 0, 1'b0, ctx_out);
       show(ctx_out);
@@ -795,9 +820,9 @@ module ej_back_tb;
       // arm 1: the y scan, then the pairs in place of its peaks
       name = {pair_name, " arm 1"};
       load_job(arm1_job);
-      ej_dpi_back_nx(job_m, job_l, job_nx, job_kreq, job_flag, job_start, job_step, job_count,
-                     job_eig, job_idx, job_v, exp_k, exp_noise, exp_eig, exp_eigidx, exp_angle,
-                     exp_peakm, exp_peake, exp_flag);
+      ej_dpi_back_arm(job_m, job_l, job_nx, job_kreq, ctx_arm1[EJ_X_ALT_M_LSB+:EJ_M_W], job_flag,
+                      job_start, job_step, job_count, job_eig, job_idx, job_v, exp_k, exp_noise,
+                      exp_eig, exp_eigidx, exp_angle, exp_peakm, exp_peake, exp_flag, arm_found);
       write_v();
       pair_cycles = 0;
       run_job(ctx_arm1, 0, 1'b0, ctx_out);
@@ -998,6 +1023,12 @@ module ej_back_tb;
           run_job(ctx_in, 0, 1'b0, ctx_out);
           check_fields(ctx_out, ctx_in);
           if (cap < auto_k) capped_jobs++;
+
+          // ej_res holds an arm 0 until its arm 1, here one that arrives aborted, writes the record
+          ctx_in[EJ_X_ARM_LSB] = 1'b1;
+          ctx_in[EJ_X_CODE_LSB+:EJ_CODE_W] = EJ_CODE_ABORTED;
+          run_job(ctx_in, 0, 1'b0, ctx_out);
+          check("aborted arm 1 passes", ctx_out[EJ_X_CODE_LSB+:EJ_CODE_W], EJ_CODE_ABORTED);
         end
         job_kreq = kept_kreq;
       end
