@@ -1000,8 +1000,8 @@ Pairing (ej_spec_pair)
 ``ej_spec`` pairs the angles of the two arms of a 2-D job in a phase of its
 own after arm 1's peaks. ``ej_spec_pair`` holds the x-arm angles, fetches the
 pairing windows, forms the steering values and beams and completes arm 1's
-outgoing context. ``ej_spec_pair_map`` sums P and G over the snapshots, runs
-the map search and orders and formats the pairs. Their lane and CORDIC
+outgoing context. ``ej_spec_pair_map`` sums P and G over the snapshots in an
+``ej_ram_1r1w`` array, runs the map search and orders and formats the pairs. Their lane and CORDIC
 requests pass through ``ej_spec_issue`` like those of the scan.
 
 .. list-table:: Pairing ports of ej_spec
@@ -1050,8 +1050,10 @@ Each snapshot n = 0 .. ``NX`` is taken in these steps:
    the window only in these requests.
 #. The result of an arm's last element is rounded into 18-bit beams, x
    beams in slots 0 to 3 and y beams in slots 4 to 7.
-#. Three DOT requests form the products of the snapshot (table below),
-   and their results are added into P and G, or loaded for snapshot 0.
+#. 22 DOT requests form the products of the snapshot (table below), eight
+   P01, eight P23 and six G. Each request repeats its kind's operands, and
+   only one of its results is kept, so the results reach the sums one a
+   cycle. They are added into P and G, or loaded for snapshot 0.
 #. After the last snapshot the map search runs.
 
 .. list-table:: Product requests of a snapshot, lane l
@@ -1078,6 +1080,30 @@ Each snapshot n = 0 .. ``NX`` is taken in these steps:
      - long beam 2, none, 3, none
      - G01 and G02, G03, G12 and G13, G23
 
+P and G are held in an ``ej_ram_1r1w`` of 32 words of 38 bits, which the
+macro build maps to one register-file macro. The n-th result of a snapshot
+(n = 0 to 21, counted as the results come back) is taken from the lanes and
+written to the word below. A result is registered with its word while that
+word is read, and the next cycle writes the old sum plus the result through
+the one adder of the array. Snapshot 0 writes the result alone and skips the
+read. The search starts only after the write of the last result.
+
+.. list-table:: Results of a snapshot and their words
+   :header-rows: 1
+
+   * - n
+     - Result
+     - Word
+   * - 0 to 7
+     - acc0 or acc1 (n bit 0) of lane n / 2 of P01
+     - 4 (n / 2) + n bit 0, that is P[l][0] and P[l][1]
+   * - 8 to 15
+     - acc0 or acc1 (n bit 0) of lane (n - 8) / 2 of P23
+     - 4 ((n - 8) / 2) + 2 + n bit 0, that is P[l][2] and P[l][3]
+   * - 16 to 21
+     - G01, G02, G03, G12, G13, G23 from the lanes of the G row above
+     - n
+
 The CORDIC tag of a steering request carries kind 3, the lane, the arm, the
 first and last element and the last lane of the element. The lane tag of a
 pairing request carries op field 3 in bits 5 to 4, the arm, the last element
@@ -1086,12 +1112,14 @@ bits that the scan decodes (bits 0 and 3).
 
 The map search is a sequencer over the map vector, one digit of two bits for
 each long-arm angle. A vector that is not onto takes one cycle. A candidate
-takes one cycle to start, one cycle for each of its terms (F_long P terms, or
-six steps that add a P and a G term each when Fx differs from Fy), six cycles
-that form L_long sum P - L_short sum G from the bits of the two lengths with
-one shift and add a cycle, and one compare. The chosen map's powers are then
-read one a cycle, ranked by six signed compares, and formatted one a cycle
-with a 37-bit leading-one search into the slot of their rank.
+takes one cycle to start and one array read for each term, F_long P terms
+when Fx equals Fy, or six steps of a P read and a G read when Fx differs from
+Fy. One cycle adds the last word read, six cycles form L_long sum P - L_short
+sum G from the bits of the two lengths with one shift and add a cycle, and one
+compare ends the candidate. The chosen map's powers are then read from the
+array one a cycle (one cycle more for the last word), ranked by six signed
+compares, and formatted one a cycle with a 37-bit leading-one search into the
+slot of their rank.
 
 Each window request is a step boundary. A stop (``jobq_abort_i`` or the
 parity mark) seen there ends the pairing: no window is requested, the
@@ -1101,12 +1129,13 @@ store word, so the parity mark can only come from the y arm's column load,
 which the scan's own boundaries have already acted on.
 
 At L = LY = 16 with two angles on each arm a snapshot takes 64 steering
-cycles, about 25 cycles of CORDIC and lane latency and about 10 for the
-products, plus the window fill. The search of two angles on two takes about 30
-cycles. The back-end testbench, whose window fill takes six cycles, measures
-136 cycles of pairing for one snapshot, and each further snapshot adds about
-100. The longest search (four angles onto three) takes 36 candidates of 14
-cycles and 45 vectors of one cycle, about 550 cycles. Because the stop is
+cycles, about 25 cycles of CORDIC and lane latency and about 30 for the 22
+product requests and their results, plus the window fill. The search of two
+angles on two takes about 30 cycles. The back-end testbench, whose window fill
+takes six cycles, measures 158 cycles of pairing for one snapshot, and each
+further snapshot adds about 90. The longest search (four angles onto three)
+takes 36 candidates of 21 cycles and 45 vectors of one cycle, about 800
+cycles. Because the stop is
 taken before every vector, the abort latency of pairing is at most one
 snapshot.
 
@@ -1125,11 +1154,11 @@ snapshot.
        once the pairing has stopped
    * - handoff
      - The pairing ends only with no result outstanding, and the search
-       starts only when the three products of the last snapshot are back
+       starts only when the 22 product results of the last snapshot are back
 
 The state, counters, tags, request flags, Fx, the weak flag and the arm-0 stop
 bit have an asynchronous reset. The kept angles, phases, steering values,
-beams, P, G, the sums and scores of the search, the chosen map, powers, ranks,
+beams, the array words, the sums and scores of the search, the chosen map, powers, ranks,
 mantissas and exponents are written before they are read and have no reset.
 The angles of the pairs are selected from the kept angles by rank and map
 when the context leaves, so they take no register.

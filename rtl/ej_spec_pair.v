@@ -45,6 +45,8 @@ module ej_spec_pair (
   localparam LANE_W = 2;
   localparam FIELD_W = 22;
   localparam BEAMS = 2 * EJ_LANES;
+  localparam PRODUCT_W = 5;
+  localparam [PRODUCT_W-1:0] PRODUCTS = 5'd22;
 
   input wire clk;
   input wire rst_n;
@@ -99,6 +101,7 @@ module ej_spec_pair (
 
   // loop indices
   integer lane;
+  integer channel;
 
   reg [STATE_W-1:0] spec_state_q;
   reg spec_stopped_q;
@@ -179,8 +182,8 @@ module ej_spec_pair (
   wire spec_lane_last;
   wire spec_pos_last;
   wire spec_steer;
-  wire [EJ_Q15_W-1:0] spec_steer_u;
-  wire [EJ_ANG_W-1:0] spec_steer_z;
+  reg [EJ_Q15_W-1:0] spec_steer_u;
+  reg [EJ_ANG_W-1:0] spec_steer_z;
 
   assign spec_arm_count = spec_arm_q ? spec_fy : spec_fx_q;
   assign spec_arm_len = spec_arm_q ? spec_ly : spec_l;
@@ -188,8 +191,17 @@ module ej_spec_pair (
   assign spec_lane_last = {1'b0, spec_lane_q} == spec_arm_count - 1'b1;
   assign spec_pos_last = {1'b0, spec_pos_q} == spec_arm_len - 1'b1;
   assign spec_steer = spec_state_q == PAIR_BEAM;
-  assign spec_steer_u = spec_arm_angle[spec_lane_q*EJ_Q15_W+:EJ_Q15_W];
-  assign spec_steer_z = spec_phase_q[spec_lane_q*EJ_ANG_W+:EJ_ANG_W];
+
+  always @(*) begin
+    spec_steer_u = {EJ_Q15_W{1'b0}};
+    spec_steer_z = {EJ_ANG_W{1'b0}};
+    for (lane = 0; lane < EJ_LANES; lane = lane + 1) begin
+      if (spec_lane_q == lane[LANE_W-1:0]) begin
+        spec_steer_u = spec_arm_angle[lane*EJ_Q15_W+:EJ_Q15_W];
+        spec_steer_z = spec_phase_q[lane*EJ_ANG_W+:EJ_ANG_W];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,7 +232,11 @@ module ej_spec_pair (
     if ((spec_state_q == PAIR_WAIT) || (spec_steer && spec_lane_last && spec_pos_last)) begin
       spec_phase_q <= {(EJ_LANES * EJ_ANG_W) {1'b0}};
     end else if (spec_steer) begin
-      spec_phase_q[spec_lane_q*EJ_ANG_W+:EJ_ANG_W] <= spec_steer_z + {spec_steer_u, 8'd0};
+      for (lane = 0; lane < EJ_LANES; lane = lane + 1) begin
+        if (spec_lane_q == lane[LANE_W-1:0]) begin
+          spec_phase_q[lane*EJ_ANG_W+:EJ_ANG_W] <= spec_steer_z + {spec_steer_u, 8'd0};
+        end
+      end
     end
   end
 
@@ -253,9 +269,11 @@ module ej_spec_pair (
   assign spec_back_lane = cor_tag_i[LANE_W-1:0];
 
   always @(posedge clk) begin
-    if (spec_cor_back) begin
-      spec_cos_q[spec_back_lane*EJ_LANE_B_W+:EJ_LANE_B_W] <= spec_cos_round[6+:EJ_LANE_B_W];
-      spec_sin_q[spec_back_lane*EJ_LANE_B_W+:EJ_LANE_B_W] <= spec_sin_round[6+:EJ_LANE_B_W];
+    for (lane = 0; lane < EJ_LANES; lane = lane + 1) begin
+      if (spec_cor_back && (spec_back_lane == lane[LANE_W-1:0])) begin
+        spec_cos_q[lane*EJ_LANE_B_W+:EJ_LANE_B_W] <= spec_cos_round[6+:EJ_LANE_B_W];
+        spec_sin_q[lane*EJ_LANE_B_W+:EJ_LANE_B_W] <= spec_sin_round[6+:EJ_LANE_B_W];
+      end
     end
   end
 
@@ -296,7 +314,12 @@ module ej_spec_pair (
     if (spec_fire_arm_q && (spec_fire_pos_q != {PAIR_POS_W{1'b0}})) begin
       spec_channel = spec_l[EJ_CH_W-1:0] - 1'b1 + spec_fire_pos_q;
     end
-    spec_sample = prep_snap_i[spec_channel*EJ_CPLX_W+:EJ_CPLX_W];
+    spec_sample = {EJ_CPLX_W{1'b0}};
+    for (channel = 0; channel < EJ_CH_MAX; channel = channel + 1) begin
+      if (spec_channel == channel[EJ_CH_W-1:0]) begin
+        spec_sample = prep_snap_i[channel*EJ_CPLX_W+:EJ_CPLX_W];
+      end
+    end
   end
 
   // beams, x arm in slots 0 to 3 and y arm in slots 4 to 7
@@ -354,19 +377,32 @@ module ej_spec_pair (
   end
 
   // products: P of y beams 0 and 1, P of y beams 2 and 3, then G of the long arm
-  reg [1:0] spec_prod_q;
-  reg [1:0] spec_prod_back_q;
+  // Each product request is issued once for every result it returns (eight for P, six
+  // for G), and the map adds only the result named by the count of products back.
+  reg [PRODUCT_W-1:0] spec_prod_q;
+  reg [PRODUCT_W-1:0] spec_prod_back_q;
+  reg [1:0] spec_prod_kind;
   wire spec_long_y;
   wire spec_prod;
 
   assign spec_long_y = spec_fy > spec_fx_q;
   assign spec_prod   = spec_state_q == PAIR_PROD;
 
+  always @(*) begin
+    if (spec_prod_q[PRODUCT_W-1]) begin
+      spec_prod_kind = ROT_PAIR_G;
+    end else if (spec_prod_q[3]) begin
+      spec_prod_kind = ROT_PAIR_P23;
+    end else begin
+      spec_prod_kind = ROT_PAIR_P01;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spec_captured_q <= 2'd0;
-      spec_prod_q <= ROT_PAIR_P01;
-      spec_prod_back_q <= 2'd0;
+      spec_prod_q <= {PRODUCT_W{1'b0}};
+      spec_prod_back_q <= {PRODUCT_W{1'b0}};
     end else begin
       if (spec_state_q == PAIR_WAIT) begin
         spec_captured_q <= 2'd0;
@@ -374,8 +410,8 @@ module ej_spec_pair (
         spec_captured_q <= spec_captured_q + 1'b1;
       end
       if (spec_state_q == PAIR_SETTLE) begin
-        spec_prod_q <= ROT_PAIR_P01;
-        spec_prod_back_q <= 2'd0;
+        spec_prod_q <= {PRODUCT_W{1'b0}};
+        spec_prod_back_q <= {PRODUCT_W{1'b0}};
       end else begin
         if (spec_prod) begin
           spec_prod_q <= spec_prod_q + 1'b1;
@@ -399,6 +435,20 @@ module ej_spec_pair (
   integer slot_a;
   integer slot_b;
   integer slot_c;
+
+  function automatic [PAIR_BEAM_W-1:0] beam_pick;
+    input [BEAMS*PAIR_BEAM_W-1:0] beams;
+    input integer slot;
+    integer beam;
+    begin
+      beam_pick = {PAIR_BEAM_W{1'b0}};
+      for (beam = 0; beam < BEAMS; beam = beam + 1) begin
+        if (slot == beam) begin
+          beam_pick = beams[beam*PAIR_BEAM_W+:PAIR_BEAM_W];
+        end
+      end
+    end
+  endfunction
 
   function automatic [EJ_LANE_A_W-1:0] a_word;
     input [PAIR_BEAM_W-1:0] part;
@@ -442,10 +492,10 @@ module ej_spec_pair (
         end
       end
     end else if (spec_prod) begin
-      spec_lane_tag[ROT_TAG_PAIR_KIND+:2] = spec_prod_q;
+      spec_lane_tag[ROT_TAG_PAIR_KIND+:2] = spec_prod_kind;
       for (lane = 0; lane < EJ_LANES; lane = lane + 1) begin
         // lane beams for G: (0; 1, 2), (0; 3), (1; 2, 3), (2; 3)
-        if (spec_prod_q == ROT_PAIR_G) begin
+        if (spec_prod_kind == ROT_PAIR_G) begin
           slot_a = (lane == 3) ? 2 : ((lane == 2) ? 1 : 0);
           slot_b = (lane == 0) ? 1 : ((lane == 2) ? 2 : 3);
           slot_c = (lane == 0) ? 2 : 3;
@@ -456,18 +506,16 @@ module ej_spec_pair (
           end
         end else begin
           slot_a = lane;
-          slot_b = (spec_prod_q == ROT_PAIR_P01) ? EJ_LANES : EJ_LANES + 2;
+          slot_b = (spec_prod_kind == ROT_PAIR_P01) ? EJ_LANES : EJ_LANES + 2;
           slot_c = slot_b + 1;
         end
-        spec_a0[lane*EJ_LANE_A_W+:EJ_LANE_A_W] =
-            a_word(spec_beam_re_q[slot_a*PAIR_BEAM_W+:PAIR_BEAM_W]);
-        spec_a1[lane*EJ_LANE_A_W+:EJ_LANE_A_W] =
-            a_word(spec_beam_im_q[slot_a*PAIR_BEAM_W+:PAIR_BEAM_W]);
-        spec_b0[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = spec_beam_re_q[slot_b*PAIR_BEAM_W+:PAIR_BEAM_W];
-        spec_b1[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = spec_beam_im_q[slot_b*PAIR_BEAM_W+:PAIR_BEAM_W];
-        if ((spec_prod_q != ROT_PAIR_G) || (lane == 0) || (lane == 2)) begin
-          spec_b2[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = spec_beam_re_q[slot_c*PAIR_BEAM_W+:PAIR_BEAM_W];
-          spec_b3[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = spec_beam_im_q[slot_c*PAIR_BEAM_W+:PAIR_BEAM_W];
+        spec_a0[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = a_word(beam_pick(spec_beam_re_q, slot_a));
+        spec_a1[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = a_word(beam_pick(spec_beam_im_q, slot_a));
+        spec_b0[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = beam_pick(spec_beam_re_q, slot_b);
+        spec_b1[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = beam_pick(spec_beam_im_q, slot_b);
+        if ((spec_prod_kind != ROT_PAIR_G) || (lane == 0) || (lane == 2)) begin
+          spec_b2[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = beam_pick(spec_beam_re_q, slot_c);
+          spec_b3[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = beam_pick(spec_beam_im_q, slot_c);
         end
       end
     end
@@ -484,7 +532,7 @@ module ej_spec_pair (
   wire [EJ_K_MAX*EJ_PEAK_EXP_W-1:0] spec_expo;
 
   assign spec_map_start = (spec_state_q == PAIR_NEXT) && !pair_stop_i &&
-      (spec_snap_q == spec_nx) && (spec_prod_back_q == 2'd3);
+      (spec_snap_q == spec_nx) && (spec_prod_back_q == PRODUCTS);
 
   ej_spec_pair_map u_map (
       .clk(clk),
@@ -493,7 +541,7 @@ module ej_spec_pair (
       .map_stop_i(pair_stop_i),
       .map_sum_first_i(spec_sum_first_q),
       .map_back_i(spec_prod_back),
-      .map_kind_i(spec_rot_kind),
+      .map_index_i(spec_prod_back_q),
       .rot_acc0_i(rot_acc0_i),
       .rot_acc1_i(rot_acc1_i),
       .map_fx_i(spec_fx_q),
@@ -563,7 +611,7 @@ module ej_spec_pair (
           end
         end
         PAIR_PROD: begin
-          if (spec_prod_q == ROT_PAIR_G) begin
+          if (spec_prod_q == PRODUCTS - 1'b1) begin
             spec_state_q <= PAIR_NEXT;
           end
         end
@@ -576,7 +624,7 @@ module ej_spec_pair (
             if (spec_map_start) begin
               spec_state_q <= PAIR_MAP;
             end
-          end else if (prep_snap_valid_i && (spec_prod_back_q == 2'd3)) begin
+          end else if (prep_snap_valid_i && (spec_prod_back_q == PRODUCTS)) begin
             spec_next_q <= 1'b1;
             spec_snap_q <= spec_snap_q + 1'b1;
             spec_sum_first_q <= 1'b0;

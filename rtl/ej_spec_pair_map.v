@@ -5,7 +5,7 @@ module ej_spec_pair_map (
     map_stop_i,
     map_sum_first_i,
     map_back_i,
-    map_kind_i,
+    map_index_i,
     rot_acc0_i,
     rot_acc1_i,
     map_fx_i,
@@ -35,6 +35,8 @@ module ej_spec_pair_map (
   localparam SG_W = PAIR_SUM_W + 3;
   localparam LEAD_W = 6;
   localparam LEAD_TOP = PAIR_SUM_W - 2;
+  localparam INDEX_W = 5;
+  localparam WORDS = 32;
 
   input wire clk;
   input wire rst_n;
@@ -42,7 +44,7 @@ module ej_spec_pair_map (
   input wire map_stop_i;
   input wire map_sum_first_i;
   input wire map_back_i;
-  input wire [1:0] map_kind_i;
+  input wire [INDEX_W-1:0] map_index_i;
   // a pairing product stays below 2^34, so the top accumulator bits repeat the sign
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [EJ_LANES*EJ_ACC_W-1:0] rot_acc0_i;
@@ -69,18 +71,19 @@ module ej_spec_pair_map (
   localparam [STATE_W-1:0] MAP_IDLE = 4'd0;
   localparam [STATE_W-1:0] MAP_VEC = 4'd1;
   localparam [STATE_W-1:0] MAP_SUM = 4'd2;
-  localparam [STATE_W-1:0] MAP_SCALE = 4'd3;
-  localparam [STATE_W-1:0] MAP_CMP = 4'd4;
-  localparam [STATE_W-1:0] MAP_PICK = 4'd5;
-  localparam [STATE_W-1:0] MAP_RANK = 4'd6;
-  localparam [STATE_W-1:0] MAP_FORM = 4'd7;
-  localparam [STATE_W-1:0] MAP_DONE = 4'd8;
+  localparam [STATE_W-1:0] MAP_ADD = 4'd3;
+  localparam [STATE_W-1:0] MAP_SCALE = 4'd4;
+  localparam [STATE_W-1:0] MAP_CMP = 4'd5;
+  localparam [STATE_W-1:0] MAP_PICK = 4'd6;
+  localparam [STATE_W-1:0] MAP_RANK = 4'd7;
+  localparam [STATE_W-1:0] MAP_FORM = 4'd8;
+  localparam [STATE_W-1:0] MAP_DONE = 4'd9;
 
   // loop indices
   integer digit;
   integer other;
   integer bit_index;
-  integer row;
+  integer lane;
 
   reg [STATE_W-1:0] map_state_q;
   reg map_stopped_q;
@@ -97,70 +100,73 @@ module ej_spec_pair_map (
   reg [TERM_W-1:0] map_bit_q;
 
   // P and G summed over the snapshots, loaded by the first
-  reg [EJ_K_MAX*EJ_K_MAX*PAIR_SUM_W-1:0] map_p_q;
-  reg [PAIR_G_TERMS*PAIR_SUM_W-1:0] map_g_q;
-  wire [1:0] map_kind;
-  wire map_back;
-  wire [PAIR_G_TERMS*PAIR_SUM_W-1:0] map_g_terms;
+  reg map_rd_en;
+  reg [INDEX_W-1:0] map_rd_addr;
+  wire [PAIR_SUM_W-1:0] map_rd_data;
+  wire [INDEX_W-1:0] map_back_addr;
+  reg [PAIR_SUM_W-1:0] map_back_term;
+  reg map_sum_q;
+  reg map_sum_first_q;
+  reg [INDEX_W-1:0] map_sum_addr_q;
+  reg [PAIR_SUM_W-1:0] map_sum_term_q;
+  wire [PAIR_SUM_W-1:0] map_sum;
 
-  assign map_kind = map_kind_i;
-  assign map_back = map_back_i;
-  assign map_g_terms = {
-    rot_acc0_i[3*EJ_ACC_W+:PAIR_SUM_W],
-    rot_acc1_i[2*EJ_ACC_W+:PAIR_SUM_W],
-    rot_acc0_i[2*EJ_ACC_W+:PAIR_SUM_W],
-    rot_acc0_i[1*EJ_ACC_W+:PAIR_SUM_W],
-    rot_acc1_i[0*EJ_ACC_W+:PAIR_SUM_W],
-    rot_acc0_i[0*EJ_ACC_W+:PAIR_SUM_W]
-  };
+  // P01 and P23 results fill rows of P, G results follow in their lane order
+  assign map_back_addr = map_index_i[INDEX_W-1] ? map_index_i :
+      {1'b0, map_index_i[2:1], map_index_i[3], map_index_i[0]};
 
-  function automatic [PAIR_SUM_W-1:0] sum_add;
-    input [PAIR_SUM_W-1:0] old;
-    input [PAIR_SUM_W-1:0] term;
-    input first;
-    begin
-      sum_add = (first ? {PAIR_SUM_W{1'b0}} : old) + term;
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    if (map_back && (map_kind == ROT_PAIR_G)) begin
-      for (row = 0; row < PAIR_G_TERMS; row = row + 1) begin
-        map_g_q[row*PAIR_SUM_W+:PAIR_SUM_W] <= sum_add(
-            map_g_q[row*PAIR_SUM_W+:PAIR_SUM_W],
-            map_g_terms[row*PAIR_SUM_W+:PAIR_SUM_W],
-            map_sum_first_i
-        );
+  always @(*) begin
+    map_back_term = {PAIR_SUM_W{1'b0}};
+    for (lane = 0; lane < EJ_LANES; lane = lane + 1) begin
+      if (!map_index_i[INDEX_W-1] && (map_index_i[2:1] == lane[1:0])) begin
+        map_back_term = map_index_i[0] ? rot_acc1_i[lane*EJ_ACC_W+:PAIR_SUM_W] :
+            rot_acc0_i[lane*EJ_ACC_W+:PAIR_SUM_W];
       end
     end
-    if (map_back && (map_kind != ROT_PAIR_G)) begin
-      for (row = 0; row < EJ_K_MAX; row = row + 1) begin
-        if (map_kind == ROT_PAIR_P01) begin
-          map_p_q[(4*row+0)*PAIR_SUM_W+:PAIR_SUM_W] <= sum_add(
-              map_p_q[(4*row+0)*PAIR_SUM_W+:PAIR_SUM_W],
-              rot_acc0_i[row*EJ_ACC_W+:PAIR_SUM_W],
-              map_sum_first_i
-          );
-          map_p_q[(4*row+1)*PAIR_SUM_W+:PAIR_SUM_W] <= sum_add(
-              map_p_q[(4*row+1)*PAIR_SUM_W+:PAIR_SUM_W],
-              rot_acc1_i[row*EJ_ACC_W+:PAIR_SUM_W],
-              map_sum_first_i
-          );
-        end else begin
-          map_p_q[(4*row+2)*PAIR_SUM_W+:PAIR_SUM_W] <= sum_add(
-              map_p_q[(4*row+2)*PAIR_SUM_W+:PAIR_SUM_W],
-              rot_acc0_i[row*EJ_ACC_W+:PAIR_SUM_W],
-              map_sum_first_i
-          );
-          map_p_q[(4*row+3)*PAIR_SUM_W+:PAIR_SUM_W] <= sum_add(
-              map_p_q[(4*row+3)*PAIR_SUM_W+:PAIR_SUM_W],
-              rot_acc1_i[row*EJ_ACC_W+:PAIR_SUM_W],
-              map_sum_first_i
-          );
-        end
-      end
+    if (map_index_i[INDEX_W-1]) begin
+      case (map_index_i[2:0])
+        3'd0: map_back_term = rot_acc0_i[0*EJ_ACC_W+:PAIR_SUM_W];
+        3'd1: map_back_term = rot_acc1_i[0*EJ_ACC_W+:PAIR_SUM_W];
+        3'd2: map_back_term = rot_acc0_i[1*EJ_ACC_W+:PAIR_SUM_W];
+        3'd3: map_back_term = rot_acc0_i[2*EJ_ACC_W+:PAIR_SUM_W];
+        3'd4: map_back_term = rot_acc1_i[2*EJ_ACC_W+:PAIR_SUM_W];
+        default: map_back_term = rot_acc0_i[3*EJ_ACC_W+:PAIR_SUM_W];
+      endcase
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_sum_q <= 1'b0;
+    end else begin
+      map_sum_q <= map_back_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (map_back_i) begin
+      map_sum_first_q <= map_sum_first_i;
+      map_sum_addr_q  <= map_back_addr;
+      map_sum_term_q  <= map_back_term;
+    end
+  end
+
+  assign map_sum = (map_sum_first_q ? {PAIR_SUM_W{1'b0}} : map_rd_data) + map_sum_term_q;
+
+  ej_ram_1r1w #(
+      .DEPTH (WORDS),
+      .WIDTH (PAIR_SUM_W),
+      .ADDR_W(INDEX_W)
+  ) u_sums (
+      .clk(clk),
+      .rd_en_i(map_rd_en),
+      .rd_addr_i(map_rd_addr),
+      .rd_data_o(map_rd_data),
+      .wr_en_i(map_sum_q),
+      .wr_addr_i(map_sum_addr_q),
+      .wr_mask_i({PAIR_SUM_W{1'b1}}),
+      .wr_data_i(map_sum)
+  );
 
   // candidate order: a base F_short counter over the map vector, digit 0 most significant
   reg [VEC_W-1:0] map_vec_next;
@@ -202,18 +208,27 @@ module ej_spec_pair_map (
   reg [3:0] map_p_index;
   reg [1:0] map_g_first;
   reg [1:0] map_g_second;
+  reg [DIGIT_W-1:0] map_g_first_digit;
+  reg [DIGIT_W-1:0] map_g_second_digit;
   reg map_p_use;
   reg map_g_use;
-  reg [PAIR_SUM_W-1:0] map_p_term;
-  reg [PAIR_SUM_W-1:0] map_g_term;
+  reg map_half_q;
+  reg map_p_read_q;
+  reg map_g_read_q;
+  reg map_pick_read_q;
+  reg [DIGIT_W-1:0] map_pick_slot_q;
 
   always @(*) begin
     map_term_vec = ((map_state_q == MAP_PICK) || (map_state_q == MAP_FORM)) ? map_best_vec_q :
         map_vec_q;
-    map_digit = map_term_vec[map_term_q[1:0]*DIGIT_W+:DIGIT_W];
+    map_digit = {DIGIT_W{1'b0}};
+    for (digit = 0; digit < PAIR_LONG_MAX; digit = digit + 1) begin
+      if (map_term_q[1:0] == digit[1:0]) begin
+        map_digit = map_term_vec[digit*DIGIT_W+:DIGIT_W];
+      end
+    end
     map_p_index = map_long_y_q ? {map_digit, map_term_q[1:0]} : {map_term_q[1:0], map_digit};
-    map_p_use = map_term_q < map_long_q;
-    map_p_term = map_p_use ? map_p_q[map_p_index*PAIR_SUM_W+:PAIR_SUM_W] : {PAIR_SUM_W{1'b0}};
+    map_p_use   = map_term_q < map_long_q;
     case (map_term_q)
       3'd0: {map_g_first, map_g_second} = {2'd0, 2'd1};
       3'd1: {map_g_first, map_g_second} = {2'd0, 2'd2};
@@ -222,9 +237,52 @@ module ej_spec_pair_map (
       3'd4: {map_g_first, map_g_second} = {2'd1, 2'd3};
       default: {map_g_first, map_g_second} = {2'd2, 2'd3};
     endcase
+    map_g_first_digit  = {DIGIT_W{1'b0}};
+    map_g_second_digit = {DIGIT_W{1'b0}};
+    for (digit = 0; digit < PAIR_LONG_MAX; digit = digit + 1) begin
+      if (map_g_first == digit[1:0]) begin
+        map_g_first_digit = map_vec_q[digit*DIGIT_W+:DIGIT_W];
+      end
+      if (map_g_second == digit[1:0]) begin
+        map_g_second_digit = map_vec_q[digit*DIGIT_W+:DIGIT_W];
+      end
+    end
     map_g_use = map_g_mode_q && ({1'b0, map_g_second} < map_long_q) && (map_term_q < 3'd6) &&
-        (map_vec_q[map_g_first*DIGIT_W+:DIGIT_W] == map_vec_q[map_g_second*DIGIT_W+:DIGIT_W]);
-    map_g_term = map_g_use ? map_g_q[map_term_q*PAIR_SUM_W+:PAIR_SUM_W] : {PAIR_SUM_W{1'b0}};
+        (map_g_first_digit == map_g_second_digit);
+  end
+
+  // one array read a cycle, P in the first half of a step and G in the second
+  always @(*) begin
+    map_rd_en   = 1'b0;
+    map_rd_addr = {INDEX_W{1'b0}};
+    if (map_back_i) begin
+      map_rd_en   = !map_sum_first_i;
+      map_rd_addr = map_back_addr;
+    end else if (((map_state_q == MAP_SUM) && !map_half_q) || (map_state_q == MAP_PICK)) begin
+      map_rd_en   = map_p_use;
+      map_rd_addr = {1'b0, map_p_index};
+    end else if (map_state_q == MAP_SUM) begin
+      map_rd_en   = map_g_use;
+      map_rd_addr = {2'b10, map_term_q};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_p_read_q <= 1'b0;
+      map_g_read_q <= 1'b0;
+      map_pick_read_q <= 1'b0;
+    end else begin
+      map_p_read_q <= (map_state_q == MAP_SUM) && !map_half_q && map_p_use;
+      map_g_read_q <= (map_state_q == MAP_SUM) && map_half_q && map_g_use;
+      map_pick_read_q <= (map_state_q == MAP_PICK) && map_p_use;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (map_state_q == MAP_PICK) begin
+      map_pick_slot_q <= map_term_q[1:0];
+    end
   end
 
   // score by shifts and adds over the bits of the arm lengths
@@ -249,11 +307,16 @@ module ej_spec_pair_map (
       map_sp_q <= {SP_W{1'b0}};
       map_sg_q <= {SG_W{1'b0}};
       map_score_q <= {PAIR_SCORE_W{1'b0}};
-    end else if (map_state_q == MAP_SUM) begin
-      map_sp_q <= map_sp_q + {{(SP_W - PAIR_SUM_W) {map_p_term[PAIR_SUM_W-1]}}, map_p_term};
-      map_sg_q <= map_sg_q + {{(SG_W - PAIR_SUM_W) {map_g_term[PAIR_SUM_W-1]}}, map_g_term};
-    end else if (map_state_q == MAP_SCALE) begin
-      map_score_q <= map_score_next;
+    end else begin
+      if (map_p_read_q) begin
+        map_sp_q <= map_sp_q + {{(SP_W - PAIR_SUM_W) {map_rd_data[PAIR_SUM_W-1]}}, map_rd_data};
+      end
+      if (map_g_read_q) begin
+        map_sg_q <= map_sg_q + {{(SG_W - PAIR_SUM_W) {map_rd_data[PAIR_SUM_W-1]}}, map_rd_data};
+      end
+      if (map_state_q == MAP_SCALE) begin
+        map_score_q <= map_score_next;
+      end
     end
     if ((map_state_q == MAP_CMP) && (!map_have_best_q || ($signed(
             map_score_q
@@ -291,8 +354,10 @@ module ej_spec_pair_map (
   end
 
   always @(posedge clk) begin
-    if (map_state_q == MAP_PICK) begin
-      map_power_q[map_term_q[1:0]*PAIR_SUM_W+:PAIR_SUM_W] <= map_p_term;
+    for (digit = 0; digit < EJ_K_MAX; digit = digit + 1) begin
+      if (map_pick_read_q && (map_pick_slot_q == digit[1:0])) begin
+        map_power_q[digit*PAIR_SUM_W+:PAIR_SUM_W] <= map_rd_data;
+      end
     end
     if (map_state_q == MAP_RANK) begin
       map_rank_q <= map_rank;
@@ -308,11 +373,18 @@ module ej_spec_pair_map (
   /* verilator lint_on UNUSEDSIGNAL */
   wire map_positive;
   wire [EJ_PEAK_EXP_W-1:0] map_expo;
-  wire [DIGIT_W-1:0] map_slot;
+  reg [DIGIT_W-1:0] map_slot;
 
   always @(*) begin
-    map_power = map_power_q[map_term_q[1:0]*PAIR_SUM_W+:PAIR_SUM_W];
-    map_lead  = {LEAD_W{1'b0}};
+    map_power = {PAIR_SUM_W{1'b0}};
+    map_slot  = {DIGIT_W{1'b0}};
+    for (digit = 0; digit < EJ_K_MAX; digit = digit + 1) begin
+      if (map_term_q[1:0] == digit[1:0]) begin
+        map_power = map_power_q[digit*PAIR_SUM_W+:PAIR_SUM_W];
+        map_slot  = map_rank_q[digit*DIGIT_W+:DIGIT_W];
+      end
+    end
+    map_lead = {LEAD_W{1'b0}};
     for (bit_index = 0; bit_index <= LEAD_TOP; bit_index = bit_index + 1) begin
       if (map_power[bit_index]) begin
         map_lead = bit_index[LEAD_W-1:0];
@@ -323,7 +395,6 @@ module ej_spec_pair_map (
 
   assign map_positive = !map_power[PAIR_SUM_W-1] && (map_power != {PAIR_SUM_W{1'b0}});
   assign map_expo = {2'b00, map_lead} + {5'd0, map_tsel_i, 1'b0} + map_job_exp_i - 8'd20;
-  assign map_slot = map_rank_q[map_term_q[1:0]*DIGIT_W+:DIGIT_W];
 
   reg [EJ_K_MAX*EJ_PEAK_W-1:0] map_mant_q;
   reg [EJ_K_MAX*EJ_PEAK_EXP_W-1:0] map_expo_q;
@@ -344,10 +415,14 @@ module ej_spec_pair_map (
       map_mant_q <= {(EJ_K_MAX * EJ_PEAK_W) {1'b0}};
       map_expo_q <= {(EJ_K_MAX * EJ_PEAK_EXP_W) {1'b0}};
     end else if (map_state_q == MAP_FORM) begin
-      map_mant_q[map_slot*EJ_PEAK_W+:EJ_PEAK_W] <= map_positive ?
-          map_norm[LEAD_TOP-:EJ_PEAK_W] : {EJ_PEAK_W{1'b0}};
-      map_expo_q[map_slot*EJ_PEAK_EXP_W+:EJ_PEAK_EXP_W] <= map_positive ? map_expo :
-          {EJ_PEAK_EXP_W{1'b0}};
+      for (digit = 0; digit < EJ_K_MAX; digit = digit + 1) begin
+        if (map_slot == digit[1:0]) begin
+          map_mant_q[digit*EJ_PEAK_W+:EJ_PEAK_W] <= map_positive ?
+              map_norm[LEAD_TOP-:EJ_PEAK_W] : {EJ_PEAK_W{1'b0}};
+          map_expo_q[digit*EJ_PEAK_EXP_W+:EJ_PEAK_EXP_W] <= map_positive ? map_expo :
+              {EJ_PEAK_EXP_W{1'b0}};
+        end
+      end
     end
   end
 
@@ -356,20 +431,30 @@ module ej_spec_pair_map (
   reg [EJ_K_MAX*EJ_Q15_W-1:0] map_angle_y;
   reg [DIGIT_W-1:0] map_pair_slot;
   reg [DIGIT_W-1:0] map_pair_short;
+  reg [EJ_Q15_W-1:0] map_short_angle;
 
   always @(*) begin
     map_angle   = {(EJ_K_MAX * EJ_Q15_W) {1'b0}};
     map_angle_y = {(EJ_K_MAX * EJ_Q15_W) {1'b0}};
     for (digit = 0; digit < EJ_K_MAX; digit = digit + 1) begin
-      map_pair_slot  = map_rank_q[digit*DIGIT_W+:DIGIT_W];
-      map_pair_short = map_best_vec_q[digit*DIGIT_W+:DIGIT_W];
-      if (digit < map_long_q) begin
-        if (map_long_y_q) begin
-          map_angle[map_pair_slot*EJ_Q15_W+:EJ_Q15_W] = map_u_i[map_pair_short*EJ_Q15_W+:EJ_Q15_W];
-          map_angle_y[map_pair_slot*EJ_Q15_W+:EJ_Q15_W] = map_v_i[digit*EJ_Q15_W+:EJ_Q15_W];
-        end else begin
-          map_angle[map_pair_slot*EJ_Q15_W+:EJ_Q15_W] = map_u_i[digit*EJ_Q15_W+:EJ_Q15_W];
-          map_angle_y[map_pair_slot*EJ_Q15_W+:EJ_Q15_W] = map_v_i[map_pair_short*EJ_Q15_W+:EJ_Q15_W];
+      map_pair_slot   = map_rank_q[digit*DIGIT_W+:DIGIT_W];
+      map_pair_short  = map_best_vec_q[digit*DIGIT_W+:DIGIT_W];
+      map_short_angle = {EJ_Q15_W{1'b0}};
+      for (other = 0; other < EJ_K_MAX; other = other + 1) begin
+        if (map_pair_short == other[1:0]) begin
+          map_short_angle = map_long_y_q ? map_u_i[other*EJ_Q15_W+:EJ_Q15_W] :
+              map_v_i[other*EJ_Q15_W+:EJ_Q15_W];
+        end
+      end
+      for (other = 0; other < EJ_K_MAX; other = other + 1) begin
+        if ((digit < map_long_q) && (map_pair_slot == other[1:0])) begin
+          if (map_long_y_q) begin
+            map_angle[other*EJ_Q15_W+:EJ_Q15_W]   = map_short_angle;
+            map_angle_y[other*EJ_Q15_W+:EJ_Q15_W] = map_v_i[digit*EJ_Q15_W+:EJ_Q15_W];
+          end else begin
+            map_angle[other*EJ_Q15_W+:EJ_Q15_W]   = map_u_i[digit*EJ_Q15_W+:EJ_Q15_W];
+            map_angle_y[other*EJ_Q15_W+:EJ_Q15_W] = map_short_angle;
+          end
         end
       end
     end
@@ -389,6 +474,7 @@ module ej_spec_pair_map (
       map_vec_q <= {VEC_W{1'b0}};
       map_have_best_q <= 1'b0;
       map_term_q <= {TERM_W{1'b0}};
+      map_half_q <= 1'b0;
       map_bit_q <= {TERM_W{1'b0}};
     end else begin
       case (map_state_q)
@@ -409,6 +495,7 @@ module ej_spec_pair_map (
         MAP_VEC: begin
           // every candidate is a step boundary for an abort
           map_term_q <= {TERM_W{1'b0}};
+          map_half_q <= 1'b0;
           if (map_stop_i) begin
             map_stopped_q <= 1'b1;
             map_state_q   <= MAP_DONE;
@@ -421,11 +508,20 @@ module ej_spec_pair_map (
           end
         end
         MAP_SUM: begin
-          map_term_q <= map_term_q + 1'b1;
-          if (map_term_q == map_term_last) begin
-            map_bit_q   <= EJ_L_W - 1;
-            map_state_q <= MAP_SCALE;
+          // the G half is skipped when the arms found as many angles, because G is then unused
+          if (!map_half_q && map_g_mode_q) begin
+            map_half_q <= 1'b1;
+          end else begin
+            map_half_q <= 1'b0;
+            map_term_q <= map_term_q + 1'b1;
+            if (map_term_q == map_term_last) begin
+              map_state_q <= MAP_ADD;
+            end
           end
+        end
+        MAP_ADD: begin
+          map_bit_q   <= EJ_L_W - 1;
+          map_state_q <= MAP_SCALE;
         end
         MAP_SCALE: begin
           map_bit_q <= map_bit_q - 1'b1;
@@ -445,7 +541,7 @@ module ej_spec_pair_map (
         end
         MAP_PICK: begin
           map_term_q <= map_term_q + 1'b1;
-          if (map_term_q == map_long_q - 1'b1) begin
+          if (map_term_q == map_long_q) begin
             map_state_q <= MAP_RANK;
           end
         end

@@ -13,7 +13,7 @@ module ej_spec_pair_chk (
     input logic done,
     input logic map_start,
     input logic [1:0] captured,
-    input logic [1:0] products_back
+    input logic [4:0] products_back
 );
 
   // ownership
@@ -54,7 +54,7 @@ module ej_spec_pair_chk (
   assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy)
   else $error("pairing ends with results outstanding");
 
-  assert property (@(posedge clk) disable iff (!rst_n) map_start |-> products_back == 2'd3)
+  assert property (@(posedge clk) disable iff (!rst_n) map_start |-> products_back == 5'd22)
   else $error("map search starts before the last products are back");
 
   assert property (@(posedge clk) disable iff (!rst_n) captured <= 2'd2)
