@@ -1117,9 +1117,11 @@ when Fx equals Fy, or six steps of a P read and a G read when Fx differs from
 Fy. One cycle adds the last word read, six cycles form L_long sum P - L_short
 sum G from the bits of the two lengths with one shift and add a cycle, and one
 compare ends the candidate. The chosen map's powers are then read from the
-array one a cycle (one cycle more for the last word), ranked by six signed
-compares, and formatted one a cycle with a 37-bit leading-one search into the
-slot of their rank.
+array one a cycle (one cycle more for the last word) and ranked in six cycles
+by one signed compare, which takes the index pairs of the G table in order and
+counts the pair's weaker power one place down (an equal power keeps the lower
+index first). They are formatted one a cycle with a 37-bit leading-one search
+into the slot of their rank.
 
 Each window request is a step boundary. A stop (``jobq_abort_i`` or the
 parity mark) seen there ends the pairing: no window is requested, the
@@ -1132,7 +1134,7 @@ At L = LY = 16 with two angles on each arm a snapshot takes 64 steering
 cycles, about 25 cycles of CORDIC and lane latency and about 30 for the 22
 product requests and their results, plus the window fill. The search of two
 angles on two takes about 30 cycles. The back-end testbench, whose window fill
-takes six cycles, measures 158 cycles of pairing for one snapshot, and each
+takes six cycles, measures 163 cycles of pairing for one snapshot, and each
 further snapshot adds about 90. The longest search (four angles onto three)
 takes 36 candidates of 21 cycles and 45 vectors of one cycle, about 800
 cycles. Because the stop is

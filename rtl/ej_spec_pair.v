@@ -432,23 +432,17 @@ module ej_spec_pair (
   reg [EJ_LANES*EJ_LANE_B_W-1:0] spec_b3;
   reg [EJ_ROT_TAG_W-1:0] spec_lane_tag;
   reg [EJ_ROT_OP_W-1:0] spec_lane_op;
-  integer slot_a;
-  integer slot_b;
-  integer slot_c;
+  reg [PAIR_BEAM_W-1:0] spec_a_re;
+  reg [PAIR_BEAM_W-1:0] spec_a_im;
+  reg [PAIR_BEAM_W-1:0] spec_b_re;
+  reg [PAIR_BEAM_W-1:0] spec_b_im;
+  reg [PAIR_BEAM_W-1:0] spec_c_re;
+  reg [PAIR_BEAM_W-1:0] spec_c_im;
 
-  function automatic [PAIR_BEAM_W-1:0] beam_pick;
-    input [BEAMS*PAIR_BEAM_W-1:0] beams;
-    input integer slot;
-    integer beam;
-    begin
-      beam_pick = {PAIR_BEAM_W{1'b0}};
-      for (beam = 0; beam < BEAMS; beam = beam + 1) begin
-        if (slot == beam) begin
-          beam_pick = beams[beam*PAIR_BEAM_W+:PAIR_BEAM_W];
-        end
-      end
-    end
-  endfunction
+  // lane beams for G: (0; 1, 2), (0; 3), (1; 2, 3), (2; 3)
+  localparam [EJ_LANES*32-1:0] G_SLOT_A = {32'd2, 32'd1, 32'd0, 32'd0};
+  localparam [EJ_LANES*32-1:0] G_SLOT_B = {32'd3, 32'd2, 32'd3, 32'd1};
+  localparam [EJ_LANES*32-1:0] G_SLOT_C = {32'd3, 32'd3, 32'd3, 32'd2};
 
   function automatic [EJ_LANE_A_W-1:0] a_word;
     input [PAIR_BEAM_W-1:0] part;
@@ -467,9 +461,12 @@ module ej_spec_pair (
     spec_lane_tag = {EJ_ROT_TAG_W{1'b0}};
     spec_lane_tag[ROT_TAG_OP+:2] = ROT_PAIR;
     spec_lane_op = EJ_ROT_OP_DOT;
-    slot_a = 0;
-    slot_b = 0;
-    slot_c = 0;
+    spec_a_re = {PAIR_BEAM_W{1'b0}};
+    spec_a_im = {PAIR_BEAM_W{1'b0}};
+    spec_b_re = {PAIR_BEAM_W{1'b0}};
+    spec_b_im = {PAIR_BEAM_W{1'b0}};
+    spec_c_re = {PAIR_BEAM_W{1'b0}};
+    spec_c_im = {PAIR_BEAM_W{1'b0}};
     if (spec_fire_q) begin
       // beam element: conj(steering) times the window sample
       spec_lane_op = spec_fire_first_q ? EJ_ROT_OP_DOT : EJ_ROT_OP_DOTACC;
@@ -494,28 +491,42 @@ module ej_spec_pair (
     end else if (spec_prod) begin
       spec_lane_tag[ROT_TAG_PAIR_KIND+:2] = spec_prod_kind;
       for (lane = 0; lane < EJ_LANES; lane = lane + 1) begin
-        // lane beams for G: (0; 1, 2), (0; 3), (1; 2, 3), (2; 3)
-        if (spec_prod_kind == ROT_PAIR_G) begin
-          slot_a = (lane == 3) ? 2 : ((lane == 2) ? 1 : 0);
-          slot_b = (lane == 0) ? 1 : ((lane == 2) ? 2 : 3);
-          slot_c = (lane == 0) ? 2 : 3;
-          if (spec_long_y) begin
-            slot_a = slot_a + EJ_LANES;
-            slot_b = slot_b + EJ_LANES;
-            slot_c = slot_c + EJ_LANES;
+        if (spec_prod_kind != ROT_PAIR_G) begin
+          spec_a_re = spec_beam_re_q[lane*PAIR_BEAM_W+:PAIR_BEAM_W];
+          spec_a_im = spec_beam_im_q[lane*PAIR_BEAM_W+:PAIR_BEAM_W];
+          if (spec_prod_kind == ROT_PAIR_P01) begin
+            spec_b_re = spec_beam_re_q[EJ_LANES*PAIR_BEAM_W+:PAIR_BEAM_W];
+            spec_b_im = spec_beam_im_q[EJ_LANES*PAIR_BEAM_W+:PAIR_BEAM_W];
+            spec_c_re = spec_beam_re_q[(EJ_LANES+1)*PAIR_BEAM_W+:PAIR_BEAM_W];
+            spec_c_im = spec_beam_im_q[(EJ_LANES+1)*PAIR_BEAM_W+:PAIR_BEAM_W];
+          end else begin
+            spec_b_re = spec_beam_re_q[(EJ_LANES+2)*PAIR_BEAM_W+:PAIR_BEAM_W];
+            spec_b_im = spec_beam_im_q[(EJ_LANES+2)*PAIR_BEAM_W+:PAIR_BEAM_W];
+            spec_c_re = spec_beam_re_q[(EJ_LANES+3)*PAIR_BEAM_W+:PAIR_BEAM_W];
+            spec_c_im = spec_beam_im_q[(EJ_LANES+3)*PAIR_BEAM_W+:PAIR_BEAM_W];
           end
+        end else if (spec_long_y) begin
+          spec_a_re = spec_beam_re_q[(EJ_LANES+G_SLOT_A[lane*32+:32])*PAIR_BEAM_W+:PAIR_BEAM_W];
+          spec_a_im = spec_beam_im_q[(EJ_LANES+G_SLOT_A[lane*32+:32])*PAIR_BEAM_W+:PAIR_BEAM_W];
+          spec_b_re = spec_beam_re_q[(EJ_LANES+G_SLOT_B[lane*32+:32])*PAIR_BEAM_W+:PAIR_BEAM_W];
+          spec_b_im = spec_beam_im_q[(EJ_LANES+G_SLOT_B[lane*32+:32])*PAIR_BEAM_W+:PAIR_BEAM_W];
+          spec_c_re = spec_beam_re_q[(EJ_LANES+G_SLOT_C[lane*32+:32])*PAIR_BEAM_W+:PAIR_BEAM_W];
+          spec_c_im = spec_beam_im_q[(EJ_LANES+G_SLOT_C[lane*32+:32])*PAIR_BEAM_W+:PAIR_BEAM_W];
         end else begin
-          slot_a = lane;
-          slot_b = (spec_prod_kind == ROT_PAIR_P01) ? EJ_LANES : EJ_LANES + 2;
-          slot_c = slot_b + 1;
+          spec_a_re = spec_beam_re_q[G_SLOT_A[lane*32+:32]*PAIR_BEAM_W+:PAIR_BEAM_W];
+          spec_a_im = spec_beam_im_q[G_SLOT_A[lane*32+:32]*PAIR_BEAM_W+:PAIR_BEAM_W];
+          spec_b_re = spec_beam_re_q[G_SLOT_B[lane*32+:32]*PAIR_BEAM_W+:PAIR_BEAM_W];
+          spec_b_im = spec_beam_im_q[G_SLOT_B[lane*32+:32]*PAIR_BEAM_W+:PAIR_BEAM_W];
+          spec_c_re = spec_beam_re_q[G_SLOT_C[lane*32+:32]*PAIR_BEAM_W+:PAIR_BEAM_W];
+          spec_c_im = spec_beam_im_q[G_SLOT_C[lane*32+:32]*PAIR_BEAM_W+:PAIR_BEAM_W];
         end
-        spec_a0[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = a_word(beam_pick(spec_beam_re_q, slot_a));
-        spec_a1[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = a_word(beam_pick(spec_beam_im_q, slot_a));
-        spec_b0[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = beam_pick(spec_beam_re_q, slot_b);
-        spec_b1[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = beam_pick(spec_beam_im_q, slot_b);
+        spec_a0[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = a_word(spec_a_re);
+        spec_a1[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = a_word(spec_a_im);
+        spec_b0[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = spec_b_re;
+        spec_b1[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = spec_b_im;
         if ((spec_prod_kind != ROT_PAIR_G) || (lane == 0) || (lane == 2)) begin
-          spec_b2[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = beam_pick(spec_beam_re_q, slot_c);
-          spec_b3[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = beam_pick(spec_beam_im_q, slot_c);
+          spec_b2[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = spec_c_re;
+          spec_b3[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = spec_c_im;
         end
       end
     end

@@ -331,41 +331,31 @@ module ej_spec_pair_map (
   // pair powers of the chosen map and their order, strongest first
   reg [EJ_K_MAX*PAIR_SUM_W-1:0] map_power_q;
   reg [EJ_K_MAX*DIGIT_W-1:0] map_rank_q;
-  reg [EJ_K_MAX*DIGIT_W-1:0] map_rank;
-  reg map_before;
+  reg [PAIR_SUM_W-1:0] map_power;
+  reg [PAIR_SUM_W-1:0] map_power_second;
+  wire map_first_before;
+  wire map_rank_step;
 
-  always @(*) begin
-    map_rank = {(EJ_K_MAX * DIGIT_W) {1'b0}};
-    for (digit = 0; digit < EJ_K_MAX; digit = digit + 1) begin
-      for (other = 0; other < EJ_K_MAX; other = other + 1) begin
-        map_before = 1'b0;
-        if ((other < map_long_q) && (other != digit)) begin
-          if (other < digit) begin
-            map_before = $signed(map_power_q[other*PAIR_SUM_W+:PAIR_SUM_W]) >=
-                $signed(map_power_q[digit*PAIR_SUM_W+:PAIR_SUM_W]);
-          end else begin
-            map_before = $signed(map_power_q[other*PAIR_SUM_W+:PAIR_SUM_W]) >
-                $signed(map_power_q[digit*PAIR_SUM_W+:PAIR_SUM_W]);
-          end
-        end
-        map_rank[digit*DIGIT_W+:DIGIT_W] = map_rank[digit*DIGIT_W+:DIGIT_W] + {1'b0, map_before};
-      end
-    end
-  end
+  // one compare a cycle over the index pairs of the G table, an equal power keeps index order
+  assign map_first_before = $signed(map_power) >= $signed(map_power_second);
+  assign map_rank_step = (map_state_q == MAP_RANK) && ({1'b0, map_g_second} < map_long_q);
 
   always @(posedge clk) begin
     for (digit = 0; digit < EJ_K_MAX; digit = digit + 1) begin
       if (map_pick_read_q && (map_pick_slot_q == digit[1:0])) begin
         map_power_q[digit*PAIR_SUM_W+:PAIR_SUM_W] <= map_rd_data;
       end
-    end
-    if (map_state_q == MAP_RANK) begin
-      map_rank_q <= map_rank;
+      if (map_state_q == MAP_PICK) begin
+        map_rank_q[digit*DIGIT_W+:DIGIT_W] <= {DIGIT_W{1'b0}};
+      end else if (map_rank_step && map_first_before && (map_g_second == digit[1:0])) begin
+        map_rank_q[digit*DIGIT_W+:DIGIT_W] <= map_rank_q[digit*DIGIT_W+:DIGIT_W] + 1'b1;
+      end else if (map_rank_step && !map_first_before && (map_g_first == digit[1:0])) begin
+        map_rank_q[digit*DIGIT_W+:DIGIT_W] <= map_rank_q[digit*DIGIT_W+:DIGIT_W] + 1'b1;
+      end
     end
   end
 
   // power as a truncated mantissa and exponent
-  reg [PAIR_SUM_W-1:0] map_power;
   reg [LEAD_W-1:0] map_lead;
   // the mantissa is bits 36 to 21 of the normalized power
   /* verilator lint_off UNUSEDSIGNAL */
@@ -377,11 +367,17 @@ module ej_spec_pair_map (
 
   always @(*) begin
     map_power = {PAIR_SUM_W{1'b0}};
-    map_slot  = {DIGIT_W{1'b0}};
+    map_power_second = {PAIR_SUM_W{1'b0}};
+    map_slot = {DIGIT_W{1'b0}};
     for (digit = 0; digit < EJ_K_MAX; digit = digit + 1) begin
-      if (map_term_q[1:0] == digit[1:0]) begin
+      if (((map_state_q == MAP_RANK) ? map_g_first : map_term_q[1:0]) == digit[1:0]) begin
         map_power = map_power_q[digit*PAIR_SUM_W+:PAIR_SUM_W];
-        map_slot  = map_rank_q[digit*DIGIT_W+:DIGIT_W];
+      end
+      if (map_g_second == digit[1:0]) begin
+        map_power_second = map_power_q[digit*PAIR_SUM_W+:PAIR_SUM_W];
+      end
+      if (map_term_q[1:0] == digit[1:0]) begin
+        map_slot = map_rank_q[digit*DIGIT_W+:DIGIT_W];
       end
     end
     map_lead = {LEAD_W{1'b0}};
@@ -542,12 +538,16 @@ module ej_spec_pair_map (
         MAP_PICK: begin
           map_term_q <= map_term_q + 1'b1;
           if (map_term_q == map_long_q) begin
+            map_term_q  <= {TERM_W{1'b0}};
             map_state_q <= MAP_RANK;
           end
         end
         MAP_RANK: begin
-          map_term_q  <= {TERM_W{1'b0}};
-          map_state_q <= MAP_FORM;
+          map_term_q <= map_term_q + 1'b1;
+          if (map_term_q == 3'd5) begin
+            map_term_q  <= {TERM_W{1'b0}};
+            map_state_q <= MAP_FORM;
+          end
         end
         MAP_FORM: begin
           map_term_q <= map_term_q + 1'b1;
