@@ -1001,8 +1001,9 @@ Pairing (ej_spec_pair)
 own after arm 1's peaks. ``ej_spec_pair`` holds the x-arm angles, fetches the
 pairing windows, forms the steering values and beams and completes arm 1's
 outgoing context. ``ej_spec_pair_map`` sums P and G over the snapshots in an
-``ej_ram_1r1w`` array, runs the map search and orders and formats the pairs. Their lane and CORDIC
-requests pass through ``ej_spec_issue`` like those of the scan.
+``ej_ram_1r1w`` array, runs the map search and orders and formats the pairs.
+Their lane and CORDIC requests pass through ``ej_spec_issue`` like those of the
+scan.
 
 .. list-table:: Pairing ports of ej_spec
    :header-rows: 1
@@ -1116,12 +1117,13 @@ takes one cycle to start and one array read for each term, F_long P terms
 when Fx equals Fy, or six steps of a P read and a G read when Fx differs from
 Fy. One cycle adds the last word read, six cycles form L_long sum P - L_short
 sum G from the bits of the two lengths with one shift and add a cycle, and one
-compare ends the candidate. The chosen map's powers are then read from the
-array one a cycle (one cycle more for the last word) and ranked in six cycles
-by one signed compare, which takes the index pairs of the G table in order and
-counts the pair's weaker power one place down (an equal power keeps the lower
-index first). They are formatted one a cycle with a 37-bit leading-one search
-into the slot of their rank.
+compare ends the candidate. The chosen map's powers stay in the array. They
+are ranked by one signed compare, which takes the index pairs of the G table in
+order in two reads each (the first power is held) and counts the pair's weaker
+power one place down, so an equal power keeps the lower index first. A pair
+whose second index is not below F_long takes no read. The powers are then read
+again one a cycle and formatted in the next cycle with a 37-bit leading-one
+search into the slot of their rank.
 
 Each window request is a step boundary. A stop (``jobq_abort_i`` or the
 parity mark) seen there ends the pairing: no window is requested, the
@@ -1133,13 +1135,12 @@ which the scan's own boundaries have already acted on.
 At L = LY = 16 with two angles on each arm a snapshot takes 64 steering
 cycles, about 25 cycles of CORDIC and lane latency and about 30 for the 22
 product requests and their results, plus the window fill. The search of two
-angles on two takes about 30 cycles. The back-end testbench, whose window fill
-takes six cycles, measures 163 cycles of pairing for one snapshot, and each
+angles on two takes about 40 cycles. The back-end testbench, whose window fill
+takes six cycles, measures 167 cycles of pairing for one snapshot, and each
 further snapshot adds about 90. The longest search (four angles onto three)
-takes 36 candidates of 21 cycles and 45 vectors of one cycle, about 800
-cycles. Because the stop is
-taken before every vector, the abort latency of pairing is at most one
-snapshot.
+takes 36 candidates of 21 cycles and 45 vectors of one cycle, about 820 cycles
+with the ranking and format. Because the stop is taken before every vector,
+the abort latency of pairing is at most one snapshot.
 
 .. list-table:: Checks bound into ej_spec_pair
    :header-rows: 1
@@ -1160,8 +1161,9 @@ snapshot.
 
 The state, counters, tags, request flags, Fx, the weak flag and the arm-0 stop
 bit have an asynchronous reset. The kept angles, phases, steering values,
-beams, the array words, the sums and scores of the search, the chosen map, powers, ranks,
-mantissas and exponents are written before they are read and have no reset.
+beams, the array words, the sums and scores of the search, the chosen map, the
+held power, ranks, mantissas and exponents are written before they are read and
+have no reset.
 The angles of the pairs are selected from the kept angles by rank and map
 when the context leaves, so they take no register.
 

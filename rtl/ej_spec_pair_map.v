@@ -74,10 +74,9 @@ module ej_spec_pair_map (
   localparam [STATE_W-1:0] MAP_ADD = 4'd3;
   localparam [STATE_W-1:0] MAP_SCALE = 4'd4;
   localparam [STATE_W-1:0] MAP_CMP = 4'd5;
-  localparam [STATE_W-1:0] MAP_PICK = 4'd6;
-  localparam [STATE_W-1:0] MAP_RANK = 4'd7;
-  localparam [STATE_W-1:0] MAP_FORM = 4'd8;
-  localparam [STATE_W-1:0] MAP_DONE = 4'd9;
+  localparam [STATE_W-1:0] MAP_RANK = 4'd6;
+  localparam [STATE_W-1:0] MAP_FORM = 4'd7;
+  localparam [STATE_W-1:0] MAP_DONE = 4'd8;
 
   // loop indices
   integer digit;
@@ -212,23 +211,19 @@ module ej_spec_pair_map (
   reg [DIGIT_W-1:0] map_g_second_digit;
   reg map_p_use;
   reg map_g_use;
+  wire map_rank_use;
   reg map_half_q;
   reg map_p_read_q;
   reg map_g_read_q;
-  reg map_pick_read_q;
-  reg [DIGIT_W-1:0] map_pick_slot_q;
+  reg [DIGIT_W-1:0] map_long_digit;
+  reg map_first_read_q;
+  reg map_second_read_q;
+  reg map_form_q;
+  reg [DIGIT_W-1:0] map_first_q;
+  reg [DIGIT_W-1:0] map_second_q;
+  reg [DIGIT_W-1:0] map_form_digit_q;
 
   always @(*) begin
-    map_term_vec = ((map_state_q == MAP_PICK) || (map_state_q == MAP_FORM)) ? map_best_vec_q :
-        map_vec_q;
-    map_digit = {DIGIT_W{1'b0}};
-    for (digit = 0; digit < PAIR_LONG_MAX; digit = digit + 1) begin
-      if (map_term_q[1:0] == digit[1:0]) begin
-        map_digit = map_term_vec[digit*DIGIT_W+:DIGIT_W];
-      end
-    end
-    map_p_index = map_long_y_q ? {map_digit, map_term_q[1:0]} : {map_term_q[1:0], map_digit};
-    map_p_use   = map_term_q < map_long_q;
     case (map_term_q)
       3'd0: {map_g_first, map_g_second} = {2'd0, 2'd1};
       3'd1: {map_g_first, map_g_second} = {2'd0, 2'd2};
@@ -237,7 +232,21 @@ module ej_spec_pair_map (
       3'd4: {map_g_first, map_g_second} = {2'd1, 2'd3};
       default: {map_g_first, map_g_second} = {2'd2, 2'd3};
     endcase
-    map_g_first_digit  = {DIGIT_W{1'b0}};
+    map_long_digit = map_term_q[1:0];
+    if (map_state_q == MAP_RANK) begin
+      map_long_digit = map_half_q ? map_g_second : map_g_first;
+    end
+    map_term_vec = ((map_state_q == MAP_RANK) || (map_state_q == MAP_FORM)) ? map_best_vec_q :
+        map_vec_q;
+    map_digit = {DIGIT_W{1'b0}};
+    for (digit = 0; digit < PAIR_LONG_MAX; digit = digit + 1) begin
+      if (map_long_digit == digit[1:0]) begin
+        map_digit = map_term_vec[digit*DIGIT_W+:DIGIT_W];
+      end
+    end
+    map_p_index = map_long_y_q ? {map_digit, map_long_digit} : {map_long_digit, map_digit};
+    map_p_use = map_term_q < map_long_q;
+    map_g_first_digit = {DIGIT_W{1'b0}};
     map_g_second_digit = {DIGIT_W{1'b0}};
     for (digit = 0; digit < PAIR_LONG_MAX; digit = digit + 1) begin
       if (map_g_first == digit[1:0]) begin
@@ -258,12 +267,15 @@ module ej_spec_pair_map (
     if (map_back_i) begin
       map_rd_en   = !map_sum_first_i;
       map_rd_addr = map_back_addr;
-    end else if (((map_state_q == MAP_SUM) && !map_half_q) || (map_state_q == MAP_PICK)) begin
+    end else if (((map_state_q == MAP_SUM) && !map_half_q) || (map_state_q == MAP_FORM)) begin
       map_rd_en   = map_p_use;
       map_rd_addr = {1'b0, map_p_index};
     end else if (map_state_q == MAP_SUM) begin
       map_rd_en   = map_g_use;
       map_rd_addr = {2'b10, map_term_q};
+    end else if (map_state_q == MAP_RANK) begin
+      map_rd_en   = map_rank_use;
+      map_rd_addr = {1'b0, map_p_index};
     end
   end
 
@@ -271,18 +283,22 @@ module ej_spec_pair_map (
     if (!rst_n) begin
       map_p_read_q <= 1'b0;
       map_g_read_q <= 1'b0;
-      map_pick_read_q <= 1'b0;
+      map_first_read_q <= 1'b0;
+      map_second_read_q <= 1'b0;
+      map_form_q <= 1'b0;
     end else begin
       map_p_read_q <= (map_state_q == MAP_SUM) && !map_half_q && map_p_use;
       map_g_read_q <= (map_state_q == MAP_SUM) && map_half_q && map_g_use;
-      map_pick_read_q <= (map_state_q == MAP_PICK) && map_p_use;
+      map_first_read_q <= (map_state_q == MAP_RANK) && !map_half_q && map_rank_use;
+      map_second_read_q <= (map_state_q == MAP_RANK) && map_half_q && map_rank_use;
+      map_form_q <= (map_state_q == MAP_FORM) && map_p_use;
     end
   end
 
   always @(posedge clk) begin
-    if (map_state_q == MAP_PICK) begin
-      map_pick_slot_q <= map_term_q[1:0];
-    end
+    map_first_q <= map_g_first;
+    map_second_q <= map_g_second;
+    map_form_digit_q <= map_term_q[1:0];
   end
 
   // score by shifts and adds over the bits of the arm lengths
@@ -328,34 +344,33 @@ module ej_spec_pair_map (
     end
   end
 
-  // pair powers of the chosen map and their order, strongest first
-  reg [EJ_K_MAX*PAIR_SUM_W-1:0] map_power_q;
+  // order of the chosen map's pairs, strongest first
   reg [EJ_K_MAX*DIGIT_W-1:0] map_rank_q;
-  reg [PAIR_SUM_W-1:0] map_power;
-  reg [PAIR_SUM_W-1:0] map_power_second;
+  reg [PAIR_SUM_W-1:0] map_hold_q;
   wire map_first_before;
-  wire map_rank_step;
 
-  // one compare a cycle over the index pairs of the G table, an equal power keeps index order
-  assign map_first_before = $signed(map_power) >= $signed(map_power_second);
-  assign map_rank_step = (map_state_q == MAP_RANK) && ({1'b0, map_g_second} < map_long_q);
+  // one compare for each index pair of the G table, with the first power held; an equal
+  // power keeps the lower index first
+  assign map_rank_use = {1'b0, map_g_second} < map_long_q;
+  assign map_first_before = $signed(map_hold_q) >= $signed(map_rd_data);
 
   always @(posedge clk) begin
+    if (map_first_read_q) begin
+      map_hold_q <= map_rd_data;
+    end
     for (digit = 0; digit < EJ_K_MAX; digit = digit + 1) begin
-      if (map_pick_read_q && (map_pick_slot_q == digit[1:0])) begin
-        map_power_q[digit*PAIR_SUM_W+:PAIR_SUM_W] <= map_rd_data;
-      end
-      if (map_state_q == MAP_PICK) begin
+      if (map_start_i) begin
         map_rank_q[digit*DIGIT_W+:DIGIT_W] <= {DIGIT_W{1'b0}};
-      end else if (map_rank_step && map_first_before && (map_g_second == digit[1:0])) begin
+      end else if (map_second_read_q && map_first_before && (map_second_q == digit[1:0])) begin
         map_rank_q[digit*DIGIT_W+:DIGIT_W] <= map_rank_q[digit*DIGIT_W+:DIGIT_W] + 1'b1;
-      end else if (map_rank_step && !map_first_before && (map_g_first == digit[1:0])) begin
+      end else if (map_second_read_q && !map_first_before && (map_first_q == digit[1:0])) begin
         map_rank_q[digit*DIGIT_W+:DIGIT_W] <= map_rank_q[digit*DIGIT_W+:DIGIT_W] + 1'b1;
       end
     end
   end
 
-  // power as a truncated mantissa and exponent
+  // power as a truncated mantissa and exponent, from the word read in the cycle before
+  wire [PAIR_SUM_W-1:0] map_power;
   reg [LEAD_W-1:0] map_lead;
   // the mantissa is bits 36 to 21 of the normalized power
   /* verilator lint_off UNUSEDSIGNAL */
@@ -365,18 +380,12 @@ module ej_spec_pair_map (
   wire [EJ_PEAK_EXP_W-1:0] map_expo;
   reg [DIGIT_W-1:0] map_slot;
 
+  assign map_power = map_rd_data;
+
   always @(*) begin
-    map_power = {PAIR_SUM_W{1'b0}};
-    map_power_second = {PAIR_SUM_W{1'b0}};
     map_slot = {DIGIT_W{1'b0}};
     for (digit = 0; digit < EJ_K_MAX; digit = digit + 1) begin
-      if (((map_state_q == MAP_RANK) ? map_g_first : map_term_q[1:0]) == digit[1:0]) begin
-        map_power = map_power_q[digit*PAIR_SUM_W+:PAIR_SUM_W];
-      end
-      if (map_g_second == digit[1:0]) begin
-        map_power_second = map_power_q[digit*PAIR_SUM_W+:PAIR_SUM_W];
-      end
-      if (map_term_q[1:0] == digit[1:0]) begin
+      if (map_form_digit_q == digit[1:0]) begin
         map_slot = map_rank_q[digit*DIGIT_W+:DIGIT_W];
       end
     end
@@ -401,7 +410,7 @@ module ej_spec_pair_map (
       map_weak_q <= 1'b0;
     end else if (map_start_i) begin
       map_weak_q <= 1'b0;
-    end else if ((map_state_q == MAP_FORM) && !map_positive) begin
+    end else if (map_form_q && !map_positive) begin
       map_weak_q <= 1'b1;
     end
   end
@@ -410,7 +419,7 @@ module ej_spec_pair_map (
     if (map_start_i) begin
       map_mant_q <= {(EJ_K_MAX * EJ_PEAK_W) {1'b0}};
       map_expo_q <= {(EJ_K_MAX * EJ_PEAK_EXP_W) {1'b0}};
-    end else if (map_state_q == MAP_FORM) begin
+    end else if (map_form_q) begin
       for (digit = 0; digit < EJ_K_MAX; digit = digit + 1) begin
         if (map_slot == digit[1:0]) begin
           map_mant_q[digit*EJ_PEAK_W+:EJ_PEAK_W] <= map_positive ?
@@ -498,7 +507,7 @@ module ej_spec_pair_map (
           end else if (map_onto) begin
             map_state_q <= MAP_SUM;
           end else if (map_vec_last) begin
-            map_state_q <= MAP_PICK;
+            map_state_q <= MAP_RANK;
           end else begin
             map_vec_q <= map_vec_next;
           end
@@ -529,29 +538,25 @@ module ej_spec_pair_map (
           map_have_best_q <= 1'b1;
           map_term_q <= {TERM_W{1'b0}};
           if (map_vec_last) begin
-            map_state_q <= MAP_PICK;
+            map_state_q <= MAP_RANK;
           end else begin
             map_vec_q   <= map_vec_next;
             map_state_q <= MAP_VEC;
           end
         end
-        MAP_PICK: begin
-          map_term_q <= map_term_q + 1'b1;
-          if (map_term_q == map_long_q) begin
-            map_term_q  <= {TERM_W{1'b0}};
-            map_state_q <= MAP_RANK;
-          end
-        end
         MAP_RANK: begin
-          map_term_q <= map_term_q + 1'b1;
-          if (map_term_q == 3'd5) begin
-            map_term_q  <= {TERM_W{1'b0}};
-            map_state_q <= MAP_FORM;
+          map_half_q <= !map_half_q;
+          if (map_half_q) begin
+            map_term_q <= map_term_q + 1'b1;
+            if (map_term_q == 3'd5) begin
+              map_term_q  <= {TERM_W{1'b0}};
+              map_state_q <= MAP_FORM;
+            end
           end
         end
         MAP_FORM: begin
           map_term_q <= map_term_q + 1'b1;
-          if (map_term_q == map_long_q - 1'b1) begin
+          if (map_term_q == map_long_q) begin
             map_state_q <= MAP_DONE;
           end
         end
