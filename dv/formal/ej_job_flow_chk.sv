@@ -8,12 +8,21 @@ module ej_job_flow_chk #(
     input logic jobq_ctx_valid,
     input logic prep_ctx_ready,
     input logic [31:0] jobq_ctx_tag,
+    input logic [4:0] jobq_ctx_alt_m,
     input logic spec_ctx_valid,
     input logic res_ctx_ready,
     input logic [31:0] spec_ctx_tag,
+    input logic [2:0] spec_ctx_code,
+    input logic [2:0] spec_ctx_flag,
+    input logic spec_ctx_arm,
+    input logic [4:0] spec_ctx_alt_m,
+    input logic spec_ctx_weak_pair,
+    input logic [3:0] spec_ctx_sweeps,
+    input logic [7:0] spec_ctx_exp,
+    input logic [23:0] spec_ctx_noise,
     input logic res_rec_valid,
     input logic dma_rec_ready,
-    input logic [31:0] res_rec_tag,
+    input logic [511:0] res_rec_data,
     input logic dma_rec_done_valid,
     input logic res_rec_done,
     input logic jobq_busy,
@@ -33,6 +42,7 @@ module ej_job_flow_chk #(
     input logic dma_snap_done_valid,
     input logic [10:0] reg_res_size,
     input logic [9:0] reg_res_cons,
+    input logic [5:0] reg_ly,
     input logic [9:0] res_prod,
     input logic [39:0] jobq_desc_req_addr,
     input logic [255:0] dma_desc_rsp_data,
@@ -63,14 +73,22 @@ module ej_job_flow_chk #(
   `include "ej_defs.vh"
   `include "ej_layout.vh"
 
+  localparam [EJ_FLAG_W-1:0] ARM0_FLAGS = (1 << EJ_FLAG_SWEEP_CAP) | (1 << EJ_FLAG_FEWER_PEAKS);
+
   logic desc_accept;
   logic ctx_out;
   logic ctx_in;
+  logic ctx_hold;
+  logic job_in;
   logic rec_take;
 
+  // arm 0 of a 2-D job that ends well writes no record
   assign desc_accept = jobq_desc_req_valid && dma_desc_req_ready;
   assign ctx_out = jobq_ctx_valid && prep_ctx_ready;
   assign ctx_in = spec_ctx_valid && res_ctx_ready;
+  assign ctx_hold = spec_ctx_alt_m != 0 && !spec_ctx_arm && spec_ctx_code == EJ_CODE_OK &&
+      !spec_ctx_flag[EJ_FLAG_ZERO_SIGNAL];
+  assign job_in = ctx_in && !ctx_hold;
   assign rec_take = res_rec_valid && dma_rec_ready;
 
   // jobs counted along the path
@@ -92,33 +110,138 @@ module ej_job_flow_chk #(
     end else begin
       accepted_q <= accepted_q + 32'(desc_accept);
       handed_q <= handed_q + 32'(ctx_out);
-      taken_q <= taken_q + 32'(ctx_in);
+      taken_q <= taken_q + 32'(job_in);
       written_q <= written_q + 32'(rec_take);
       answered_q <= answered_q + 32'(dma_rec_done_valid);
       reported_q <= reported_q + 32'(res_rec_done);
     end
   end
 
-  // tags in flight, oldest first
-  logic [31:0] tags_q[$];
+  // jobs in the chain and records due, oldest first
+  typedef struct packed {
+    logic [31:0] tag;
+    logic two_d;
+  } job_t;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tags_q.delete();
-    end else begin
-      if (rec_take && tags_q.size() != 0) tags_q.pop_front();
-      if (ctx_out) tags_q.push_back(jobq_ctx_tag);
+  typedef struct packed {
+    logic [31:0] tag;
+    logic [7:0] status;
+    logic [3:0] sweeps;
+    logic [7:0] exp;
+    logic [23:0] noise;
+    logic pairs;
+    logic [3:0] sweeps_y;
+    logic [7:0] exp_y;
+    logic [23:0] noise_y;
+  } record_t;
+
+  job_t jobs_q[$];
+  record_t records_q[$];
+  logic held_q;
+  logic [31:0] held_tag_q;
+  logic [3:0] held_sweeps_q;
+  logic [7:0] held_exp_q;
+  logic [23:0] held_noise_q;
+  logic [EJ_FLAG_W-1:0] held_flag_q;
+  record_t record_due;
+  job_t job_head;
+  record_t record_head;
+
+  always_comb begin
+    job_head = (jobs_q.size() != 0) ? jobs_q[0] : '0;
+    record_head = (records_q.size() != 0) ? records_q[0] : '0;
+  end
+
+  // the record of the job whose last context ej_res takes
+  always_comb begin
+    record_due = '0;
+    record_due.tag = spec_ctx_tag;
+    record_due.status[EJ_ST_CODE_LSB+:EJ_CODE_W] = spec_ctx_code;
+    if (spec_ctx_code == EJ_CODE_OK) begin
+      record_due.status[EJ_ST_FLAG_LSB+:EJ_FLAG_W] = spec_ctx_flag | (held_q ? held_flag_q : '0);
+      record_due.status[EJ_ST_WEAK_PAIR_BIT] = held_q && spec_ctx_weak_pair;
+      record_due.status[EJ_ST_TWO_D_BIT] = spec_ctx_alt_m != 0;
+      record_due.sweeps = held_q ? held_sweeps_q : spec_ctx_sweeps;
+      record_due.exp = held_q ? held_exp_q : spec_ctx_exp;
+      record_due.noise = held_q ? held_noise_q : spec_ctx_noise;
+      if (held_q) begin
+        record_due.pairs = 1'b1;
+        record_due.sweeps_y = spec_ctx_sweeps;
+        record_due.exp_y = spec_ctx_exp;
+        record_due.noise_y = spec_ctx_noise;
+      end
     end
   end
 
-  // jobq holds one job, ej_res one record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jobs_q.delete();
+      records_q.delete();
+      held_q <= 1'b0;
+    end else begin
+      if (rec_take && records_q.size() != 0) records_q.pop_front();
+      if (job_in) records_q.push_back(record_due);
+      if (job_in && jobs_q.size() != 0) jobs_q.pop_front();
+      if (ctx_out) jobs_q.push_back({jobq_ctx_tag, jobq_ctx_alt_m != 0});
+      if (job_in) held_q <= 1'b0;
+      else if (ctx_in) held_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctx_in && ctx_hold) begin
+      held_tag_q <= spec_ctx_tag;
+      held_sweeps_q <= spec_ctx_sweeps;
+      held_exp_q <= spec_ctx_exp;
+      held_noise_q <= spec_ctx_noise;
+      held_flag_q <= spec_ctx_flag & ARM0_FLAGS;
+    end
+  end
+
+  // record fields as ej_res must write them
+  logic [31:0] rec_tag;
+  logic [7:0] rec_status;
+  logic [3:0] rec_sweeps;
+  logic [7:0] rec_exp;
+  logic [31:0] rec_noise;
+  logic [3:0] rec_sweeps_y;
+  logic [7:0] rec_exp_y;
+  logic [31:0] rec_noise_y;
+  logic rec_fields_ok;
+
+  assign rec_tag = res_rec_data[EJ_R_TAG_LSB+:32];
+  assign rec_status = res_rec_data[EJ_R_STATUS_LSB+:8];
+  assign rec_sweeps = res_rec_data[EJ_R_SWEEPS_LSB+:4];
+  assign rec_exp = res_rec_data[EJ_R_EXP_LSB+:8];
+  assign rec_noise = res_rec_data[EJ_R_NOISE_LSB+:32];
+  assign rec_sweeps_y = res_rec_data[EJ_R_SWEEPS_Y_LSB+:4];
+  assign rec_exp_y = res_rec_data[EJ_R_EXP_Y_LSB+:8];
+  assign rec_noise_y = res_rec_data[EJ_R_NOISE_Y_LSB+:32];
+
+  always_comb begin
+    rec_fields_ok = 1'b1;
+    if (record_head.status[EJ_ST_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK) begin
+      rec_fields_ok = rec_sweeps == record_head.sweeps && rec_exp == record_head.exp &&
+          rec_noise == 32'(signed'(record_head.noise));
+      if (record_head.pairs) begin
+        rec_fields_ok = rec_fields_ok && rec_sweeps_y == record_head.sweeps_y &&
+            rec_exp_y == record_head.exp_y && rec_noise_y == 32'(signed'(record_head.noise_y));
+      end else begin
+        rec_fields_ok = rec_fields_ok && res_rec_data[EJ_R_SWEEPS_Y_LSB+:16] == 0;
+      end
+    end
+  end
+
+  // jobq holds one job, ej_res one record and one arm 0
   job_fetch_one :
   assert property (@(posedge clk) disable iff (!rst_n) desc_accept |-> accepted_q == handed_q);
   job_handed_once :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_out |-> accepted_q == handed_q + 1);
   job_taken_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_in |-> taken_q < handed_q && taken_q == written_q && written_q == answered_q);
+      job_in |-> taken_q < handed_q && taken_q == written_q && written_q == answered_q);
+  job_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_in && ctx_hold |-> taken_q < handed_q && !held_q);
   job_written_once :
   assert property (@(posedge clk) disable iff (!rst_n) rec_take |-> written_q + 1 == taken_q);
   job_reported_once :
@@ -133,13 +256,20 @@ module ej_job_flow_chk #(
   job_busy :
   assert property (@(posedge clk) disable iff (!rst_n) jobq_busy == (accepted_q != reported_q));
 
-  // acceptance order
+  // acceptance order, arm 1 right after the arm 0 of its own job
   job_chain_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_in |-> tags_q.size() != 0 && spec_ctx_tag == tags_q[0]);
+      ctx_in |-> jobs_q.size() != 0 && spec_ctx_tag == job_head.tag &&
+      (spec_ctx_alt_m != 0) == job_head.two_d);
+  job_arm_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_in |-> spec_ctx_arm == held_q && (!held_q || spec_ctx_tag == held_tag_q));
   job_record_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_take |-> tags_q.size() != 0 && res_rec_tag == tags_q[0]);
+      rec_take |-> records_q.size() != 0 && rec_tag == record_head.tag &&
+      rec_status == record_head.status);
+  job_record_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_take |-> rec_fields_ok);
 
   // bounded response
   localparam ABORT_OFFER_MAX = 10;
@@ -184,10 +314,12 @@ module ej_job_flow_chk #(
   assert property (@(posedge clk) disable iff (!unit_rst_n)
       fetch_wanted |=> jobq_desc_req_valid || !fetch_allowed);
   job_record_prompt :
-  assert property (@(posedge clk) disable iff (!unit_rst_n) ctx_in |=> res_rec_valid);
+  assert property (@(posedge clk) disable iff (!unit_rst_n) job_in |=> res_rec_valid);
   job_res_ready :
   assert property (@(posedge clk) disable iff (!unit_rst_n)
-      live_q && taken_q == answered_q && res_space |-> res_ctx_ready);
+      live_q && taken_q == answered_q && res_space && !(ctx_hold && held_q) |-> res_ctx_ready);
+  job_hold_ready :
+  assert property (@(posedge clk) disable iff (!unit_rst_n) live_q && ctx_hold && !held_q |-> res_ctx_ready);
   job_abort_idle :
   assert property (@(posedge clk) disable iff (!unit_rst_n)
       jobq_abort && accepted_q == reported_q |-> jobq_abort_done);
@@ -208,9 +340,14 @@ module ej_job_flow_chk #(
   int unsigned issued_q;
   int unsigned desc_wait_q;
   logic [7:0] desc_l;
+  logic [7:0] desc_my;
+  logic [8:0] desc_channels;
 
+  // a 2-D snapshot holds both arms, the corner once
   assign snap_accept = jobq_snap_req_valid && dma_snap_req_ready;
   assign desc_l = dma_desc_rsp_data[EJ_D_L_LSB+:8];
+  assign desc_my = dma_desc_rsp_data[EJ_D_MY_LSB+:8];
+  assign desc_channels = (desc_my != 0) ? {1'b0, desc_l} + 9'(reg_ly) - 9'd1 : {1'b0, desc_l};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,7 +374,7 @@ module ej_job_flow_chk #(
       snap_next_q <= {2'b00, dma_desc_rsp_data[EJ_D_ADDR_LSB+:EJ_ADDR_W]};
       stride_q <= dma_desc_rsp_data[EJ_D_STRIDE_LSB+:EJ_STRIDE_W];
       nx_q <= dma_desc_rsp_data[EJ_D_NX_LSB+:8];
-      beats_q <= 4'((desc_l[5:0] + 6'd3) >> 2);
+      beats_q <= 4'((desc_channels[5:0] + 6'd3) >> 2);
     end else if (snap_accept) begin
       snap_next_q <= snap_next_q + ReachW'(signed'(stride_q));
     end
@@ -310,7 +447,7 @@ module ej_job_flow_chk #(
       reads_q.delete();
       beats_due_q.delete();
       dones_due_q.delete();
-      read_err_q  <= 1'b0;
+      read_err_q <= 1'b0;
       read_beat_q <= 0;
       beat_pushed_q <= 1'b0;
       beats_kept_q <= 1'b1;
@@ -446,12 +583,21 @@ bind ej_top ej_job_flow_chk u_job_flow_chk (
     .jobq_ctx_valid     (jobq_ctx_valid),
     .prep_ctx_ready     (prep_ctx_ready),
     .jobq_ctx_tag       (jobq_ctx[31:0]),
+    .jobq_ctx_alt_m     (jobq_ctx[EJ_X_ALT_M_LSB+:EJ_M_W]),
     .spec_ctx_valid     (spec_ctx_valid),
     .res_ctx_ready      (res_ctx_ready),
     .spec_ctx_tag       (spec_ctx[31:0]),
+    .spec_ctx_code      (spec_ctx[EJ_X_CODE_LSB+:EJ_CODE_W]),
+    .spec_ctx_flag      (spec_ctx[EJ_X_FLAG_LSB+:EJ_FLAG_W]),
+    .spec_ctx_arm       (spec_ctx[EJ_X_ARM_LSB]),
+    .spec_ctx_alt_m     (spec_ctx[EJ_X_ALT_M_LSB+:EJ_M_W]),
+    .spec_ctx_weak_pair (spec_ctx[EJ_X_WEAK_PAIR_LSB]),
+    .spec_ctx_sweeps    (spec_ctx[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W]),
+    .spec_ctx_exp       (spec_ctx[EJ_X_EXP_LSB+:EJ_EXP_W]),
+    .spec_ctx_noise     (spec_ctx[EJ_X_NOISE_LSB+:EJ_NOISE_W]),
     .res_rec_valid      (res_rec_valid),
     .dma_rec_ready      (dma_rec_ready),
-    .res_rec_tag        (res_rec_data[31:0]),
+    .res_rec_data       (res_rec_data),
     .dma_rec_done_valid (dma_rec_done_valid),
     .res_rec_done       (res_rec_done),
     .jobq_busy          (jobq_busy),
@@ -471,6 +617,7 @@ bind ej_top ej_job_flow_chk u_job_flow_chk (
     .dma_snap_done_valid(dma_snap_done_valid),
     .reg_res_size       (reg_res_size),
     .reg_res_cons       (reg_res_cons),
+    .reg_ly             (reg_ly),
     .res_prod           (res_prod),
     .jobq_desc_req_addr (jobq_desc_req_addr),
     .dma_desc_rsp_data  (dma_desc_rsp_data),

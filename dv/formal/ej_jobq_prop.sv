@@ -1,39 +1,72 @@
 module ej_jobq_prop #(
     parameter BOUNDED = 0
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic reg_enable_i,
-    input logic reg_abort_i,
-    input logic [7:0] reg_starve_i,
-    input logic [9:0] reg_urg_prod_i,
-    input logic [9:0] reg_nrm_prod_i,
-    input logic [1:0] reg_ring_clear_i,
-    input logic reg_res_clear_i,
-    input logic [9:0] reg_res_cons_i,
-    input logic [32*5-1:0] reg_chmap_pmax_i,
-    input logic dma_desc_req_ready_i,
-    input logic dma_desc_rsp_valid_i,
-    input logic [255:0] dma_desc_rsp_data_i,
-    input logic dma_desc_rsp_err_i,
-    input logic dma_snap_req_ready_i,
-    input logic dma_snap_done_valid_i,
-    input logic dma_snap_done_buf_i,
-    input logic dma_snap_done_err_i,
-    input logic prep_buf_release_i,
-    input logic prep_buf_release_id_i,
-    input logic chain_take_i,
-    input logic chain_give_i,
-    input logic chain_abort_i,
-    input logic chain_store_error_i,
-    input logic [582:0] chain_result_i,
-    input logic dma_rec_ready_i,
-    input logic dma_rec_done_valid_i,
-    input logic dma_rec_done_err_i
+    clk,
+    rst_n,
+    reg_enable_i,
+    reg_abort_i,
+    reg_starve_i,
+    reg_urg_prod_i,
+    reg_nrm_prod_i,
+    reg_ring_clear_i,
+    reg_res_clear_i,
+    reg_res_cons_i,
+    reg_chmap_pmax_i,
+    reg_ly_i,
+    dma_desc_req_ready_i,
+    dma_desc_rsp_valid_i,
+    dma_desc_rsp_data_i,
+    dma_desc_rsp_err_i,
+    dma_snap_req_ready_i,
+    dma_snap_done_valid_i,
+    dma_snap_done_buf_i,
+    dma_snap_done_err_i,
+    prep_buf_release_i,
+    prep_buf_release_id_i,
+    chain_take_i,
+    chain_give_i,
+    chain_abort_i,
+    chain_store_error_i,
+    chain_result_i,
+    dma_rec_ready_i,
+    dma_rec_done_valid_i,
+    dma_rec_done_err_i
 );
 
   `include "ej_defs.vh"
   `include "ej_layout.vh"
+  `include "ej_regmap.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic reg_enable_i;
+  input logic reg_abort_i;
+  input logic [7:0] reg_starve_i;
+  input logic [EJ_RING_IDX_W-1:0] reg_urg_prod_i;
+  input logic [EJ_RING_IDX_W-1:0] reg_nrm_prod_i;
+  input logic [1:0] reg_ring_clear_i;
+  input logic reg_res_clear_i;
+  input logic [EJ_RING_IDX_W-1:0] reg_res_cons_i;
+  input logic [EJ_CH_MAX * EJ_CH_W-1:0] reg_chmap_pmax_i;
+  input logic [EJ_L_W-1:0] reg_ly_i;
+  input logic dma_desc_req_ready_i;
+  input logic dma_desc_rsp_valid_i;
+  input logic [EJ_DESC_W-1:0] dma_desc_rsp_data_i;
+  input logic dma_desc_rsp_err_i;
+  input logic dma_snap_req_ready_i;
+  input logic dma_snap_done_valid_i;
+  input logic dma_snap_done_buf_i;
+  input logic dma_snap_done_err_i;
+  input logic prep_buf_release_i;
+  input logic prep_buf_release_id_i;
+  input logic chain_take_i;
+  input logic chain_give_i;
+  input logic chain_abort_i;
+  input logic chain_store_error_i;
+  input logic [EJ_CTX_W-1:0] chain_result_i;
+  input logic dma_rec_ready_i;
+  input logic dma_rec_done_valid_i;
+  input logic dma_rec_done_err_i;
 
   // smallest rings that wrap, ring named by address
   localparam [EJ_RING_SIZE_W-1:0] RING_SIZE = 2;
@@ -47,10 +80,6 @@ module ej_jobq_prop #(
   localparam FLIGHT_W = 3;
   localparam TAG_W = 32;
   localparam [FLIGHT_W-1:0] FLIGHT_MAX = 1 + CHAIN_DEPTH + 1;
-
-  if (EJ_CTX_W != 583) begin : g_ctx_width
-    $error("chain_result_i must be EJ_CTX_W bits wide");
-  end
 
   logic [EJ_RING_IDX_W-1:0] jobq_urg_cons_o;
   logic [EJ_RING_IDX_W-1:0] jobq_nrm_cons_o;
@@ -93,7 +122,7 @@ module ej_jobq_prop #(
       .reg_nrm_prod_i       (reg_nrm_prod_i),
       .reg_ring_clear_i     (reg_ring_clear_i),
       .reg_chmap_pmax_i     (reg_chmap_pmax_i),
-      .reg_ly_i             ('0),
+      .reg_ly_i             (reg_ly_i),
       .jobq_urg_cons_o      (jobq_urg_cons_o),
       .jobq_nrm_cons_o      (jobq_nrm_cons_o),
       .jobq_busy_o          (jobq_busy_o),
@@ -201,6 +230,7 @@ module ej_jobq_prop #(
     assume (reg_urg_prod_i < RING_SIZE);
     assume (reg_nrm_prod_i < RING_SIZE);
     assume (reg_res_cons_i < RING_SIZE);
+    assume (reg_ly_i <= EJ_LY_MAX);
   end
 
   // sequence numbers in the low tag bits
@@ -237,65 +267,104 @@ module ej_jobq_prop #(
   logic [TAG_W-1:0] out_tag;
   logic [EJ_CODE_W-1:0] out_code;
 
-  assign out_tag  = jobq_ctx_o[EJ_X_TAG_LSB+:TAG_W];
-  assign out_code = jobq_ctx_o[EJ_X_CODE_LSB+:EJ_CODE_W];
+  logic out_two_d;
 
-  // in-order chain that may abort a job or end it on a parity error, which
-  // takes precedence
+  assign out_tag   = jobq_ctx_o[EJ_X_TAG_LSB+:TAG_W];
+  assign out_code  = jobq_ctx_o[EJ_X_CODE_LSB+:EJ_CODE_W];
+  assign out_two_d = jobq_ctx_o[EJ_X_ALT_M_LSB+:EJ_M_W] != 0;
+
+  // In-order chain that may abort a job or end it on a parity error, which
+  // takes precedence. A 2-D job leaves it as arm 0 and then arm 1, unless arm 0
+  // ends the job with a code that is not OK or with ZERO_SIGNAL.
+  localparam MARK_W = SEQ_W + 1;
+  localparam STATUS_W = 8;
+  localparam [EJ_FLAG_W-1:0] ARM0_FLAGS = (1 << EJ_FLAG_SWEEP_CAP) | (1 << EJ_FLAG_FEWER_PEAKS);
+
   logic [1:0] chain_count_q;
   logic [TAG_W-1:0] chain_tag_q[CHAIN_DEPTH];
   logic [EJ_CODE_W-1:0] chain_code_q[CHAIN_DEPTH];
   logic chain_ring_q[CHAIN_DEPTH];
   logic [EJ_RING_IDX_W-1:0] chain_index_q[CHAIN_DEPTH];
+  logic chain_two_d_q[CHAIN_DEPTH];
+  logic arm1_q;
+  logic [EJ_FLAG_W-1:0] arm0_flag_q;
   logic [EJ_CODE_W-1:0] chain_code;
+  logic [EJ_FLAG_W-1:0] chain_flag;
+  logic [MARK_W-1:0] chain_mark;
+  logic ctx_last;
+  logic job_out;
 
   assign prep_ctx_ready_i = chain_take_i && (chain_count_q < CHAIN_DEPTH);
   assign spec_ctx_valid_i = chain_give_i && (chain_count_q != 0);
   assign chain_code = (chain_code_q[0] != EJ_CODE_OK) ? chain_code_q[0] :
       chain_store_error_i ? EJ_CODE_STORE_ERROR : chain_abort_i ? EJ_CODE_ABORTED : EJ_CODE_OK;
+  assign chain_flag = chain_result_i[EJ_X_FLAG_LSB+:EJ_FLAG_W];
+  assign chain_mark = {arm1_q, chain_tag_q[0][SEQ_W-1:0]};
+  assign ctx_last = !chain_two_d_q[0] || arm1_q || chain_code != EJ_CODE_OK ||
+      chain_flag[EJ_FLAG_ZERO_SIGNAL];
+  assign job_out = ctx_in && ctx_last;
 
+  // The sweep count, exponent and noise of each arm carry the arm and the
+  // sequence number of its job, so a record shows where its fields came from.
   always_comb begin
     spec_ctx_i = chain_result_i;
     spec_ctx_i[EJ_X_TAG_LSB+:TAG_W] = chain_tag_q[0];
     spec_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W] = chain_code;
     spec_ctx_i[EJ_X_RING_LSB] = chain_ring_q[0];
     spec_ctx_i[EJ_X_INDEX_LSB+:EJ_RING_IDX_W] = chain_index_q[0];
+    spec_ctx_i[EJ_X_ARM_LSB] = arm1_q;
+    if (!chain_two_d_q[0]) spec_ctx_i[EJ_X_ALT_M_LSB+:EJ_M_W] = '0;
+    spec_ctx_i[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W] = chain_mark;
+    spec_ctx_i[EJ_X_EXP_LSB+:MARK_W] = chain_mark;
+    spec_ctx_i[EJ_X_NOISE_LSB+:MARK_W] = chain_mark;
+  end
 
-    // 1-D jobs only, so that every context reaching ej_res writes a record
-    spec_ctx_i[EJ_X_ALT_M_LSB+:EJ_M_W] = '0;
+  // both arm contexts of a 2-D job keep the other arm's M
+  always_comb begin
+    assume (chain_result_i[EJ_X_ALT_M_LSB+:EJ_M_W] != 0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_count_q <= '0;
+      arm1_q <= 1'b0;
     end else begin
-      chain_count_q <= chain_count_q + {1'b0, ctx_out} - {1'b0, ctx_in};
+      chain_count_q <= chain_count_q + {1'b0, ctx_out} - {1'b0, job_out};
+      if (job_out) arm1_q <= 1'b0;
+      else if (ctx_in) arm1_q <= 1'b1;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctx_in && !ctx_last) arm0_flag_q <= chain_flag & ARM0_FLAGS;
   end
 
   // entry for the incoming job
   logic chain_slot;
 
-  assign chain_slot = (chain_count_q == 2'd2) || (chain_count_q == 2'd1 && !ctx_in);
+  assign chain_slot = (chain_count_q == 2'd2) || (chain_count_q == 2'd1 && !job_out);
 
   always_ff @(posedge clk) begin
-    if (ctx_in) begin
+    if (job_out) begin
       chain_tag_q[0]   <= chain_tag_q[1];
       chain_code_q[0]  <= chain_code_q[1];
       chain_ring_q[0]  <= chain_ring_q[1];
       chain_index_q[0] <= chain_index_q[1];
+      chain_two_d_q[0] <= chain_two_d_q[1];
     end
     if (ctx_out && !chain_slot) begin
       chain_tag_q[0]   <= out_tag;
       chain_code_q[0]  <= out_code;
       chain_ring_q[0]  <= jobq_ctx_o[EJ_X_RING_LSB];
       chain_index_q[0] <= jobq_ctx_o[EJ_X_INDEX_LSB+:EJ_RING_IDX_W];
+      chain_two_d_q[0] <= out_two_d;
     end
     if (ctx_out && chain_slot) begin
       chain_tag_q[1]   <= out_tag;
       chain_code_q[1]  <= out_code;
       chain_ring_q[1]  <= jobq_ctx_o[EJ_X_RING_LSB];
       chain_index_q[1] <= jobq_ctx_o[EJ_X_INDEX_LSB+:EJ_RING_IDX_W];
+      chain_two_d_q[1] <= out_two_d;
     end
   end
 
@@ -307,7 +376,9 @@ module ej_jobq_prop #(
   logic [FLIGHT_W-1:0] in_flight;
   logic [FLIGHT_W-1:0] unwritten;
   logic [TAG_W-1:0] rec_tag_q;
-  logic [EJ_CODE_W-1:0] rec_code_q;
+  logic [STATUS_W-1:0] rec_status_q;
+  logic rec_arm1_q;
+  logic [STATUS_W-1:0] chain_status;
 
   assign unwritten = {2'b00, fetch_q} + {1'b0, chain_count_q} + {2'b00, format_q};
   assign in_flight = unwritten + {2'b00, write_q} + {2'b00, report_q};
@@ -321,7 +392,7 @@ module ej_jobq_prop #(
     end else begin
       if (desc_accept) fetch_q <= 1'b1;
       else if (ctx_out) fetch_q <= 1'b0;
-      if (ctx_in) format_q <= 1'b1;
+      if (job_out) format_q <= 1'b1;
       else if (rec_take) format_q <= 1'b0;
       if (rec_take) write_q <= 1'b1;
       else if (dma_rec_done_valid_i) write_q <= 1'b0;
@@ -329,29 +400,53 @@ module ej_jobq_prop #(
     end
   end
 
+  // status of the record, flags and the 2-D marks only with code OK
+  always_comb begin
+    chain_status = '0;
+    chain_status[EJ_ST_CODE_LSB+:EJ_CODE_W] = chain_code;
+    if (chain_code == EJ_CODE_OK) begin
+      chain_status[EJ_ST_FLAG_LSB+:EJ_FLAG_W] = chain_flag | (arm1_q ? arm0_flag_q : '0);
+      chain_status[EJ_ST_WEAK_PAIR_BIT] = arm1_q && chain_result_i[EJ_X_WEAK_PAIR_LSB];
+      chain_status[EJ_ST_TWO_D_BIT] = chain_two_d_q[0];
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (ctx_in) begin
+    if (job_out) begin
       rec_tag_q <= (chain_code_q[0] == EJ_CODE_DESC_ERROR) ?
           {chain_ring_q[0], {(TAG_W - EJ_RING_IDX_W - 1) {1'b0}}, chain_index_q[0]} :
           chain_tag_q[0];
-      rec_code_q <= chain_code;
+      rec_status_q <= chain_status;
+      rec_arm1_q <= arm1_q;
     end
   end
 
   logic [TAG_W-1:0] rec_tag;
   logic [EJ_CODE_W-1:0] rec_code;
+  logic [STATUS_W-1:0] rec_status;
+  logic [MARK_W-1:0] rec_x_mark;
+  logic [MARK_W-1:0] rec_y_mark;
 
-  assign rec_tag  = res_rec_data_o[EJ_R_TAG_LSB+:TAG_W];
+  assign rec_tag = res_rec_data_o[EJ_R_TAG_LSB+:TAG_W];
   assign rec_code = res_rec_data_o[EJ_R_STATUS_LSB+EJ_ST_CODE_LSB+:EJ_CODE_W];
+  assign rec_status = res_rec_data_o[EJ_R_STATUS_LSB+:STATUS_W];
+  assign rec_x_mark = {1'b0, rec_tag[SEQ_W-1:0]};
+  assign rec_y_mark = {1'b1, rec_tag[SEQ_W-1:0]};
 
-  // one job per stage
+  // one job per stage, one held arm 0, that of the oldest job in the chain
   always_comb begin
     if (rst_n) begin
       if (desc_accept) assert (!fetch_q);
       if (ctx_out) assert (fetch_q);
-      if (ctx_in) assert (!format_q && !write_q);
+      if (job_out) assert (!format_q && !write_q);
       if (rec_take) assert (format_q);
       assert (res_rec_done_o == report_q);
+      assert (u_res.held_q == arm1_q);
+      if (arm1_q) begin
+        assert (chain_count_q != 0 && chain_two_d_q[0] && chain_code_q[0] == EJ_CODE_OK);
+        assert (u_res.held_sweeps_q == {1'b0, chain_tag_q[0][SEQ_W-1:0]});
+        assert (u_res.held_flag_q == arm0_flag_q);
+      end
     end
   end
 
@@ -362,13 +457,20 @@ module ej_jobq_prop #(
   logic [EJ_STRIDE_W-1:0] stride_q;
   logic [EJ_D_NX_W-1:0] nx_q;
   logic [EJ_SNAP_WORD_W:0] beats_q;
+  logic [EJ_D_BYTE_W-1:0] my_q;
+  logic [EJ_L_W-1:0] ly_q;
   logic [3:0] issued_q;
   logic job_buf_q;
   logic snap_err_q;
   logic abort_seen_q;
   logic [EJ_D_BYTE_W-1:0] desc_l;
+  logic [EJ_D_BYTE_W-1:0] desc_my;
+  logic [EJ_D_BYTE_W:0] desc_channels;
 
+  // a 2-D snapshot holds both arms, the corner once
   assign desc_l = dma_desc_rsp_data_i[EJ_D_L_LSB+:EJ_D_BYTE_W];
+  assign desc_my = dma_desc_rsp_data_i[EJ_D_MY_LSB+:EJ_D_BYTE_W];
+  assign desc_channels = (desc_my != 0) ? {1'b0, desc_l} + {3'b000, reg_ly_i} - 1'b1 : {1'b0, desc_l};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -391,7 +493,9 @@ module ej_jobq_prop #(
       snap_addr_q <= {2'b00, dma_desc_rsp_data_i[EJ_D_ADDR_LSB+:EJ_ADDR_W]};
       stride_q <= dma_desc_rsp_data_i[EJ_D_STRIDE_LSB+:EJ_STRIDE_W];
       nx_q <= dma_desc_rsp_data_i[EJ_D_NX_LSB+:EJ_D_NX_W];
-      beats_q <= desc_l[EJ_SNAP_WORD_W+2:2] + {3'b000, desc_l[1:0] != 0};
+      beats_q <= desc_channels[EJ_SNAP_WORD_W+2:2] + {3'b000, desc_channels[1:0] != 0};
+      my_q <= desc_my;
+      ly_q <= reg_ly_i;
     end else if (snap_accept) begin
       snap_addr_q <= snap_addr_q + {{(REACH_W - EJ_STRIDE_W) {stride_q[EJ_STRIDE_W-1]}}, stride_q};
     end
@@ -451,6 +555,9 @@ module ej_jobq_prop #(
         assert ({5'h00, issued_q} == snaps && !snap_err_q);
         assert (jobq_ctx_o[EJ_X_BUF_LSB] == job_buf_q);
         assert (jobq_ctx_o[EJ_X_NX_LSB+:EJ_SNAP_IDX_W] == nx_q[EJ_SNAP_IDX_W-1:0]);
+        assert (jobq_ctx_o[EJ_X_ALT_M_LSB+:EJ_M_W] == my_q[EJ_M_W-1:0]);
+        assert (my_q == 0 || my_q >= 4 && my_q <= 16 && my_q <= {2'b00, ly_q});
+        if (my_q != 0) assert (jobq_ctx_o[EJ_X_ALT_L_LSB+:EJ_L_W] == ly_q);
       end
       if (snap_err_q) assert (out_code == EJ_CODE_SNAP_ERROR);
       if (out_code == EJ_CODE_SNAP_ERROR) assert (snap_err_q);
@@ -495,8 +602,24 @@ module ej_jobq_prop #(
     end
     if (rst_n && rec_take) begin
       assert (rec_tag == rec_tag_q);
-      assert (rec_code == rec_code_q);
+      assert (rec_status == rec_status_q);
       if (rec_code != EJ_CODE_DESC_ERROR) assert (rec_tag[SEQ_W-1:0] == write_seq_q);
+    end
+  end
+
+  // x-arm fields from arm 0 of the same job, y-arm fields from its arm 1 only
+  always_comb begin
+    if (rst_n && rec_take && rec_code == EJ_CODE_OK) begin
+      assert (res_rec_data_o[EJ_R_SWEEPS_LSB+:EJ_SWEEP_W] == rec_x_mark);
+      assert (res_rec_data_o[EJ_R_EXP_LSB+:MARK_W] == rec_x_mark);
+      assert (res_rec_data_o[EJ_R_NOISE_LSB+:MARK_W] == rec_x_mark);
+      if (rec_arm1_q) begin
+        assert (res_rec_data_o[EJ_R_SWEEPS_Y_LSB+:EJ_SWEEP_W] == rec_y_mark);
+        assert (res_rec_data_o[EJ_R_EXP_Y_LSB+:MARK_W] == rec_y_mark);
+        assert (res_rec_data_o[EJ_R_NOISE_Y_LSB+:MARK_W] == rec_y_mark);
+      end else begin
+        assert (res_rec_data_o[EJ_R_SWEEPS_Y_LSB+:16] == 0);
+      end
     end
   end
 
@@ -510,7 +633,7 @@ module ej_jobq_prop #(
   logic res_space;
   logic live_q;
   logic fetch_wanted_q;
-  logic ctx_in_q;
+  logic job_out_q;
   logic abort_idle_q;
   logic [OFFER_W-1:0] abort_offer_q;
 
@@ -523,13 +646,13 @@ module ej_jobq_prop #(
     if (!rst_n) begin
       live_q <= 1'b0;
       fetch_wanted_q <= 1'b0;
-      ctx_in_q <= 1'b0;
+      job_out_q <= 1'b0;
       abort_idle_q <= 1'b0;
       abort_offer_q <= '0;
     end else begin
       live_q <= 1'b1;
       fetch_wanted_q <= fetch_wanted;
-      ctx_in_q <= ctx_in;
+      job_out_q <= job_out;
       abort_idle_q <= reg_abort_i && in_flight == 0;
       if (jobq_abort_o && fetch_q && !desc_open_q && snap_open_q == 0 && !jobq_ctx_valid_o) begin
         abort_offer_q <= abort_offer_q + 1'b1;
@@ -542,8 +665,9 @@ module ej_jobq_prop #(
   always_comb begin
     if (rst_n) begin
       if (fetch_wanted_q && fetch_allowed) assert (jobq_desc_req_valid_o);
-      if (ctx_in_q) assert (res_rec_valid_o);
+      if (job_out_q) assert (res_rec_valid_o);
       if (live_q && !format_q && !write_q && res_space) assert (res_ctx_ready_o);
+      if (live_q && spec_ctx_valid_i && !ctx_last) assert (res_ctx_ready_o);
       if (jobq_abort_o && in_flight == 0) assert (jobq_abort_done_o);
       if (abort_idle_q) assert (jobq_abort_done_o);
       assert (abort_offer_q <= ABORT_OFFER_MAX);
@@ -557,7 +681,7 @@ module ej_jobq_prop #(
   // Short waits keep the proof small, and the bounds grow with them.
   localparam BUS_WAIT = 2;
   localparam CHAIN_WAIT = 2;
-  localparam REC_GAP_MAX = 27;
+  localparam REC_GAP_MAX = 29;
   localparam ABORT_MAX = 20;
   localparam WAIT_W = 2;
   localparam AGE_W = 6;
@@ -670,6 +794,21 @@ module ej_jobq_prop #(
       cover (rec_take && rec_code == EJ_CODE_ABORTED && write_seq_q == 3'd1);
       cover (rec_take && rec_code == EJ_CODE_STORE_ERROR && jobq_abort_o);
       cover (rec_take && rec_code == EJ_CODE_OK && write_seq_q == 3'd3);
+      cover (rec_take && rec_status[EJ_ST_TWO_D_BIT] && rec_arm1_q && write_seq_q == 3'd1);
+      cover (rec_take && rec_status[EJ_ST_TWO_D_BIT] && !rec_arm1_q);
+      cover (rec_take && rec_code == EJ_CODE_ABORTED && rec_arm1_q);
+    end
+  end
+
+  // arm 0 held past a record that waits for the bus or for ring space, which
+  // the bounded environment never lets wait that long
+  if (!BOUNDED) begin : g_hold_cover
+    always_comb begin
+      if (rst_n) begin
+        cover (ctx_in && !ctx_last && format_q && !res_space);
+        cover (rec_take && !rec_status[EJ_ST_TWO_D_BIT] && rec_code == EJ_CODE_OK && !rec_arm1_q &&
+               write_seq_q == 3'd0 && u_res.held_q);
+      end
     end
   end
 
