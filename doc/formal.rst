@@ -30,29 +30,56 @@ target is not part of ``make test``. Apart from the schedule tasks of
 cores before the progress tasks of the job path were added.
 
 The three jobs of the job path run side by side on one core each. Their
-times below were measured on a shared 8-core machine under a load of about
-ten to fifteen, so the process time (the CPU time of Yosys and the solvers)
-is given beside the wall-clock time.
+times below were measured with 1-D and 2-D jobs in the harness, one job at a
+time with ``JOBS=2``, which runs two tasks of a job at once, on a shared
+8-core machine under a load of about four to five. The process time (the CPU
+time of Yosys and the solvers) is given beside the wall-clock time. A cover
+task stops when it has reached its last cover statement, so its depth is
+that of the deepest one.
 
 .. list-table::
    :header-rows: 1
 
    * - Job
-     - Tasks
+     - Task
+     - Engine and depth
      - Wall-clock time
      - Process time
    * - ``make formal-jobq``
-     - ``prove``, ``dma``
-     - 17 min 15 s
-     - 9 min 36 s
+     - ``prove``
+     - abc pdr, unbounded
+     - 4 min 6 s
+     - 4 min 24 s
+   * -
+     - ``dma``
+     - smtbmc yices, k-induction at depth 3
+     - 18 s
+     - 20 s
    * - ``make formal-jobq-progress``
-     - ``progress``, ``progress_cover``
-     - 15 min 56 s
-     - 8 min 37 s
+     - ``progress``
+     - abc pdr, unbounded
+     - 4 min 59 s
+     - 6 min 23 s
+   * -
+     - ``progress_cover``
+     - smtbmc yices, cover, all reached by step 32 of 40
+     - 1 min 22 s
+     - 1 min 24 s
    * - ``make formal-jobq-cover``
-     - ``cover``, ``dma_cover``, ``path_cover``
-     - 11 min 37 s
-     - 6 min 2 s
+     - ``cover``
+     - smtbmc yices, cover, all reached by step 36 of 60
+     - 4 min 45 s
+     - 5 min 16 s
+   * -
+     - ``dma_cover``
+     - smtbmc yices, cover, all reached by step 12 of 30
+     - 1 s
+     - 2 s
+   * -
+     - ``path_cover``
+     - smtbmc yices, cover, all reached by step 37 of 40
+     - 28 s
+     - 29 s
 
 On the machine of the earlier runs, under a load of about ten, each schedule
 proof task takes 12 s to 15 s (``make formal-mstore-sched4`` to
@@ -154,14 +181,15 @@ harness at once, and the time given is the wall-clock time of that job.
      - abc pdr
      - unbounded, M = 4, 5, 6 and M = 16
      - proved, 19 s and 189 s
-   * - Each accepted descriptor leaves ``ej_jobq`` as exactly one context, and
-       each context taken by ``ej_res`` gives exactly one record write and one
-       ``res_rec_done_o``. The jobs in flight never go below zero or above
-       four, and ``accepted_q`` and ``jobq_busy_o`` always match them.
+   * - Each accepted descriptor, 1-D or 2-D, leaves ``ej_jobq`` as exactly one
+       context, and each job gives exactly one record write and one
+       ``res_rec_done_o``, written when ``ej_res`` takes the last context of
+       the job. The jobs in flight never go below zero or above four, and
+       ``accepted_q`` and ``jobq_busy_o`` always match them.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 906 s (485 s process time)
+     - proved, 246 s (264 s process time)
    * - A job counted in ``ej_jobq`` keeps its fetch sequence out of the idle
        and request states, and a job counted in ``ej_res`` keeps
        ``rec_valid_q`` or ``res_busy_q`` set.
@@ -178,12 +206,37 @@ harness at once, and the time given is the wall-clock time of that job.
      - abc pdr
      - unbounded
      - proved, same run
+   * - A context with code OK carries ALT_M = ``MY`` and, in a 2-D job,
+       ALT_L = ``LY``, with ``MY`` from 4 to 16 and not above ``LY``. With
+       the chain giving a 2-D job as arm 0 and then arm 1, or as arm 0 alone
+       when arm 0 has a code that is not OK or ZERO_SIGNAL, ``ej_res`` holds
+       an arm 0 of code OK without ZERO_SIGNAL and writes no record for it,
+       holds at most one, and the held arm 0 is always that of the oldest job
+       in the chain, so it is consumed by the arm 1 of its own job.
+     - ej_jobq, ej_res
+     - abc pdr
+     - unbounded
+     - proved, same run
+   * - The status byte of each record is formed from the last context of its
+       job: the code, and with code OK the flags of that context together
+       with SWEEP_CAP and FEWER_PEAKS of the held arm 0, WEAK_PAIR of arm 1,
+       and ``TWO_D`` exactly for a 2-D job. With code OK the x-arm
+       ``SWEEPS``, ``EXP`` and ``NOISE`` come from arm 0 of the same job, and
+       the y-arm ``SWEEPS``, ``EXP`` and ``NOISE`` from arm 1 of the same
+       job. A record that no arm 1 wrote has bytes 36 and 37 zero, so nothing
+       of one job reaches the record of another.
+     - ej_jobq, ej_res
+     - abc pdr
+     - unbounded
+     - proved, same run
    * - Snapshot n of a job, n = 0 to ``NX``, is requested from ``ej_dma``
        exactly once and in order, at ``ADDR`` + n × ``STRIDE`` (exact, in 42
-       bits), with ceil(L / 4) beats, snapshot index n and one buffer for the
-       whole job. No request is made while ``jobq_abort_o`` is high, while a
-       descriptor read is open, or into a buffer that ``ej_prep`` holds. A
-       descriptor read is requested only while no snapshot request is open.
+       bits), with ceil(C / 4) beats (C = L, or L + ``LY`` - 1 in a 2-D job
+       with ``LY`` as the descriptor arrived), snapshot index n and one
+       buffer for the whole job. No request is made while ``jobq_abort_o``
+       is high, while a descriptor read is open, or into a buffer that
+       ``ej_prep`` holds. A descriptor read is requested only while no
+       snapshot request is open.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
@@ -201,9 +254,11 @@ harness at once, and the time given is the wall-clock time of that job.
      - proved, same run
    * - With ``ENABLE`` set, no abort, not stopped, a descriptor in either
        ring and no job held in ``ej_jobq``, the descriptor read is requested
-       in the next cycle. A context taken by ``ej_res`` is offered as a record
-       write in the next cycle, and ``ej_res`` is ready for a context in every
-       cycle in which it holds no record and the result ring has space.
+       in the next cycle. The last context of a job taken by ``ej_res`` is
+       offered as a record write in the next cycle. ``ej_res`` is ready for a
+       context in every cycle in which it holds no record and the result ring
+       has space, and for an arm 0 that it is to hold in every cycle in which
+       it holds none, also while it writes a record or the ring is full.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
@@ -216,14 +271,15 @@ harness at once, and the time given is the wall-clock time of that job.
      - abc pdr
      - unbounded
      - proved, same run
-   * - In the bounded environment below, with at most two snapshots a job,
-       while any job is in flight a record is reported at least every 27
-       cycles, and an abort completes within 20 cycles of ``jobq_abort_o``
+   * - In the bounded environment below, with at most two snapshots a job
+       and 1-D and 2-D jobs mixed freely, while any job is in flight a record
+       is reported at least every 29 cycles, and an abort completes within
+       20 cycles of ``jobq_abort_o``
        rising. A cover task reaches both bounds, so neither can be lowered.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
-     - proved, 676 s (338 s process time)
+     - proved, 299 s (383 s process time)
    * - A snapshot request that crosses a 4 KB boundary is read as two
        bursts, the first from its address to the end of the page and the
        second from the next page, one after the other. Any other request is
@@ -232,7 +288,7 @@ harness at once, and the time given is the wall-clock time of that job.
      - ej_dma
      - smtbmc yices
      - k-induction, depth 3
-     - proved, 126 s (91 s process time)
+     - proved, 18 s (20 s process time)
    * - Beat b of a request (b counted over both bursts) is written to the
        buffer word {buffer, snapshot, b} of the request, with the data of
        that beat, in beat order and at most once. Every beat is written
@@ -316,10 +372,18 @@ of idle cycles between steps, as ``ej_jac`` does. One run takes M from 4 to
 because a run over the whole range did not finish in 20 minutes.
 
 The job-path harness contains ``ej_jobq`` and ``ej_res`` with the compute
-chain replaced by an in-order queue of two contexts that may take and give a
-context in any cycle and may change code OK into ABORTED or STORE_ERROR,
+chain replaced by an in-order queue of two jobs that may take a context and
+give one in any cycle and may change code OK into ABORTED or STORE_ERROR,
 STORE_ERROR when both are raised, as the abort rules of the interface
-specification allow. Its environment behaves as follows:
+specification allow. The queue gives a 1-D job (ALT_M zero) as one context
+and a 2-D job as an arm-0 context and then an arm-1 context, as ``ej_prep``
+does. It drops the job after arm 0 when arm 0 leaves with a code that is not
+OK or with ZERO_SIGNAL, and a job with code OK can still end ABORTED or
+STORE_ERROR in arm 1. ZERO_SIGNAL, the other flags and the result fields
+are free, except that the sweep count and the low four bits of the exponent
+and of the noise carry the arm and the sequence number of the job, so each
+field of a record shows which context it came from, and that ALT_M of a 2-D
+job is not zero in either arm. Its environment behaves as follows:
 
 .. list-table::
    :header-rows: 1
@@ -343,7 +407,8 @@ specification allow. Its environment behaves as follows:
      - two entries each, producer and consumer indices below two, normal ring
        base 0 and urgent ring base 2^20 so that the address names the ring
    * - registers
-     - enable, abort, starvation limit, ring clears and channel map free
+     - enable, abort, starvation limit, ring clears and channel map free,
+       ``Y_ARM.LY`` free from 0 to 29 in every cycle
 
 Out-of-range selects of the channel-map maximum in ``ej_jobq`` are given free
 values in the proof, which can only add behavior.
@@ -442,7 +507,8 @@ the proof small, and the two bounds hold for these waits only.
        than two jobs
      - the chain is a free queue in this harness
    * - chain output
-     - offers its oldest job by the second cycle and holds the offer until
+     - offers the next context of its oldest job (arm 0 or arm 1 of a 2-D
+       job) by the second cycle and holds the offer until
        ``ej_res`` takes it
      - the hop rule of the microarchitecture document, and the time the
        real chain takes for a job is not part of this harness
@@ -458,12 +524,15 @@ the proof small, and the two bounds hold for these waits only.
      - keeps the task within its time
 
 The ``progress_cover`` task runs the same harness in cover mode and reaches a
-record gap of 27 cycles at step 30 and an abort of 20 cycles at step 24,
+record gap of 29 cycles at step 32 and an abort of 20 cycles at step 24,
 which shows that the assumptions leave traces and that both bounds are exact.
-The bound was 25 cycles while a job had one snapshot. With up to eight
-snapshots a job, the cover task reaches a record gap of 39 cycles at step 42,
-and no bound is proved for that case. That cover run is not a make target,
-because ``progress_cover`` limits ``NX`` to 0 or 1 and stops at depth 40.
+The record gap of 29 cycles comes from a 2-D job, whose arm 1 leaves the
+chain up to two cycles after ``ej_res`` took its arm 0. With 1-D jobs alone
+the bound was 27 cycles, and 25 cycles while a job had one snapshot. With up
+to eight snapshots a 1-D job, the cover task reaches a record gap of 39
+cycles at step 42, and no bound is proved for that case. That cover run is
+not a make target, because ``progress_cover`` limits ``NX`` to 0 or 1 and
+stops at depth 40.
 
 The bounds of the store schedule come from the pass counts of ``ej_jac``.
 Up to M = 8 an A pass covers one group of 16 row-pair slots, 5 cycles of
@@ -479,7 +548,11 @@ Left out
 --------
 
 The compute chain from ``ej_prep`` to ``ej_spec`` is too large for these
-engines, so its one-job-at-a-time ordering is not proved. Nor is its time
+engines, so its one-job-at-a-time ordering is not proved, and neither is
+the rule that ``ej_prep`` hands on arm 1 of a 2-D job right after its arm 0
+and only when arm 0 did not end the job. The job-path harness assumes that
+rule, and ``ej_job_flow_chk`` asserts it at the input of ``ej_res`` in
+simulation. Nor is its time
 per job, because the job-path harness replaces it with a queue that answers
 within two cycles. The abort bound of 512 cycles in the interface
 specification therefore rests on simulation (``make test-top-abort``), and
@@ -567,6 +640,21 @@ one cycle it fires in tb_jac. The bounded-response assertions of
 into tb_top with the rest of the checker and run in every top-level test.
 The record gap and abort bounds of the ``progress`` task have no simulation
 form, because they hold only for the waits that its harness assumes.
+
+The 2-D rules of the job path have the same form in ``ej_job_flow_chk``.
+It decides from the context that ``ej_spec`` hands on whether ``ej_res``
+is to hold it, as ``ej_res`` does, and keeps the tag, sweep count, exponent,
+noise and flags of the held arm 0. Arm 1 must follow a held arm 0 with the
+tag of that arm 0, and every other context must come when no arm 0 is held
+(``job_arm_order``). An arm 0 is held only while none is held
+(``job_held_once``), and ``ej_res`` must take it in every such cycle
+(``job_hold_ready``). For each job the checker forms the record it expects
+when ``ej_res`` takes the last context of the job and compares the tag and
+status byte (``job_record_order``) and the sweep counts, exponents and
+noise of both arms (``job_record_fields``) with the record write. These
+assertions were run with seed 1 in ``make test-top-smoke_m4``, compat10,
+abort and doppler_abort without a failure. Those tests have no 2-D job, so
+the 2-D branches of the checker did not run in them.
 
 ``ej_job_flow_chk`` also carries the snapshot rules of the job path, for any
 number of snapshots and any bus timing. From the requests of ``ej_jobq`` it

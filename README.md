@@ -153,7 +153,7 @@ RTL with the macro models unless it says model.
 | `STORE_INJECT` with computed jobs back to back | only the first computed job takes the injection; the shortest gap from its handoff to the next job taken by cov was 20 cycles | | `make test-top-store_inject_back` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
 | line and branch coverage | 99.7 % of lines (3,988 of 3,999) and 99.4 % of branches (1,940 of 1,951), 164 of 164 plan cover points | at least 90 %, every plan point | `make coverage` (in `make ci`) |
-| formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, Jacobi ordering at M = 4, 5, 6 and 16, job path with every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, and bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 27 cycles and an abort completes within 20 | proved | `make formal` |
+| formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, Jacobi ordering at M = 4, 5, 6 and 16, job path for 1-D and 2-D jobs with one record a job and the held arm 0 of a 2-D job reaching only its own record, every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, and bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 29 cycles and an abort completes within 20 | proved | `make formal` |
 | mutants, 34 live (`doc/mutants.rst`) | 30 killed, 2 proved equivalent (m08, m14), 2 waived (m13, m36) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14` |
 | standard-cell area, ASAP7, after synthesis, macros excluded (commit 4917ca9, known issues) | 33,351 um^2 | at most 35,000 um^2 | `make synth` |
 | register-file macros | 20 (8 of 32x46, 10 of 64x64, 2 of 128x64), 3,503 um^2 | | `make synth` |
@@ -279,9 +279,9 @@ that they run in CI without failing it.
   is now MALFORMED, also with one snapshot. Release 1.0 read such a snapshot
   with its address wrapped round to 0, so a descriptor of that release keeps
   its record bit for bit only if its snapshot lies inside the address space.
-- The job-path proof bounds the gap between records (27 cycles) and the
+- The job-path proof bounds the gap between records (29 cycles) and the
   abort (20 cycles) only for jobs of at most two snapshots. With eight
-  snapshots a gap of 39 cycles is reached and no bound is proved
+  snapshots a 1-D job reaches a gap of 39 cycles and no bound is proved
   (`doc/formal.rst`). The abort bound of 512 cycles is tested at every
   snapshot count by `make test-top-doppler_abort`.
 - Parity covers the matrix store only. The calibration table, the snapshot
