@@ -10,7 +10,12 @@ module ej_chain_chk #(
     parameter int CODE_ABORTED = 4,
     parameter int CODE_STORE_ERROR = 5,
     parameter int REC_W = 512,
-    parameter int ADDR_W = 40
+    parameter int ADDR_W = 40,
+    parameter bit HAS_ARMS = 1'b0,
+    parameter int ARM_LSB = 0,
+    parameter int ALT_M_LSB = 0,
+    parameter int ALT_M_W = 1,
+    parameter int ZERO_SIGNAL_BIT = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -222,6 +227,14 @@ module ej_chain_chk #(
   assign job_key_in  = job_key(jobq_ctx);
   assign job_key_out = job_key(spec_ctx);
 
+  // arm 0 of a 2-D job that goes on to arm 1 reaches res without ending its job
+  logic job_held;
+  logic job_ends;
+
+  assign job_held = HAS_ARMS && spec_ctx[ALT_M_LSB+:ALT_M_W] != '0 && !spec_ctx[ARM_LSB] &&
+      spec_ctx[CODE_LSB+:CODE_W] == CODE_W'(CODE_OK) && !spec_ctx[ZERO_SIGNAL_BIT];
+  assign job_ends = hop_take[Units] && !job_held;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_queue.delete();
@@ -233,7 +246,13 @@ module ej_chain_chk #(
         job_queue.push_back(job_key_in);
         jobs_in <= jobs_in + 1;
       end
-      if (hop_take[Units]) begin
+      if (hop_take[Units] && job_held) begin
+        if (job_queue.size() == 0 || job_queue[0] != job_key_out) begin
+          job_order_ok <= 1'b0;
+          $error("ej_chain_chk: arm 0 of job %h reached res out of order", job_key_out);
+        end
+      end
+      if (job_ends) begin
         jobs_out <= jobs_out + 1;
         if (job_queue.size() == 0) begin
           job_order_ok <= 1'b0;
@@ -262,7 +281,7 @@ module ej_chain_chk #(
       rec_formatting <= 0;
       rec_out <= 0;
     end else begin
-      rec_formatting <= rec_formatting + int'(hop_take[Units]) - int'(res_rec_valid && dma_rec_ready);
+      rec_formatting <= rec_formatting + int'(job_ends) - int'(res_rec_valid && dma_rec_ready);
       rec_out <= rec_out + int'(res_rec_valid && dma_rec_ready) - int'(dma_rec_done_valid);
     end
   end
@@ -325,7 +344,12 @@ bind ej_top ej_chain_chk #(
     .CODE_ABORTED(int'(EJ_CODE_ABORTED)),
     .CODE_STORE_ERROR(int'(EJ_CODE_STORE_ERROR)),
     .REC_W(EJ_REC_W),
-    .ADDR_W(EJ_ADDR_W)
+    .ADDR_W(EJ_ADDR_W),
+    .HAS_ARMS(1'b1),
+    .ARM_LSB(EJ_X_ARM_LSB),
+    .ALT_M_LSB(EJ_X_ALT_M_LSB),
+    .ALT_M_W(EJ_M_W),
+    .ZERO_SIGNAL_BIT(EJ_X_FLAG_LSB + EJ_FLAG_ZERO_SIGNAL)
 ) u_chain_chk (
     .clk(clk),
     .rst_n(rst_n_sync),
