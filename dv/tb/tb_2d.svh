@@ -729,21 +729,27 @@ task automatic test_two_d_malformed();
     add_probe(probes, raw_job(job, reserved[i], 8'h01 << (2 * i)), CodeMalformed, $sformatf(
               "MY 0, byte %0d not zero", reserved[i]));
 
-  // the reach check with 4 (L + LY - 1) bytes
+  run_batch(probes, "2-D descriptor checks, LY 16");
+
+  // The reach check with 4 (L + LY - 1) bytes. These snapshots share the last bytes of the
+  // address space, so the job that is read is placed last in a batch of its own.
+  probes.delete();
   job = base;
-  job.snap_addr = top - 128;
-  add_probe(probes, job, CodeOk, "31 channels ending at 2^40 - 5");
   job.snap_addr = top - 112;
   add_probe(probes, job, CodeMalformed, "31 channels at 2^40 - 112");
   job.snap_addr = top - 64;
   add_probe(probes, job, CodeMalformed, "31 channels at 2^40 - 64, in reach for L alone");
+  job.snap_addr = top - 128;
+  add_probe(probes, job, CodeOk, "31 channels ending at 2^40 - 5");
+  run_batch(probes, "2-D reach check, one snapshot");
+  probes.delete();
   job.nx = 1;
   job.stride = 128;
-  job.snap_addr = top - 256;
-  add_probe(probes, job, CodeOk, "N 2, last snapshot ending at 2^40 - 5");
   job.snap_addr = top - 240;
   add_probe(probes, job, CodeMalformed, "N 2, last snapshot past 2^40 - 1");
-  run_batch(probes, "2-D descriptor checks, LY 16");
+  job.snap_addr = top - 256;
+  add_probe(probes, job, CodeOk, "N 2, last snapshot ending at 2^40 - 5");
+  run_batch(probes, "2-D reach check, two snapshots");
 
   // LY below MY, and the smallest LY
   probes.delete();
