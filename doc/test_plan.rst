@@ -280,8 +280,8 @@ and ``+jobs=`` change the length of a run.
        byte below 0 or its last byte above 2^40 - 1. One 2-D descriptor in
        four also breaks one 2-D check, the kinds taken in turn: ``MY``
        outside 4 to 16, ``MY`` above ``LY``, L + ``LY`` - 1 above 32, and the
-       span of the y grid. The reserved-byte kind then counts bytes 28 to 31
-       of a 1-D descriptor, and byte 23 is ``MY``.
+       span of the y grid. The reserved-byte kind sets one of bytes 28 to 31
+       of a 1-D descriptor, because byte 23 is ``MY``.
    * - Bus errors
      - SLVERR or DECERR on one beat of one descriptor read in 16, on one
        beat of any snapshot of one well-formed job in 12, and on up to two

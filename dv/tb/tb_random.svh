@@ -695,11 +695,13 @@ function automatic void traffic_break(ref job_t job);
       job.step = 65535 / (job.count - 1) + 1 + int'(tb_rand() % 4);
     end
     9: begin
-      int reserved[5] = '{23, 28, 29, 30, 31};
+      int reserved[5] = '{28, 28, 29, 30, 31};
+      job.my = 0;
+      job.start_y = 0;
+      job.step_y = 0;
       pack_desc(job);
       job.desc[reserved[tb_rand()%5]] = byte'(1 + tb_rand() % 255);
       job.raw_desc = 1'b1;
-      job.my = job.desc[23];
     end
     10: job.snap_addr += 1 + tb_rand() % 15;
     11: job.snap_addr |= 64'h1 << (40 + tb_rand() % 24);
