@@ -1139,7 +1139,7 @@ scaled with the corner, so its own normalization shift has to lift it.
        snapshots on both sides of the top.
    * - ``test-top-speed_2d``, ``test-top-speed_2d_n8``
      - Cycles between record writes of the 200 jobs of ``speed_2d.hex``
-       (N = 1) and ``speed_2d_n8.hex`` (N = 8) in the plan's scenario, at
+       (N = 1) and ``speed_2d_n8.hex`` (N = 8) in the scenario of the 2-D figure, at
        zero wait: the mean and the worst are printed. The requirements set
        no target for 2-D jobs, so the test fails only on a record.
    * - ``test-top-resolution_2d``
@@ -1194,7 +1194,7 @@ the same grid, minimum rule and refinement. The script prints the model's
 figures beside the RTL's. ``make resolution-auto`` runs the same trials with
 K left to the automatic model order, outside the suite.
 
-``make resolution-2d`` runs 500 seeded trials of the plan's 2-D scenario
+``make resolution-2d`` runs 500 seeded trials of the 2-D resolution scenario
 through the top level (``dv/scen/resolution_2d.py``): two uncorrelated
 sources of equal power at (u, v) = (0, 0) and (0.1, 0.1), 20 dB
 per-channel SNR, L = ``LY`` = 16, M = ``MY`` = 12, K given as 2 and the

@@ -23,10 +23,10 @@ import gen_scenarios as scen
 Q15 = scen.Q15
 CHANNELS = scen.CHANNELS
 
-# the plan's scenario: L = LY = 16, M = MY = 12, the 256-bin grid on both arms
-PLAN_L, PLAN_M = 16, 12
-PLAN_START, PLAN_STEP, PLAN_COUNT = -32640, 255, 256
-PLAN_SOURCES = [(0.0, 0.0), (0.1, 0.1)]
+# the scenario of the 2-D figures: L = LY = 16, M = MY = 12, the 256-bin grid on both arms
+FIGURE_L, FIGURE_M = 16, 12
+FIGURE_START, FIGURE_STEP, FIGURE_COUNT = -32640, 255, 256
+FIGURE_SOURCES = [(0.0, 0.0), (0.1, 0.1)]
 
 
 def l_steering(u, v, l, ly):
@@ -164,17 +164,17 @@ def three_source_jobs(rng):
     """Three sources on two v (one y direction holds two of them) at N = 1, 2
     and 4, with K given as 3 and automatic, and once in phase."""
     sources = [(0.0, 0.0), (0.3, 0.0), (-0.3, 0.3)]
-    grid = (PLAN_START, PLAN_STEP, PLAN_START, PLAN_STEP)
+    grid = (FIGURE_START, FIGURE_STEP, FIGURE_START, FIGURE_STEP)
     jobs = []
     n = 0
     for cells in (1, 2, 4):
         for k in (3, 3, 0):
-            jobs.append(make_job(rng, 0x2D100000 + n, PLAN_L, PLAN_L, PLAN_M, PLAN_M, k, sources,
-                                 PLAN_COUNT, grid, cells, powers=[0.0] * 3, snr_db=20.0,
+            jobs.append(make_job(rng, 0x2D100000 + n, FIGURE_L, FIGURE_L, FIGURE_M, FIGURE_M, k, sources,
+                                 FIGURE_COUNT, grid, cells, powers=[0.0] * 3, snr_db=20.0,
                                  amplitude=16000.0))
             n += 1
-    jobs.append(make_job(rng, 0x2D100000 + n, PLAN_L, PLAN_L, PLAN_M, PLAN_M, 3, sources,
-                         PLAN_COUNT, grid, 1, powers=[0.0] * 3, snr_db=20.0, amplitude=16000.0,
+    jobs.append(make_job(rng, 0x2D100000 + n, FIGURE_L, FIGURE_L, FIGURE_M, FIGURE_M, 3, sources,
+                         FIGURE_COUNT, grid, 1, powers=[0.0] * 3, snr_db=20.0, amplitude=16000.0,
                          coherent=True))
     return jobs
 
@@ -182,13 +182,13 @@ def three_source_jobs(rng):
 def same_u_jobs(rng):
     """Two sources at one u and two v, K given as 2 and automatic."""
     sources = [(0.0, 0.0), (0.0, 0.3)]
-    grid = (PLAN_START, PLAN_STEP, PLAN_START, PLAN_STEP)
+    grid = (FIGURE_START, FIGURE_STEP, FIGURE_START, FIGURE_STEP)
     jobs = []
     n = 0
     for cells in (1, 2):
         for k in (2, 0, 2, 0):
-            jobs.append(make_job(rng, 0x2D200000 + n, PLAN_L, PLAN_L, PLAN_M, PLAN_M, k, sources,
-                                 PLAN_COUNT, grid, cells, powers=[0.0, 0.0], snr_db=20.0,
+            jobs.append(make_job(rng, 0x2D200000 + n, FIGURE_L, FIGURE_L, FIGURE_M, FIGURE_M, k, sources,
+                                 FIGURE_COUNT, grid, cells, powers=[0.0, 0.0], snr_db=20.0,
                                  amplitude=16000.0))
             n += 1
     return jobs
@@ -219,11 +219,11 @@ def arm_level_jobs(rng):
     return jobs
 
 
-def plan_jobs(rng, tag, count, cells, k=2, sources=None, snr_db=20.0):
-    """Jobs of the plan's scenario, each with its own phases and noise."""
-    grid = (PLAN_START, PLAN_STEP, PLAN_START, PLAN_STEP)
-    sources = PLAN_SOURCES if sources is None else sources
-    return [make_job(rng, tag + n, PLAN_L, PLAN_L, PLAN_M, PLAN_M, k, sources, PLAN_COUNT, grid,
+def figure_jobs(rng, tag, count, cells, k=2, sources=None, snr_db=20.0):
+    """Jobs of the scenario of the 2-D figures, each with its own phases and noise."""
+    grid = (FIGURE_START, FIGURE_STEP, FIGURE_START, FIGURE_STEP)
+    sources = FIGURE_SOURCES if sources is None else sources
+    return [make_job(rng, tag + n, FIGURE_L, FIGURE_L, FIGURE_M, FIGURE_M, k, sources, FIGURE_COUNT, grid,
                      cells, stride=128, powers=[0.0] * len(sources), snr_db=snr_db,
                      amplitude=16000.0) for n in range(count)]
 
@@ -257,8 +257,8 @@ def main():
             "two_d_three.hex": three_source_jobs(rng),
             "two_d_same_u.hex": same_u_jobs(rng),
             "two_d_arms.hex": arm_level_jobs(rng),
-            "speed_2d.hex": plan_jobs(rng, 0x2D400000, 200, 1),
-            "speed_2d_n8.hex": plan_jobs(rng, 0x2D500000, 200, 8)}
+            "speed_2d.hex": figure_jobs(rng, 0x2D400000, 200, 1),
+            "speed_2d_n8.hex": figure_jobs(rng, 0x2D500000, 200, 8)}
     for name, jobs in sets.items():
         scen.write_jobs(os.path.join(args.out, name), jobs, args.seed, origin)
 

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Two-source resolution of 2-D jobs against a float64 model of the method.
 
-Each trial is a job of the plan's scenario on the L-shaped subarray:
+Each trial is a job on the L-shaped subarray:
 L = LY = 16, M = MY = 12, the 256-bin grid of the speed runs on both arms,
 and two uncorrelated, equal-power sources at 20 dB per-channel SNR, at
 (0, 0) and (0.1, 0.1), or with --same-u at (0, 0) and (0, 0.3). K is given
@@ -85,10 +85,10 @@ def main():
     parser.add_argument("--out", default="build/top/resolution_2d")
     args = parser.parse_args()
 
-    truth = SAME_U_SOURCES if args.same_u else gen_2d.PLAN_SOURCES
+    truth = SAME_U_SOURCES if args.same_u else gen_2d.FIGURE_SOURCES
     rng = np.random.default_rng([args.seed, args.k, int(args.same_u), args.cells])
-    jobs = gen_2d.plan_jobs(rng, 0x2D600000, args.trials, args.cells, args.k, truth, args.snr)
-    l, m = gen_2d.PLAN_L, gen_2d.PLAN_M
+    jobs = gen_2d.figure_jobs(rng, 0x2D600000, args.trials, args.cells, args.k, truth, args.snr)
+    l, m = gen_2d.FIGURE_L, gen_2d.FIGURE_M
     cfg = scen.cfg_image(16, 0, ly=l)
 
     model = float_ref.Model(args.lib)

@@ -97,7 +97,7 @@ resolution-doppler: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
 	  --snr 10 --figure --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_n4_10db
 
 # 2-D jobs: the suite checks every record of 40 trials against the model, and
-# the figures of the plan's scenarios with their verdicts run outside it
+# the 2-D figures with their verdicts run outside it
 test-top-resolution_2d: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/resolution_2d.py --lib $(BUILD)/model/libejmodel.so --trials 40 --figure \
 	  --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_2d_check

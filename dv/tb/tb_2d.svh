@@ -779,7 +779,7 @@ task automatic test_two_d_malformed();
   run_batch(probes, "2-D map check, entry 5 at 30");
 endtask
 
-// cycles per 2-D job in the plan's scenario, a figure without a target
+// cycles per 2-D job in the scenario of the 2-D figures, without a target
 
 task automatic test_speed_2d(input string file);
   job_t job;
