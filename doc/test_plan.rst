@@ -273,8 +273,8 @@ and ``+jobs=`` change the length of a run.
        byte below 0 or its last byte above 2^40 - 1. One 2-D descriptor in
        four also breaks one 2-D check, the kinds taken in turn: ``MY``
        outside 4 to 16, ``MY`` above ``LY``, L + ``LY`` - 1 above 32, and the
-       span of the y grid. The reserved-byte kind then counts bytes 28 to 31
-       of a 1-D descriptor, and byte 23 is ``MY``.
+       span of the y grid. The reserved-byte kind sets one of bytes 28 to 31
+       of a 1-D descriptor, because byte 23 is ``MY``.
    * - Bus errors
      - SLVERR or DECERR on one beat of one descriptor read in 16, on one
        beat of any snapshot of one well-formed job in 12, and on up to two
@@ -1148,7 +1148,7 @@ scaled with the corner, so its own normalization shift has to lift it.
        snapshots on both sides of the top.
    * - ``test-top-speed_2d``, ``test-top-speed_2d_n8``
      - Cycles between record writes of the 200 jobs of ``speed_2d.hex``
-       (N = 1) and ``speed_2d_n8.hex`` (N = 8) in the plan's scenario, at
+       (N = 1) and ``speed_2d_n8.hex`` (N = 8) in the scenario of the 2-D figure, at
        zero wait: the mean and the worst are printed. The requirements set
        no target for 2-D jobs, so the test fails only on a record.
    * - ``test-top-resolution_2d``
@@ -1203,7 +1203,7 @@ the same grid, minimum rule and refinement. The script prints the model's
 figures beside the RTL's. ``make resolution-auto`` runs the same trials with
 K left to the automatic model order, outside the suite.
 
-``make resolution-2d`` runs 500 seeded trials of the plan's 2-D scenario
+``make resolution-2d`` runs 500 seeded trials of the 2-D resolution scenario
 through the top level (``dv/scen/resolution_2d.py``): two uncorrelated
 sources of equal power at (u, v) = (0, 0) and (0.1, 0.1), 20 dB
 per-channel SNR, L = ``LY`` = 16, M = ``MY`` = 12, K given as 2 and the
