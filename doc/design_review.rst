@@ -8,8 +8,7 @@ and the plan, rows 14 and 15 in a second reading, rows 16 to 19 when the
 arrays moved into register-file macros, rows 20 to 24 in the review of
 matrix-store parity and Doppler-neighbour snapshots, and rows 25 to 31 in the
 review of 2-D angle on an L-shaped subarray. Rows 25 and 26 were checked
-with a float64 model of the planned pairing at 20 dB per channel. The tests
-named for rows 25 to 31 are written with the 2-D jobs and have not yet run.
+with a float64 model of the planned pairing at 20 dB per channel.
 
 .. list-table::
    :header-rows: 1
@@ -273,8 +272,8 @@ named for rows 25 to 31 are written with the 2-D jobs and have not yet run.
        short arm's with the largest L_long × sum of P minus L_short × sum of
        G is taken, and with equal counts the permutation with the largest
        sum of P. The same model was right in 92 % of the trials.
-     - Top-level 2-D tests against the model with three sources on two v at
-       N = 1, 2 and 4
+     - ``test-top-two_d_sources`` (three sources on two v at N = 1, 2 and 4,
+       against the model) and ``make resolution-2d``
    * - 26
      - Sources at (0, 0) and (0, 0.3) with K = 2 in the descriptor. The x
        arm's second eigenvector is noise, its scan gives a spurious u more
@@ -283,8 +282,9 @@ named for rows 25 to 31 are written with the 2-D jobs and have not yet run.
      - serious
      - In a 2-D job a non-zero K is the upper limit of each arm's MDL
        estimate, not an override.
-     - Top-level 2-D tests against the model with two sources at one u, with
-       K = 2 and K = 0
+     - ``test-top-two_d_sources`` (two sources at one u, K = 2 and K = 0,
+       against the model), ``make resolution-2d-same-u`` and
+       ``make resolution-2d-same-u-auto``
    * - 27
      - L = LY = 16, M = MY = 12, channels 16 to 30 at -32768 and the x arm
        zero except channel 8 at 1. One shift for the job leaves arm 0 with a
@@ -294,16 +294,18 @@ named for rows 25 to 31 are written with the 2-D jobs and have not yet run.
      - Each arm is normalized with its own shift and has its own exponent in
        the record. Pairing uses the job shift, so that P and G share one
        scale.
-     - Directed 2-D tests against the model with one arm 15 dB and 90 dB
-       under the other, and at the all -32768 corner
+     - ``test-top-two_d_sources`` (one arm 15 dB and 90 dB under the
+       other) and ``test-top-two_d_basic`` (an arm 90 dB under the other and
+       every input at -32768), against the model
    * - 28
      - NX = 7, K = 2, an abort as pairing starts. Pairing runs about 1,350
        cycles (1,900 at K = 4 and 32 channels) before the job can end, past
        the abort bound of 512 cycles.
      - serious
      - Each snapshot of pairing is a step boundary for an abort.
-     - Top-level abort tests landing in each phase of both arms and in
-       pairing at NX = 7, with the latency bound checked
+     - ``test-top-two_d_abort``: an abort landing in each phase of both
+       arms and in pairing at NX = 7, each record against the model and the
+       latency checked against 512 cycles
    * - 29
      - ADDR = 2^40 - 64, NX = 0, L = LY = 16. A reach check that adds 4L = 64
        passes the job, and the second burst of the 31-channel snapshot wraps
@@ -311,8 +313,9 @@ named for rows 25 to 31 are written with the 2-D jobs and have not yet run.
      - serious
      - Every length-dependent step of ej_jobq and ej_dma (burst length,
        4 KB split, reach check) uses 4(L + LY - 1) bytes.
-     - Descriptor-check tests on both sides of the top of the address space
-       with a 2-D length, and a 2-D snapshot split at 4 KB
+     - ``test-top-two_d_malformed`` (both sides of the top of the address
+       space with a 2-D length), ``test-top-two_d_basic`` (2-D snapshots
+       split at 4 KB), ``test-jobq`` and ``test-dma``
    * - 30
      - The fields first planned for the eigenvalue bytes of a 2-D record
        need 24 or 25 bytes against 16, and the y arm's NOISE has no exponent
@@ -321,14 +324,16 @@ named for rows 25 to 31 are written with the 2-D jobs and have not yet run.
      - Pair powers in the PEAKM and PEAKE bytes, the y arm's SWEEPS and EXP
        in bytes 36 and 37, v in bytes 40 to 47 and the y arm's NOISE in
        bytes 48 to 51.
-     - Record-layout checks of the top-level 2-D tests against the model
+     - Every record of the top-level 2-D tests compared with the model byte
+       for byte, and ``test-dma`` for the record image of ``ej_res``
    * - 31
      - At L = 16, word 0 of the y-arm window must hold channels 0, 16, 17
        and 18, which the per-word fill shifter cannot place.
      - minor
      - A four-channel rotator with a one-word carry on the read path of
        ej_prep.
-     - Top-level 2-D tests against the model at every L mod 4 and LY mod 4
+     - ``test-top-two_d_basic`` at every L mod 4 and LY mod 4 against the
+       model, and ``test-front``
 
 Departures from the plan
 ------------------------

@@ -908,8 +908,7 @@ module ej_cover_two_d (
 
 endmodule
 
-// Descriptor checks of 2-D jobs, one point per check. Bound into the unit
-// that makes the checks once it has them.
+// descriptor checks of 2-D jobs, one point per check
 module ej_cover_two_d_check (
     input logic clk,
     input logic rst_n,
@@ -938,8 +937,7 @@ module ej_cover_two_d_check (
 
 endmodule
 
-// Candidate classes of the pairing map search, by the angle counts of the x
-// and y arms. Bound into the unit that pairs once it exists.
+// candidate classes of the map search, by the angle counts of the two arms
 module ej_cover_pair (
     input logic clk,
     input logic rst_n,
@@ -1235,4 +1233,26 @@ bind ej_top ej_cover_two_d u_cover_two_d (
     .cov_take_two_d(u_cov.prep_ctx_i[EJ_X_ALT_M_LSB+:EJ_M_W] != 0),
     .cov_take_arm(u_cov.prep_ctx_i[EJ_X_ARM_LSB]),
     .snap_valid(u_prep.prep_snap_valid_o)
+);
+
+bind ej_jobq ej_cover_two_d_check u_cover_two_d_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .check_done(check_done),
+    .my_bad(two_d && my_bad),
+    .ly_below_my(two_d && ly_bad),
+    .channels_bad(two_d && channels_q > CHANNELS_MAX),
+    .k_my_bad(two_d && k_q > k_limit_y),
+    .map_bad(two_d && map_bad),
+    .span_y_bad(two_d && span_y_bad),
+    .y_grid_bad(!two_d && {start_y_q, step_y_q} != 0),
+    .reach_bad(two_d && reach_bad_q)
+);
+
+bind ej_spec_pair_map ej_cover_pair u_cover_pair (
+    .clk(clk),
+    .rst_n(rst_n),
+    .search(map_start_i),
+    .fx(map_fx_i),
+    .fy(map_fy_i)
 );
