@@ -10,7 +10,9 @@ m35 and m36, drawn by ``draw.py --added`` from the RTL lines added since
 release 1.0, one of them in control logic, so 32 rows are live.
 Doppler-neighbour snapshots added m37 and m38 in the same way from the lines
 added for that feature, and m39 replaced m33, whose line went with the
-feature, so 34 rows are live. The table
+feature, so 34 rows are live. 2-D angle added m40 and m41 over the lines
+added for it, one of them in control logic, and m42 and m43 replaced m23 and
+m39, whose lines went with the feature, so 36 rows are live. The table
 in ``dv/mutants/mutants.tsv`` keeps
 every row with its old text, new text, the test that must catch it, its status
 and a note.
@@ -247,7 +249,7 @@ table and was run on the RTL of its draw.
      - ``prep_norm_rd_q <= 1'b0;``
      - ``prep_norm_rd_q <= 1'b1;``
      - ``test-front``
-     - Killed
+     - Killed, then removed, line gone (replaced by m42)
    * - m24
      - prep
      - data
@@ -361,6 +363,34 @@ table and was run on the RTL of its draw.
      - ``prep_res_umax  = {Z_MAG_W{1'b0}};``
      - ``prep_res_umax  = {Z_MAG_W{1'b1}};``
      - ``test-front``
+     - Killed, then removed, line gone (replaced by m43)
+   * - m40
+     - spec
+     - control
+     - ``assign map_expo = {2'b00, map_lead} + {5'd0, map_tsel_i, 1'b0} + map_job_exp_i - 8'd20;``
+     - ``assign map_expo = {2'b00, map_lead} - {5'd0, map_tsel_i, 1'b0} + map_job_exp_i - 8'd20;``
+     - ``test-back``
+     - Killed
+   * - m41
+     - spec
+     - data
+     - ``map_hit = {EJ_K_MAX{1'b0}};``
+     - ``map_hit = {EJ_K_MAX{1'b1}};``
+     - ``test-back``
+     - Killed
+   * - m42
+     - prep
+     - control
+     - ``if (prep_in_ok && jobq_abort_i) begin``
+     - ``if (prep_in_ok || jobq_abort_i) begin``
+     - ``test-front``
+     - Killed
+   * - m43
+     - prep
+     - data
+     - ``prep_chan_q <= prep_chan_q + 1'b1;``
+     - ``prep_chan_q <= prep_chan_q + 1'b0;``
+     - ``test-front``
      - Killed
 
 Removed rows
@@ -396,6 +426,15 @@ Removed rows
      - Line gone. Prep now ends its calibration results on their word tags
        and keeps no result count. Its miter proof left with it.
      - m39 (prep)
+   * - m23
+     - Line gone. The fill registers of ``ej_prep`` moved into
+       ``ej_prep_fill`` with the y-arm rotator, and the fill read flag was
+       renamed there.
+     - m42 (prep, control)
+   * - m39
+     - Line gone. The running maximum of the calibrated parts is kept for
+       each arm of a 2-D job, so its one default line became two.
+     - m43 (prep, data)
 
 Survivors
 ---------

@@ -7,7 +7,9 @@ snapshots of the same range cell in neighbouring Doppler bins, forms a
 spatially smoothed, forward-backward averaged real covariance through the
 unitary transform, summed over the snapshots, diagonalizes it with a cyclic
 Jacobi eigensolver whose angles come from a shared hybrid CORDIC, picks the
-model order, scans the MUSIC pseudo-spectrum and writes one 64-byte record per job. The block runs on one
+model order, scans the MUSIC pseudo-spectrum and writes one 64-byte record per job. A 2-D job runs
+this chain once on each arm of an L-shaped subarray and pairs the two arms'
+angles into (u, v) sines from the snapshots. The block runs on one
 clock (360 MHz in the reference flow) with an APB4 register port and a 128-bit
 AXI4 master.
 
@@ -18,7 +20,10 @@ requirements. A descriptor of release 1.0 whose reserved bytes are zero gives
 the same record on release 1.1 bit for bit, unless its snapshot runs past the
 top of the 40-bit address space. A configuration whose ring runs past that
 top, which release 1.0 wrapped round to address 0, is refused when `ENABLE`
-is written. The known issues at the end list every target that is not met
+is written. This tree adds 2-D angle on an L-shaped subarray to release 1.1
+and is not marked as a release: its ID register still reads 0x454A0101. A
+descriptor of release 1.1 (byte 23 and bytes 28 to 31 zero) gives its record
+bit for bit. The known issues at the end list every target that is not met
 and every check that fails.
 
 ```
@@ -62,6 +67,17 @@ and every check that fails.
   the job, their covariances are summed exactly in 43 bits, and MDL counts
   2 (L - M + 1)(NX + 1) observations. A descriptor with `NX` and `STRIDE`
   zero is a job of one snapshot.
+- 2-D angle on an L-shaped subarray: the x arm is virtual channels 0 to
+  L - 1 with the corner at channel 0, and the y arm is the corner and
+  channels L to L + LY - 2, with LY in the register `Y_ARM`. A descriptor
+  with `MY` (byte 23) not zero gives the y arm's subarray size and grid
+  (`START_Y`, `STEP_Y`). Each arm runs through the chain as a 1-D job with
+  its own normalization shift and block exponent, a non-zero K limits each
+  arm's MDL estimate, and `ej_spec_pair` then pairs the angles by the
+  least-squares map over the beams of both arms (the products on the lanes,
+  the steering values from the CORDIC, no multiplier added). The record
+  holds up to four (u, v) pairs with their powers, strongest first, and both
+  arms' sweeps, exponents and noise, and is marked `TWO_D` in its status.
 - Cyclic Jacobi eigensolver in tournament order with a phantom index for odd
   M, angles from CORDIC VECTOR and ROTATE operations, the off-norm test against
   a trace-relative threshold, a 10-sweep cap, a sort that keeps indices.
@@ -83,7 +99,8 @@ and every check that fails.
   A or V of the next computed job with inverted parity to test the path.
 - 19 multipliers: 16 in the lanes and 3 in the CORDIC tail.
 - Storage arrays (matrix store, calibration table, snapshot buffers,
-  covariance group buffer, prep's normalized words) in 20 ASAP7
+  covariance group buffer, prep's normalized words, the pair sums of
+  2-D jobs) in 21 ASAP7
   register-file macros behind `ej_ram_1r1w`, with flip-flops for any other
   shape or when the define `EJ_RAM_MACRO` is not set.
 
@@ -138,6 +155,7 @@ RTL with the macro models unless it says model.
 | cycles per job at the 10-sweep cap (convergence forced false), 12 jobs | worst 21,133 | at most 28,000 | `make test-top-speed_cap_forced` |
 | mean cycles per job with eight snapshots, M = 16, L = 32, K = 2, 256 bins, zero-wait memory, 200 jobs | 13,929 (worst 16,222) | at most 20,000 | `make test-top-speed_n8` |
 | cycles per job with eight snapshots at the 10-sweep cap (convergence forced false), 12 jobs | worst 23,590 | at most 28,000 | `make test-top-speed_n8_cap_forced` |
+| mean cycles per 2-D job, L = LY = 16, M = MY = 12, K = 2, 256 bins, zero-wait memory, 200 jobs | one snapshot: 14,547 (worst 16,702); eight snapshots: 16,175 (worst 17,636); the 1-D figures above are unchanged | figure only | `make test-top-speed_2d`, `make test-top-speed_2d_n8` |
 | cycles per Jacobi step, M = 16 | mean 122.9, worst 162 | 110 to 127 (plan budget) | `make test-jac` |
 | eigenvalue error against `numpy.linalg.eigh`, 200 jobs, RTL of the eigensolver cluster | worst 2^-15.64, median 2^-17.62 of lambda_max | at most 2^-13 | `make test-jac-accuracy` |
 | max abs(V^T V - I), 200 jobs, RTL of the eigensolver cluster | worst 2^-15.05, median 2^-16.43 | at most 2^-14 | `make test-jac-accuracy` |
@@ -145,8 +163,12 @@ RTL with the macro models unless it says model.
 | two sources 0.1 apart, 20 dB, L = 32, M = 16, K given as 2, 500 trials through the top level | both found in 100 %, RMS error 1.00 times float64 MUSIC, every record equal to the model | at least 90 %, at most 1.25 times | `make test-top-resolution` |
 | the same with automatic K | both found in 100 %, 1.002 times float64 MUSIC | | `make resolution-auto` |
 | two sources 0.1 apart, four snapshots of independent amplitudes and noise, L = 32, M = 16, K given as 2, 500 trials through the top level, against float64 MUSIC on the same summed covariance | 20 dB: both found in 100 %, RMS error 1.001 times float64; 10 dB: both found in 100 %, 1.000 times float64; every record equal to the model | figure only | `make resolution-doppler` |
+| 2-D: sources at (u, v) = (0, 0) and (0.1, 0.1), 20 dB per channel, L = LY = 16, M = MY = 12, K given as 2, 500 trials through the top level, against a float64 model of the same method | both found and correctly paired in 97.4 % (float64 97.4 %), RMS error of u 1.000 and of v 1.000 times float64, every record equal to the model | at least 90 %, at most 1.25 times (figures of the 2-D plan) | `make resolution-2d` |
+| the same with automatic K | 98.8 % (float64 98.8 %), u 1.001 and v 1.000 times float64 | as above | `make resolution-2d-auto` |
+| two sources at one u, (0, 0) and (0, 0.3), K given as 2 and automatic | 80.8 % and 82.0 % (float64 81.2 % and 82.6 %), u and v within 1.004 times float64; every record equal to the model (known issues) | figure only | `make resolution-2d-same-u`, `make resolution-2d-same-u-auto` |
 | MDL picks the true K, 20 dB, M = 16, L = 32, 200 trials each on the model | one snapshot: 1 source 82.5 %, 2 76.0 %, 3 72.5 %, 4 100 %; four snapshots: 93.0 %, 88.5 %, 93.5 %, 100 % | figure only | `make mdl-rate` |
 | abort latency at zero wait with ring space, landings in every phase | worst 147 cycles (a Jacobi step) | at most 512 | `make test-top-abort` |
+| abort latency of 2-D jobs at NX = 7, landings in every phase of both arms and in pairing | worst 294 cycles (the calibration of eight snapshots in prep), 145 in pairing | at most 512 | `make test-top-two_d_abort` |
 | matrix-store parity: one flipped bit in every phase that reads the store at M = 4, 5 and 16, injection of A and V at M = 4, 5, 12 and 16, every M from random store contents | every record, `STORE_FAULT` field, `STORE_COUNT` and interrupt as specified, no error without a fault | | `make test-top-store_flip_m4` (and `_m5`, `_m16`, `store_inject`, `store_power_up`, `store_unread`, `store_rules`, `store_abort`, `store_reset`, `store_race`), `make test-jac` |
 | matrix-store reads that a bank macro serves from the word one address bit away, at M = 4 and 16 | every case caught with the addressed word in the report, as an error of A in the phase of the read, also in the V pass and the spectrum; reads two address bits away are not caught, as specified | every case caught | `make test-top-store_addr_m4`, `make test-top-store_addr_m16` |
 | ring placed to end exactly at 2^40 - 1 and one slot beyond, for each ring | jobs run through the top slot and back to slot 0; `ENABLE` refused with PSLVERR beyond | | `make test-top-ring_reach` |
@@ -154,12 +176,12 @@ RTL with the macro models unless it says model.
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
 | line and branch coverage | 99.7 % of lines (3,988 of 3,999) and 99.4 % of branches (1,940 of 1,951), 164 of 164 plan cover points | at least 90 %, every plan point | `make coverage` (in `make ci`) |
 | formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, a V read that a bank serves from another word flagged through A's parity bit, Jacobi ordering at M = 4, 5, 6 and 16, job path for 1-D and 2-D jobs with one record a job and the held arm 0 of a 2-D job reaching only its own record, every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, and bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 29 cycles and an abort completes within 20 | proved | `make formal` |
-| mutants, 34 live (`doc/mutants.rst`) | 30 killed, 2 proved equivalent (m08, m14), 2 waived (m13, m36) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14` |
-| standard-cell area, ASAP7, after synthesis, macros excluded (commit 4917ca9, known issues) | 33,351 um^2 | at most 35,000 um^2 | `make synth` |
-| register-file macros | 20 (8 of 32x46, 10 of 64x64, 2 of 128x64), 3,503 um^2 | | `make synth` |
-| cells | 264,151 standard cells and 20 macros | | `make synth` |
+| mutants, 36 live (`doc/mutants.rst`) | 32 killed, 2 proved equivalent (m08, m14), 2 waived (m13, m36) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14` |
+| standard-cell area, ASAP7, after synthesis, macros excluded | 34,490 um^2 (1-D tree before 2-D angle: 33,616 um^2) | at most 35,000 um^2 | `make synth` |
+| register-file macros | 21 (9 of 32x46, 10 of 64x64, 2 of 128x64), 3,585 um^2 | | `make synth` |
+| cells | 290,699 standard cells and 21 macros | | `make synth` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
-| worst setup slack at 2,778 ps, WC corner, before placement | +354 ps, no failing endpoint | at least 0 | `make synth` |
+| worst setup slack at 2,778 ps, WC corner, before placement | +319 ps, no failing endpoint | at least 0 | `make synth` |
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level check from unknown state, the M = 4 job and a job of two snapshots, RTL with macro models in Icarus | both records equal to the model, written in cycles 778 and 1,747 | | `make gls-rtl` |
 | the same on the synthesized netlist of this tree | both records equal to the model, written in cycles 778 and 1,747, no control output unknown after reset | records equal to the model | `make gls` |
@@ -231,12 +253,29 @@ that they run in CI without failing it.
   70 % of the first iteration, while another layout and a testbench build
   ran), and the second was stopped at 90 % of the first iteration, with
   10,262 violations still open, to give the CI run the machine.
-- The figures of `make synth` (area, cells, slack), `make gls` and the layout
-  of `ej_mstore` were measured on commit 4917ca9, which checked the A parity
-  bit of the word on every V read of the matrix store but reported a failure
-  as an error of V. This tree reports it as an error of A in the phase of the
-  V read, with two more flip-flops and the phase select in `ej_mstore`, and
-  none of the three was run again.
+- No unit of this tree was laid out. The 2-D work changed `ej_reg` (and its
+  new `ej_reg_map`), `ej_jobq`, `ej_prep` (and its new `ej_prep_fill`),
+  `ej_mdl`, `ej_spec` (and its new `ej_spec_pair` and `ej_spec_pair_map`)
+  and `ej_res`, the V-read check changed `ej_mstore`, and `syn/config.mk` now
+  keeps `DFFHQx4` out of synthesis, which changes the netlist of every unit.
+  The layout table above is of earlier RTL and settings, and `make pnr` has
+  to be run again for every unit.
+- The pairing modules take 1,829 um^2 of standard cells in `make synth`
+  (`ej_spec_pair` 938, `ej_spec_pair_map` 809 and 82 around the macro of
+  their sums), against about 1,200 um^2 that the plan gave all new 2-D
+  state. The design stays within 35,000 um^2
+  because flip-flops without reset now map to `DFFHQNx1` with an inverter
+  (`doc/synthesis.rst`), which took 1,722 um^2 off the whole design. The
+  beams and steering values of one snapshot (432 flip-flops) and the 32 to 1
+  window multiplexer of the pairing could move into an array or narrow, and
+  were not changed.
+- Two sources at one u and different v, (0, 0) and (0, 0.3), are both found
+  and correctly paired in 80.8 % of 500 trials with K given as 2 and 82.0 %
+  with automatic K, below the 90 % of the plan's main 2-D figure, which this
+  case does not have as a target. The float64 model of the same method gives
+  81.2 % and 82.6 %, so the shortfall is the method's: with one snapshot the
+  x arm's MDL over-estimates the single direction it sees, or the two
+  sources cancel on the x arm (`make resolution-2d-same-u`).
 - The hold buffers of `ej_cov` (1,206 in the layout of release 1.0) were
   649 in release 1.1 and are 527 in the unfinished layout of this tree. Of
   the 898 that its clock tree synthesis inserted with the
@@ -272,11 +311,8 @@ that they run in CI without failing it.
   seed 1, and in 151 of 164, 158 of 178 and 137 of 147 on seeds 2 to 4
   (`make test-top-random-1` to `-4`). The other choices pass if the ring taken
   is allowed by some reading.
-- Eight units (`ej_jac`, `ej_dma`, `ej_jobq`, `ej_reg`, `ej_mdl`, `ej_rot`,
-  `ej_cordic` and `ej_res`) changed in this tree and were not laid out
-  again: their lines in the layout table are of earlier RTL. The parity trees
-  with the word address keep 722 ps of setup slack on the path from `ej_jac`
-  into the store macros in `make synth`.
+- The parity trees with the word address keep 714 ps of setup slack on the
+  path from `ej_jac` into the store macros in `make synth`.
 - A descriptor whose snapshot runs past the top of the 40-bit address space
   is now MALFORMED, also with one snapshot. Release 1.0 read such a snapshot
   with its address wrapped round to 0, so a descriptor of that release keeps
@@ -291,11 +327,12 @@ that they run in CI without failing it.
   check.
 - Two modules are past the split at about 600 lines of logic that the
   coding rules set, counted as non-blank, non-comment lines after the port
-  list: `ej_top` with 985 lines, which hold only instances, wiring and the
+  list: `ej_top` with 999 lines, which hold only instances, wiring and the
   owner bits now that its owner multiplexers are modules of their own
   (`ej_top_rot_mux`, `ej_top_cor_mux`, `ej_top_ms_mux`), and `ej_jac_rows`
   with 623, which its new resets took from 613 past 600. The next largest
-  are `ej_reg` (590), `ej_cov` (564) and `ej_jac` (557).
+  are `ej_spec_pair` (600), `ej_spec` (579), `ej_reg` (572), `ej_cov` (564)
+  and `ej_jac` (557).
 - The word address folds into one parity bit per element, so a read served
   from another word is caught only when the two addresses differ in an odd
   number of bits, and a write that lands on the wrong word is caught only
