@@ -143,6 +143,7 @@ and SciPy, and the OpenROAD flow with the ASAP7 platform.
 | `make pnr`, `make pnr UNIT=<unit>` | layout of the units one at a time, one result line per unit (outside CI) |
 | `make gls`, `make gls-rtl` | the M = 4 job and a job of two snapshots on the synthesized netlist, or on the RTL, in Icarus Verilog (outside CI) |
 | `make mdl-rate`, `make resolution-auto`, `make resolution-doppler` | model-order figure with one and four snapshots, resolution with automatic K, and resolution with four snapshots (outside CI) |
+| `make resolution-2d`, `make resolution-2d-auto`, `make resolution-2d-same-u`, `make resolution-2d-same-u-auto` | 2-D figures: two sources 0.1 apart in u and v, and two sources at one u, with K given and automatic (outside CI) |
 
 ## Measured results
 
