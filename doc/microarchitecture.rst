@@ -651,6 +651,16 @@ after the last calibration result has returned, and a job, whose
 calibration writes the array, is taken only when no fill is running, so no
 read meets a write.
 
+The array, the fill path and the window are placed in ``ej_prep_fill``,
+which takes the layout, the number of elements, the snapshot and n of a fill
+when the fill starts. A fill in the y layout first reads word 0 of the
+snapshot and keeps its channel 0 as the corner, then reads the array words
+from floor((L - 1) / 4) upwards. The first of these only loads the carry, so
+the fill takes ceil(LY / 4) + 2 reads. The word address wraps within the
+snapshot, and a word read past word 7 supplies only elements at or above LY,
+which are zeroed. If ``jobq_abort_i`` is high when prep starts arm 1, the
+context gets ABORTED and is handed on without a fill.
+
 .. list-table:: Cycles at M = 16, L = 32 (``make test-front``)
    :header-rows: 1
 
@@ -663,6 +673,12 @@ read meets a write.
    * - Job held by prep, N = 8
      - 275
    * - Window fill after a pulse (``prep_snap_valid_o`` low)
+     - 10
+   * - Arm 1 held by prep, LY = 16
+     - 9
+   * - Window fill in the y layout after a pulse, LY = 16
+     - 8
+   * - Pairing fill after a pulse, C = 32
      - 10
 
 .. list-table:: Checks bound into ej_prep
@@ -690,6 +706,18 @@ read meets a write.
        since reset
    * - ``a_fill_not_owned``
      - No job is taken while a fill after the handoff is running
+   * - ``a_take_when_free``
+     - No job is taken while a 2-D job waits for its arm 1
+   * - ``a_arm1_after_chain``, ``a_arm1_not_stopped``
+     - Arm 1 starts only when no unit owns the chain and no fill runs, and
+       never after a stop
+   * - ``a_arm1_from_arm0``, ``a_arm1_swapped``
+     - Prep waits for arm 1 only after arm 0 of a 2-D job left with code OK,
+       and arm 1 carries the tag, JOB_EXP and swapped geometry of arm 0
+   * - ``a_pair_in_job``, ``a_pair_drops_valid``
+     - A pulse of ``spec_pair_next_i`` comes only while the window is valid
+       and prep holds a 2-D job after the handoff of arm 1, and clears the
+       window's valid in the next cycle
 
 Covariance (ej_cov)
 -------------------
@@ -969,8 +997,175 @@ reset.
 Pairing (ej_spec_pair)
 ~~~~~~~~~~~~~~~~~~~~~~
 
-In a 2-D job the scan of arm 1 is followed by a pairing phase, described in
-this subsection.
+``ej_spec`` pairs the angles of the two arms of a 2-D job in a phase of its
+own after arm 1's peaks. ``ej_spec_pair`` holds the x-arm angles, fetches the
+pairing windows, forms the steering values and beams and completes arm 1's
+outgoing context. ``ej_spec_pair_map`` sums P and G over the snapshots in an
+``ej_ram_1r1w`` array, runs the map search and orders and formats the pairs.
+Their lane and CORDIC requests pass through ``ej_spec_issue`` like those of the
+scan.
+
+.. list-table:: Pairing ports of ej_spec
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``spec_arm0_stop_o``
+     - out
+     - Loaded at the output handshake of a 2-D arm-0 context, high when its
+       code is not OK or its ZERO_SIGNAL flag is set, held until the next
+       such handshake
+   * - ``spec_pair_next_o``
+     - out
+     - One-cycle request for the pairing window of a snapshot, given only
+       while ``prep_snap_valid_i`` is high
+   * - ``spec_pair_snap_o``
+     - out
+     - Snapshot index of the request, valid with it
+   * - ``prep_snap_i``
+     - in
+     - The window, channel c in bits 32c + 31 to 32c (real part low)
+   * - ``prep_snap_valid_i``
+     - in
+     - Low from the cycle after a request until the fill is complete
+
+At the output handshake of a 2-D arm-0 context (ALT_M non-zero, ARM = 0)
+``ej_spec_pair`` keeps the context's ANGLE field and the number of reported
+angles as Fx. An arm-1 context that arrives with code OK, without ZERO_SIGNAL
+and without an abort is a pairing job. Its scan runs as in a 1-D job, and
+when the peaks are done spec enters the pairing state instead of the output
+state. A pairing job with K = 0 enters it directly.
+
+Each snapshot n = 0 .. ``NX`` is taken in these steps:
+
+#. Spec requests window n and waits for ``prep_snap_valid_i``.
+#. The steering requests are issued one a cycle: for every x-arm element
+   one ROTATE for each x angle, then for every y-arm element one for each y
+   angle, with one phase register a lane. The lane of an angle is its index
+   in its arm, so the x beams sit on lanes 0 to Fx - 1 and then the y beams
+   on lanes 0 to Fy - 1.
+#. When the last angle of an element returns, spec issues one lane request
+   for the element: DOT for element 0 and DOTACC for the others, with the
+   element's window channel in a0 and a1 of every used lane. Spec reads
+   the window only in these requests.
+#. The result of an arm's last element is rounded into 18-bit beams, x
+   beams in slots 0 to 3 and y beams in slots 4 to 7.
+#. 22 DOT requests form the products of the snapshot (table below), eight
+   P01, eight P23 and six G. Each request repeats its kind's operands, and
+   only one of its results is kept, so the results reach the sums one a
+   cycle. They are added into P and G, or loaded for snapshot 0.
+#. After the last snapshot the map search runs.
+
+.. list-table:: Product requests of a snapshot, lane l
+   :header-rows: 1
+
+   * - Request
+     - a
+     - b0, b1
+     - b2, b3
+     - acc0, acc1
+   * - P01
+     - x beam l
+     - y beam 0
+     - y beam 1
+     - P[l][0], P[l][1]
+   * - P23
+     - x beam l
+     - y beam 2
+     - y beam 3
+     - P[l][2], P[l][3]
+   * - G
+     - long beam 0, 0, 1, 2 on lanes 0 to 3
+     - long beam 1, 3, 2, 3
+     - long beam 2, none, 3, none
+     - G01 and G02, G03, G12 and G13, G23
+
+P and G are held in an ``ej_ram_1r1w`` of 32 words of 38 bits, which the
+macro build maps to one register-file macro. The n-th result of a snapshot
+(n = 0 to 21, counted as the results come back) is taken from the lanes and
+written to the word below. A result is registered with its word while that
+word is read, and the next cycle writes the old sum plus the result through
+the one adder of the array. Snapshot 0 writes the result alone and skips the
+read. The search starts only after the write of the last result.
+
+.. list-table:: Results of a snapshot and their words
+   :header-rows: 1
+
+   * - n
+     - Result
+     - Word
+   * - 0 to 7
+     - acc0 or acc1 (n bit 0) of lane n / 2 of P01
+     - 4 (n / 2) + n bit 0, that is P[l][0] and P[l][1]
+   * - 8 to 15
+     - acc0 or acc1 (n bit 0) of lane (n - 8) / 2 of P23
+     - 4 ((n - 8) / 2) + 2 + n bit 0, that is P[l][2] and P[l][3]
+   * - 16 to 21
+     - G01, G02, G03, G12, G13, G23 from the lanes of the G row above
+     - n
+
+The CORDIC tag of a steering request carries kind 3, the lane, the arm, the
+first and last element and the last lane of the element. The lane tag of a
+pairing request carries op field 3 in bits 5 to 4, the arm, the last element
+and the request kind (beam, P01, P23, G) in bits 7 to 6, and never sets the
+bits that the scan decodes (bits 0 and 3).
+
+The map search is a sequencer over the map vector, one digit of two bits for
+each long-arm angle. A vector that is not onto takes one cycle. A candidate
+takes one cycle to start and one array read for each term, F_long P terms
+when Fx equals Fy, or six steps of a P read and a G read when Fx differs from
+Fy. One cycle adds the last word read, six cycles form L_long sum P - L_short
+sum G from the bits of the two lengths with one shift and add a cycle, and one
+compare ends the candidate. The chosen map's powers stay in the array. They
+are ranked by one signed compare, which takes the index pairs of the G table in
+order in two reads each (the first power is held) and counts the pair's weaker
+power one place down, so an equal power keeps the lower index first. A pair
+whose second index is not below F_long takes no read. The powers are then read
+again one a cycle and formatted in the next cycle with a 37-bit leading-one
+search into the slot of their rank.
+
+Each window request is a step boundary. A stop (``jobq_abort_i`` or the
+parity mark) seen there ends the pairing: no window is requested, the
+outstanding results are drained and spec hands on the context with the stop
+code. The search also takes a stop before every map vector. Pairing reads no
+store word, so the parity mark can only come from the y arm's column load,
+which the scan's own boundaries have already acted on.
+
+At L = LY = 16 with two angles on each arm a snapshot takes 64 steering
+cycles, about 25 cycles of CORDIC and lane latency and about 30 for the 22
+product requests and their results, plus the window fill. The search of two
+angles on two takes about 40 cycles. The back-end testbench, whose window fill
+takes six cycles, measures 167 cycles of pairing for one snapshot, and each
+further snapshot adds about 90. The longest search (four angles onto three)
+takes 36 candidates of 21 cycles and 45 vectors of one cycle, about 820 cycles
+with the ranking and format. Because the stop is taken before every vector,
+the abort latency of pairing is at most one snapshot.
+
+.. list-table:: Checks bound into ej_spec_pair
+   :header-rows: 1
+
+   * - Rule
+     - Meaning
+   * - ownership
+     - No steering, lane or window request without the chain
+   * - window
+     - One request at a time, only while the window is filled, a pulse of one
+       cycle, and no beam request during a fill
+   * - step boundary
+     - No window request in the cycle after a stop, and no request at all
+       once the pairing has stopped
+   * - handoff
+     - The pairing ends only with no result outstanding, and the search
+       starts only when the 22 product results of the last snapshot are back
+
+The state, counters, tags, request flags, Fx, the weak flag and the arm-0 stop
+bit have an asynchronous reset. The kept angles, phases, steering values,
+beams, the array words, the sums and scores of the search, the chosen map, the
+held power, ranks, mantissas and exponents are written before they are read and
+have no reset.
+The angles of the pairs are selected from the kept angles by rank and map
+when the context leaves, so they take no register.
 
 Snapshot fetch
 --------------

@@ -2,9 +2,11 @@
 rtl/ej_ram_1r1w.v
 rtl/ej_rst_sync.v
 rtl/ej_reg_irq.v
+rtl/ej_reg_map.v
 rtl/ej_reg.v
 rtl/ej_jobq.v
 rtl/ej_dma.v
+rtl/ej_prep_fill.v
 rtl/ej_prep.v
 rtl/ej_cov_scale.v
 rtl/ej_cov_group.v
@@ -26,6 +28,8 @@ rtl/ej_spec_rank.v
 rtl/ej_spec_scan.v
 rtl/ej_spec_peak.v
 rtl/ej_spec_issue.v
+rtl/ej_spec_pair_map.v
+rtl/ej_spec_pair.v
 rtl/ej_spec.v
 rtl/ej_res.v
 rtl/ej_top_rot_mux.v

@@ -294,6 +294,9 @@ module ej_top (
   wire [EJ_SNAP_BUF_ADDR_W-1:0] prep_snap_rd_addr;
   wire prep_snap_valid;
   wire cov_snap_next;
+  wire spec_arm0_stop;
+  wire spec_pair_next;
+  wire [EJ_SNAP_IDX_W-1:0] spec_pair_snap;
   wire prep_snap_rd_en;
   wire reg_abort;
   wire [3:0] reg_axi_cache;
@@ -301,6 +304,7 @@ module ej_top (
   wire [2*EJ_CAL_W-1:0] reg_cal_rd_data;
   wire [EJ_CH_MAX*EJ_CH_W-1:0] reg_chmap;
   wire [EJ_CH_MAX*EJ_CH_W-1:0] reg_chmap_pmax;
+  wire [EJ_L_W-1:0] reg_ly;
   wire reg_enable;
   wire [EJ_LOAD_W-1:0] reg_load;
   wire [EJ_ADDR_W-1:0] reg_nrm_base;
@@ -577,6 +581,7 @@ module ej_top (
       .reg_ring_clear_o(reg_ring_clear),
       .reg_chmap_o(reg_chmap),
       .reg_chmap_pmax_o(reg_chmap_pmax),
+      .reg_ly_o(reg_ly),
       .prep_cal_rd_en_i(prep_cal_rd_en),
       .prep_cal_rd_addr_i(prep_cal_rd_addr),
       .reg_cal_rd_data_o(reg_cal_rd_data),
@@ -612,6 +617,7 @@ module ej_top (
       .reg_nrm_prod_i(reg_nrm_prod),
       .reg_ring_clear_i(reg_ring_clear[EJ_RING_CLR_NRM:EJ_RING_CLR_URG]),
       .reg_chmap_pmax_i(reg_chmap_pmax),
+      .reg_ly_i(reg_ly),
       .jobq_urg_cons_o(jobq_urg_cons),
       .jobq_nrm_cons_o(jobq_nrm_cons),
       .jobq_busy_o(jobq_busy),
@@ -736,6 +742,9 @@ module ej_top (
       .prep_snap_o(prep_snap),
       .prep_snap_valid_o(prep_snap_valid),
       .cov_snap_next_i(cov_snap_next),
+      .spec_arm0_stop_i(spec_arm0_stop),
+      .spec_pair_next_i(spec_pair_next),
+      .spec_pair_snap_i(spec_pair_snap),
       .prep_rot_valid_o(prep_rot_valid),
       .prep_rot_op_o(prep_rot_op),
       .prep_rot_tag_o(prep_rot_tag),
@@ -953,7 +962,12 @@ module ej_top (
       .spec_ms_v_rd_half_o(spec_ms_v_rd_half),
       .ms_v_rd_data_i(ms_v_rd_data),
       .spec_ms_v_rd_keep_o(spec_ms_v_rd_keep),
-      .ms_perr_valid_i(ms_perr_valid)
+      .ms_perr_valid_i(ms_perr_valid),
+      .spec_arm0_stop_o(spec_arm0_stop),
+      .spec_pair_next_o(spec_pair_next),
+      .spec_pair_snap_o(spec_pair_snap),
+      .prep_snap_i(prep_snap),
+      .prep_snap_valid_i(prep_snap_valid)
   );
 
   ej_res u_res (
