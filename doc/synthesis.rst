@@ -404,17 +404,17 @@ arrays stay in flip-flops.
      - target
      - measured by
    * - standard-cell area, macros excluded
-     - 33,351 µm²
+     - 34,490 µm²
      - at most 35,000 µm²
      - ``make synth``
    * - macros
-     - 20, 3,503 µm² (8 ``fakeregfile_32x46``, 659 µm², 10
+     - 21, 3,585 µm² (9 ``fakeregfile_32x46``, 742 µm², 10
        ``fakeregfile_64x64``, 2,293 µm², and 2 ``fakeregfile_128x64``,
        550 µm²)
      -
      - ``make synth``
    * - cells
-     - 264,151 standard cells and 20 macros
+     - 290,699 standard cells and 21 macros
      -
      - ``make synth``
    * - multipliers
@@ -426,7 +426,7 @@ arrays stay in flip-flops.
      - 0
      - ``make synth``
    * - worst setup slack, WC, 2,778 ps, data pins
-     - +354 ps (``pwdata`` to ``pslverr`` through ``ej_reg``)
+     - +319 ps (``pwdata`` to ``pslverr`` through ``ej_reg``)
      - at least 0
      - ``make synth``
    * - failing setup endpoints, WC
@@ -455,57 +455,57 @@ without the macros (``make synth``, ``synth_stat.txt``).
      - area (µm²)
      - macros
    * - ``ej_jac``
-     - 62,818
-     - 8,230
+     - 65,247
+     - 7,972
      -
    * - ``ej_rot``
-     - 66,561
-     - 7,867
+     - 60,228
+     - 7,119
      -
-   * - ``ej_cov``
-     - 36,957
-     - 4,393
-     - 6 x 64x64
    * - ``ej_spec``
-     - 25,265
-     - 3,444
-     -
+     - 43,882
+     - 5,148
+     - 1 x 32x46
+   * - ``ej_cov``
+     - 37,656
+     - 4,266
+     - 6 x 64x64
    * - ``ej_cordic``
-     - 23,874
-     - 3,119
+     - 25,283
+     - 3,090
      -
    * - ``ej_prep``
-     - 12,369
-     - 1,722
+     - 18,229
+     - 2,124
      - 3 x 64x64
+   * - ``ej_mstore``
+     - 10,322
+     - 1,111
+     - 8 x 32x46
    * - ``ej_reg``
-     - 7,771
-     - 954
+     - 8,070
+     - 983
      - 1 x 64x64
    * - ``ej_mdl``
-     - 6,873
-     - 886
+     - 7,674
+     - 948
      -
-   * - ``ej_mstore``
-     - 10,463
-     - 1,150
-     - 8 x 32x46
-   * - ``ej_dma``
-     - 3,445
-     - 488
-     - 2 x 128x64
    * - ``ej_jobq``
-     - 4,383
-     - 543
+     - 5,451
+     - 633
      -
+   * - ``ej_dma``
+     - 3,815
+     - 462
+     - 2 x 128x64
    * - ``ej_top`` glue with its owner multiplexers, ``ej_res`` and ``ej_rst_sync``
-     - 3,372
-     - 554
+     - 4,842
+     - 631
      -
    * - total
-     - 264,151
-     - 33,351
-     - 20
+     - 290,699
+     - 34,490
+     - 21
 
 The units add up to the totals that ``make synth`` prints, within the
 rounding of ``synth_stat.txt``. The area of a
@@ -658,19 +658,19 @@ on its own with ``EJ_UNIT`` set to the unit.
 
 The table gives the line that ``syn/pnr_report.py`` printed for each unit
 after ``make pnr UNIT=<unit>``. The cells include the buffers, tap and filler
-cells of the layout. A line marked current comes from a layout of the RTL and
-constraints of this tree, with the settings that ``syn/config.mk`` now holds
-for the unit. The other lines are layouts of the release they name, and every
-one of those units has changed since (resets of control flags, the splits of
-``ej_jac`` and ``ej_reg``, and the ring reach check of ``ej_reg``), so they do
-not describe this tree. ``ej_cov`` has no finished layout of this tree, and
-its line is that of release 1.0. ``ej_mstore`` was laid out at commit
-4917ca9, in which a V read also checked the A parity bit of its word (an OR
-of the two check results in each bank) and reported a failure as an error of
-V. This tree reports it as an error of A in the phase of the V read, which
-adds two flip-flops and the phase select, and the layout was not run again.
-The figures of ``make synth`` in this
-document and of ``make gls`` come from the same commit. ``ej_reg`` was laid
+cells of the layout. No line describes this tree. Each is a layout of the
+RTL it names, with the settings that ``syn/config.mk`` held then, and every
+unit has changed since (resets of control flags, the splits of ``ej_jac`` and
+``ej_reg``, the ring reach check of ``ej_reg``, the V-read check of
+``ej_mstore`` and the 2-D work in ``ej_reg``, ``ej_jobq``, ``ej_prep``,
+``ej_mdl``, ``ej_spec`` and ``ej_res``). ``syn/config.mk`` now also keeps
+``DFFHQx4`` out of synthesis, which changes the netlist of every unit, so
+``make pnr`` must be run again for all of them. ``ej_cov`` has no finished
+layout of the 1-D tree either, and its line is that of release 1.0.
+``ej_mstore`` was laid out at commit 4917ca9, in which a V read also checked
+the A parity bit of its word and reported a failure as an error of V. The
+figures of ``make synth`` in this document and of ``make gls`` are of this
+tree. ``ej_reg`` was laid
 out with ``cov_inject_done_i`` arriving at 70 % of the period, which is later
 than the default of 60 % in ``syn/constraint.sdc`` and so stricter.
 
@@ -731,7 +731,7 @@ than the default of 60 % in ``syn/constraint.sdc`` and so stricter.
      - 0
      - yes
      - pass
-     - current
+     - commit 0656804
    * - ``ej_cordic``
      - full
      - 23,674
@@ -775,7 +775,7 @@ than the default of 60 % in ``syn/constraint.sdc`` and so stricter.
      - 0
      - yes
      - pass
-     - current
+     - commit 0656804
    * - ``ej_dma``
      - full
      - 5,197

@@ -201,9 +201,9 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 
 | unit | size | cells | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | routed | result | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ej_spec` | full | 27,106 | 3,637 | 43 % | +68 / +184 | +27 / +19 | 0 | yes | pass | this tree |
-| `ej_prep` | full | 16,982 | 2,055 | 23 % | +53 / +178 | +61 / +17 | 0 | yes | pass | this tree |
-| `ej_mstore` | full | 11,481 | 1,229 | 57 % | +103 / +590 | +30 / +23 | 0 | yes | pass | this tree with the V-read check (below) |
+| `ej_spec` | full | 27,106 | 3,637 | 43 % | +68 / +184 | +27 / +19 | 0 | yes | pass | commit 0656804 |
+| `ej_prep` | full | 16,982 | 2,055 | 23 % | +53 / +178 | +61 / +17 | 0 | yes | pass | commit 0656804 |
+| `ej_mstore` | full | 11,481 | 1,229 | 57 % | +103 / +590 | +30 / +23 | 0 | yes | pass | commit 4917ca9 (below) |
 | `ej_jac` | M up to 8 | 38,666 | 5,033 | 43 % | +19 / +156 | +24 / +17 | 0 | yes | pass | release 1.1 |
 | `ej_dma` | full | 5,197 | 612 | 63 % | +148 / +218 | +34 / +14 | 0 | yes | pass | release 1.1 |
 | `ej_jobq` | full | 5,355 | 602 | 61 % | +5 / +150 | +33 / +24 | 0 | yes | pass | release 1.1 |
@@ -213,21 +213,15 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 | `ej_cordic` | full | 23,674 | 3,121 | 41 % | +9 / +600 | +21 / +18 | 0 | yes | pass | release 1.0 |
 | `ej_res` | full | 2,799 | 343 | 24 % | +87 / +195 | +22 / +19 | 0 | yes | pass | release 1.0 |
 
-`ej_spec` and `ej_prep` pass with the RTL and constraints of this tree.
-`ej_mstore` passes with the RTL of commit 4917ca9, in which a V read
-already checked the A parity bit of its word (an OR of the two check results
-in each of the eight banks) but reported a failure as an error of V. This
-tree reports it as an error of A with the phase of the V read, which adds two
-flip-flops and the phase select, and the layout, `make synth` and `make gls`
-were not run again on it (known issues). The other lines are layouts of the
-release named in the last column. Every one of those units has changed
-since: their control flags gained resets, `ej_jac` and `ej_reg` were split
-into submodules and `ej_reg` refuses `ENABLE` while a ring ends above
-2^40 - 1, so their lines do not describe this tree. `ej_reg`
-was laid out with `cov_inject_done_i` arriving at 70 % of the period, later
-than the default (60 %) that `syn/constraint.sdc` gives it. `ej_cov` has
-no finished layout of this tree (known issues). Its release 1.0 line is in
-`doc/synthesis.rst`.
+No line of the table describes this tree (known issues). `ej_spec` and
+`ej_prep` passed with the RTL of commit 0656804, before 2-D angle.
+`ej_mstore` passed with the RTL of commit 4917ca9, in which a V read already
+checked the A parity bit of its word but reported a failure as an error of V.
+The other lines are layouts of the release named in the last column.
+`ej_reg` was laid out with `cov_inject_done_i` arriving at 70 % of the
+period, later than the default (60 %) that `syn/constraint.sdc` gives it.
+`ej_cov` has no finished layout of the 1-D tree either. Its release 1.0 line
+is in `doc/synthesis.rst`.
 
 ## Known issues
 
@@ -243,7 +237,7 @@ that they run in CI without failing it.
   timing are tested with the convergence test forced false
   (`test-top-sweep_cap_forced`, `test-top-speed_cap_forced`, and the cluster
   test).
-- `ej_cov` has no finished layout of this tree, a miss after two attempts.
+- `ej_cov` has no finished layout of the 1-D tree, a miss after two attempts.
   `cov_inject_done_o` is now a flop, so the path from `jac_ctx_ready_i`
   that failed the release 1.1 layout (-674 ps after global routing) is gone,
   and `make feedthrough` finds no path through `ej_cov`. The layout of this
@@ -278,7 +272,7 @@ that they run in CI without failing it.
   x arm's MDL over-estimates the single direction it sees, or the two
   sources cancel on the x arm (`make resolution-2d-same-u`).
 - The hold buffers of `ej_cov` (1,206 in the layout of release 1.0) were
-  649 in release 1.1 and are 527 in the unfinished layout of this tree. Of
+  649 in release 1.1 and are 527 in the unfinished layout of the 1-D tree. Of
   the 898 that its clock tree synthesis inserted with the
   platform's macro liberty, 431 delayed the group buffer write data, because
   clock tree synthesis balances the macro clock pins against the average
