@@ -971,11 +971,13 @@ module tb_front;
         tb_rd_keep_a = '0;
         tb_rd_keep_v = '0;
         repeat (EJ_MS_LAT) @(negedge clk);
+        // a V read also checks A's bit of its word and reports its failure as one of A
         expect_eq($sformatf("%s parity error of %s(%0d,%0d)", job.name,
-                            field == EJ_INJ_A ? "A" : "V", i, j), ms_perr_valid, injected[field]);
+                            field == EJ_INJ_A ? "A" : "V", i, j), ms_perr_valid,
+                  injected[EJ_INJ_A] | (field == EJ_INJ_V && injected[EJ_INJ_V]));
         if (ms_perr_valid)
           expect_eq($sformatf("%s reported field of (%0d,%0d)", job.name, i, j), ms_perr_field,
-                    field == EJ_INJ_A ? EJ_MS_FIELD_A : EJ_MS_FIELD_V);
+                    injected[EJ_INJ_A] ? EJ_MS_FIELD_A : EJ_MS_FIELD_V);
       end
     end
     release_chain(job, arm, ctx, more);
