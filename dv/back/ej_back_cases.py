@@ -560,6 +560,17 @@ def pair_cases(seed, spectrum):
                   job_exp=28),
         pair_case(rng, spectrum, "pair_no_x_angle", 8, 8, 6, 6, 0, 0, [(0.2, 0.3, 0)], 20,
                   flat_x=True),
+        # one arm sees sources that share a direction on the other, so the counts differ
+        pair_case(rng, spectrum, "pair_x1_y3", 16, 16, 12, 12, 3, 3,
+                  [(0.2, -0.4, 0), (0.2, 0.1, 0), (0.2, 0.5, 0)], 30),
+        pair_case(rng, spectrum, "pair_x1_y4", 16, 16, 12, 12, 3, 4,
+                  [(0.2, -0.6, 0), (0.2, -0.2, 0), (0.2, 0.25, 0), (0.2, 0.7, 0)], 30),
+        pair_case(rng, spectrum, "pair_x2_y4", 16, 16, 12, 12, 3, 4,
+                  [(-0.3, -0.6, 0), (-0.3, -0.2, 0), (0.4, 0.25, 0), (0.4, 0.7, 0)], 30),
+        pair_case(rng, spectrum, "pair_x4_y1", 16, 16, 12, 12, 3, 4,
+                  [(-0.6, 0.2, 0), (-0.2, 0.2, 0), (0.25, 0.2, 0), (0.7, 0.2, 0)], 30),
+        pair_case(rng, spectrum, "pair_x4_y2", 16, 16, 12, 12, 3, 4,
+                  [(-0.6, -0.3, 0), (-0.2, -0.3, 0), (0.25, 0.4, 0), (0.7, 0.4, 0)], 30),
     ]
 
 

@@ -545,7 +545,7 @@ task automatic test_cfg_busy();
   logic err;
   int unsigned taken;
   longint unsigned start;
-  logic [11:0] unmapped[5] = '{12'h038, 12'h0FC, 12'h180, 12'h400, 12'hFFC};
+  logic [11:0] unmapped[5] = '{12'h03C, 12'h0FC, 12'h180, 12'h400, 12'hFFC};
 
   start_env("cfg_default.hex", 16, 64, 64);
   load_cases("every_m.hex");
