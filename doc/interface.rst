@@ -286,7 +286,7 @@ writes.
    * - 0x000
      - ``ID``
      - RO
-     - Identification, 0x454A0101
+     - Identification, 0x454A0102
    * - 0x004
      - ``CTRL``
      - RW
@@ -491,7 +491,7 @@ ID (0x000)
    * - 7:0
      - ``MINOR``
      - RO
-     - 0x01
+     - 0x02
      - Minor version
 
 .. list-table:: ID values of the releases
@@ -510,6 +510,12 @@ ID (0x000)
        ``STORE_INJECT``, the interrupt cause ``STORE_FAULT`` and the record
        code STORE_ERROR) and Doppler-neighbour snapshots (the descriptor
        fields ``NX`` and ``STRIDE``)
+   * - 0x454A0102
+     - 1.2
+     - 2-D angle on an L-shaped subarray (the register ``Y_ARM``, the
+       descriptor fields ``MY``, ``START_Y`` and ``STEP_Y``, the 2-D record
+       and the status mark ``TWO_D``), and a V read of the matrix store that
+       also checks A's parity bit of its word
 
 CTRL (0x004)
 ~~~~~~~~~~~~

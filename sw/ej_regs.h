@@ -42,7 +42,7 @@
 #define EJ_REG_CHMAP(m) (0x100u + 4u * (uint32_t)(m))
 #define EJ_REG_CAL(set, m) (0x200u + 128u * (uint32_t)(set) + 4u * (uint32_t)(m))
 
-#define EJ_ID_VALUE 0x454A0101u
+#define EJ_ID_VALUE 0x454A0102u
 #define EJ_ID_BLOCK(v) (((uint32_t)(v) >> 16) & 0xFFFFu)
 #define EJ_ID_MAJOR(v) (((uint32_t)(v) >> 8) & 0xFFu)
 #define EJ_ID_MINOR(v) ((uint32_t)(v) & 0xFFu)

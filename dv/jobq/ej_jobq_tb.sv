@@ -8,7 +8,7 @@ module ej_jobq_tb;
   localparam logic [39:0] NrmRegion = 40'h00_8000_2000;
   localparam logic [39:0] ResRegion = 40'h03_0000_0000;
   localparam int CodeW = EJ_CODE_W;
-  localparam logic [31:0] IdValue = 32'h454A_0101;
+  localparam logic [31:0] IdValue = 32'h454A_0102;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;

@@ -73,7 +73,7 @@ package ej_tb_pkg;
   typedef int cfg_t[256];
 
   // identification of release 1.1
-  localparam logic [31:0] IdValue = 32'h454A_0101;
+  localparam logic [31:0] IdValue = 32'h454A_0102;
 
   // configuration image, laid out as the model takes it
   localparam int CfgThresh = 0;

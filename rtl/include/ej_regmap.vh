@@ -72,4 +72,4 @@ localparam [EJ_RING_SIZE_W-1:0] EJ_RING_SIZE_MAX = 11'd1024;
 localparam [2*EJ_CAL_W-1:0] EJ_CAL_UNITY = 32'h0000_4000;
 localparam [EJ_L_W-1:0] EJ_LY_MAX = 6'd29;
 
-localparam [31:0] EJ_ID_VALUE = 32'h454A_0101;
+localparam [31:0] EJ_ID_VALUE = 32'h454A_0102;

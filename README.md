@@ -13,17 +13,17 @@ angles into (u, v) sines from the snapshots. The block runs on one
 clock (360 MHz in the reference flow) with an APB4 register port and a 128-bit
 AXI4 master.
 
-Release 1.1 of the block, whose ID register reads 0x454A0101, adds parity on
-the matrix store with fault reporting and Doppler-neighbour snapshots to
-release 1.0 (ID 0x454A0100, commit 1e57bb0), which had every feature of the
-requirements. A descriptor of release 1.0 whose reserved bytes are zero gives
-the same record on release 1.1 bit for bit, unless its snapshot runs past the
-top of the 40-bit address space. A configuration whose ring runs past that
-top, which release 1.0 wrapped round to address 0, is refused when `ENABLE`
-is written. This tree adds 2-D angle on an L-shaped subarray to release 1.1
-and is not marked as a release: its ID register still reads 0x454A0101. A
-descriptor of release 1.1 (byte 23 and bytes 28 to 31 zero) gives its record
-bit for bit. The known issues at the end list every target that is not met
+Release 1.2 of the block, whose ID register reads 0x454A0102, adds 2-D angle
+on an L-shaped subarray, and a check of A's parity bit on every V read of the
+matrix store, to release 1.1 (ID 0x454A0101), which added parity on the
+matrix store with fault reporting and Doppler-neighbour snapshots to release
+1.0 (ID 0x454A0100, commit 1e57bb0), which had every feature of the
+requirements. A descriptor of release 1.1 (byte 23 and bytes 28 to 31 zero)
+gives its record bit for bit on release 1.2. A descriptor of release 1.0
+whose reserved bytes are zero gives the same record bit for bit, unless its
+snapshot runs past the top of the 40-bit address space. A configuration whose
+ring runs past that top, which release 1.0 wrapped round to address 0, is
+refused when `ENABLE` is written. The known issues at the end list every target that is not met
 and every check that fails.
 
 ```
