@@ -16,7 +16,8 @@ Yosys otherwise maps every flip-flop without reset to it (0.365 um²), while
 slack rose from +332 ps to +369 ps. The whole design
 is too large for one layout on the project's machines, so ``make pnr`` lays
 out the units one at a time from the same configuration and constraints.
-``make gls`` runs two jobs on the synthesized netlist in Icarus Verilog.
+``make gls`` runs three jobs, two 1-D jobs and one 2-D job, on the
+synthesized netlist in Icarus Verilog.
 
 Running
 -------
@@ -885,8 +886,8 @@ Gate-level check
 
 ``dv/gls/gls_tb.v`` is a plain Verilog testbench for Icarus Verilog. It drives
 the registers over APB, serves the AXI master from a simple memory without
-wait states, and runs two jobs from the normal ring with the configuration of
-``cfg_default.hex``:
+wait states, and runs three jobs from the normal ring with the configuration
+of ``cfg_default.hex`` and ``Y_ARM`` set to 8:
 
 .. list-table::
    :header-rows: 1
@@ -901,17 +902,33 @@ wait states, and runs two jobs from the normal ring with the configuration of
      - job 5 of the same file (M = 4, L = 4, automatic K)
      - two, NX = 1 and STRIDE = -512, so snapshot 0 (that of job 5) is at
        0x4200 and snapshot 1 (that of job 0) at 0x4000
+   * - 2
+     - job 0 of ``dv/tests/cases/gls_2d.hex``, a 2-D job on the L-shaped
+       subarray with L = ``LY`` = 8 and M = ``MY`` = 6, two sources at
+       (u, v) = (-0.4, 0.35) and (0.3, -0.25), K given as 2, 64 bins on
+       each arm
+     - one of 15 channels, at 0x6000
 
 ``dv/gls/job.py`` writes the memory image and the register writes of these
 jobs and takes their expected records from the C model (``ej_model_cli``).
 Each ``--job`` names one job of the case file, or a comma-separated list of
 jobs whose snapshots, in that order, form one job with the descriptor fields
-of the first. Every flip-flop and macro word starts unknown. The reset is held
-for 8 cycles, and from 4 cycles after its release on, ``pready``,
+of the first. A ``--job`` of the form ``FILE:LIST`` takes its jobs from the
+case file ``FILE`` instead. A case job with ``MY`` set gives a 2-D
+descriptor, and the ``LY`` it was drawn for is written to ``Y_ARM`` before
+the engine is enabled and given to the model with the configuration of every
+job; a 1-D job does not read it, and the records of jobs 0 and 1 are those of
+the run without the 2-D job. ``gls_2d.hex`` is written by
+``dv/scen/gen_2d.py`` with a random generator of its own, so that the other
+2-D sets keep their draws. The model finds both sources in the 2-D job, at
+(-0.4012, 0.3493) and (0.3015, -0.2496). The testbench reads ``ID`` first
+and checks that it holds 0x454A0102. Every flip-flop and macro word starts
+unknown. The reset is held for 8 cycles, and from 4 cycles after its release
+on, ``pready``,
 ``pslverr``, ``irq`` and every AXI valid and ready output must be known in
 every cycle. ``COAL_COUNT`` is set to the number of jobs, so the interrupt
 rises when the last record is written. The test passes when the interrupt
-rises within 5,000 cycles of the doorbell (``+limit`` changes this),
+rises within 10,000 cycles of the doorbell (``+limit`` changes this),
 ``RES_PROD`` reads the number of jobs and every 64-byte record equals the
 model's. The testbench prints the cycle at which each write burst completes,
 counted from time zero.
@@ -924,20 +941,26 @@ counted from time zero.
      - run time
      - measured by
    * - RTL, flip-flop arrays
-     - pass, records written in cycles 778 and 1,747 (721 and 1,690 cycles
-       after the doorbell), interrupt 1,695 cycles after the doorbell
-     - 7 s
+     - pass, records written in cycles 781, 1,750 and 5,191 (721, 1,690 and
+       5,131 cycles after the doorbell), interrupt 5,136 cycles after the
+       doorbell
+     - 4 s
      - ``make gls-rtl-flops``
    * - RTL, macro models
-     - pass, records written in cycles 778 and 1,747 (721 and 1,690 cycles
-       after the doorbell), interrupt 1,695 cycles after the doorbell
-     - 5 s
+     - pass, records written in cycles 781, 1,750 and 5,191 (721, 1,690 and
+       5,131 cycles after the doorbell), interrupt 5,136 cycles after the
+       doorbell
+     - 4 s
      - ``make gls-rtl``
    * - netlist of ``make synth``
-     - pass, records written in cycles 778 and 1,747 (721 and 1,690 cycles
-       after the doorbell), interrupt 1,695 cycles after the doorbell
-     - 402 s
+     - not yet run with the 2-D job
+     -
      - ``make gls``
+
+The 1-D jobs take as many cycles after the doorbell as they did when the
+check ran them alone, and their records are written three cycles later from
+time zero, because the ``Y_ARM`` write comes before the doorbell. The record
+of the 2-D job is written 3,441 cycles after the second.
 
 The netlist is run with the RVT cell models and ``empty.v`` of the platform
 and the project's macro models.

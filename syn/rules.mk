@@ -59,16 +59,18 @@ GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 GLS_FLAGS := -g2012 -s gls_tb -I$(RTL_INC)
 GLS_ARGS ?=
 
-# the M = 4 job, then jobs 5 and 0 of the file as the two snapshots of one job
+# the M = 4 job, then jobs 5 and 0 of the file as the two snapshots of one job,
+# then the 2-D job of gls_2d.hex (L = LY = 8, M = MY = 6, two sources, K = 2)
 gls-job: $(MODEL_OUT)/ej_model_cli
 	$(PYTHON) dv/gls/job.py --cfg dv/tests/cases/cfg_default.hex --cases dv/tests/cases/smoke_m4.hex \
-	  --job 0 --job 5,0 --stride=-512 --model $(MODEL_OUT)/ej_model_cli --out $(GLS_OUT)
+	  --job 0 --job 5,0 --job dv/tests/cases/gls_2d.hex:0 --stride=-512 \
+	  --model $(MODEL_OUT)/ej_model_cli --out $(GLS_OUT)
 
 gls-rtl: gls-job
 	iverilog $(GLS_FLAGS) -DEJ_RAM_MACRO -o $(GLS_OUT)/rtl.vvp -f $(RTL_F) $(MACRO_MODELS) dv/gls/gls_tb.v
 	dv/gls/run.sh $(GLS_OUT)/rtl.vvp $(GLS_OUT) $(GLS_ARGS)
 
-# the same job with flip-flop arrays, which shows the testbench apart from the macros
+# the same jobs with flip-flop arrays, which shows the testbench apart from the macros
 gls-rtl-flops: gls-job
 	iverilog $(GLS_FLAGS) -o $(GLS_OUT)/rtl_flops.vvp -f $(RTL_F) dv/gls/gls_tb.v
 	dv/gls/run.sh $(GLS_OUT)/rtl_flops.vvp $(GLS_OUT) $(GLS_ARGS)

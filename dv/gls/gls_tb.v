@@ -325,7 +325,7 @@ module gls_tb;
 
   initial begin
     if (!$value$plusargs("job=%s", job_dir)) job_dir = "build/gls";
-    if (!$value$plusargs("limit=%d", limit)) limit = 5000;
+    if (!$value$plusargs("limit=%d", limit)) limit = 10000;
     for (n = 0; n < MEM_WORDS; n = n + 1) mem[n] = 0;
     for (n = 0; n < 2 + 64 * MAX_RECORDS; n = n + 1) expected[n] = 16'hxxxx;
     $readmemh({job_dir, "/mem.hex"}, mem);
@@ -348,6 +348,8 @@ module gls_tb;
     if (value !== EJ_ID_VALUE) begin
       $display("ID reads %h, expected %h", value, EJ_ID_VALUE);
       errors = errors + 1;
+    end else begin
+      $display("ID reads %h", value);
     end
 
     // rings, configuration, enable and doorbell

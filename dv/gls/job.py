@@ -14,6 +14,7 @@ REG_CTRL = 0x004
 REG_IRQ_ENABLE = 0x010
 REG_COAL_COUNT = 0x014
 REG_JOB_CFG = 0x020
+REG_Y_ARM = 0x038
 REG_RING_BASE = {"urg": 0x040, "nrm": 0x060, "res": 0x080}
 REG_NRM_PROD = 0x06C
 REG_CHMAP = 0x100
@@ -21,6 +22,7 @@ REG_CAL = 0x200
 
 CFG_THRESH = 0
 CFG_LOAD = 1
+CFG_LY = 2
 CFG_MAP = 32
 CFG_CAL = 128
 CAL_UNITY = 0x4000
@@ -75,9 +77,10 @@ def compose(cases, spec, stride):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--cfg", required=True)
-    parser.add_argument("--cases", required=True)
+    parser.add_argument("--cases", required=True, help="case file of the jobs that name none")
     parser.add_argument("--job", action="append", required=True,
-                        help="case job, or a comma-separated list whose snapshots make one job")
+                        help="case job, or a comma-separated list whose snapshots make one job, "
+                        "after FILE: when the jobs are those of another case file")
     parser.add_argument("--stride", type=lambda text: int(text, 0), default=-0x200)
     parser.add_argument("--model", required=True)
     parser.add_argument("--out", required=True)
@@ -88,13 +91,27 @@ def main():
         raise SystemExit(f"at most {RING_SIZE - 1} jobs fit the rings")
 
     cfg = (read_words(args.cfg) + [0] * 256)[:256]
-    cases = read_words(args.cases)
+    files = {}
+    jobs = []
+    for spec in args.job:
+        path, _, indices = spec.rpartition(":")
+        path = path or args.cases
+        if path not in files:
+            files[path] = read_words(path)
+        jobs.append((spec, *compose(files[path], indices, args.stride)))
+
+    # a 2-D job has MY set, and the LY that it was drawn for goes to Y_ARM,
+    # which holds one value for the whole run and which a 1-D job does not read
+    arms = {job[4] >> 16 & 0xFF for _, job, _, _, _ in jobs if job[4] >> 8 & 0xFF}
+    if len(arms) > 1:
+        raise SystemExit(f"the 2-D jobs were drawn for LY {sorted(arms)}, Y_ARM holds one")
+    if arms:
+        cfg[CFG_LY] = arms.pop()
 
     # every job gets its own region, with snapshot 0 placed so that the others stay inside it
     memory = {}
     records = []
-    for slot, spec in enumerate(args.job):
-        job, nx, stride, snaps = compose(cases, spec, args.stride)
+    for slot, (spec, job, nx, stride, snaps) in enumerate(jobs):
         region = SNAP_BASE + slot * SNAP_REGION * SNAPS_MAX
         addr = region + max(0, -stride * nx)
         if max(0, stride * nx) + addr + 128 > region + SNAP_REGION * SNAPS_MAX:
@@ -111,7 +128,9 @@ def main():
         desc[16:20] = job[2].to_bytes(4, "little")
         desc[20:22] = (job[3] & 0xFFFF).to_bytes(2, "little")
         desc[22] = nx
+        desc[23] = job[4] >> 8 & 0xFF
         desc[24:28] = (stride & 0xFFFFFFFF).to_bytes(4, "little")
+        desc[28:32] = job[7].to_bytes(4, "little")
         memory[NRM_BASE + 32 * slot] = bytes(desc)
 
         # expected record from the C model, normal ring, no bus error
@@ -123,8 +142,9 @@ def main():
         if len(record) != 64:
             raise SystemExit(f"job {spec}: model gave no 64-byte record")
         records.append(record)
-        print(f"job {slot}: case job {spec}, M {m} L {length} K {k}, NX {nx}, stride {stride}, "
-              f"snapshot 0 at {addr:#x}")
+        y_arm = f" MY {desc[23]} LY {cfg[CFG_LY]}" if desc[23] else ""
+        print(f"job {slot}: case job {spec}, M {m} L {length}{y_arm} K {k}, NX {nx}, "
+              f"stride {stride}, snapshot 0 at {addr:#x}")
 
     # registers, with the map and gains written only where they leave their reset values
     writes = []
@@ -132,6 +152,8 @@ def main():
         writes += [(REG_RING_BASE[ring], base), (REG_RING_BASE[ring] + 4, 0),
                    (REG_RING_BASE[ring] + 8, RING_SIZE)]
     writes.append((REG_JOB_CFG, cfg[CFG_THRESH] | cfg[CFG_LOAD] << 8))
+    if cfg[CFG_LY]:
+        writes.append((REG_Y_ARM, cfg[CFG_LY]))
     writes += [(REG_CHMAP + 4 * n, cfg[CFG_MAP + n]) for n in range(32) if cfg[CFG_MAP + n] != n]
     writes += [(REG_CAL + 4 * n, cfg[CFG_CAL + n]) for n in range(128)
                if cfg[CFG_CAL + n] != CAL_UNITY]

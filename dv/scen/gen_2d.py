@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Seeded 2-D scenarios on the L-shaped subarray for the top-level testbench.
 
-Writes the 2-D job sets read by dv/tb into dv/tests/cases, in the job-set
-format of gen_scenarios.py:
+Writes the 2-D job sets read by dv/tb, and the 2-D job of the gate-level
+check in dv/gls, into dv/tests/cases, in the job-set format of
+gen_scenarios.py:
 
     python3 dv/scen/gen_2d.py --seed 2
 
@@ -228,6 +229,15 @@ def figure_jobs(rng, tag, count, cells, k=2, sources=None, snr_db=20.0):
                      amplitude=16000.0) for n in range(count)]
 
 
+def gls_jobs(rng):
+    """The 2-D job of the gate-level check, short enough for the netlist: L = LY
+    = 8, M = MY = 6, two sources at distinct u and v, K given as 2, one
+    snapshot, 64 bins on each arm."""
+    grid = (-32256, 1024, -32256, 1024)
+    return [make_job(rng, 0x2D600000, 8, 8, 6, 6, 2, [(-0.4, 0.35), (0.3, -0.25)], 64, grid,
+                     powers=[0.0, 0.0], snr_db=25.0, amplitude=16000.0)]
+
+
 def scen_gains(seed):
     """The gain errors drawn first by gen_scenarios.py with the same seed."""
     rng = np.random.default_rng(seed)
@@ -258,7 +268,9 @@ def main():
             "two_d_same_u.hex": same_u_jobs(rng),
             "two_d_arms.hex": arm_level_jobs(rng),
             "speed_2d.hex": figure_jobs(rng, 0x2D400000, 200, 1),
-            "speed_2d_n8.hex": figure_jobs(rng, 0x2D500000, 200, 8)}
+            "speed_2d_n8.hex": figure_jobs(rng, 0x2D500000, 200, 8),
+            # a generator of its own, so that the sets above keep their draws
+            "gls_2d.hex": gls_jobs(np.random.default_rng(args.seed))}
     for name, jobs in sets.items():
         scen.write_jobs(os.path.join(args.out, name), jobs, args.seed, origin)
 
