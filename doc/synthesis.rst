@@ -670,10 +670,14 @@ unit has changed since (resets of control flags, the splits of ``ej_jac`` and
 layout of the 1-D tree either, and its line is that of release 1.0.
 ``ej_mstore`` was laid out at commit 4917ca9, in which a V read also checked
 the A parity bit of its word and reported a failure as an error of V. The
-figures of ``make synth`` in this document and of ``make gls`` are of this
-tree. ``ej_reg`` was laid
-out with ``cov_inject_done_i`` arriving at 70 % of the period, which is later
-than the default of 60 % in ``syn/constraint.sdc`` and so stricter.
+figures of ``make gls`` are of this tree. Those of ``make synth`` in this
+document are of commit 857485c, whose RTL differs from this tree only in the
+value of ``ID`` (0x454A0101). The netlist of this tree, on which ``make gls``
+ran, gives 34,473 µm² of standard cells, 290,587 standard cells and 21
+macros, 19 multipliers, a worst setup slack of +295 ps at WC on the same
+path, no failing endpoint and a worst hold slack of -30 ps at BC. ``ej_reg``
+was laid out with ``cov_inject_done_i`` arriving at 70 % of the period, which
+is later than the default of 60 % in ``syn/constraint.sdc`` and so stricter.
 
 .. list-table::
    :header-rows: 1
@@ -953,8 +957,10 @@ counted from time zero.
      - 4 s
      - ``make gls-rtl``
    * - netlist of ``make synth``
-     - not yet run with the 2-D job
-     -
+     - pass, records written in cycles 781, 1,750 and 5,191 (721, 1,690 and
+       5,131 cycles after the doorbell), interrupt 5,136 cycles after the
+       doorbell, no control output unknown after reset
+     - 400 s
      - ``make gls``
 
 The 1-D jobs take as many cycles after the doorbell as they did when the
