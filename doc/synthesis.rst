@@ -405,7 +405,7 @@ arrays stay in flip-flops.
      - target
      - measured by
    * - standard-cell area, macros excluded
-     - 34,490 µm²
+     - 34,473 µm²
      - at most 35,000 µm²
      - ``make synth``
    * - macros
@@ -415,7 +415,7 @@ arrays stay in flip-flops.
      -
      - ``make synth``
    * - cells
-     - 290,699 standard cells and 21 macros
+     - 290,587 standard cells and 21 macros
      -
      - ``make synth``
    * - multipliers
@@ -427,7 +427,7 @@ arrays stay in flip-flops.
      - 0
      - ``make synth``
    * - worst setup slack, WC, 2,778 ps, data pins
-     - +319 ps (``pwdata`` to ``pslverr`` through ``ej_reg``)
+     - +295 ps (``pwdata`` to ``pslverr`` through ``ej_reg``)
      - at least 0
      - ``make synth``
    * - failing setup endpoints, WC
@@ -461,15 +461,15 @@ without the macros (``make synth``, ``synth_stat.txt``).
      -
    * - ``ej_rot``
      - 60,228
-     - 7,119
+     - 7,123
      -
    * - ``ej_spec``
-     - 43,882
+     - 44,160
      - 5,148
      - 1 x 32x46
    * - ``ej_cov``
      - 37,656
-     - 4,266
+     - 4,262
      - 6 x 64x64
    * - ``ej_cordic``
      - 25,283
@@ -484,8 +484,8 @@ without the macros (``make synth``, ``synth_stat.txt``).
      - 1,111
      - 8 x 32x46
    * - ``ej_reg``
-     - 8,070
-     - 983
+     - 7,958
+     - 966
      - 1 x 64x64
    * - ``ej_mdl``
      - 7,674
@@ -500,12 +500,12 @@ without the macros (``make synth``, ``synth_stat.txt``).
      - 462
      - 2 x 128x64
    * - ``ej_top`` glue with its owner multiplexers, ``ej_res`` and ``ej_rst_sync``
-     - 4,842
-     - 631
+     - 4,564
+     - 634
      -
    * - total
-     - 290,699
-     - 34,490
+     - 290,587
+     - 34,473
      - 21
 
 The units add up to the totals that ``make synth`` prints, within the
@@ -527,62 +527,62 @@ point. Paths from an input port start 833 ps into the cycle.
      - levels
      - start point
      - end point
-   * - 354
+   * - 295
      - 18
-     - ``pwdata[1]``
+     - ``pwdata[3]``
      - ``pslverr`` (output)
-   * - 698
-     - 12
+   * - 699
+     - 14
      - ``paddr[2]``
-     - ``u_reg/reg_chmap_o[14]``
-   * - 722
+     - ``u_reg/prdata_q[4]``
+   * - 714
      - 20
      - ``u_jac/jac_state_q[0]``
-     - ``u_mstore/g_bank[2].u_ram/g_small.u_rf`` (macro)
-   * - 968
-     - 34
-     - ``u_rot/g_lane[2].nshift_s3[1]``
-     - ``u_rot/g_lane[0].r1_s4[20]``
-   * - 1,329
-     - 32
-     - ``u_cordic/cor_mb_s14[9]``
+     - ``u_mstore/g_bank[6].u_ram/g_small.u_rf`` (macro)
+   * - 1,034
+     - 35
+     - ``u_rot/g_lane[2].is_cmul_s2``
+     - ``u_rot/g_lane[0].sum0_s3[45]``
+   * - 1,162
+     - 33
+     - ``u_cov/cov_ctx_o[41]``
+     - ``u_cov/u_scale/scale_high_s1[39]``
+   * - 1,249
+     - 31
+     - ``u_cordic/cor_mb_s14[1]``
      - ``u_cordic/cor_prod_x_s15[39]``
-   * - 1,384
-     - 27
-     - ``u_cov/u_group/u_group_buf/g_wide.g_tile[1].u_rf`` (macro)
-     - ``u_cov/u_scale/scale_wb_val_q[46]``
-   * - 1,397
-     - 27
+   * - 1,364
+     - 28
      - ``u_jac/u_rows/aw_pair_q[0]``
-     - ``u_jac/u_rows/row_piv_apq_o[106]``
-   * - 1,501
+     - ``u_jac/u_rows/row_piv_apq_o[143]``
+   * - 1,480
+     - 26
+     - ``u_spec/spec_ctx_q[37]``
+     - ``u_spec/u_pair/u_map/map_expo_o[21]``
+   * - 1,484
      - 23
-     - ``u_mdl/mdl_index_q[2]``
-     - ``u_mdl/mdl_noise_sum_q[25]``
-   * - 1,608
+     - ``u_mdl/mdl_index_q[0]``
+     - ``u_mdl/mdl_noise_sum_q[22]``
+   * - 1,609
      - 8
      - ``rvalid``
-     - ``u_dma/u_trk_ram.rd_data_o[7]``
-   * - 1,660
-     - 18
-     - ``u_rot/rot_tag_o[1]``
-     - ``u_spec/u_scan/spec_proj_q[18]``
-   * - 1,857
+     - ``u_dma/u_trk_ram.rd_data_o[5]``
+   * - 1,760
+     - 21
+     - ``u_spec/u_min/min_used_q[0]``
+     - ``u_res/res_rec_data_o[153]``
+   * - 1,805
+     - 17
+     - ``u_jac/jac_state_q[0]``
+     - ``u_prep/u_fill/fill_step_last_q[3]``
+   * - 1,889
      - 16
      - ``u_jobq/starve_count_q[1]``
      - ``u_jobq/jobq_desc_req_addr_o[39]``
-   * - 1,987
-     - 13
-     - ``u_prep/u_zram/g_wide.g_tile[2].u_rf`` (macro)
-     - ``u_prep/prep_norm_sum_v2_q[194]``
-   * - 2,012
-     - 14
-     - ``u_reg/reg_res_size_o[2]``
-     - ``u_res.res_rec_data_o[147]``
-   * - 2,269
+   * - 2,306
      - 7
      - ``u_jac/jac_state_q[0]``
-     - ``u_cor_mux.cor_req_tag_o[3]``
+     - ``u_cor_mux.cor_req_y_o[11]``
    * - 2,625
      - 1
      - ``u_rst_sync.sync_q[0]``
@@ -591,11 +591,11 @@ point. Paths from an input port start 833 ps into the cycle.
 The CORDIC request is registered after its owner multiplexer
 (``ej_top_cor_mux``), so the path from the Jacobi sequencer into the CORDIC
 input fold, 1,734 ps over 34 levels before that register was added, now ends
-at the register with 2,269 ps of slack. The parity trees on the write data of
+at the register with 2,306 ps of slack. The parity trees on the write data of
 the matrix store, which now include the word address, add levels to the path
-from the Jacobi sequencer into the store macros, which keeps 722 ps of slack.
+from the Jacobi sequencer into the store macros, which keeps 714 ps of slack.
 The worst path of the design is the range check of an APB write, from
-``pwdata`` through ``ej_reg`` to ``pslverr`` in the same cycle, with 354 ps
+``pwdata`` through ``ej_reg`` to ``pslverr`` in the same cycle, with 295 ps
 of slack.
 
 Layout
@@ -670,12 +670,8 @@ unit has changed since (resets of control flags, the splits of ``ej_jac`` and
 layout of the 1-D tree either, and its line is that of release 1.0.
 ``ej_mstore`` was laid out at commit 4917ca9, in which a V read also checked
 the A parity bit of its word and reported a failure as an error of V. The
-figures of ``make gls`` are of this tree. Those of ``make synth`` in this
-document are of commit 857485c, whose RTL differs from this tree only in the
-value of ``ID`` (0x454A0101). The netlist of this tree, on which ``make gls``
-ran, gives 34,473 µm² of standard cells, 290,587 standard cells and 21
-macros, 19 multipliers, a worst setup slack of +295 ps at WC on the same
-path, no failing endpoint and a worst hold slack of -30 ps at BC. ``ej_reg``
+figures of ``make synth`` and ``make gls`` in this document are of this tree.
+``ej_reg``
 was laid out with ``cov_inject_done_i`` arriving at 70 % of the period, which
 is later than the default of 60 % in ``syn/constraint.sdc`` and so stricter.
 
