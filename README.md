@@ -141,7 +141,7 @@ and SciPy, and the OpenROAD flow with the ASAP7 platform.
 | `make coverage` | line, branch and cover-point coverage over the tests |
 | `make synth` | ASAP7 synthesis and timing of the whole design in the OpenROAD flow (outside CI) |
 | `make pnr`, `make pnr UNIT=<unit>` | layout of the units one at a time, one result line per unit (outside CI) |
-| `make gls`, `make gls-rtl` | the M = 4 job and a job of two snapshots on the synthesized netlist, or on the RTL, in Icarus Verilog (outside CI) |
+| `make gls`, `make gls-rtl` | the M = 4 job, a job of two snapshots and a 2-D job on the synthesized netlist, or on the RTL, in Icarus Verilog (outside CI) |
 | `make mdl-rate`, `make resolution-auto`, `make resolution-doppler` | model-order figure with one and four snapshots, resolution with automatic K, and resolution with four snapshots (outside CI) |
 | `make resolution-2d`, `make resolution-2d-auto`, `make resolution-2d-same-u`, `make resolution-2d-same-u-auto` | 2-D figures: two sources 0.1 apart in u and v, and two sources at one u, with K given and automatic (outside CI) |
 
@@ -178,14 +178,14 @@ RTL with the macro models unless it says model.
 | line and branch coverage | 99.7 % of lines (3,988 of 3,999) and 99.4 % of branches (1,940 of 1,951), 164 of 164 plan cover points | at least 90 %, every plan point | `make coverage` (in `make ci`) |
 | formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, a V read that a bank serves from another word flagged through A's parity bit, Jacobi ordering at M = 4, 5, 6 and 16, job path for 1-D and 2-D jobs with one record a job and the held arm 0 of a 2-D job reaching only its own record, every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, and bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 29 cycles and an abort completes within 20 | proved | `make formal` |
 | mutants, 36 live (`doc/mutants.rst`) | 32 killed, 2 proved equivalent (m08, m14), 2 waived (m13, m36) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14` |
-| standard-cell area, ASAP7, after synthesis, macros excluded | 34,490 um^2 (1-D tree before 2-D angle: 33,616 um^2) | at most 35,000 um^2 | `make synth` |
+| standard-cell area, ASAP7, after synthesis, macros excluded | 34,473 um^2 (1-D tree before 2-D angle: 33,616 um^2) | at most 35,000 um^2 | `make synth` |
 | register-file macros | 21 (9 of 32x46, 10 of 64x64, 2 of 128x64), 3,585 um^2 | | `make synth` |
-| cells | 290,699 standard cells and 21 macros | | `make synth` |
+| cells | 290,587 standard cells and 21 macros | | `make synth` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
-| worst setup slack at 2,778 ps, WC corner, before placement | +319 ps, no failing endpoint | at least 0 | `make synth` |
+| worst setup slack at 2,778 ps, WC corner, before placement | +295 ps, no failing endpoint | at least 0 | `make synth` |
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
-| gate-level check from unknown state, the M = 4 job and a job of two snapshots, RTL with macro models in Icarus | both records equal to the model, written in cycles 778 and 1,747 | | `make gls-rtl` |
-| the same on the synthesized netlist of this tree | both records equal to the model, written in cycles 778 and 1,747, no control output unknown after reset | records equal to the model | `make gls` |
+| gate-level check from unknown state, the M = 4 job, a job of two snapshots and a 2-D job (L = LY = 8, M = MY = 6, two sources), RTL with macro models in Icarus | the three records equal to the model, written in cycles 781, 1,750 and 5,191 | | `make gls-rtl` |
+| the same on the synthesized netlist of release 1.2 | the three records equal to the model, written in cycles 781, 1,750 and 5,191, no control output unknown after reset | records equal to the model | `make gls` |
 | `.ci/run` wall-clock time, 8 cores, clean clone | 1,914 s (31.9 minutes, of which `make ci` 1,907 s), 197 passed, 0 failed, the 8 known failures run and not counted; a layout shared the machine for the first 21 minutes | about 30 minutes (aim) | `.ci/run` |
 
 ### Place and route
