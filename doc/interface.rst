@@ -1146,8 +1146,8 @@ to address 0.
 A descriptor written for release 1.0 has ``NX``, ``STRIDE`` and every
 reserved byte zero, and it gives the record of release 1.0 bit for bit, with
 one exception. Release 1.0 read a snapshot whose last byte lies above
-2^40 - 1 with its address wrapped round to 0, and release 1.1 ends that job
-MALFORMED. Bytes 22 and 24 to 27 were reserved in release 1.0, so a
+2^40 - 1 with its address wrapped round to 0, and releases from 1.1 on end
+that job MALFORMED. Bytes 22 and 24 to 27 were reserved in release 1.0, so a
 descriptor that release 1.0 found malformed only because one of them was not
 zero is now checked as a job of ``NX`` + 1 snapshots.
 
