@@ -36,8 +36,9 @@ Testbenches
      - reference model
      - The model alone: CORDIC and lanes against double precision and
        directed codes, Jacobi steps and runs, whole jobs, the descriptor
-       checks with those of ``NX`` and ``STRIDE``, parity and injection, and
-       jobs of one to eight snapshots. The DPI wrappers are compiled, and the
+       checks with those of ``NX`` and ``STRIDE``, parity and injection,
+       jobs of one to eight snapshots, and the 2-D descriptor checks, arms
+       and pairing. The DPI wrappers are compiled, and the
        model sources are checked as C++.
    * - ``test-chain-chk``
      - ``ej_chain_chk``
@@ -49,8 +50,8 @@ Testbenches
      - ej_prep, ej_cov, ej_rot, ej_mstore
      - Channel map, calibration, normalization, smoothing, unitary transform,
        loading, jobs of one to eight snapshots with the window handshake and
-       the summed group buffer, directed corners, parity injection, abort
-       and reset in mid-job
+       the summed group buffer, the arm and pairing windows of 2-D jobs,
+       directed corners, parity injection, abort and reset in mid-job
    * - ``test-jac``
      - ej_jac and its submodules, ej_rot, ej_cordic, ej_mstore
      - Every M with random matrices, symmetry of A after every step, skipped
@@ -61,26 +62,28 @@ Testbenches
    * - ``test-jac-accuracy``
      - ej_jac and its submodules, ej_rot, ej_cordic, ej_mstore
      - Eigenvalues and V of the accuracy jobs, read back through the store's
-       read ports, against ``numpy.linalg.eigh`` and bit for bit against the
+       read ports, against ``scipy.linalg.eigh`` and bit for bit against the
        model
    * - ``test-back``
-     - ej_mdl, ej_spec and its submodules, ej_rot, ej_cordic, ej_mstore
+     - ej_mdl, ej_spec and its submodules, ej_rot, ej_cordic, ej_mstore,
+       ej_res
      - Model order at every observation count of one to eight snapshots,
        spectrum scan, minima and refinement on random and directed jobs,
-       abort in either unit
+       both arms of 2-D jobs with their pairing, abort in either unit
    * - ``test-dma``
      - ej_dma, ej_res
      - Descriptor, snapshot and record transfers under random waits, jobs
        of one to eight snapshot requests into buffer words {buffer, snapshot,
        beat}, bus errors, 4 KB splits, abort drain, result ring limits, reset
-       in mid-traffic
+       in mid-traffic, and the 31-channel snapshots, the held arm 0 and the
+       record of 2-D jobs
    * - ``test-jobq``
      - ej_reg, ej_jobq
      - Register reset values and access rules, ``ENABLE`` refused while a
        ring ends above 2^40 - 1, calibration port, channel
-       map maximum, descriptor checks with those of ``NX``, ``STRIDE`` and the
-       snapshot addresses, snapshot requests, ring choice, abort, random
-       traffic
+       map maximum, descriptor checks with those of ``NX``, ``STRIDE``, the
+       snapshot addresses and 2-D jobs, snapshot requests, ring choice,
+       abort, random traffic
    * - ``test-top-<name>``
      - ej_top
      - One top-level test per name in ``TOP_NAMES``, selected with
@@ -99,7 +102,7 @@ and a threshold register of 20, which gives the most sweeps, although no job
 of the set reaches the sweep cap. The other jobs have a threshold of 16 and
 loading fields of 0, 4 or 8. The matrix of each job is the quantized A that
 the model's covariance phase gives, and the reference is
-``numpy.linalg.eigh`` in float64 on that same matrix.
+``scipy.linalg.eigh`` in float64 on that same matrix.
 
 .. list-table::
    :header-rows: 1
@@ -1174,7 +1177,7 @@ Release 1.0 descriptors
 -----------------------
 
 ``test-top-compat10`` runs the descriptors of
-``dv/tests/cases/compat10.hex`` through the top level. The file holds seven
+``dv/tests/cases/compat10.hex`` through the top level. The file holds six
 groups, each a register image and a set of descriptors on one ring, drawn
 over every field of release 1.0: every M and L, K given and automatic, the
 grid, the threshold and loading, channel maps, calibration sets, extreme and
