@@ -6,8 +6,8 @@ clock of 2,778 ps (360 MHz) and timing at the slow corner (WC) for setup and
 the fast corner (BC) for hold. ``make synth`` reads the files of
 ``rtl/ej_top.f`` with the slang frontend of Yosys under the define
 ``EJ_RAM_MACRO``, so that ``ej_ram_1r1w`` builds its arrays from the
-register-file macros ``fakeregfile_32x46`` and ``fakeregfile_64x64`` wherever
-the shape fits. It keeps each unit as a module of its own, maps the design to
+register-file macros ``fakeregfile_32x46``, ``fakeregfile_64x64`` and
+``fakeregfile_128x64`` wherever the shape fits. It keeps each unit as a module of its own, maps the design to
 the ASAP7 standard cells and times the netlist with OpenSTA. ``DFFHQx4`` is on
 the list of cells not used (``DONT_USE_CELLS`` in ``syn/config.mk``), because
 Yosys otherwise maps every flip-flop without reset to it (0.365 um²), while
@@ -389,8 +389,8 @@ Synthesis results
 -----------------
 
 The figures are for the full-size design (four lanes, M up to 16) with every
-array of the storage plan in macros: the matrix store (eight
-``fakeregfile_32x46``), the calibration table, the two snapshot buffers, the
+array of the storage plan in macros: the matrix store and the pairing sums
+of ``ej_spec`` (nine ``fakeregfile_32x46``), the calibration table, the
 covariance group buffer and prep's normalized words (ten
 ``fakeregfile_64x64``), and the snapshot buffers (two ``fakeregfile_128x64``).
 The read tracker of ``ej_dma`` and the other small
