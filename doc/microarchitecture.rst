@@ -23,7 +23,7 @@ at the ports and registers in the interface document.
                  |      +---------+  descriptor, snapshot  |    |    | record
                  |      | ej_jobq |<---------------------->+    |    |
                  |      +---------+                             |    |
-                 |           | context FIFO          snapshot   |    |
+                 |           | job context           snapshot   |    |
                  |           v                       buffers    v    |
                  |   prep --> cov --> jac --> mdl --> spec --> ej_res
                  |     \       \       |  \       \     /  \
