@@ -586,13 +586,13 @@ descriptor response, which ``ej_job_flow_chk`` checks in simulation. The
 outcome of the descriptor checks of ``ej_jobq`` is not proved.
 
 The written rule of the store rests on the covariance pass writing every
-element below M before it hands a job on. The harness assumes this, and no
-checker asserts it for ``ej_cov``. ``ej_mstore_keep_chk`` asserts the rule
-only in tb_jac, whose loader plays the covariance pass, because the
-top-level source list does not include it. In tb_top an unwritten element
-that a read checks shows only through its parity, as an error that fails
-the record and ``no_false_error``, and ``test-top-store_power_up`` gives
-every A word wrong parity before its jobs. The
+element below M before it hands a job on. The harness assumes this, and it
+is checked in simulation only. ``ej_mstore_keep_chk`` asserts the rule for
+every element that a read checks, in tb_jac, whose loader plays the
+covariance pass, and in tb_top on the writes of ``ej_cov``. In tb_top an
+unwritten element that a read checks also shows through its parity, as an
+error that fails the record and ``no_false_error``, and
+``test-top-store_power_up`` gives every A word wrong parity before its jobs. The
 column reads of V by ``ej_spec`` are outside the harness and are also checked
 in simulation only, as is the rule above M = 6. The error report is proved
 only for a V read of the watched element. Its priority over several banks
@@ -614,25 +614,25 @@ adding the file to its source list.
      - Testbenches
    * - ``ej_cordic_tag_chk.sv``
      - ej_cordic
-     - tb_cordic, tb_jac, ej_back_tb, tb_top
+     - tb_cordic, tb_jac, tb_jac_eig, ej_back_tb, tb_top
    * - ``ej_mstore_map_chk.sv``
      - ej_mstore
-     - tb_jac, ej_back_tb, tb_top
+     - tb_jac, tb_jac_eig, ej_back_tb, tb_top
    * - ``ej_mstore_chk.sv`` (dv/jac)
      - ej_mstore
-     - tb_jac, tb_front, ej_back_tb, tb_top
+     - tb_jac, tb_jac_eig, tb_front, ej_back_tb, tb_top
    * - ``ej_jac_order_chk.sv``
      - ej_jac_order
-     - tb_jac, tb_top
+     - tb_jac, tb_jac_eig, tb_top
    * - ``ej_jac_order_chk.sv`` (``ej_jac_pass_chk``)
      - ej_jac
-     - tb_jac, tb_top
+     - tb_jac, tb_jac_eig, tb_top
    * - ``ej_job_flow_chk.sv``
      - ej_top
      - tb_top
    * - ``ej_mstore_keep_chk.sv``
      - ej_mstore
-     - tb_jac, tb_top
+     - tb_jac, tb_jac_eig, tb_top
 
 The checkers were run with seed 1 without a failure in tb_cordic, tb_jac and
 ej_back_tb, and all of them but ``ej_mstore_keep_chk`` in tb_top with the
@@ -673,7 +673,9 @@ status byte (``job_record_order``) and the sweep counts, exponents and
 noise of both arms (``job_record_fields``) with the record write. These
 assertions were run with seed 1 in ``make test-top-smoke_m4``, compat10,
 abort and doppler_abort without a failure. Those tests have no 2-D job, so
-the 2-D branches of the checker did not run in them.
+the 2-D branches of the checker did not run in them. They ran with seed 1 in
+the top-level tests two_d_basic, two_d_sources, two_d_flow and
+two_d_malformed, and none fired.
 
 ``ej_job_flow_chk`` also carries the snapshot rules of the job path, for any
 number of snapshots and any bus timing. From the requests of ``ej_jobq`` it
