@@ -51,7 +51,7 @@ with a float64 model of the planned pairing at 20 dB per channel.
        by up to 84 LSB of A.
      - serious
      - V is 21-bit Q1.20 and 1 - cos is 18-bit unsigned with LSB 2^-19.
-     - ``make test-top-accuracy`` (200 seeded jobs against scipy.linalg.eigh on the bit-exact model) and ``make test-jac`` (max|V^T V - I| at most 2^-14 on every job)
+     - ``make test-top-accuracy`` (200 seeded jobs against numpy.linalg.eigh on the bit-exact model) and ``make test-jac`` (max|V^T V - I| at most 2^-14 on every job)
    * - 5
      - D0 clamped at zero with D- = 0.20 and D+ = 0.21 gives a parabola vertex
        of -3e-5, so the reciprocal receives a negative operand.

@@ -62,7 +62,7 @@ Testbenches
    * - ``test-jac-accuracy``
      - ej_jac and its submodules, ej_rot, ej_cordic, ej_mstore
      - Eigenvalues and V of the accuracy jobs, read back through the store's
-       read ports, against ``scipy.linalg.eigh`` and bit for bit against the
+       read ports, against ``numpy.linalg.eigh`` and bit for bit against the
        model
    * - ``test-back``
      - ej_mdl, ej_spec and its submodules, ej_rot, ej_cordic, ej_mstore,
@@ -102,7 +102,7 @@ and a threshold register of 20, which gives the most sweeps, although no job
 of the set reaches the sweep cap. The other jobs have a threshold of 16 and
 loading fields of 0, 4 or 8. The matrix of each job is the quantized A that
 the model's covariance phase gives, and the reference is
-``scipy.linalg.eigh`` in float64 on that same matrix.
+``numpy.linalg.eigh`` in float64 on that same matrix.
 
 .. list-table::
    :header-rows: 1

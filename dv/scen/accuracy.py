@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Eigensolver accuracy of the bit-exact model against scipy.linalg.eigh.
+"""Eigensolver accuracy of the bit-exact model against numpy.linalg.eigh.
 
 Runs seeded jobs of every size, a fifth of them with M = L and no loading,
 the slowest family to converge (none has reached the sweep cap), and reports

@@ -86,7 +86,7 @@ def eigh_of_model(model, cfg, job):
     a_in = t["a_in"].reshape(STRIDE, STRIDE)[:m, :m].astype(float)
     a_out = t["a_out"].reshape(STRIDE, STRIDE)[:m, :m].astype(float)
     v_out = t["v_out"].reshape(STRIDE, STRIDE)[:m, :m].astype(float) / V_ONE
-    w_float = linalg.eigh(a_in, eigvals_only=True)[::-1]
+    w_float = np.linalg.eigh(a_in)[0][::-1]
     w_model = np.sort(np.diag(a_out))[::-1]
     return {"rec": record(rec), "a_in": a_in, "a_out": a_out, "v": v_out,
             "w_float": w_float, "w_model": w_model, "sweeps": t["sweeps"]}
