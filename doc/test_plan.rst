@@ -585,6 +585,9 @@ is a top-level one is not covered until that test passes.
    * - Records of release 1.0 descriptors kept bit for bit
      - ``test-top-compat10``
      - None
+   * - Records of release 1.2 descriptors kept bit for bit, 1-D and 2-D
+     - ``test-top-compat12``
+     - None
    * - Descriptor checks of ``NX``, ``STRIDE`` and the snapshot addresses
      - ``test-top-doppler_malformed``, ``test-top-random-1`` to
        ``test-top-random-4``, ``test-jobq``
@@ -1174,7 +1177,7 @@ Release 1.0 descriptors
 -----------------------
 
 ``test-top-compat10`` runs the descriptors of
-``dv/tests/cases/compat10.hex`` through the top level. The file holds seven
+``dv/tests/cases/compat10.hex`` through the top level. The file holds six
 groups, each a register image and a set of descriptors on one ring, drawn
 over every field of release 1.0: every M and L, K given and automatic, the
 grid, the threshold and loading, channel maps, calibration sets, extreme and
@@ -1186,6 +1189,39 @@ carries the record that the model of release 1.0 gave, which
 groups run with every AXI channel stalling in 30 % of cycles. Every record
 that the engine writes, and every record of the current model, must equal
 that of release 1.0.
+
+Release 1.2 descriptors
+-----------------------
+
+``test-top-compat12`` runs ``dv/tests/cases/compat12.hex`` in the same way,
+with the records that the model of release 1.2 (commit c52ce5d) gave. The
+case file holds eleven groups and 115 jobs. Five groups of 1-D jobs cover
+every M from 4 to 16 with odd and even L, K given and automatic, ``NX`` from
+0 to 7 with positive and negative ``STRIDE``, snapshots that overlap in
+memory, the grid variants, channel maps and calibration sets. Their register
+images hold a drawn ``Y_ARM``, which a 1-D job does not read. Five groups of
+2-D jobs have ``LY`` of 16, 5, 9, 29 and 12 in their register images. Their
+jobs step through odd and even M and ``MY``, K given and 0, and ``NX`` from 0
+to 7, with L + ``LY`` - 1 up to 32, and each group also holds one 1-D job.
+Between them the groups break every descriptor check of release 1.2 once, the
+checks of the y arm included, and meet SLVERR and DECERR on a descriptor beat
+and on a snapshot beat, the latter also past snapshot 0 and in 2-D jobs. The
+last group runs 1-D and 2-D jobs of M = 16 at THRESH 31. The odd groups run
+with every AXI channel stalling in 30 % of cycles.
+
+A descriptor drawn to break the ``CALSET`` check never holds 16 to 19 in
+byte 15, because bits 5:4 of that byte select the method from the next
+release on, and those values will then describe a TLS-ESPRIT job. Every
+other descriptor in the file must keep its record.
+
+``make compat10-cases`` and ``make compat12-cases`` rewrite the two case
+files, and ``compat.py`` fails when a file lacks one of the items above.
+``make compat10-model`` and ``make compat12-model`` run ``COMPAT_GROUPS``
+groups of 16 random descriptors of the release (6,250 groups by default)
+through the current model and the model of the release, outside the suite,
+and list every record that differs. One group in ten holds slow jobs at
+THRESH 31, and in release 1.2 about one group in twenty has ``LY`` below 4,
+which makes every 2-D job malformed.
 
 Resolution
 ----------

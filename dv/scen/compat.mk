@@ -1,14 +1,26 @@
 COMPAT_CASES := dv/tests/cases/compat10.hex
+COMPAT12_CASES := dv/tests/cases/compat12.hex
 
-.PHONY: compat10-model compat10-cases
+# 6250 groups are 100,000 jobs
+COMPAT_GROUPS ?= 6250
 
-# 100,000 release 1.0 jobs through the current model and the model of release
-# 1.0, several minutes, so outside the test target
+.PHONY: compat10-model compat10-cases compat12-model compat12-cases
+
+# release 1.0 jobs through the current model and the model of release 1.0,
+# several minutes, so outside the test target
 compat10-model: $(BUILD)/model/libejmodel.so
-	$(PYTHON) dv/scen/compat.py model --lib $< --seed 10 --groups 6250 --workers $(JOBS) \
-	  --out $(BUILD)/compat10
+	$(PYTHON) dv/scen/compat.py model --release 1.0 --lib $< --seed 10 --groups $(COMPAT_GROUPS) \
+	  --workers $(JOBS) --out $(BUILD)/compat10
 
 # rewrites the case file of test-top-compat10 from the model of release 1.0,
 # which is taken from the git history
 compat10-cases:
-	$(PYTHON) dv/scen/compat.py cases --seed 10 --groups 6 --out $(COMPAT_CASES)
+	$(PYTHON) dv/scen/compat.py cases --release 1.0 --seed 10 --groups 6 --out $(COMPAT_CASES)
+
+# the same for release 1.2, with 1-D and 2-D jobs
+compat12-model: $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/compat.py model --release 1.2 --lib $< --seed 12 --groups $(COMPAT_GROUPS) \
+	  --workers $(JOBS) --out $(BUILD)/compat12
+
+compat12-cases:
+	$(PYTHON) dv/scen/compat.py cases --release 1.2 --seed 12 --out $(COMPAT12_CASES)
