@@ -306,6 +306,14 @@ that they run in CI without failing it.
   seed 1, and in 151 of 164, 158 of 178 and 137 of 147 on seeds 2 to 4
   (`make test-top-random-1` to `-4`). The other choices pass if the ring taken
   is allowed by some reading.
+- The random test ends by checking stimulus goals (every snapshot count from
+  1 to 8 among computed records, a later snapshot split at 4 KB, an abort, a
+  reset and others). CI runs seeds 1 to 4, which meet them. Of 116 further
+  seeds (5 to 120) run outside CI for release 1.2, 6 missed one goal (seeds
+  31, 36, 45, 61, 68 and 84: one snapshot count or the 4 KB split never
+  drawn) while every record matched the model and no checker fired, because
+  a run computes only 35 to 75 records. The goals are those of the draw, not
+  of the design.
 - The parity trees with the word address keep 714 ps of setup slack on the
   path from `ej_jac` into the store macros in `make synth`.
 - A descriptor whose snapshot runs past the top of the 40-bit address space
