@@ -657,6 +657,9 @@ one cycle it fires in tb_jac. The bounded-response assertions of
 ``ej_job_flow_chk`` (``job_fetch_prompt``, ``job_record_prompt``,
 ``job_res_ready``, ``job_abort_idle`` and ``job_abort_offer``) are bound
 into tb_top with the rest of the checker and run in every top-level test.
+In tb_top the checker is bound with ``FLIGHT_MAX`` = 3, because the chain
+there holds one job, so ``job_in_flight`` allows three jobs in flight
+instead of the four of the proof.
 The record gap and abort bounds of the ``progress`` task have no simulation
 form, because they hold only for the waits that its harness assumes.
 

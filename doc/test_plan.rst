@@ -79,8 +79,8 @@ Testbenches
      - Register reset values and access rules, ``ENABLE`` refused while a
        ring ends above 2^40 - 1, calibration port, channel
        map maximum, descriptor checks with those of ``NX``, ``STRIDE`` and the
-       snapshot addresses, snapshot requests, ring choice, abort, random
-       traffic
+       snapshot addresses, snapshot requests, ring choice, abort, a
+       descriptor request withdrawn when acceptance stops, random traffic
    * - ``test-top-<name>``
      - ej_top
      - One top-level test per name in ``TOP_NAMES``, selected with
@@ -162,10 +162,37 @@ missed. The data of a failing test are merged if the run leaves any, and the
 target fails.
 
 The bound checkers also carry cover statements of their own, outside this
-plan, and two of them are not reached by any test: ``job_full_flight``
-(``dv/formal/ej_job_flow_chk.sv``, the largest number of jobs in flight) and
-``c_desc_withdrawn`` (``dv/jobq/ej_jobq_chk.sv``, a descriptor request
-withdrawn because acceptance stopped before the DMA took it).
+plan, and two of them have directed tests of their own.
+
+``job_full_flight`` (``dv/formal/ej_job_flow_chk.sv``) is hit when the jobs
+in flight reach their bound. At the top level that bound is three: one job
+fetched ahead, one in the chain and one record in write. The chain takes a
+job only when it is empty, ``ej_jobq`` fetches the next job only after the
+chain has taken the one it holds, and ``ej_res`` takes a context that needs
+a record only after the write response of the record before it. The checker
+is therefore bound into ``ej_top`` with ``FLIGHT_MAX`` = 3, so
+``job_in_flight`` fails on a fourth job in every top-level test. The job-path
+proof, whose chain stand-in holds two jobs, keeps the bound of four.
+``test-top-full_flight`` reaches the bound with sixteen M = 4 jobs that
+alternate between the two rings (``STARVE_LIMIT`` = 1), under 20 % stalls
+with write responses delayed by up to 4000 cycles. It checks every record
+against the model. It also counts the descriptor reads on AR less the write
+responses on B, which trail the count inside the block, and fails unless
+that count reaches three and never exceeds it. Random traffic and most
+other top-level tests with waits or several jobs reach the bound as well.
+
+``c_desc_withdrawn`` (``dv/jobq/ej_jobq_chk.sv``) is hit when a descriptor
+request is dropped before the DMA has taken it, because acceptance stopped.
+This cannot happen at the top level. ``ej_jobq`` requests a descriptor only
+while it holds no job, and by then every read of the job before it has
+completed, so the read address register of ``ej_dma`` is free and the
+request is taken in its first cycle. ``test-jobq`` reaches it with a DMA
+stand-in that holds ``dma_desc_req_ready`` low while a request waits, and
+stops acceptance in turn by clearing ``ENABLE``, by ABORT, and by a record
+write error of the job before (``STOPPED``). The stand-in is ready again
+right after the stop. The request must be dropped, no descriptor may be
+accepted until ``ENABLE`` is set again, and the job must then run with code
+OK. ``+test=desc_withdrawn`` runs these three cases alone.
 
 A point that no compliant stimulus can reach is not a cover point of this
 plan. An EXOKAY read response is such a case: the block issues no exclusive
@@ -440,7 +467,8 @@ is a top-level one is not covered until that test passes.
      - Cover points
    * - Job flow: one record per accepted descriptor, in acceptance order,
        with the next job fetched ahead into the second snapshot buffer
-     - ``test-top-smoke_m4``, ``test-jobq``, ``test-dma``
+     - ``test-top-smoke_m4``, ``test-top-full_flight``, ``test-jobq``,
+       ``test-dma``
      - ``cg_record.code``, ``cp_jobq_both_buffers``, ``cp_jobq_ring_wrap``
    * - Records independent of bus timing
      - ``test-top-smoke_m4_waits``, ``test-top-rerun``, ``test-dma``

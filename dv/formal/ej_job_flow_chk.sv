@@ -575,7 +575,11 @@ module ej_job_flow_chk #(
 
 endmodule
 
-bind ej_top ej_job_flow_chk u_job_flow_chk (
+// the chain holds one job at the top level, so at most one job is fetched ahead, one is
+// computed and one record is in write
+bind ej_top ej_job_flow_chk #(
+    .FLIGHT_MAX(3)
+) u_job_flow_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .jobq_desc_req_valid(jobq_desc_req_valid),

@@ -232,6 +232,7 @@ module ej_jobq_tb;
   int ly_model = 0;
 
   int ready_pct = 70;
+  bit desc_hold = 1'b0;
   int lat_max = 12;
   int chain_max = 60;
   int chain_min = 3;
@@ -284,7 +285,7 @@ module ej_jobq_tb;
       dma_desc_rsp_data <= '0;
       dma_desc_rsp_err <= 1'b0;
     end else begin
-      dma_desc_req_ready <= $urandom_range(99) < ready_pct;
+      dma_desc_req_ready <= ($urandom_range(99) < ready_pct) && !desc_hold;
       dma_desc_rsp_valid <= 1'b0;
       if (jobq_desc_req_valid && dma_desc_req_ready) begin
         job_t job;
@@ -1567,6 +1568,103 @@ module ej_jobq_tb;
     wr(EJ_REG_IRQ_ENABLE, 0);
   endtask
 
+  // descriptor requests dropped without a handshake
+  logic desc_wait_q;
+  int withdrawn = 0;
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      desc_wait_q <= 1'b0;
+    end else begin
+      if (desc_wait_q && !jobq_desc_req_valid) withdrawn++;
+      desc_wait_q <= jobq_desc_req_valid && !dma_desc_req_ready;
+    end
+  end
+
+  // acceptance stops while a descriptor request waits for the DMA: by ENABLE cleared (0), by
+  // an abort (1) or by a record write error of the job before it (2). The DMA takes
+  // descriptors again right after the stop, and the descriptor must still wait for the restart.
+  task automatic t_desc_withdrawn(input int stop);
+    logic [31:0] tag;
+    longint start;
+    int start_accepted;
+    int start_withdrawn;
+    setup_rings(8, 8, 4);
+    posted[0] = 0;
+    posted[1] = 0;
+    start_withdrawn = withdrawn;
+    start_accepted = accepted_total;
+    if (stop == 2) begin
+      tag = next_tag++;
+      rec_fail[tag] = 1'b1;
+      directed(plain_desc(tag, 16, 0, 0, 64'h9000), EJ_CODE_OK, 1);
+      chain_min = 200;
+      chain_max = 200;
+    end
+    directed(plain_desc(next_tag++, 16, 0, 0, 64'h9400), EJ_CODE_OK, 1);
+
+    // the last descriptor waits with the DMA held busy
+    desc_hold = (stop != 2);
+    wr(EJ_REG_CTRL, 1);
+    run_directed_async();
+    if (stop == 2) begin
+      start = cycle;
+      while (accepted_total == start_accepted && cycle < start + 200) @(posedge clk);
+      desc_hold = 1'b1;
+    end
+    start = cycle;
+    while (!(jobq_desc_req_valid && accepted_total == start_accepted + ((stop == 2) ? 1 : 0)) &&
+           cycle < start + 400)
+      @(posedge clk);
+    if (!jobq_desc_req_valid) fail($sformatf("stop %0d: no descriptor request to withdraw", stop));
+    idle($urandom_range(8, 1));
+    if (!jobq_desc_req_valid) fail($sformatf("stop %0d: descriptor request dropped early", stop));
+
+    // stop acceptance
+    start_accepted = accepted_total;
+    case (stop)
+      0: wr(EJ_REG_CTRL, 0);
+      1: begin
+        abort_window = 1'b1;
+        abort_write_cycle = cycle + 3;
+        wr(EJ_REG_CTRL, 2);
+      end
+      default: begin
+        start = cycle;
+        while (!jobq_stopped && cycle < start + 1000) @(posedge clk);
+        if (!jobq_stopped) fail("write error did not stop acceptance");
+      end
+    endcase
+    desc_hold = 1'b0;
+    idle(40);
+    if (jobq_desc_req_valid) fail($sformatf("stop %0d: descriptor request still raised", stop));
+    if (withdrawn == start_withdrawn) fail($sformatf("stop %0d: request was not withdrawn", stop));
+    if (accepted_total != start_accepted)
+      fail($sformatf("stop %0d: descriptor accepted after acceptance stopped", stop));
+    rd_check(EJ_REG_NRM_CONS, (stop == 2) ? 1 : 0);
+
+    // restart, and the descriptor runs
+    if (stop == 1) begin
+      wait_abort_done(200);
+      abort_window = 1'b0;
+      abort_write_cycle = -1;
+      rd_check(EJ_REG_CTRL, 0);
+      wr(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_ABORT_DONE));
+    end
+    if (stop == 2) begin
+      wr(EJ_REG_CTRL, 0);
+      wr(EJ_REG_IRQ_STATUS, 32'(1 << EJ_IRQ_ERROR));
+      chain_min = 3;
+      chain_max = 60;
+    end
+    wr(EJ_REG_CTRL, 1);
+    drain(4000);
+    wr(EJ_REG_CTRL, 0);
+    if (directed_code.size() != 0) fail($sformatf("stop %0d: directed job never seen", stop));
+    if (rec_fail.size() != 0) fail("record write error was not injected");
+    if (recorded_total != accepted_total) fail("records and accepted jobs differ");
+  endtask
+
   // coalescing on the pending count
   task automatic t_coalesce();
     longint rise;
@@ -2452,104 +2550,111 @@ module ej_jobq_tb;
 
   initial begin
     int seed;
+    string only;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     for (int i = 0; i < 8; i++) code_count[i] = 0;
 
     do_reset();
-    t_reset_values();
-    t_access_rules();
-    t_ring_reach();
-    t_calibration();
-    t_map();
-    t_store_fault();
-    t_store_count();
-    t_store_irq();
-    t_store_inject();
-    t_store_random(150);
-    t_y_arm();
+    if ($value$plusargs("test=%s", only)) begin
+      if (only != "desc_withdrawn") fail($sformatf("unknown test %s", only));
+      for (int stop = 0; stop < 3; stop++) t_desc_withdrawn(stop);
+    end else begin
+      t_reset_values();
+      t_access_rules();
+      t_ring_reach();
+      t_calibration();
+      t_map();
+      t_store_fault();
+      t_store_count();
+      t_store_irq();
+      t_store_inject();
+      t_store_random(150);
+      t_y_arm();
 
-    setup_rings(8, 5, 4);
-    posted[0] = 0;
-    posted[1] = 0;
-    t_traffic(60, 0, 0);
+      setup_rings(8, 5, 4);
+      posted[0] = 0;
+      posted[1] = 0;
+      t_traffic(60, 0, 0);
 
-    // permuted maps make short jobs malformed
-    begin
-      logic [EJ_CH_W-1:0] values[EJ_CH_MAX];
-      for (int m = 0; m < EJ_CH_MAX; m++) values[m] = EJ_CH_W'(m);
-      values[2] = 5'd9;
-      values[9] = 5'd2;
-      write_map(values);
+      // permuted maps make short jobs malformed
+      begin
+        logic [EJ_CH_W-1:0] values[EJ_CH_MAX];
+        for (int m = 0; m < EJ_CH_MAX; m++) values[m] = EJ_CH_W'(m);
+        values[2] = 5'd9;
+        values[9] = 5'd2;
+        write_map(values);
+      end
+      setup_rings(3, 16, 2);
+      posted[0] = 0;
+      posted[1] = 0;
+      lat_max = 30;
+      ready_pct = 40;
+      set_ly(12);
+      two_d_pct = 40;
+      store_noise(2, 1);
+      t_traffic(120, 40, 15);
+      store_noise(0, 0);
+      wr(EJ_REG_STORE_INJECT, 0);
+      store_clear();
+      lat_max = 12;
+      ready_pct = 70;
+
+      // 2-D jobs at the longest and the shortest y arm
+      begin
+        logic [EJ_CH_W-1:0] values[EJ_CH_MAX];
+        for (int m = 0; m < EJ_CH_MAX; m++) values[m] = EJ_CH_W'(m);
+        write_map(values);
+      end
+      setup_rings(8, 8, 4);
+      posted[0] = 0;
+      posted[1] = 0;
+      set_ly(29);
+      two_d_pct = 60;
+      t_traffic(60, 20, 5);
+      setup_rings(8, 8, 4);
+      posted[0] = 0;
+      posted[1] = 0;
+      set_ly(4 + $urandom_range(12));
+      t_traffic(60, 30, 5);
+      two_d_pct = 0;
+
+      t_desc_limits();
+      t_desc_limits_2d();
+      t_snap_errors();
+      for (int k = 0; k < 8; k++) begin
+        t_abort_snapshot(k, 1'b0);
+        t_abort_snapshot(k, 1'b1);
+      end
+
+      t_priority(0);
+      t_priority(1);
+      t_priority(2);
+      t_abort_idle(0);
+      t_abort_idle(1);
+      setup_rings(8, 8, 3);
+      posted[0] = 0;
+      posted[1] = 0;
+      for (int n = 0; n < 6; n++) t_abort_traffic(n == 5);
+      t_write_error();
+      for (int stop = 0; stop < 3; stop++) t_desc_withdrawn(stop);
+      t_coalesce();
+      t_reset_traffic();
+      t_store_reset();
+
+      // Y_ARM in the first cycle after reset
+      set_ly(9);
+      rd_first_cycle(EJ_REG_Y_ARM, 0);
+      ly_model = 0;
+      set_ly(9);
+      wr_first_cycle(EJ_REG_Y_ARM, 7);
+      ly_model = 7;
+      rd_check(EJ_REG_Y_ARM, 7);
+      rd_first_cycle(EJ_REG_Y_ARM, 0);
+      ly_model = 0;
+      t_reset_values();
+      if (ok_two_d == 0) fail("no 2-D job ended OK");
     end
-    setup_rings(3, 16, 2);
-    posted[0] = 0;
-    posted[1] = 0;
-    lat_max = 30;
-    ready_pct = 40;
-    set_ly(12);
-    two_d_pct = 40;
-    store_noise(2, 1);
-    t_traffic(120, 40, 15);
-    store_noise(0, 0);
-    wr(EJ_REG_STORE_INJECT, 0);
-    store_clear();
-    lat_max = 12;
-    ready_pct = 70;
-
-    // 2-D jobs at the longest and the shortest y arm
-    begin
-      logic [EJ_CH_W-1:0] values[EJ_CH_MAX];
-      for (int m = 0; m < EJ_CH_MAX; m++) values[m] = EJ_CH_W'(m);
-      write_map(values);
-    end
-    setup_rings(8, 8, 4);
-    posted[0] = 0;
-    posted[1] = 0;
-    set_ly(29);
-    two_d_pct = 60;
-    t_traffic(60, 20, 5);
-    setup_rings(8, 8, 4);
-    posted[0] = 0;
-    posted[1] = 0;
-    set_ly(4 + $urandom_range(12));
-    t_traffic(60, 30, 5);
-    two_d_pct = 0;
-
-    t_desc_limits();
-    t_desc_limits_2d();
-    t_snap_errors();
-    for (int k = 0; k < 8; k++) begin
-      t_abort_snapshot(k, 1'b0);
-      t_abort_snapshot(k, 1'b1);
-    end
-
-    t_priority(0);
-    t_priority(1);
-    t_priority(2);
-    t_abort_idle(0);
-    t_abort_idle(1);
-    setup_rings(8, 8, 3);
-    posted[0] = 0;
-    posted[1] = 0;
-    for (int n = 0; n < 6; n++) t_abort_traffic(n == 5);
-    t_write_error();
-    t_coalesce();
-    t_reset_traffic();
-    t_store_reset();
-
-    // Y_ARM in the first cycle after reset
-    set_ly(9);
-    rd_first_cycle(EJ_REG_Y_ARM, 0);
-    ly_model = 0;
-    set_ly(9);
-    wr_first_cycle(EJ_REG_Y_ARM, 7);
-    ly_model = 7;
-    rd_check(EJ_REG_Y_ARM, 7);
-    rd_first_cycle(EJ_REG_Y_ARM, 0);
-    ly_model = 0;
-    t_reset_values();
-    if (ok_two_d == 0) fail("no 2-D job ended OK");
 
     $display("codes ok %0d malformed %0d desc %0d snap %0d aborted %0d, 2-D ok %0d", code_count[0],
              code_count[1], code_count[2], code_count[3], code_count[4], ok_two_d);

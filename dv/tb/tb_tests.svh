@@ -466,6 +466,46 @@ task automatic test_res_full();
   end
 endtask
 
+// every stage holding a job
+
+// descriptor reads on AR less write responses on B. The count lags the jobs in flight
+// inside the block, so it never exceeds their bound of three: one job fetched ahead, one
+// computed and one record in write.
+bit flight_watch = 1'b0;
+int flight_now = 0;
+int flight_max = 0;
+
+function automatic bit desc_slot(input longint unsigned addr);
+  for (int ring = RingUrg; ring <= RingNrm; ring++)
+    if (addr >= ring_base[ring] && addr < ring_base[ring] + ring_size[ring] * DescSlot) return 1'b1;
+  return 1'b0;
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n || !flight_watch) begin
+    flight_now = 0;
+  end else begin
+    if (arvalid && arready && arlen == 1 && desc_slot(araddr)) flight_now++;
+    if (bvalid && bready) flight_now--;
+    if (flight_now > flight_max) flight_max = flight_now;
+  end
+end
+
+// short jobs on both rings, with write responses held long enough that a record is still
+// in write when the next job has finished and the one after it is fetched
+task automatic test_full_flight();
+  start_env("cfg_default.hex", 16, 16, 64);
+  load_cases("smoke_m4.hex");
+  u_mem.set_waits(tb_rand(), 20, 4000);
+  flight_max = 0;
+  flight_watch = 1'b1;
+  run_priority(1, 8, 8, "UNUNUNUNUNUNUNUN", 32'h0F10_0000);
+  flight_watch = 1'b0;
+  $display("jobs in flight at most %0d", flight_max);
+  if (flight_max > 3) fail($sformatf("%0d jobs in flight", flight_max));
+  if (flight_max < 3) fail($sformatf("at most %0d jobs in flight, every stage never held one", flight_max));
+endtask
+
 // interrupt coalescing
 
 task automatic test_coalesce();
@@ -1786,6 +1826,7 @@ task automatic run_test(input string name);
     "bus_errors": test_bus_errors();
     "priority": test_priority();
     "res_full": test_res_full();
+    "full_flight": test_full_flight();
     "coalesce": test_coalesce();
     "cfg_busy": test_cfg_busy();
     "abort": test_abort();

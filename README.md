@@ -358,7 +358,3 @@ that they run in CI without failing it.
   (max|V^T V - I| at most 2^-14) in about one job in 400
   (`doc/design_review.rst`). A and V share one 46-bit store word, so the bit
   costs no macro.
-- Two cover statements of the bound checkers, outside the test plan's cover
-  points, are never reached: the largest number of jobs in flight and a
-  descriptor request withdrawn because acceptance stopped before the DMA took
-  it (`doc/test_plan.rst`). No test aims at either.
