@@ -648,7 +648,9 @@ module ej_spec (
       if ((spec_state_q == SPEC_PEAK) && spec_phase_done && (jobq_abort_i || spec_perr_q)) begin
         spec_code_q <= spec_stop_code;
       end
-      if ((spec_state_q == SPEC_PAIR) && spec_pair_done && spec_pair_stopped) begin
+      // the map search takes no stop after its last candidate starts, so an abort
+      // still pending when the pairing ends is taken here
+      if ((spec_state_q == SPEC_PAIR) && spec_pair_done && (spec_pair_stopped || jobq_abort_i)) begin
         spec_code_q <= spec_stop_code;
       end
     end
