@@ -1146,6 +1146,41 @@ scaled with the corner, so its own normalization shift has to lift it.
        (the other way round); 31 channels ending at 2^40 - 5 and at
        2^40 + 11, at 2^40 - 64 (in reach for L alone), and the last of two
        snapshots on both sides of the top.
+   * - ``test-top-two_d_limits``
+     - Eleven jobs with C = L + ``LY`` - 1 = 32, drawn in the testbench as
+       point sources with a phase of their own in each snapshot: (L,
+       ``LY``) of (29, 4), (4, 29), (16, 17), (17, 16), (5, 28), (28, 5),
+       (13, 20), (20, 13) and (12, 21), odd and even M and ``MY`` up to 16,
+       K at its limit and automatic, N = 8 and 1, four sources, or two of
+       them on one v or one u so that the arms find different counts.
+       ``COUNT`` is 512 with the x grid a full circle, and the y grid a full
+       circle or 511 steps of 120. Every record must match the model.
+   * - ``test-top-two_d_hold_abort``
+     - A 1-D, a 2-D and a 1-D job with a result ring of two slots, so that
+       ``ej_res`` holds arm 0 while the ring is full, with ABORT written
+       while arm 1 waits at spec, while it is in jac and in pairing, and
+       once with no abort and the y arm and the corner zero. ``ABORT_DONE``
+       must stay clear while the ring is full and no arm 0 may be held once
+       the abort is done. A 2-D and a 1-D job then run and must match the
+       model.
+   * - ``test-top-two_d_store_arm0``
+     - A bit flipped in arm 0: an A bit of element (0, 0) after its last
+       write before the first Jacobi read, and an A bit and a V bit of the
+       word that arm 0's column load reads last, just before that read (at
+       N = 1, and the A bit again at N = 2). The A bit must be reported as
+       an error of A in the spectrum phase. The checks of
+       ``test-top-two_d_store`` apply, and a clean 2-D job follows each.
+   * - ``test-top-two_d_abort_wide``
+     - The landings of ``test-top-two_d_abort`` in pairing, 0 to 700 cycles
+       after the first pairing fill, on jobs with four angles on each arm
+       at L = 16 and 15, ``LY`` = 17 and N = 8, where a pairing snapshot
+       has the most steering requests. The same outcome rule and bound
+       apply.
+   * - ``test-top-two_d_abort_search``
+     - ABORT written as the map search enters its ranking of the pairs and
+       six cycles later, on a job with two angles on each arm. The job is
+       still in the chain, so the outcome rule of ``test-top-abort`` wants
+       code ABORTED.
    * - ``test-top-speed_2d``, ``test-top-speed_2d_n8``
      - Cycles between record writes of the 200 jobs of ``speed_2d.hex``
        (N = 1) and ``speed_2d_n8.hex`` (N = 8) in the scenario of the 2-D figure, at

@@ -20,7 +20,8 @@ TOP_NAMES := smoke_m4 smoke_m4_waits desc_checks bus_errors priority res_full co
   doppler_malformed doppler_full_scale doppler_pages doppler_waits doppler_rings doppler_reset \
   store_doppler store_prefetch_abort speed_n8 speed_n8_cap_forced compat10 ring_reach \
   store_inject_back store_addr_m4 store_addr_m16 two_d_basic two_d_sources two_d_abort two_d_store \
-  two_d_reset two_d_flow two_d_malformed speed_2d speed_2d_n8
+  two_d_reset two_d_flow two_d_malformed two_d_limits two_d_hold_abort two_d_store_arm0 \
+  two_d_abort_wide two_d_abort_search speed_2d speed_2d_n8
 TOP_TARGETS := $(addprefix test-top-,$(TOP_NAMES))
 
 TESTS += $(TOP_TARGETS)

@@ -922,6 +922,7 @@ module tb_top;
   `include "tb_reach.svh"
   `include "tb_inject_back.svh"
   `include "tb_2d.svh"
+  `include "tb_2d_edges.svh"
 
   initial begin
     int unsigned seed;
