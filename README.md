@@ -309,12 +309,15 @@ that they run in CI without failing it.
   is allowed by some reading.
 - The random test ends by checking stimulus goals (every snapshot count from
   1 to 8 among computed records, a later snapshot split at 4 KB, an abort, a
-  reset and others). CI runs seeds 1 to 4, which meet them. Of 116 further
-  seeds (5 to 120) run outside CI for release 1.2, 6 missed one goal (seeds
-  31, 36, 45, 61, 68 and 84: one snapshot count or the 4 KB split never
-  drawn) while every record matched the model and no checker fired, because
-  a run computes only 35 to 75 records. The goals are those of the draw, not
-  of the design.
+  reset and others). CI runs seeds 1 to 4, which meet them. Of 296 further
+  seeds (5 to 300) run outside CI for release 1.2, 18 missed a goal (for
+  example seeds 31 and 45: no computed record of six snapshots, or no later
+  snapshot split at 4 KB) while every record matched the model and no
+  checker or watchdog fired, because a run computes only 35 to 75 records
+  and about half of them have one snapshot. Such a run prints `FAIL random`
+  like a real failure, so the log of a run on another seed must be read.
+  1,104 runs in all (the random test and the 33 seeded 2-D, Doppler and
+  store tests on other seeds) showed no other failure.
 - The parity trees with the word address keep 714 ps of setup slack on the
   path from `ej_jac` into the store macros in `make synth`.
 - A descriptor whose snapshot runs past the top of the 40-bit address space
