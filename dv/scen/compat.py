@@ -9,6 +9,11 @@ bytes unless the descriptor is drawn to break that release 1.0 check. No
 snapshot runs past 2^40 - 1, because release 1.0 read such a snapshot
 wrapped round to address 0 and the current block finds it MALFORMED.
 
+Release 1.1 descriptors are 1-D jobs of up to eight snapshots, with MY and
+bytes 28 to 31 zero. The model of release 1.1 gets the register image that
+it knows, with word 2 zero, and the current model gets the same image with
+Y_ARM drawn from 0 to 29, which such a job must not read.
+
 Release 1.2 descriptors use every field of that release, 2-D jobs included,
 and the register image carries Y_ARM. A descriptor drawn to break the CALSET
 check never holds 16 to 19 in byte 15, because bits 5:4 of that byte select
@@ -32,7 +37,9 @@ import gen_2d
 import gen_scenarios as scen
 
 # commit of each release whose descriptors are kept
-RELEASES = {"1.0": "1e57bb0", "1.2": "c52ce5d"}
+RELEASES = {"1.0": "1e57bb0", "1.1": "4209d7d", "1.2": "c52ce5d"}
+CASE_RELEASES = ("1.0", "1.2")
+LY_MAX = 29
 ADDR_W = 40
 CFG_LY = scen.CFG_LY
 GROUP_JOBS = 16
@@ -56,6 +63,10 @@ RULES_12 = ("m", "l", "k", "calset", "count", "span", "addr_low", "addr_high", "
 RULES_12_1D = ("y_grid",)
 RULES_12_2D = ("my", "ly", "channels", "k_y", "span_y")
 ALL_RULES_12 = RULES_12 + RULES_12_1D + RULES_12_2D + ("map",)
+
+# malformed rules of release 1.1 that hold with MY and bytes 28 to 31 zero
+RULES_11 = RULES_12
+ALL_RULES_11 = RULES_11 + ("map",)
 
 # bus word of a job in the case file
 BUS_DESC = 1
@@ -130,6 +141,27 @@ class Model:
         return bytes(rec)
 
 
+# descriptors that tell the releases apart, and the code of each release
+PROBES = {"nx": "a descriptor with NX = 1", "my": "a 2-D descriptor"}
+PROBE_CODES = {"1.0": {"nx": 1}, "1.1": {"nx": 0, "my": 1}, "1.2": {"my": 0}}
+
+
+def probe_job(probe):
+    desc = bytearray(32)
+    desc[0:8] = (0x1000).to_bytes(8, "little")
+    desc[12:16] = bytes([8, 4, 1, 0])
+    desc[20] = 8
+    if probe == "nx":
+        cfg = scen.cfg_image(16, 0)
+        desc[22] = 1
+        desc[24:28] = (128).to_bytes(4, "little")
+    else:
+        cfg = scen.cfg_image(16, 0, ly=4)
+        desc[23] = 4
+    job = {"desc": bytes(desc), "snap": bytes(range(128)), "ring": 0, "index": 0, "bus": 0}
+    return cfg, job
+
+
 def check_release(release, release_model, current_model=None):
     """Fails unless the libraries are those of the release and of a later tree.
 
@@ -137,26 +169,14 @@ def check_release(release, release_model, current_model=None):
     NX = 1 that the current model computes. Release 1.1 finds byte 23 (MY)
     reserved, so a 2-D descriptor tells release 1.2 apart from it.
     """
-    desc = bytearray(32)
-    desc[0:8] = (0x1000).to_bytes(8, "little")
-    desc[12:16] = bytes([8, 4, 1, 0])
-    desc[20] = 8
-    if release == "1.0":
-        cfg = scen.cfg_image(16, 0)
-        desc[22] = 1
-        desc[24:28] = (128).to_bytes(4, "little")
-        expected, name = 1, "a descriptor with NX = 1"
-    else:
-        cfg = scen.cfg_image(16, 0, ly=4)
-        desc[23] = 4
-        expected, name = 0, "a 2-D descriptor"
-    snap = bytes(range(128))
-    job = {"desc": bytes(desc), "snap": snap, "ring": 0, "index": 0, "bus": 0}
-    if release_model.record(cfg, job)[4] & 7 != expected:
-        verb = "computed" if expected else "did not compute"
-        raise SystemExit(f"the release {release} library {verb} {name}")
-    if current_model is not None and current_model.record(cfg, job, snap)[4] & 7 != 0:
-        raise SystemExit(f"the current library did not compute {name}")
+    for probe, code in PROBE_CODES[release].items():
+        cfg, job = probe_job(probe)
+        seen = release_model.record(cfg, job)[4] & 7
+        if seen != code:
+            raise SystemExit(f"the release {release} library gave code {seen} for {PROBES[probe]}, "
+                             f"not {code}")
+        if current_model is not None and current_model.record(cfg, job, job["snap"])[4] & 7 != 0:
+            raise SystemExit(f"the current library did not compute {PROBES[probe]}")
 
 
 def draw_cal(rng):
@@ -542,8 +562,10 @@ def slow_cells(rng, cells, arms):
     return "slow", [scen.snap_bytes(*scen.quantize(x)) for x in xs]
 
 
-def feasible_rules(job, ly):
-    """Release 1.2 rules that a job can be drawn to break."""
+def feasible_rules(job, ly, release):
+    """Rules of the release that a job can be drawn to break."""
+    if release == "1.1":
+        return RULES_11
     if not job["my"]:
         return RULES_12 + RULES_12_1D
     rules = RULES_12 + ("my", "channels", "span_y")
@@ -669,13 +691,13 @@ def settle_overlaps(cells, stride, channels):
             for n, cell in enumerate(cells)]
 
 
-def draw_job_12(rng, cfg, map_kind, taken, want):
-    """One release 1.2 job. want may fix 2-D, M, MY, L, their parities,
-    automatic K, NX, the sign of STRIDE, the largest bin count, a rule to
-    break, a bus error or a slow job."""
+def draw_job_12(rng, cfg, map_kind, taken, want, release="1.2"):
+    """One release 1.2 job, or a 1-D job of release 1.1. want may fix 2-D,
+    M, MY, L, their parities, automatic K, NX, the sign of STRIDE, the
+    largest bin count, a rule to break, a bus error or a slow job."""
     chmap = cfg[scen.CHANNELS:2 * scen.CHANNELS]
     ly = cfg[CFG_LY]
-    two_d = want.get("two_d", rng.random() < 0.35)
+    two_d = want.get("two_d", rng.random() < 0.35) and release != "1.1"
     job = {"tag": int(rng.integers(0, 1 << 32)), "calset": int(rng.integers(0, 4)), "my": 0,
            "start_y": 0, "step_y": 0}
 
@@ -718,7 +740,7 @@ def draw_job_12(rng, cfg, map_kind, taken, want):
     elif two_d and ly < 4:
         rule = "ly"
     else:
-        rule = str(rng.choice(feasible_rules(job, ly))) if rng.random() < 0.08 else None
+        rule = str(rng.choice(feasible_rules(job, ly, release))) if rng.random() < 0.08 else None
     if rule == "map":
         while not map_breaks(chmap, channels_of(job, ly)):
             job["l"] = int(rng.integers(job["m"], 32 - (ly - 1 if two_d else 0)))
@@ -784,7 +806,9 @@ def draw_group(seed, index, plan=None, map_kind=None, thresh=None, release="1.0"
         cfg[0] = thresh
     chmap = cfg[scen.CHANNELS:2 * scen.CHANNELS]
     ring = int(rng.integers(0, 2))
-    if release != "1.0":
+    if release == "1.1":
+        cfg[CFG_LY] = int(rng.integers(0, LY_MAX + 1))
+    elif release != "1.0":
         cfg[CFG_LY] = draw_ly(rng) if ly is None else ly
     taken = []
     jobs = []
@@ -793,7 +817,7 @@ def draw_group(seed, index, plan=None, map_kind=None, thresh=None, release="1.0"
         if release == "1.0":
             job = draw_job(rng, chmap, map_kind, taken, want)
         else:
-            job = draw_job_12(rng, cfg, map_kind, taken, want)
+            job = draw_job_12(rng, cfg, map_kind, taken, want, release)
         job["ring"] = ring
         job["index"] = n
         jobs.append(job)
@@ -809,6 +833,10 @@ def model_group(seed, index, release):
     if release == "1.0":
         plan = [{"m": 16, "auto": False, "slow": True} if n % 2 == 0 else {} for n in range(GROUP_JOBS)]
         return draw_group(seed, index, plan, "identity", 31)
+    if release == "1.1":
+        plan = [{"m": 16, "l": 16, "auto": False, "slow": True} if n % 2 == 0 else {}
+                for n in range(GROUP_JOBS)]
+        return draw_group(seed, index, plan, "identity", 31, release)
     plan = [{"two_d": n % 4 == 2, "m": 16, "my": 16, "l": 16, "auto": False, "slow": True}
             if n % 2 == 0 else {} for n in range(GROUP_JOBS)]
     return draw_group(seed, index, plan, "identity", 31, release, 16)
@@ -986,7 +1014,7 @@ def new_summary():
             "mk": set(), "sweeps": set(), "calset": set(), "load": set(), "count": set(), "kinds": {},
             "rules": {}, "bus": {}, "mismatches": [], "nx": set(), "sign": set(), "arms": set(),
             "arm_k": set(), "ly": set(), "full": 0, "weak": 0, "overlap": 0, "ignored_y_arm": 0,
-            "rings": set(), "snap_later": 0}
+            "rings": set(), "snap_later": 0, "y_arm": set()}
 
 
 def tally(summary, cfg, job, rec):
@@ -1018,6 +1046,7 @@ def tally(summary, cfg, job, rec):
             summary["ml"].add((job["m"], job["l"]))
             summary["mk"].add((job["m"], job["k"]))
             summary["ignored_y_arm"] += cfg[CFG_LY] != 0
+            summary["y_arm"].add(cfg[CFG_LY])
         nx = job.get("nx", 0)
         summary["nx"].add((two_d, nx))
         if nx:
@@ -1045,7 +1074,7 @@ def merge(total, summary):
 
 def print_summary(total, release):
     codes = total["codes"]
-    rules = RULES if release == "1.0" else ALL_RULES_12
+    rules = {"1.0": RULES, "1.1": ALL_RULES_11}.get(release, ALL_RULES_12)
     print(f"  release {release} codes: " + ", ".join(f"{name} {codes[n]}" for n, name in enumerate(CODES)))
     print("  malformed by rule: " + ", ".join(f"{rule} {total['rules'].get(rule, 0)}" for rule in rules))
     print("  bus errors: " + ", ".join(f"{name} {count}" for name, count in sorted(total["bus"].items())))
@@ -1053,10 +1082,15 @@ def print_summary(total, release):
           f"CALSET {sorted(total['calset'])}, ZERO_SIGNAL {total['zero_signal']}, "
           f"FEWER_PEAKS {total['fewer']}, SWEEP_CAP {total['cap']}, sweeps {sorted(total['sweeps'])}")
     if release != "1.0":
-        for two_d, name in ((False, "1-D"), (True, "2-D")):
+        for two_d, name in ((False, "1-D"), (True, "2-D"))[:1 if release == "1.1" else 2]:
             nx = sorted(n for d, n in total["nx"] if d == two_d)
             signs = sorted("negative" if s else "positive" for d, s in total["sign"] if d == two_d)
             print(f"  computed {name}: NX {nx}, STRIDE {' and '.join(signs) or 'none'}")
+    if release == "1.1":
+        print(f"  computed under Y_ARM {sorted(total['y_arm'])}: {total['codes'][0] - total['ignored_y_arm']} "
+              f"jobs under 0, {total['ignored_y_arm']} under a nonzero Y_ARM; overlapping snapshots "
+              f"{total['overlap']}")
+    elif release != "1.0":
         print(f"  computed 2-D: LY {sorted(total['ly'])}, (M, MY) parities {sorted(total['arms'])}, "
               f"L + LY - 1 = 32 in {total['full']}, WEAK_PAIR {total['weak']}; overlapping snapshots "
               f"{total['overlap']}; 1-D under a nonzero Y_ARM {total['ignored_y_arm']}")
@@ -1152,13 +1186,22 @@ def start_worker(release, release_path, current_path):
     worker_models["name"] = release
 
 
+def known_image(cfg, release):
+    """The register image of a release, in which releases 1.0 and 1.1 leave
+    word 2 (Y_ARM) zero."""
+    if release not in ("1.0", "1.1"):
+        return cfg
+    return cfg[:CFG_LY] + [0] + cfg[CFG_LY + 1:]
+
+
 def compare_group(seed_index):
     seed, index = seed_index
     group = model_group(seed, index, worker_models["name"])
     release, current = worker_models["release"], worker_models["current"]
+    known = known_image(group["cfg"], worker_models["name"])
     summary = new_summary()
     for n, job in enumerate(group["jobs"]):
-        expected = release.record(group["cfg"], job)
+        expected = release.record(known, job)
         # bytes past snapshot NX must not matter
         seen = current.record(group["cfg"], job, group["padding"])
         tally(summary, group["cfg"], job, expected)
@@ -1206,7 +1249,7 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
 
     cases = commands.add_parser("cases", help="write the case file of a top-level test")
-    cases.add_argument("--release", choices=sorted(RELEASES), default="1.0")
+    cases.add_argument("--release", choices=CASE_RELEASES, default="1.0")
     cases.add_argument("--seed", type=int, default=10)
     cases.add_argument("--groups", type=int, default=6, help="groups of the release 1.0 file")
     cases.add_argument("--out", required=True)
