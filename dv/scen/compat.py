@@ -664,16 +664,21 @@ def reach_addr(rng, job, channels, taken):
     if job["nx"] > 7 or (job["nx"] == 0 and length <= 16):
         job["nx"] = int(rng.integers(1, 8))
         job["stride"] = int(rng.choice([-16, 16])) * int(rng.integers(1, 4096))
-    reach = job["nx"] * job["stride"]
-    for tries in range(1000):
-        if reach < 0 and (length <= 16 or rng.random() < 0.7):
-            addr = 16 * int(rng.integers(0, (-reach - 1) // 16 + 1))
-        else:
-            addr = (1 << ADDR_W) - 16 * int(rng.integers(1, (max(reach, 0) + length - 1) // 16 + 1))
-        spans = snapshot_spans(addr, job, snap_span(channels))
-        if clear_of(taken, spans):
-            taken += spans
-            return addr
+    for strides in range(10):
+        reach = job["nx"] * job["stride"]
+        for tries in range(1000):
+            if reach < 0 and (length <= 16 or rng.random() < 0.7):
+                addr = 16 * int(rng.integers(0, (-reach - 1) // 16 + 1))
+            else:
+                addr = (1 << ADDR_W) - 16 * int(rng.integers(1, (max(reach, 0) + length - 1) // 16 + 1))
+            spans = snapshot_spans(addr, job, snap_span(channels))
+            if clear_of(taken, spans):
+                taken += spans
+                return addr
+
+        # other jobs of the group hold both ends of the space, so a longer stride is drawn
+        job["nx"] = job["nx"] or int(rng.integers(1, 8))
+        job["stride"] = int(rng.choice([-16, 16])) * int(rng.integers(1 << 12, 1 << 20))
     raise SystemExit(f"no address breaks the reach rule for {job['nx']} snapshots {job['stride']} apart")
 
 
@@ -1196,7 +1201,12 @@ def known_image(cfg, release):
 
 def compare_group(seed_index):
     seed, index = seed_index
-    group = model_group(seed, index, worker_models["name"])
+
+    # a SystemExit would end the worker, and the pool would then wait for its group for ever
+    try:
+        group = model_group(seed, index, worker_models["name"])
+    except SystemExit as error:
+        raise RuntimeError(f"group {index} of seed {seed}: {error}") from None
     release, current = worker_models["release"], worker_models["current"]
     known = known_image(group["cfg"], worker_models["name"])
     summary = new_summary()
