@@ -1226,6 +1226,20 @@ and list every record that differs. One group in ten holds slow jobs at
 THRESH 31, and in release 1.2 about one group in twenty has ``LY`` below 4,
 which makes every 2-D job malformed.
 
+``make compat11-model`` compares the model of release 1.1 (commit 4209d7d,
+ID 0x454A0101) with the current model in the same way, and has no case file
+or top-level test. Its descriptors are 1-D jobs with ``MY`` and bytes 28 to
+31 zero. They cover every pair of M from 4 to 16 and L up to 32, K given and
+automatic, ``NX`` from 0 to 7 with positive and negative ``STRIDE``, the grid
+variants, channel maps and calibration sets, every descriptor check of
+release 1.1 except that of the reserved bytes, and SLVERR or DECERR on a
+descriptor or snapshot beat. The model of release 1.1 reads each register
+image with word 2 zero, because it has no ``Y_ARM``, while the current model
+reads the same image with ``Y_ARM`` drawn from 0 to 29 for each group.
+``make compat11-model COMPAT_GROUPS=80000`` compared 1,280,000 jobs, of
+which 1,118,533 were computed, 38,760 of them under a ``Y_ARM`` of 0 and
+the others under a nonzero one, and no record differed.
+
 Resolution
 ----------
 
