@@ -172,7 +172,7 @@ RTL with the macro models unless it says model.
 | abort latency of 2-D jobs at NX = 7, landings in every phase of both arms and in pairing | worst 294 cycles (the calibration of eight snapshots in prep), 145 in pairing | at most 512 | `make test-top-two_d_abort` |
 | matrix-store parity: one flipped bit in every phase that reads the store at M = 4, 5 and 16, injection of A and V at M = 4, 5, 12 and 16, every M from random store contents | every record, `STORE_FAULT` field, `STORE_COUNT` and interrupt as specified, no error without a fault | | `make test-top-store_flip_m4` (and `_m5`, `_m16`, `store_inject`, `store_power_up`, `store_unread`, `store_rules`, `store_abort`, `store_reset`, `store_race`), `make test-jac` |
 | matrix-store reads that a bank macro serves from the word one address bit away, at M = 4 and 16 | every case caught with the addressed word in the report, as an error of A in the phase of the read, also in the V pass and the spectrum; reads two address bits away are not caught, as specified | every case caught | `make test-top-store_addr_m4`, `make test-top-store_addr_m16` |
-| descriptors of release 1.0 (74 records) and of release 1.2 (115 records: 1-D jobs at every M with one to eight snapshots, 2-D jobs at LY 5, 9, 12, 16 and 29, every malformed rule, bus errors) against the records of each release's model, built from its commit | every record equal; the current model equal to both releases' models on 8,000 further drawn jobs each | every record bit for bit | `make test-top-compat10`, `make test-top-compat12`, `make compat10-model`, `make compat12-model` |
+| descriptors of release 1.0 (74 records) and of release 1.2 (115 records: 1-D jobs at every M with one to eight snapshots, 2-D jobs at LY 5, 9, 12, 16 and 29, every malformed rule, bus errors) against the records of each release's model, built from its commit | every record equal; the current model equal to both releases' models on 8,000 further drawn jobs each, and to the model of release 1.1 on 1,280,000 drawn 1-D jobs of release 1.1 with `Y_ARM` drawn from 0 to 29 (model against model, no RTL run) | every record bit for bit | `make test-top-compat10`, `make test-top-compat12`, `make compat10-model`, `make compat12-model`, `make compat11-model` |
 | ring placed to end exactly at 2^40 - 1 and one slot beyond, for each ring | jobs run through the top slot and back to slot 0; `ENABLE` refused with PSLVERR beyond | | `make test-top-ring_reach` |
 | `STORE_INJECT` with computed jobs back to back | only the first computed job takes the injection; the shortest gap from its handoff to the next job taken by cov was 20 cycles | | `make test-top-store_inject_back` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
