@@ -1140,7 +1140,11 @@ takes six cycles, measures 167 cycles of pairing for one snapshot, and each
 further snapshot adds about 90. The longest search (four angles onto three)
 takes 36 candidates of 21 cycles and 45 vectors of one cycle, about 820 cycles
 with the ranking and format. Because the stop is taken before every vector,
-the abort latency of pairing is at most one snapshot.
+the abort latency of pairing is at most one snapshot. The search takes no stop
+after its last vector, so ``ej_spec`` also ends the job ABORTED (or
+STORE_ERROR) when the abort is still pending as the pairing finishes, and an
+abort that arrives during the last candidate, the ranking or the format
+therefore gives the same record as one taken at a vector.
 
 .. list-table:: Checks bound into ej_spec_pair
    :header-rows: 1
