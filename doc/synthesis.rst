@@ -284,9 +284,16 @@ as shares of the period from the clock at the reference flop.
    * - ``ej_res``
      - ``reg_res_cons_i``, ``reg_res_size_i``
      - ``res_ctx_ready_o``
-     - arrive at 30 %, leave by 50 %
+     - arrive at 30 %, leave by 70 %
      - Freed result slots are seen from the cycle after the ``RES_CONS``
        write.
+   * - ``ej_res``
+     - ``spec_ctx_i``
+     - ``res_ctx_ready_o``
+     - arrive at 60 %, leave by 70 %
+     - The held arm 0 of a 2-D job is taken without ring space and while a
+       record write is in progress, so ready depends on the code, the arm,
+       the y-arm size and the ZERO_SIGNAL flag of the context offered.
    * - ``ej_prep``
      - ``own_i``
      - ``prep_ctx_ready_o``
@@ -343,7 +350,7 @@ that receives it. The affected ports have these delays in their unit runs
      - arrives at 90 % (input delay 2,500 ps)
    * - ``ej_res``
      - ``res_ctx_ready_o``
-     - leaves by 50 % (output delay 1,389 ps)
+     - leaves by 70 % (output delay 833 ps)
    * - ``ej_prep``
      - ``prep_ctx_ready_o``
      - leaves by 50 % (output delay 1,389 ps)
@@ -362,6 +369,13 @@ that receives it. The affected ports have these delays in their unit runs
    * - ``ej_mdl``
      - ``jac_eig_i``
      - arrives at 30 % (input delay 833 ps)
+
+``res_ctx_ready_o`` leaves by 70 %, the arrival that ``ej_spec`` gives
+``res_ctx_ready_i``, because the two ports meet on a plain wire of ``ej_top``
+with no glue. The context from ``ej_spec`` keeps the usual arrival at 60 %,
+so the decode of a held arm 0 in ``ej_res`` has 10 % of the period. With the
+earlier departure of 50 % this path failed the layout of ``ej_res`` by
+-546 ps.
 
 The accumulators of ``ej_rot`` and the sorted eigenvalues of ``ej_jac`` leave
 their flops with no logic after them and reach ``ej_cov`` and ``ej_mdl``

@@ -77,6 +77,11 @@ if { [llength $unit_outputs] > 0 } {
 #     already be refused.
 #   reg_res_cons_i, reg_res_size_i to res_ctx_ready_o: freed result slots are
 #     seen from the cycle after the RES_CONS write.
+#   spec_ctx_i to res_ctx_ready_o: the held arm 0 of a 2-D job is taken
+#     without ring space and past a record write in progress, so ready depends
+#     on the context offered. The context keeps its usual arrival, and ready
+#     leaves by 70 percent, the arrival that ej_spec gives res_ctx_ready_i,
+#     because the two ports meet on a plain wire of ej_top with no glue.
 #   own_i to prep_ctx_ready_o: prep takes a job in the cycle in which the chain
 #     becomes free, and the fetch timing of later descriptors follows from it.
 #   rst_live_i to pready_o, pslverr_o, prdata_o: the APB response is held at 0
@@ -104,7 +109,7 @@ set feed_departures {
   ej_reg {reg_enable_o 0.1 reg_abort_o 0.1 reg_res_cons_o 0.1 reg_res_size_o 0.1}
   ej_jobq {jobq_busy_o 0.1 jobq_abort_o 0.1}
   ej_dma {dma_snap_req_ready_o 0.7}
-  ej_res {res_prod_o 0.1 res_ctx_ready_o 0.5}
+  ej_res {res_prod_o 0.1 res_ctx_ready_o 0.7}
   ej_prep {prep_own_o 0.1 prep_ctx_ready_o 0.5}
   ej_cov {cov_own_o 0.1}
   ej_jac {jac_own_o 0.1 jac_eig_o 0.1}
