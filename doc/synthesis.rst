@@ -673,21 +673,20 @@ on its own with ``EJ_UNIT`` set to the unit.
 
 The table gives the line that ``syn/pnr_report.py`` printed for each unit
 after ``make pnr UNIT=<unit>``. The cells include the buffers, tap and filler
-cells of the layout. No line describes this tree. Each is a layout of the
-RTL it names, with the settings that ``syn/config.mk`` held then, and every
-unit has changed since (resets of control flags, the splits of ``ej_jac`` and
-``ej_reg``, the ring reach check of ``ej_reg``, the V-read check of
-``ej_mstore`` and the 2-D work in ``ej_reg``, ``ej_jobq``, ``ej_prep``,
-``ej_mdl``, ``ej_spec`` and ``ej_res``). ``syn/config.mk`` now also keeps
-``DFFHQx4`` out of synthesis, which changes the netlist of every unit, so
-``make pnr`` must be run again for all of them. ``ej_cov`` has no finished
-layout of the 1-D tree either, and its line is that of release 1.0.
-``ej_mstore`` was laid out at commit 4917ca9, in which a V read also checked
-the A parity bit of its word and reported a failure as an error of V. The
-figures of ``make synth`` and ``make gls`` in this document are of this tree.
-``ej_reg``
-was laid out with ``cov_inject_done_i`` arriving at 70 % of the period, which
-is later than the default of 60 % in ``syn/constraint.sdc`` and so stricter.
+cells of the layout. Eleven units were laid out with the RTL and settings of
+release 1.2, each alone in its own folder, the larger ones one at a time and
+the small ones beside them. ``ej_spec`` was laid out at commit c52ce5d, before
+the fix that ends a 2-D job ABORTED when an abort is still pending at the end
+of pairing, which adds one term to the enable of its code register.
+``ej_res`` failed its first layout by -546 ps on the path from ``spec_ctx_i``
+to ``res_ctx_ready_o`` and passed with the budget of that path given above.
+``ej_cov`` has no finished layout since release 1.0, whose line is shown. Its
+layout of release 1.2 reached +93 ps worst setup and +25 ps worst hold slack
+at WC after global routing, with 426 hold buffers, and its detailed routing
+was ended by the machine's memory limit (13.6 GB, in the second iteration
+with 16,600 violations open) while two other layouts and a CI run shared the
+machine. The figures of ``make synth`` and ``make gls`` in this document are
+of this tree.
 
 .. list-table::
    :header-rows: 1
@@ -705,26 +704,37 @@ is later than the default of 60 % in ``syn/constraint.sdc`` and so stricter.
      - RTL
    * - ``ej_jac``
      - M up to 8
-     - 38,666
-     - 5,033
-     - 43 %
-     - +19 / +156
-     - +24 / +17
+     - 42,805
+     - 5,038
+     - 44 %
+     - +40 / +173
+     - +24 / +18
      - 0
      - yes
      - pass
-     - release 1.1
+     - release 1.2
    * - ``ej_rot``
      - 2 lanes
-     - 32,835
-     - 3,945
-     - 55 %
-     - +63 / +182
-     - +25 / +22
+     - 31,189
+     - 3,699
+     - 56 %
+     - +55 / +178
+     - +26 / +19
      - 0
      - yes
      - pass
-     - release 1.0
+     - release 1.2
+   * - ``ej_spec``
+     - full
+     - 45,114
+     - 5,285
+     - 42 %
+     - +29 / +182
+     - +25 / +16
+     - 0
+     - yes
+     - pass
+     - commit c52ce5d (before the pairing abort fix)
    * - ``ej_cov``
      - full
      - 33,192
@@ -736,50 +746,17 @@ is later than the default of 60 % in ``syn/constraint.sdc`` and so stricter.
      - yes
      - pass
      - release 1.0
-   * - ``ej_spec``
-     - full
-     - 27,106
-     - 3,637
-     - 43 %
-     - +68 / +184
-     - +27 / +19
-     - 0
-     - yes
-     - pass
-     - commit 0656804
    * - ``ej_cordic``
      - full
-     - 23,674
-     - 3,121
+     - 26,078
+     - 3,165
      - 41 %
-     - +9 / +600
-     - +21 / +18
+     - +33 / +619
+     - +33 / +21
      - 0
      - yes
      - pass
-     - release 1.0
-   * - ``ej_mstore``
-     - full
-     - 11,481
-     - 1,229
-     - 57 %
-     - +103 / +590
-     - +30 / +23
-     - 0
-     - yes
-     - pass
-     - commit 4917ca9
-   * - ``ej_reg``
-     - full
-     - 9,015
-     - 1,020
-     - 60 %
-     - +88 / +197
-     - +35 / +17
-     - 0
-     - yes
-     - pass
-     - release 1.1
+     - release 1.2
    * - ``ej_prep``
      - full
      - 16,982
@@ -791,50 +768,72 @@ is later than the default of 60 % in ``syn/constraint.sdc`` and so stricter.
      - yes
      - pass
      - commit 0656804
-   * - ``ej_dma``
+   * - ``ej_mstore``
      - full
-     - 5,197
-     - 612
-     - 63 %
-     - +148 / +218
-     - +34 / +14
+     - 10,998
+     - 1,151
+     - 56 %
+     - +88 / +587
+     - +31 / +21
      - 0
      - yes
      - pass
-     - release 1.1
+     - release 1.2
+   * - ``ej_reg``
+     - full
+     - 9,353
+     - 1,045
+     - 60 %
+     - +81 / +189
+     - +22 / +7
+     - 0
+     - yes
+     - pass
+     - release 1.2
    * - ``ej_mdl``
      - full
-     - 8,269
-     - 987
-     - 23 %
-     - +73 / +185
-     - +32 / +25
+     - 10,174
+     - 1,096
+     - 24 %
+     - +102 / +200
+     - +18 / +20
      - 0
      - yes
      - pass
-     - release 1.1
+     - release 1.2
    * - ``ej_jobq``
      - full
-     - 5,355
-     - 602
-     - 61 %
-     - +5 / +150
-     - +33 / +24
+     - 6,413
+     - 691
+     - 60 %
+     - +3 / +144
+     - +37 / +26
      - 0
      - yes
      - pass
-     - release 1.1
+     - release 1.2
+   * - ``ej_dma``
+     - full
+     - 5,772
+     - 601
+     - 63 %
+     - +164 / +225
+     - +22 / +14
+     - 0
+     - yes
+     - pass
+     - release 1.2
    * - ``ej_res``
      - full
-     - 2,799
-     - 343
-     - 24 %
-     - +87 / +195
-     - +22 / +19
+     - 4,175
+     - 439
+     - 26 %
+     - +9 / +156
+     - +34 / +23
      - 0
      - yes
      - pass
-     - release 1.0
+     - release 1.2
 
 The units built around wide arithmetic (``ej_jac``, ``ej_spec`` and
 ``ej_cordic``) are placed at 40 % with a density of 0.50 and a free site on
@@ -849,7 +848,7 @@ overflow of 6 with the platform's 25 % capacity reduction, which
 write-data bit of its macros missed hold by 6 ps at BC with a repair margin
 of 20 ps, so its margin is 40 ps.
 
-The worst setup path of ``ej_jobq`` (+5 ps at WC) runs from
+The worst setup path of ``ej_jobq`` (+3 ps at WC) runs from
 ``dma_snap_req_ready_i``, which arrives at 90 % of the period, into the
 snapshot request address ``jobq_snap_req_addr_o``.
 

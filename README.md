@@ -202,27 +202,28 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 
 | unit | size | cells | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | routed | result | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ej_spec` | full | 27,106 | 3,637 | 43 % | +68 / +184 | +27 / +19 | 0 | yes | pass | commit 0656804 |
+| `ej_jac` | M up to 8 | 42,805 | 5,038 | 44 % | +40 / +173 | +24 / +18 | 0 | yes | pass | release 1.2 |
+| `ej_rot` | 2 lanes | 31,189 | 3,699 | 56 % | +55 / +178 | +26 / +19 | 0 | yes | pass | release 1.2 |
+| `ej_spec` | full | 45,114 | 5,285 | 42 % | +29 / +182 | +25 / +16 | 0 | yes | pass | commit c52ce5d (before the pairing abort fix) |
+| `ej_cov` | full | 33,192 | 3,887 | 43 % | +84 / +190 | +32 / +14 | 0 | yes | pass | release 1.0 |
+| `ej_cordic` | full | 26,078 | 3,165 | 41 % | +33 / +619 | +33 / +21 | 0 | yes | pass | release 1.2 |
 | `ej_prep` | full | 16,982 | 2,055 | 23 % | +53 / +178 | +61 / +17 | 0 | yes | pass | commit 0656804 |
-| `ej_mstore` | full | 11,481 | 1,229 | 57 % | +103 / +590 | +30 / +23 | 0 | yes | pass | commit 4917ca9 (below) |
-| `ej_jac` | M up to 8 | 38,666 | 5,033 | 43 % | +19 / +156 | +24 / +17 | 0 | yes | pass | release 1.1 |
-| `ej_dma` | full | 5,197 | 612 | 63 % | +148 / +218 | +34 / +14 | 0 | yes | pass | release 1.1 |
-| `ej_jobq` | full | 5,355 | 602 | 61 % | +5 / +150 | +33 / +24 | 0 | yes | pass | release 1.1 |
-| `ej_reg` | full | 9,015 | 1,020 | 60 % | +88 / +197 | +35 / +17 | 0 | yes | pass | release 1.1 |
-| `ej_mdl` | full | 8,269 | 987 | 23 % | +73 / +185 | +32 / +25 | 0 | yes | pass | release 1.1 |
-| `ej_rot` | 2 lanes | 32,835 | 3,945 | 55 % | +63 / +182 | +25 / +22 | 0 | yes | pass | release 1.0 |
-| `ej_cordic` | full | 23,674 | 3,121 | 41 % | +9 / +600 | +21 / +18 | 0 | yes | pass | release 1.0 |
-| `ej_res` | full | 2,799 | 343 | 24 % | +87 / +195 | +22 / +19 | 0 | yes | pass | release 1.0 |
+| `ej_mstore` | full | 10,998 | 1,151 | 56 % | +88 / +587 | +31 / +21 | 0 | yes | pass | release 1.2 |
+| `ej_reg` | full | 9,353 | 1,045 | 60 % | +81 / +189 | +22 / +7 | 0 | yes | pass | release 1.2 |
+| `ej_mdl` | full | 10,174 | 1,096 | 24 % | +102 / +200 | +18 / +20 | 0 | yes | pass | release 1.2 |
+| `ej_jobq` | full | 6,413 | 691 | 60 % | +3 / +144 | +37 / +26 | 0 | yes | pass | release 1.2 |
+| `ej_dma` | full | 5,772 | 601 | 63 % | +164 / +225 | +22 / +14 | 0 | yes | pass | release 1.2 |
+| `ej_res` | full | 4,175 | 439 | 26 % | +9 / +156 | +34 / +23 | 0 | yes | pass | release 1.2 |
 
-No line of the table describes this tree (known issues). `ej_spec` and
-`ej_prep` passed with the RTL of commit 0656804, before 2-D angle.
-`ej_mstore` passed with the RTL of commit 4917ca9, in which a V read already
-checked the A parity bit of its word but reported a failure as an error of V.
-The other lines are layouts of the release named in the last column.
-`ej_reg` was laid out with `cov_inject_done_i` arriving at 70 % of the
-period, later than the default (60 %) that `syn/constraint.sdc` gives it.
-`ej_cov` has no finished layout of the 1-D tree either. Its release 1.0 line
-is in `doc/synthesis.rst`.
+Eleven units were laid out with the RTL and settings of release 1.2, each
+alone in its own folder, the larger ones one at a time and the small ones
+beside them. `ej_spec` was laid out at commit c52ce5d, before the fix that
+takes an abort still pending at the end of pairing, which adds one term to
+the enable of its code register. `ej_res` failed its first layout by -546 ps
+on the new path from `spec_ctx_i` to `res_ctx_ready_o` and passed after that
+path got its budget in `syn/constraint.sdc` (`doc/synthesis.rst`,
+Feed-through paths). `ej_cov` has no finished layout since release 1.0,
+whose line is shown (known issues).
 
 ## Known issues
 
@@ -238,24 +239,19 @@ that they run in CI without failing it.
   timing are tested with the convergence test forced false
   (`test-top-sweep_cap_forced`, `test-top-speed_cap_forced`, and the cluster
   test).
-- `ej_cov` has no finished layout of the 1-D tree, a miss after two attempts.
-  `cov_inject_done_o` is now a flop, so the path from `jac_ctx_ready_i`
-  that failed the release 1.1 layout (-674 ps after global routing) is gone,
-  and `make feedthrough` finds no path through `ej_cov`. The layout of this
-  RTL (commit 1f6a9ed, before the operand pipeline moved into `ej_cov_ops`)
-  reached +49 ps worst setup slack at WC after global routing, with 527 hold
-  buffers from clock tree synthesis. Its detailed routing did not finish:
-  the first attempt was ended by the machine's memory limit (11.2 GB, at
-  70 % of the first iteration, while another layout and a testbench build
-  ran), and the second was stopped at 90 % of the first iteration, with
-  10,262 violations still open, to give the CI run the machine.
-- No unit of this tree was laid out. The 2-D work changed `ej_reg` (and its
-  new `ej_reg_map`), `ej_jobq`, `ej_prep` (and its new `ej_prep_fill`),
-  `ej_mdl`, `ej_spec` (and its new `ej_spec_pair` and `ej_spec_pair_map`)
-  and `ej_res`, the V-read check changed `ej_mstore`, and `syn/config.mk` now
-  keeps `DFFHQx4` out of synthesis, which changes the netlist of every unit.
-  The layout table above is of earlier RTL and settings, and `make pnr` has
-  to be run again for every unit.
+- `ej_cov` has no finished layout since release 1.0, a miss after two
+  attempts on the 1-D tree and one on release 1.2. The layout of release 1.2
+  reached +93 ps worst setup and +25 ps worst hold slack at WC after global
+  routing, with 426 hold buffers from clock tree synthesis, and its detailed
+  routing was ended by the machine's memory limit (13.6 GB, in the second
+  iteration with 16,600 violations open) while two other layouts and the CI
+  run shared the machine. Of the 1-D tree, the best was +49 ps after global
+  routing, and its two detailed routings were ended by memory and stopped for
+  a CI run. `make feedthrough` finds no path through `ej_cov`.
+- `ej_spec` was laid out with the RTL of commit c52ce5d, before the fix that
+  ends a 2-D job ABORTED when an abort is still pending at the end of
+  pairing. The fix adds one term to the enable of the code register and was
+  not laid out.
 - The pairing modules take 1,829 um^2 of standard cells in `make synth`
   (`ej_spec_pair` 938, `ej_spec_pair_map` 809 and 82 around the macro of
   their sums), against about 1,200 um^2 that the plan gave all new 2-D
@@ -273,7 +269,8 @@ that they run in CI without failing it.
   x arm's MDL over-estimates the single direction it sees, or the two
   sources cancel on the x arm (`make resolution-2d-same-u`).
 - The hold buffers of `ej_cov` (1,206 in the layout of release 1.0) were
-  649 in release 1.1 and are 527 in the unfinished layout of the 1-D tree. Of
+  649 in release 1.1, 527 in the unfinished layout of the 1-D tree and 426 in
+  the unfinished layout of release 1.2. Of
   the 898 that its clock tree synthesis inserted with the
   platform's macro liberty, 431 delayed the group buffer write data, because
   clock tree synthesis balances the macro clock pins against the average
@@ -291,7 +288,12 @@ that they run in CI without failing it.
   `test-jac-layout`, and `make lint` also checks `ej_jac` at M_MAX = 8 and
   `ej_rot` at two lanes.
 - The wires between units and the glue of `ej_top` are not timed after
-  placement, because the units are laid out one at a time.
+  placement, because the units are laid out one at a time. The new path
+  from the context of `ej_spec` to the ready of `ej_res` leaves `ej_res` no
+  glue share on the wire back to `ej_spec` (`doc/synthesis.rst`).
+- The worst setup slack of `ej_jobq` is +3 ps at WC, on the path from
+  `dma_snap_req_ready_i` (arriving at 90 % of the period) into the snapshot
+  request address.
 - Automatic model order over-estimates or under-estimates K for some single
   smoothed snapshots (figure above), because MDL counts the overlapping
   subarrays as independent observations. With L = M + 1 the criterion picks
