@@ -759,15 +759,15 @@ of this tree.
      - release 1.2
    * - ``ej_prep``
      - full
-     - 16,982
-     - 2,055
+     - 24,076
+     - 2,538
      - 23 %
-     - +53 / +178
-     - +61 / +17
+     - +9 / +153
+     - +69 / +17
      - 0
      - yes
      - pass
-     - commit 0656804
+     - release 1.2
    * - ``ej_mstore``
      - full
      - 10,998

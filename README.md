@@ -207,7 +207,7 @@ line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
 | `ej_spec` | full | 45,114 | 5,285 | 42 % | +29 / +182 | +25 / +16 | 0 | yes | pass | commit c52ce5d (before the pairing abort fix) |
 | `ej_cov` | full | 33,192 | 3,887 | 43 % | +84 / +190 | +32 / +14 | 0 | yes | pass | release 1.0 |
 | `ej_cordic` | full | 26,078 | 3,165 | 41 % | +33 / +619 | +33 / +21 | 0 | yes | pass | release 1.2 |
-| `ej_prep` | full | 16,982 | 2,055 | 23 % | +53 / +178 | +61 / +17 | 0 | yes | pass | commit 0656804 |
+| `ej_prep` | full | 24,076 | 2,538 | 23 % | +9 / +153 | +69 / +17 | 0 | yes | pass | release 1.2 |
 | `ej_mstore` | full | 10,998 | 1,151 | 56 % | +88 / +587 | +31 / +21 | 0 | yes | pass | release 1.2 |
 | `ej_reg` | full | 9,353 | 1,045 | 60 % | +81 / +189 | +22 / +7 | 0 | yes | pass | release 1.2 |
 | `ej_mdl` | full | 10,174 | 1,096 | 24 % | +102 / +200 | +18 / +20 | 0 | yes | pass | release 1.2 |
