@@ -9,9 +9,13 @@ TESTS += test-jobq
 
 build-jobq: $(JOBQ_OUT)/Vej_jobq_tb
 
+# The directed tasks that wait on the clock make one generated file of about 15 MB, which
+# gcc at -Os takes about 20 minutes to compile, so that file alone is compiled at -O0 as in
+# the top-level testbench (TOP_CXX_OPT).
 $(JOBQ_OUT)/Vej_jobq_tb: $(JOBQ_SRC) $(wildcard $(RTL_INC)/*.vh)
 	@mkdir -p $(JOBQ_OUT)
-	$(VERILATOR) $(VFLAGS) --top-module ej_jobq_tb -Mdir $(JOBQ_OUT) -o Vej_jobq_tb $(JOBQ_SRC)
+	$(VERILATOR) $(VFLAGS) -fno-inline-funcs-eager -MAKEFLAGS "$(TOP_CXX_OPT)" --top-module ej_jobq_tb -Mdir $(JOBQ_OUT) -o Vej_jobq_tb \
+	  $(JOBQ_SRC)
 
 test-jobq: $(JOBQ_OUT)/Vej_jobq_tb
 	@for seed in $(JOBQ_SEEDS); do \
