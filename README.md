@@ -176,7 +176,7 @@ RTL with the macro models unless it says model.
 | ring placed to end exactly at 2^40 - 1 and one slot beyond, for each ring | jobs run through the top slot and back to slot 0; `ENABLE` refused with PSLVERR beyond | | `make test-top-ring_reach` |
 | `STORE_INJECT` with computed jobs back to back | only the first computed job takes the injection; the shortest gap from its handoff to the next job taken by cov was 20 cycles | | `make test-top-store_inject_back` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
-| line and branch coverage | 99.7 % of lines (3,988 of 3,999) and 99.4 % of branches (1,940 of 1,951), 164 of 164 plan cover points | at least 90 %, every plan point | `make coverage` (in `make ci`) |
+| line and branch coverage | 99.8 % of lines (4,714 of 4,725) and 99.5 % of branches (2,306 of 2,318), 211 of 211 plan cover points | at least 90 %, every plan point | `make coverage` (in `make ci`) |
 | formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, a V read that a bank serves from another word flagged through A's parity bit, Jacobi ordering at M = 4, 5, 6 and 16, job path for 1-D and 2-D jobs with one record a job and the held arm 0 of a 2-D job reaching only its own record, every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, and bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 29 cycles and an abort completes within 20 | proved | `make formal` |
 | mutants, 36 live (`doc/mutants.rst`) | 32 killed, 2 proved equivalent (m08, m14), 2 waived (m13, m36) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14` |
 | standard-cell area, ASAP7, after synthesis, macros excluded | 34,473 um^2 (1-D tree before 2-D angle: 33,616 um^2) | at most 35,000 um^2 | `make synth` |
@@ -187,7 +187,7 @@ RTL with the macro models unless it says model.
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level check from unknown state, the M = 4 job, a job of two snapshots and a 2-D job (L = LY = 8, M = MY = 6, two sources), RTL with macro models in Icarus | the three records equal to the model, written in cycles 781, 1,750 and 5,191 | | `make gls-rtl` |
 | the same on the synthesized netlist of release 1.2 | the three records equal to the model, written in cycles 781, 1,750 and 5,191, no control output unknown after reset | records equal to the model | `make gls` |
-| `.ci/run` wall-clock time, 8 cores, clean clone | 1,914 s (31.9 minutes, of which `make ci` 1,907 s), 197 passed, 0 failed, the 8 known failures run and not counted; a layout shared the machine for the first 21 minutes | about 30 minutes (aim) | `.ci/run` |
+| `.ci/run` wall-clock time, 8 cores, clean clone | 5,696 s (95 minutes), 236 passed, 0 failed, the 6 known failures run and not counted, on commit cd092f6 while three unit layouts shared the machine for its first 52 minutes; its job-queue testbench took 57 minutes to compile, which a later commit cut to about 2 minutes (`dv/jobq/rules.mk`). The previous tree took 732 s in the CI of its landing | about 30 minutes (aim) | `.ci/run` |
 
 ### Place and route
 
