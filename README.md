@@ -230,6 +230,12 @@ whose line is shown (known issues).
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`, so
 that they run in CI without failing it.
 
+- The `.ci/run` time of release 1.2 was not measured on a quiet machine. The
+  run on commit cd092f6 took 95 minutes, because three layouts shared the
+  machine and the job-queue testbench, whose new directed tasks had grown one
+  generated file to 15 MB, took 57 minutes to compile at -Os. That file is
+  now compiled at -O0 (2 minutes for the build and the three seeds of
+  `make test-jobq`), and no full run was made after that change.
 - `test-top-sweep_cap` and `test-top-speed_cap` fail: no input is known that
   stops at the 10-sweep cap unless the convergence test is forced false. A
   search on the model (400,000 random jobs over every M, hill-climbing on
