@@ -1843,3 +1843,398 @@ ZERO_SIGNAL is read. The outputs are the context fields as integers (angle
 and peake sign-extended from 16 and 8 bits), and flags_out is flags with
 FEWER_PEAKS set when it applies. ``ej_dpi_back`` takes the same arguments
 without nx and computes the job of one snapshot.
+
+TLS-ESPRIT
+==========
+
+A job with METHOD 1 takes its angles from the rotational invariance of the
+signal subspace instead of the MUSIC scan. ``ej_esp`` reads the K signal
+columns of V after the model order, forms the two invariance products, solves
+the 2K x 2K total-least-squares matrix (in closed form for K = 1, on ``ej_jac``
+for K = 2 to 4), rotates the matrix pencil away from a singular point, forms
+the pencil matrix N without a division, finds the eigenvalues of N with
+shifted QR steps of Givens rotations and turns each into an angle. Every
+product runs on the lanes and every angle, sine and cosine on the CORDIC,
+with the operands given below, so the results follow bit for bit from the
+lane and CORDIC sections. A job with K = 0 (and so every ZERO_SIGNAL job) and
+a job whose code is not OK pass ``ej_esp`` with no work and no angle.
+
+Notation
+--------
+
+All quantities are integers of unlimited width unless a width is given.
+``x >> s`` is floor(x / 2^s), ``rnd(x, s)`` the rounding of the lane section
+(to nearest, ties away from zero), ``clamp(x, lo, hi)`` limits x to the closed
+range and ``sat_n(x)`` clamps x to the n-bit signed range. ``sgn(x)`` is -1 for
+x < 0 and +1 otherwise. ``lead(v)`` is the position of the leading one of
+v > 0. ``sat40`` is the accumulator clamp of the lane section. K is the model
+order of the context (1 to 4) and M the subarray size.
+
+Two reductions of a value to a lane b operand are used:
+
+.. code-block:: text
+
+   b(x) = rnd(x, 5)                                    (G pass)
+   t(x) = clamp(rnd(x, 4), -(2^17 - 1), 2^17 - 1)      (pencil passes)
+
+Both are odd functions, so a product with a negated factor is the negated
+product. A product sum is written
+
+.. code-block:: text
+
+   P(x0, y0; x1, y1; ...) = rnd(S, 16)
+   S = sum over pairs k of sat40(x_2k t(y_2k) + x_2k+1 t(y_2k+1))
+
+where the terms are taken in pairs in the order written, a missing last term
+is zero and the pair sums are added exactly. Each pair is the acc0 (or acc1)
+result of one lane DOT request whose other b operands are zero, so the
+saturations of these requests count towards SAT as in every other phase.
+With the bounds below no accumulator clamps on a job whose V columns are
+orthonormal to rounding.
+
+Invariance matrices
+-------------------
+
+With J2 selecting the last M - 1 elements of the subarray and Q_n the unitary
+matrix of the covariance section for size n, W = Q_(M-1)^H J2 Q_M. The real
+matrices K1 = 2 Re W and K2 = 2 Im W ((M - 1) x M) satisfy, for the real
+steering vector d(u) = Q_M^H a(u) of the covariance section,
+
+.. code-block:: text
+
+   tan(pi u / 2) K1 d(u) = K2 d(u)
+
+because J2 a_M(u) = e^(j pi u / 2) a_(M-1)(u) and the first M - 1 elements
+give the conjugate factor. In the element order of ``ej_cov`` every row has
+at most two non-zeros, each 1, -1, sqrt 2 or -sqrt 2. For the K signal
+columns e_c of V (c = 0 .. K - 1, e_c[k] = v_(k, EIGIDX_c), Q1.20 codes) the
+products Cx = K1 E and Cy = K2 E are, with w(v) = rnd(92682 v, 16) the sqrt 2
+product of ``ej_cov``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Cx[r][c]
+     - Cy[r][c]
+   * - r = 2i, for every pair i whose rows are not listed below
+     - e[2i] + e[2i + 2]
+     - e[2i + 3] - e[2i + 1]
+   * - r = 2i + 1, same pairs
+     - e[2i + 1] + e[2i + 3]
+     - e[2i] - e[2i + 2]
+   * - r = M - 2, even M
+     - w(e[M - 2])
+     - -w(e[M - 1])
+   * - r = M - 3, odd M
+     - e[M - 3] + w(e[M - 1])
+     - -e[M - 2]
+   * - r = M - 2, odd M
+     - e[M - 2]
+     - e[M - 3] - w(e[M - 1])
+
+where e stands for e_c. For even M the pairs are i = 0 .. M/2 - 2 and for odd
+M they are i = 0 .. (M - 5)/2. Every entry lies within -2.42 × 2^20 ..
+2.42 × 2^20 and fits 23 bits signed. The reference model and the float64
+reference check the identity on exact steering vectors at every M from 4 to
+16.
+
+Total least squares
+-------------------
+
+Z is the (M - 1) x 2K matrix [Cx Cy], column c of Cx being column c of Z and
+column c of Cy column K + c. For i ≤ j < 2K:
+
+.. code-block:: text
+
+   G[i][j] = sum over row pairs (r, r + 1) of
+             sat40(Z[r][i] b(Z[r][j]) + Z[r + 1][i] b(Z[r + 1][j]))
+   G[j][i] = G[i][j]
+
+with the row pairs (0, 1), (2, 3) and so on, and Z[M - 1][.] taken as zero
+for the last pair of an even M. Each column of Z has a norm of at most 2 in
+Q1.20 units, so every G[i][j] is below 2^37.1 in magnitude. The diagonal is
+never negative. G is scaled as ``ej_cov`` scales C:
+
+.. code-block:: text
+
+   T  = sum over i < 2K of G[i][i]
+   sh = lead(T) - 21                  (T > 0)
+   AG[i][j] = rnd(G[i][j], sh)        sh >= 0
+   AG[i][j] = G[i][j] << -sh          sh < 0
+
+so the trace of AG lies in [1/4, 1/2) in Q1.23 up to rounding. T = 0 cannot
+arise from orthonormal columns; it gives sh = 0 and AG = 0. AG is exactly
+symmetric because each pair is computed once.
+
+K = 1
+~~~~~
+
+The angle follows from the principal direction of the 2 x 2 matrix. One
+VECTOR operation is applied to
+
+.. code-block:: text
+
+   x = AG[0][0] - AG[1][1]        y = 2 AG[0][1]
+
+and returns z. The fold of the CORDIC takes x < 0 to the right half plane,
+so the full-circle angle is restored:
+
+.. code-block:: text
+
+   z' = z + 2^23   (modulo 2^24, read signed)   for x < 0
+   z' = z                                       otherwise
+   ANGLE[0] = rnd(z', 8), taken modulo 2^16 and read signed
+
+z' is pi u in binary angle, so a source at end-fire (u = 1) gives z' near
+a half turn and ANGLE wraps to -1 as the grid does. x = y = 0 gives
+ANGLE = 0. No second solve, pencil or QR step is run, and bytes 38 and 39 of
+the record are zero.
+
+Second solve
+~~~~~~~~~~~~
+
+For K = 2 to 4, AG is written into A at rows and columns 0 .. 2K - 1 and V is
+set to the identity over the same block (2^20 - 1 on the diagonal). ``ej_jac``
+solves it exactly as the Jacobi section defines for a matrix of size 2K, with
+the context's TRACE set to the sum of the diagonal of AG and the threshold
+register of the job. Its sweep count is SWEEPS2 and its cap sets SWEEP_CAP.
+Let idx2[r] be its sorted indices. E is the 2K x K matrix whose column c is
+column idx2[K + c] of the new V (the K smallest eigenvalues, in descending
+order), E12 its rows 0 .. K - 1 and E22 its rows K .. 2K - 1. The solution of
+Cx Psi = Cy is Psi = -E12 E22^(-1), whose eigenvalues are tan(pi u_k / 2).
+
+Pencil rotation
+~~~~~~~~~~~~~~~
+
+For m = 0 .. K the rotated pencil is formed with the constants of the table
+(the cosine and sine of phi_m = m pi / (K + 1) in units of 2^-16, phi_m
+folded into (-pi/2, pi/2], and PHI_m = 2^24 phi_m / (2 pi) rounded):
+
+.. code-block:: text
+
+   E22'[i][c] = rnd(E22[i][c] C_m - E12[i][c] S_m, 16)
+   E12'[i][c] = rnd(E12[i][c] C_m + E22[i][c] S_m, 16)
+
+which is one lane CMUL with a0 = E22[i][c], a1 = E12[i][c], b0 = C_m,
+b1 = S_m and a shift of 16 (r0 is E22', r1 is E12'), with the A range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - m
+     - phi_m
+     - C_m
+     - S_m
+     - PHI_m
+   * - 2
+     - 0, 1, 2
+     - 0°, 60°, -60°
+     - 65536, 32768, 32768
+     - 0, 56756, -56756
+     - 0, 2796203, -2796203
+   * - 3
+     - 0, 1, 2, 3
+     - 0°, 45°, 90°, -45°
+     - 65536, 46341, 0, 46341
+     - 0, 46341, 65536, -46341
+     - 0, 2097152, 4194304, -2097152
+   * - 4
+     - 0 .. 4
+     - 0°, 36°, 72°, -72°, -36°
+     - 65536, 53020, 20252, 20252, 53020
+     - 0, 38521, 62328, -62328, -38521
+     - 0, 1677722, 3355443, -3355443, -1677722
+
+The angle of every source in the rotated pencil is pi u_k / 2 - phi_m. Of the
+K + 1 values at least one keeps every rotated angle well inside ±90°, so the
+determinant below stays away from zero when a source lies at end-fire.
+
+Determinant and adjugate
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a K x K matrix X (here E22'), the determinant and the cofactors are
+formed from 2 x 2 minors with the product sum P:
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - det(X)
+     - Cofactor matrix entries
+   * - 2
+     - P(x00, x11; -x01, x10)
+     - adj = [[x11, -x01], [-x10, x00]], exact
+   * - 3
+     - P(x00, m0; -x01, m1; x02, m2)
+     - adj[l][j] = (-1)^(j+l) M_jl
+   * - 4
+     - P(p01, q23; -p02, q13; p03, q12; p12, q03; -p13, q02; p23, q01)
+     - adj[l][j] = (-1)^(j+l) M_jl
+
+For K = 3, M_jl is the minor without row j and column l, formed from the
+remaining rows r1 < r2 and columns c1 < c2 as
+P(x[r1][c1], x[r2][c2]; -x[r1][c2], x[r2][c1]), and m_l = M_0l. For K = 4,
+p_ab = P(x0a, x1b; -x0b, x1a) and q_ab = P(x2a, x3b; -x2b, x3a) for a < b
+are the minors of rows 0 and 1 and of rows 2 and 3, and with c1 < c2 < c3 the
+columns other than l:
+
+.. code-block:: text
+
+   j = 0 (r = 1) or j = 1 (r = 0):
+     M_jl = P(x[r][c1], q_c2c3; -x[r][c2], q_c1c3; x[r][c3], q_c1c2)
+   j = 2 (s = 3) or j = 3 (s = 2):
+     M_jl = P(x[s][c1], p_c2c3; -x[s][c2], p_c1c3; x[s][c3], p_c1c2)
+
+Because E has orthonormal columns, every minor, cofactor and determinant is
+at most 1 in magnitude (2^20 in Q1.20 units) up to rounding.
+
+For every m the determinant d_m = det(E22'_m) is formed. The chosen m is the
+one with the largest |d_m|, the smaller m on a tie. With that m, d = d_m and
+
+.. code-block:: text
+
+   N[i][j] = P(-E12'[i][0], adj[0][j]; -E12'[i][1], adj[1][j]; ...)   (K terms)
+
+so N = d Psi' for the rotated pencil, and its eigenvalues are
+nu_k = d tan(pi u_k / 2 - phi_m). Every entry of N is at most 1 in magnitude.
+
+Scaling of N
+~~~~~~~~~~~~
+
+With mx the largest |N[i][j]|:
+
+.. code-block:: text
+
+   q  = 18 - lead(mx)                 (mx > 0)
+   H[i][j] = N[i][j] << q             q >= 0
+   H[i][j] = rnd(N[i][j], -q)         q < 0
+
+so the largest entry of H lies in [2^18, 2^19]. mx = 0 gives q = 0 and H = 0.
+An orthogonal similarity keeps the Frobenius norm, so every entry of H stays
+below 2^21 through the steps below, and the shifted diagonal below 2^22.
+
+Givens rotation
+~~~~~~~~~~~~~~~
+
+A rotation is defined by the pair (x, y) whose y it zeroes. For y = 0 it is the
+identity and issues no CORDIC operation. Otherwise one VECTOR operation on
+(x, y) returns alpha, and the rotation angle theta = -alpha is split into a
+quarter turn and a remainder that the lanes can take:
+
+.. code-block:: text
+
+   theta >  2^21:   turn = +1,  rho = theta - 2^22
+   theta < -2^21:   turn = -1,  rho = theta + 2^22
+   otherwise:       turn =  0,  rho = theta
+
+One ROTATE operation with gain select 0 on rho returns C and S, and the
+coefficients are those of a Jacobi rotation:
+
+.. code-block:: text
+
+   s  = sat_18(rnd(S, 5))
+   c' = clamp(rnd(2^22 - C, 3), 0, 2^18 - 1)
+
+so c' never exceeds 0.293 × 2^19. The rotation of an element pair (a, b) is
+the quarter turn, exact, followed by the lane ROTATE with 24-bit saturation:
+
+.. code-block:: text
+
+   turn = +1:  (a, b) <- (-b, a)
+   turn = -1:  (a, b) <- (b, -a)
+   (a, b) <- ROT_A(a, b; c', s)
+
+A rotation of rows p and p + 1 applies this to (h[p][col], h[p + 1][col]) for
+every column of its range, and a rotation of columns p and p + 1 to
+(h[row][p], h[row][p + 1]) for every row of its range. The element that the
+rotation was chosen to zero is then set to exactly 0.
+
+Hessenberg reduction and QR steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For K ≥ 3, H is first reduced to upper Hessenberg form. For column
+c = 0 .. K - 3 and row r = K - 1 down to c + 2, the rotation of (h[r-1][c],
+h[r][c]) is applied to rows r - 1 and r over columns 0 .. K - 1, h[r][c] is
+set to 0, and the same rotation is applied to columns r - 1 and r over rows
+0 .. K - 1. These rotations are not QR steps.
+
+The eigenvalues are then taken from the bottom up. The deflation threshold is
+``EJ_ESP_DEFLATE`` = 8 and the step cap ``EJ_ESP_QR_CAP`` = 16. With hi = K - 1,
+steps = 0 and the exceptional mark X clear, the following is repeated:
+
+1. If hi = 0, h[0][0] is an eigenvalue and the iteration ends.
+2. lo is the smallest index such that |h[i][i-1]| > 8 for every i in
+   lo + 1 .. hi.
+3. If lo = hi, h[hi][hi] is an eigenvalue, hi is lowered by one and X is
+   cleared.
+4. If hi = lo + 1, the block [[a, b], [c, e]] at rows and columns lo .. hi is
+   tested for a complex pair. With D = sat_24(a - e), one lane DOT gives
+   acc0 = D (D >> 6) and acc1 = b (c >> 6), and the pair is complex when
+   sat40(acc0) + 4 sat40(acc1) < 0. Then (a + e) >> 1 is one eigenvalue for
+   the pair, FEWER_PEAKS results, hi is lowered by two and X is cleared.
+5. If steps = 16, the diagonal h[0][0] .. h[hi][hi] gives the remaining
+   eigenvalues, SWEEP_CAP is set and the iteration ends.
+6. Otherwise one QR step runs on the block lo .. hi with the shift
+   mu = h[hi][hi], plus |h[hi][hi-1]| when X is set. Let sb = |h[hi][hi-1]|.
+   Every diagonal element of the block becomes sat_24(h[j][j] - mu). For
+   j = lo .. hi - 1 in turn, the rotation of (h[j][j], h[j+1][j]) is applied to
+   rows j and j + 1 over columns lo .. hi and h[j+1][j] is set to 0. Then the
+   same rotations, in the same order, are applied to columns j and j + 1 over
+   rows lo .. hi. Every diagonal element of the block becomes
+   sat_24(h[j][j] + mu), steps is raised by one, and X is set when
+   2 |h[hi][hi-1]| > sb and cleared otherwise.
+
+Each step uses the matrix as the previous rotation left it. Elements outside
+the block are not changed. The exceptional shift breaks the cycle of a
+matrix such as [[0, b], [c, 0]] (two sources of equal power), on which the
+plain shift only swaps the rows. K = 1 runs no step. QR2 in the record is
+``steps``, 0 to 16.
+
+Angles
+~~~~~~
+
+Each eigenvalue nu, at the scale of H, is compared with d, at the scale of N:
+
+.. code-block:: text
+
+   q >= 0:  X = |d| << q,   Y = sgn(d) nu
+   q <  0:  X = |d|,        Y = sgn(d) nu << -q
+   n = the smallest n >= 0 with X >> n and Y >> n in -2^23 .. 2^23 - 1
+   z = VECTOR(X >> n, Y >> n)
+   u = rnd(z + PHI_m, 7), taken modulo 2^16 and read signed
+
+z is atan(nu / d) in binary angle (2^22 is a quarter turn), so u is
+(2/pi) (atan(nu / d) + phi_m) in Q1.15, wrapped into -1 .. 1 - 2^-15. d = 0
+with nu > 0 gives u = 1 + 2 phi_m / pi wrapped, with nu < 0 gives -1 plus
+the same, and d = nu = 0 gives u = 2 phi_m / pi. The angles are sorted in
+ascending order as signed values and fill ANGLE from entry 0. With a complex
+pair fewer than K angles result, the remaining entries are zero and
+FEWER_PEAKS is set.
+
+Context and record
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - ESPRIT job with code OK and K ≥ 1
+   * - ANGLE
+     - The angles in ascending order, NANG of them
+   * - NANG
+     - Number of angles, K or K - 1
+   * - PEAKM, PEAKE
+     - 0
+   * - SWEEPS2
+     - Sweeps of the second solve, 0 for K = 1
+   * - QR2
+     - QR steps, 0 for K = 1
+   * - FLAG
+     - SWEEP_CAP also from the second solve and the QR cap, FEWER_PEAKS from a
+       complex pair
+
+K, NOISE, EIG, EIGIDX, SWEEPS and EXP are those of the M x M solve and the
+model order, as for MUSIC. An abort or a parity error leaves ANGLE, NANG,
+SWEEPS2 and QR2 at zero.

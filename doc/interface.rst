@@ -795,12 +795,13 @@ STORE_FAULT (0x02C)
      - 0
      - Word that the read named in the bank, 2i + floor(j / 8) for element
        (i, j), also when the bank returned another word
-   * - 13:12
+   * - 14:12
      - ``PHASE``
      - RO
      - 0
      - Pass whose read found the error: 0 A pass, 1 V pass, 2 off-norm
-       pass, 3 spectrum, also for an error of A found by a read of V
+       pass, 3 spectrum, 4 ESPRIT subspace, 5 ESPRIT pencil, also for an
+       error of A found by a read of V
 
 ``FIELD``, ``BANK``, ``WORD`` and ``PHASE`` are loaded by an error that finds
 ``VALID`` at 0, and by one that arrives in the same cycle as the write that
@@ -1035,9 +1036,10 @@ A descriptor is 32 bytes, little-endian, at a 32-byte aligned slot.
      - Source count, 0 for automatic, at most min(4, M - 1). In a 2-D job
        the upper limit of each arm's estimate, at most min(4, M - 1, MY - 1).
    * - 15
-     - ``CALSET``
-     - unsigned 8-bit
-     - Calibration set, 0 to 3
+     - ``CALSET``, ``METHOD``
+     - two 2-bit fields
+     - Calibration set, 0 to 3, in bits 1:0. Method in bits 5:4, 0 for the
+       MUSIC scan and 1 for TLS-ESPRIT. Bits 3:2 and 7:6 are zero.
    * - 16 to 17
      - ``START``
      - Q1.15 signed
@@ -1113,10 +1115,10 @@ snapshot read, if any of the following holds:
 * ``M`` is outside 4 to 16,
 * ``L`` is outside ``M`` to 32,
 * ``K`` is above min(4, ``M`` - 1),
-* ``CALSET`` is above 3,
-* ``COUNT`` is 0 or above 512,
-* (``COUNT`` - 1) × ``STEP`` is 65536 or more (the grid spans 2 or more in
-  sine),
+* byte 15 has bit 2, 3, 6 or 7 set, or ``METHOD`` is 2 or 3,
+* ``METHOD`` is 0 and ``COUNT`` is 0 or above 512,
+* ``METHOD`` is 0 and (``COUNT`` - 1) × ``STEP`` is 65536 or more (the grid
+  spans 2 or more in sine),
 * ``MY`` is 0 and one of bytes 28 to 31 is not zero,
 * ``ADDR`` bits 3:0 or 63:40 are not zero,
 * one of channel map entries 0 to C - 1 is C or more,
@@ -1133,7 +1135,12 @@ holds, with ``LY`` taken from ``Y_ARM``:
 * ``LY`` is below ``MY``,
 * ``L`` + ``LY`` - 1 is above 32,
 * ``K`` is above min(4, ``M`` - 1, ``MY`` - 1),
-* (``COUNT`` - 1) × ``STEP_Y`` is 65536 or more.
+* ``METHOD`` is 0 and (``COUNT`` - 1) × ``STEP_Y`` is 65536 or more.
+
+With ``METHOD`` 1 the grid fields (``START``, ``STEP``, ``COUNT``, and
+``START_Y`` and ``STEP_Y`` of a 2-D job) are neither used nor checked,
+because TLS-ESPRIT has no grid. Bytes 28 to 31 of a 1-D job must still be
+zero. In a 2-D job ``METHOD`` applies to both arms.
 
 A zero stride with extra snapshots would count one snapshot N times, and the
 model order would then take the repeated noise for sources. The address
@@ -1156,6 +1163,11 @@ is a 1-D job, and its record is that of release 1.1 bit for bit, whatever
 ``Y_ARM`` holds. A descriptor that release 1.1 found malformed only because
 byte 23 was not zero is now checked as a 2-D job, and one with only bytes 28
 to 31 not zero is still malformed.
+
+A descriptor written for release 1.2 has bits 7:2 of byte 15 zero, so its
+``METHOD`` is 0, and its record is that of release 1.2 bit for bit. The one
+exception is a byte 15 of 16 to 19, which release 1.2 found malformed and
+which is now a TLS-ESPRIT job with ``CALSET`` 0 to 3.
 
 Record
 ------
@@ -1210,10 +1222,19 @@ of a 1-D job has this layout:
      - ``PEAKE[0..3]``
      - signed 8-bit each
      - Peak exponents
-   * - 36 to 39
+   * - 36 to 37
      - reserved
      -
      - Zero
+   * - 38
+     - ``SWEEPS2``
+     - unsigned 8-bit
+     - Jacobi sweeps of the 2K x 2K solve of a TLS-ESPRIT job, zero
+       otherwise
+   * - 39
+     - ``QR2``
+     - unsigned 8-bit
+     - QR steps of a TLS-ESPRIT job, zero otherwise
    * - 40 to 55
      - ``EIG[0..3]``
      - signed 32-bit each
@@ -1285,10 +1306,14 @@ and this layout:
      - ``EXP_Y``
      - signed 8-bit
      - Block exponent of the y arm
-   * - 38 to 39
-     - reserved
-     -
-     - Zero
+   * - 38
+     - ``SWEEPS2``
+     - unsigned 8-bit
+     - The larger ``SWEEPS2`` of the two arms of a TLS-ESPRIT job
+   * - 39
+     - ``QR2``
+     - unsigned 8-bit
+     - The larger ``QR2`` of the two arms of a TLS-ESPRIT job
    * - 40 to 47
      - ``ANGLE_Y[0..3]``
      - Q1.15 signed, 2 bytes each
@@ -1524,6 +1549,12 @@ The check does not catch the following:
    * - Spectrum (3)
      - The K signal columns of V before the scan
      - V and A of every element of the columns read
+   * - ESPRIT subspace (4)
+     - Rows 0 .. M - 1 of V before the invariance products
+     - V and A of elements 0 .. M - 1 of the rows read
+   * - ESPRIT pencil (5)
+     - Rows 0 .. 2K - 1 of V after the 2K x 2K solve
+     - V and A of elements 0 .. 2K - 1 of the rows read
 
 The covariance pass writes every element of A and V that a job uses before
 the Jacobi phase reads it, and every Jacobi step writes back every row it
@@ -1676,6 +1707,38 @@ in the covariance pass of arm 0, and the bits clear one cycle after arm 0
 leaves that pass, so arm 1 never takes the injection. A parity error found
 in either arm is reported in ``STORE_FAULT``, ``STORE_COUNT`` and
 ``IRQ_STATUS.STORE_FAULT`` as for a 1-D job.
+
+TLS-ESPRIT jobs
+~~~~~~~~~~~~~~~
+
+A job with ``METHOD`` 1 is computed as a MUSIC job up to the model order.
+Its angles then come from TLS-ESPRIT as the arithmetic specification defines,
+and no grid is scanned. Its record differs from that of a MUSIC job as
+follows:
+
+* ``ANGLE`` holds the angles in ascending order. ``PEAKM`` and ``PEAKE`` are
+  zero in a 1-D record.
+* ``SWEEPS2`` (byte 38) is the sweep count of the 2K x 2K solve and ``QR2``
+  (byte 39) the number of QR steps, in a 2-D record the larger of the two
+  arms. Both are zero for K = 1.
+* ``FEWER_PEAKS`` is set when fewer angles than ``K`` result, which happens
+  when two eigenvalues of the pencil form a complex pair.
+* ``SWEEP_CAP`` is set if the M x M solve, the 2K x 2K solve or the QR
+  iteration stopped at its cap.
+
+``K``, ``SWEEPS``, ``EXP``, ``NOISE``, ``EIG`` and ``SAT`` are formed as for
+MUSIC, and ``SAT`` also counts the saturations of the ESPRIT passes. A job
+whose ``K`` is 0 (a noise-only cell with the automatic model order, or a
+``ZERO_SIGNAL`` job) gives no angle and no new flag. In a 2-D job each arm
+gives its angles in this way and pairing runs on them as for MUSIC, so the
+2-D record is the one described under 2-D jobs, with bytes 38 and 39 added.
+
+An abort completes within the bound of 512 cycles given under Abort, because
+every lane pass, Givens rotation and angle of the ESPRIT phase and every step
+of the second solve is a step boundary. A parity error found by a read of the
+ESPRIT phase (``PHASE`` 4 or 5) or of the second solve (``PHASE`` 0 to 2) ends
+the job STORE_ERROR as in the other phases. MUSIC and TLS-ESPRIT jobs, 1-D
+and 2-D, can follow each other in any order and from either ring.
 
 Interrupt
 ~~~~~~~~~

@@ -2,7 +2,8 @@ Microarchitecture
 =================
 
 The engine is a bus side (``ej_reg``, ``ej_jobq``, ``ej_dma``, ``ej_res``) and a
-compute chain (``ej_prep``, ``ej_cov``, ``ej_jac``, ``ej_mdl``, ``ej_spec``)
+compute chain (``ej_prep``, ``ej_cov``, ``ej_jac``, ``ej_mdl``, ``ej_esp``,
+``ej_spec``)
 that shares three resources: the four lanes of ``ej_rot``, the CORDIC
 ``ej_cordic`` and the matrix store ``ej_mstore``. ``ej_top`` contains the unit
 instances, the reset synchronizer and the owner multiplexers of the shared
@@ -25,9 +26,10 @@ at the ports and registers in the interface document.
                  |      +---------+                             |    |
                  |           | job context           snapshot   |    |
                  |           v                       buffers    v    |
-                 |   prep --> cov --> jac --> mdl --> spec --> ej_res
-                 |     \       \       |  \       \     /  \
-                 |      +-------+------+---+-------+---+    +--- cordic
+                 |   prep --> cov --> jac --> mdl --> esp --> spec --> ej_res
+                 |     \       \      | ^ \       \   |  \    /  \
+                 |      \       \     | +--\-------\--+   \  /    +--- cordic
+                 |       +-------+----+----+--------+------+-+
                  |          lanes (ej_rot)    mstore (ej_mstore)
 
 Job context
@@ -92,6 +94,16 @@ and is stable while valid is high. A unit copies every field it does not own.
    * - SAT
      - ej_spec
      - Lane saturation count of the job, from ``rot_sat_count_i``
+   * - METHOD
+     - ej_jobq
+     - 0 for MUSIC, 1 for TLS-ESPRIT
+   * - PASS
+     - ej_esp
+     - 1 in the context that ``ej_esp`` hands to ``ej_jac`` for the second
+       solve, 0 everywhere else
+   * - SWEEPS2, QR2, NANG
+     - ej_esp
+     - Sweeps of the second solve, QR steps and the number of ESPRIT angles
 
 A context whose code is not OK passes through every unit without work and
 without any request to a shared resource. Its result fields stay zero.
@@ -108,12 +120,25 @@ context of arm 1 that leaves ``ej_spec``, ANGLE holds u of each pair, PEAKM
 and PEAKE the pair powers, ANGLE_Y v of each pair and K the number of pairs,
 in pair order.
 
+An ESPRIT context goes from ``ej_mdl`` to ``ej_esp``. For K of 2 or more
+``ej_esp`` hands a copy to ``ej_jac`` with PASS set, M set to 2K and TRACE set
+to the trace of the 2K x 2K matrix it has written, and ``ej_jac`` solves it as
+any matrix of that size, so the kept, zeroed and checked elements follow 2K.
+``ej_jac`` hands a context with PASS set back to ``ej_esp`` instead of
+``ej_mdl``. ``ej_esp`` takes CODE, SWEEPS (as SWEEPS2) and SWEEP_CAP from the
+returned context and every other field from its own copy, so M, TRACE and
+SWEEPS of the first solve reach the record. ``ej_jac`` accepts a context
+from ``ej_cov`` or from ``ej_esp`` with one ready, because the chain holds
+one job and only one of the two can offer. A MUSIC context passes
+``ej_esp`` with no work, and an ESPRIT context passes the scan of
+``ej_spec`` with no work.
+
 Ownership
 ---------
 
 A chain unit holds a job from the cycle after its input handshake until its
 output handshake completes, and ``<unit>_own_o`` is high for exactly that
-time. ``ej_top`` forms ``own`` from the five bits and uses it as the select of
+time. ``ej_top`` forms ``own`` from the six bits and uses it as the select of
 an AND-OR multiplexer in front of each shared resource, so at most one bit may
 be set. ``ej_top_rot_mux`` serves the lanes and ``ej_top_ms_mux`` the read and
 write ports of the matrix store, both without a register.
@@ -1224,6 +1249,93 @@ end is above 2^40, or if the final sum is below 4C, in which case snapshot
 ``NX`` starts below address 0. The address is linear in n, so the snapshots in
 between need no check. A job with ``NX`` above 7 is MALFORMED by its own
 check, and only the low three bits of ``NX`` reach the sum.
+
+TLS-ESPRIT (ej_esp)
+-------------------
+
+``ej_esp`` sits between ``ej_mdl`` and ``ej_spec`` and owns the job from its
+input handshake until it hands the context to ``ej_jac`` for the second
+solve, and again from the return until it hands the context to ``ej_spec``.
+Its work is split into four modules that run one after the other and share
+the unit's lane, CORDIC and store requests through an OR, because only the
+active module drives them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Work
+   * - ``ej_esp_tls``
+     - Reads V rows 0 .. M - 1 (phase 4), forms the rows of Cx and Cy from a
+       window of four V rows, accumulates G on the lanes, scales it, and
+       either writes AG into A with V set to the identity (K ≥ 2) or gives the
+       angle of K = 1 from one VECTOR operation
+   * - ``ej_esp_pen``
+     - Reads E from V rows 0 .. 2K - 1 (phase 5) for each of the K + 1 pencil
+       rotations, forms the rotated E22' with CMUL, its minors and
+       determinant with DOT, keeps the rotation of the largest |d|, then
+       forms the cofactors, N and the scaled H
+   * - ``ej_esp_qr``
+     - Holds H in flip-flops and runs the Hessenberg reduction, the QR
+       steps, the deflation and the complex-pair test, one Givens rotation
+       (VECTOR, ROTATE, row pass, column pass) at a time
+   * - ``ej_esp_ang``
+     - Aligns each eigenvalue with d, takes its angle from one VECTOR
+       operation, adds PHI_m and sorts the angles
+
+.. list-table:: Ports of ej_esp beyond those every chain unit has
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``mdl_ctx_valid_i``, ``mdl_ctx_i``, ``esp_ctx_ready_o``
+     - in, in, out
+     - Context from ``ej_mdl``
+   * - ``esp_ctx_valid_o``, ``esp_ctx_o``, ``spec_ctx_ready_i``
+     - out, out, in
+     - Context to ``ej_spec``
+   * - ``esp_jac_valid_o``, ``esp_jac_ctx_o``, ``jac_ctx_ready_i``
+     - out, out, in
+     - Context of the second solve to ``ej_jac`` (PASS set)
+   * - ``jac_esp_valid_i``, ``jac_ctx_i``, ``esp_jac_ready_o``
+     - in, in, out
+     - Context returned by ``ej_jac`` after the second solve
+   * - ``jac_eig_idx_i``
+     - in
+     - Sorted indices of the solve that ``ej_jac`` last ran
+   * - ``esp_ms_v_rd_en_o``, ``_line_o``, ``_half_o``, ``_keep_o``,
+       ``esp_ms_rd_phase_o``
+     - out
+     - V row reads, with keep bits for elements below the size of the read
+       (M or 2K) and the STORE_FAULT phase (4 or 5) that a report of the read
+       carries
+   * - ``esp_ms_a_wr_*``, ``esp_ms_v_wr_*``
+     - out
+     - Row and column writes of AG and row writes of the identity V
+
+The other ports (``esp_own_o``, ``jobq_abort_i``, ``ms_perr_valid_i``, the
+lane request and result ports ``esp_rot_*`` and ``rot_*``, the CORDIC ports
+``esp_cor_*`` and ``cor_*``, and ``ms_v_rd_data_i``) follow ``ej_spec``. ``ej_jac`` gains ``esp_jac_valid_i``,
+``esp_jac_ctx_i``, ``jac_esp_valid_o`` and ``esp_jac_ready_i``. Its
+``jac_ctx_valid_o`` is raised only for a context with PASS clear and
+``jac_esp_valid_o`` only for one with PASS set, both with ``jac_ctx_o``, and
+``jac_ctx_ready_o`` serves both of its inputs.
+
+A store read of ``ej_esp`` carries its phase to ``ej_mstore`` on
+``ms_v_rd_phase_i`` through the store multiplexer, and a parity report of
+that read gives that phase. Every other read drives the input to zero and
+reports as before.
+
+A report on ``ms_perr_valid_i`` while the unit owns a job marks it. The mark
+and the abort are tested at every step boundary: the end of each lane pass
+(one accumulation pass of G, the CMUL and DOT passes of one pencil rotation,
+the cofactor and N passes), the end of each Givens rotation and the end of
+each angle. A marked job leaves with STORE_ERROR, an aborted one with ABORTED,
+STORE_ERROR winning as elsewhere, after every outstanding lane and CORDIC
+result has returned, with ANGLE, NANG, SWEEPS2 and QR2 zero.
 
 Registers (ej_reg)
 ------------------

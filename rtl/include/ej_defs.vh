@@ -121,11 +121,13 @@ localparam EJ_MS_LAT = 1;
 // matrix-store parity: A's bit is word bit 45, V's bits are flip-flops
 localparam EJ_MS_WORD_W = EJ_A_W + EJ_V_W + 1;
 localparam EJ_MS_APAR_BIT = EJ_A_W + EJ_V_W;
-localparam EJ_MS_PHASE_W = 2;
-localparam [EJ_MS_PHASE_W-1:0] EJ_MS_PHASE_APASS = 2'd0;
-localparam [EJ_MS_PHASE_W-1:0] EJ_MS_PHASE_VPASS = 2'd1;
-localparam [EJ_MS_PHASE_W-1:0] EJ_MS_PHASE_OFF = 2'd2;
-localparam [EJ_MS_PHASE_W-1:0] EJ_MS_PHASE_SPEC = 2'd3;
+localparam EJ_MS_PHASE_W = 3;
+localparam [EJ_MS_PHASE_W-1:0] EJ_MS_PHASE_APASS = 3'd0;
+localparam [EJ_MS_PHASE_W-1:0] EJ_MS_PHASE_VPASS = 3'd1;
+localparam [EJ_MS_PHASE_W-1:0] EJ_MS_PHASE_OFF = 3'd2;
+localparam [EJ_MS_PHASE_W-1:0] EJ_MS_PHASE_SPEC = 3'd3;
+localparam [EJ_MS_PHASE_W-1:0] EJ_MS_PHASE_ESP_SUB = 3'd4;
+localparam [EJ_MS_PHASE_W-1:0] EJ_MS_PHASE_ESP_PEN = 3'd5;
 localparam EJ_MS_FIELD_A = 1'b0;
 localparam EJ_MS_FIELD_V = 1'b1;
 localparam EJ_INJ_W = 2;
@@ -134,12 +136,13 @@ localparam EJ_INJ_V = 1;
 localparam EJ_STORE_COUNT_W = 8;
 
 // chain owners, one-hot
-localparam EJ_OWN_W = 5;
+localparam EJ_OWN_W = 6;
 localparam EJ_OWN_PREP = 0;
 localparam EJ_OWN_COV = 1;
 localparam EJ_OWN_JAC = 2;
 localparam EJ_OWN_MDL = 3;
 localparam EJ_OWN_SPEC = 4;
+localparam EJ_OWN_ESP = 5;
 
 // record status code
 localparam EJ_CODE_W = 3;
@@ -155,3 +158,13 @@ localparam EJ_FLAG_W = 3;
 localparam EJ_FLAG_SWEEP_CAP = 0;
 localparam EJ_FLAG_FEWER_PEAKS = 1;
 localparam EJ_FLAG_ZERO_SIGNAL = 2;
+
+// angle method, descriptor byte 15 bits 5:4
+localparam EJ_METHOD_W = 2;
+localparam [EJ_METHOD_W-1:0] EJ_METHOD_MUSIC = 2'd0;
+localparam [EJ_METHOD_W-1:0] EJ_METHOD_ESPRIT = 2'd1;
+
+// tls-esprit: qr step cap and deflation threshold in units of the scaled pencil
+localparam EJ_ESP_QR_CAP = 16;
+localparam EJ_ESP_QR_W = 5;
+localparam EJ_ESP_DEFLATE = 8;

@@ -7,6 +7,7 @@ localparam EJ_D_L_LSB = 96;
 localparam EJ_D_M_LSB = 104;
 localparam EJ_D_K_LSB = 112;
 localparam EJ_D_CALSET_LSB = 120;
+localparam EJ_D_METHOD_LSB = 124;
 localparam EJ_D_BYTE_W = 8;
 localparam EJ_D_START_LSB = 128;
 localparam EJ_D_STEP_LSB = 144;
@@ -41,6 +42,9 @@ localparam EJ_R_SWEEPS_Y_LSB = 288;
 localparam EJ_R_EXP_Y_LSB = 296;
 localparam EJ_R_ANGLE_Y_LSB = 320;
 localparam EJ_R_NOISE_Y_LSB = 384;
+// tls-esprit: sweeps of the 2K x 2K solve and qr steps, bytes 38 and 39
+localparam EJ_R_SWEEPS2_LSB = 304;
+localparam EJ_R_QR2_LSB = 312;
 
 // status byte
 localparam EJ_ST_CODE_LSB = 0;
@@ -88,4 +92,11 @@ localparam EJ_X_ALT_STEP_LSB = EJ_X_ALT_START_LSB + EJ_Q15_W;
 localparam EJ_X_JOB_EXP_LSB = EJ_X_ALT_STEP_LSB + EJ_Q15_W;
 localparam EJ_X_ANGLE_Y_LSB = EJ_X_JOB_EXP_LSB + EJ_EXP_W;
 localparam EJ_X_WEAK_PAIR_LSB = EJ_X_ANGLE_Y_LSB + EJ_K_MAX * EJ_Q15_W;
-localparam EJ_CTX_W = EJ_X_WEAK_PAIR_LSB + 1;
+// tls-esprit: method, second-solve pass bit, its sweeps, qr steps and the
+// number of angles
+localparam EJ_X_METHOD_LSB = EJ_X_WEAK_PAIR_LSB + 1;
+localparam EJ_X_PASS_LSB = EJ_X_METHOD_LSB + 1;
+localparam EJ_X_SWEEPS2_LSB = EJ_X_PASS_LSB + 1;
+localparam EJ_X_QR2_LSB = EJ_X_SWEEPS2_LSB + EJ_SWEEP_W;
+localparam EJ_X_NANG_LSB = EJ_X_QR2_LSB + EJ_ESP_QR_W;
+localparam EJ_CTX_W = EJ_X_NANG_LSB + EJ_K_W;
