@@ -380,7 +380,7 @@ module ej_top (
   );
 
   // chain owners
-  assign own = {spec_own, mdl_own, jac_own, cov_own, prep_own};
+  assign own = {1'b0, spec_own, mdl_own, jac_own, cov_own, prep_own};
 
   // owner multiplexers of the lanes, the CORDIC and the matrix store
   ej_top_rot_mux u_rot_mux (
