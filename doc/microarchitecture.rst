@@ -125,8 +125,9 @@ An ESPRIT context goes from ``ej_mdl`` to ``ej_esp``. For K of 2 or more
 to the trace of the 2K x 2K matrix it has written, and ``ej_jac`` solves it as
 any matrix of that size, so the kept, zeroed and checked elements follow 2K.
 ``ej_jac`` hands a context with PASS set back to ``ej_esp`` instead of
-``ej_mdl``. ``ej_esp`` takes CODE, SWEEPS (as SWEEPS2) and SWEEP_CAP from the
-returned context and every other field from its own copy, so M, TRACE and
+``ej_mdl``. ``ej_esp`` takes CODE and SWEEPS (as SWEEPS2) from the returned context,
+ORs its SWEEP_CAP into its own flags and takes every other field from its
+own copy, so M, TRACE and
 SWEEPS of the first solve reach the record. ``ej_jac`` accepts a context
 from ``ej_cov`` or from ``ej_esp`` with one ready, because the chain holds
 one job and only one of the two can offer. A MUSIC context passes
@@ -1323,6 +1324,21 @@ lane request and result ports ``esp_rot_*`` and ``rot_*``, the CORDIC ports
 ``jac_ctx_valid_o`` is raised only for a context with PASS clear and
 ``jac_esp_valid_o`` only for one with PASS set, both with ``jac_ctx_o``, and
 ``jac_ctx_ready_o`` serves both of its inputs.
+
+.. list-table:: Store reads of ej_esp
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Pass
+     - Reads
+   * - Accumulation pass of G (phase 4), one or more per job
+     - Rows 0 to M - 1 of V in order, each once per half, half 0 first
+   * - Pencil pass (phase 5), one for each m = 0 .. K, then one for N
+     - For i = 0 .. K - 1 in turn, row i and then row K + i of V, half 0
+
+Each pass reads every row it needs exactly once, so a word written with
+inverted parity is reported once by the first pass that reads it, and the
+job ends at the end of that pass.
 
 A store read of ``ej_esp`` carries its phase to ``ej_mstore`` on
 ``ms_v_rd_phase_i`` through the store multiplexer, and a parity report of
