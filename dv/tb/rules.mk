@@ -71,14 +71,18 @@ $(TOP_RANDOM_TARGETS): test-top-random-%: $(TOP_OUT)/Vtb_top
 	  if [ $$status -ne 0 ] || ! grep -q "^PASS random" $(TOP_OUT)/random-$*.log; then echo "FAIL random-$*"; exit 1; fi
 
 # float references and the accuracy and resolution targets
-TOP_PY_TARGETS := test-top-accuracy test-top-resolution test-top-resolution_2d
+TOP_PY_TARGETS := test-top-accuracy test-top-resolution test-top-resolution_2d test-esprit-ref
 TESTS += $(TOP_PY_TARGETS)
 
 .PHONY: $(TOP_PY_TARGETS) top-cases resolution-auto resolution-doppler mdl-rate resolution-2d \
-  resolution-2d-auto resolution-2d-same-u resolution-2d-same-u-auto
+  resolution-2d-auto resolution-2d-same-u resolution-2d-same-u-auto resolution-esprit \
+  resolution-esprit-auto esprit-qr-study
 
 test-top-accuracy: $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/accuracy.py --lib $< --jobs 200
+
+test-esprit-ref:
+	$(PYTHON) dv/scen/esprit_ref.py --check
 
 # the scripts write the trials as one scenario file, run it through the top
 # level with +test=scenario and score the records it writes back
@@ -118,6 +122,19 @@ resolution-2d-same-u: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
 resolution-2d-same-u-auto: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/resolution_2d.py --lib $(BUILD)/model/libejmodel.so --trials 500 --same-u \
 	  --k 0 --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_2d_same_u_auto
+
+# TLS-ESPRIT figures against the float64 unitary TLS-ESPRIT, and the float
+# model of the QR iteration that sets its step cap
+resolution-esprit: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution_esprit.py --lib $(BUILD)/model/libejmodel.so --trials 500 \
+	  --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_esprit
+
+resolution-esprit-auto: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution_esprit.py --lib $(BUILD)/model/libejmodel.so --trials 500 --k 0 \
+	  --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_esprit_auto
+
+esprit-qr-study:
+	$(PYTHON) dv/scen/esprit_qr_study.py --trials 2000
 
 mdl-rate: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/mdl_rate.py --lib $(BUILD)/model/libejmodel.so --trials 200 \
