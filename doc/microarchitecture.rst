@@ -1353,6 +1353,110 @@ each angle. A marked job leaves with STORE_ERROR, an aborted one with ABORTED,
 STORE_ERROR winning as elsewhere, after every outstanding lane and CORDIC
 result has returned, with ANGLE, NANG, SWEEPS2 and QR2 zero.
 
+QR steps
+~~~~~~~~
+
+The QR cap of 16 steps and the deflation threshold of 8 units were checked
+with a float64 model of the exact rule of ``ej_esp_qr``
+(``dv/scen/esprit_qr_study.py``, ``make esprit-qr-study``) at L = 32 and M =
+16, with equal-power uncorrelated sources and the pencil, scaling, shifts and
+deflation of the hardware. The table gives the steps that each set needs
+without a cap and the RMS difference of its angles from the numpy eigenvalues
+of the float64 TLS-ESPRIT. No K = 2 trial needs more than 9 steps, and a run
+with 20,000 trials a set (``--trials 20000``) needs at most 14, so no K = 2
+trial of either run reaches the cap. That run reaches the cap in 1 trial of K
+= 3 at 20 dB and 4 trials of K = 4 at 40 dB. Such a job sets SWEEP_CAP and
+reports the diagonal, which put two angles off by about 0.1 in two of the
+three capped trials of the 2,000-trial run. The step counts do not depend on
+the sign convention of the Givens rotations, because a change of sign is a
+similarity by a diagonal of ±1. With the working matrix rounded to whole units
+after every rotation (``--round``) the K = 2 step counts are unchanged, the K
+= 4 maximum rises by one or two, and the angles stay within 2e-5 of the
+float64 ones, below one LSB of Q1.15. A threshold of 64 units moves them by up
+to 5e-5, so 8 units lies above the rounding floor and below the angle
+resolution. The pencil rotation with index 0 (no rotation) is taken in 43 to
+46 % of the random trials at K = 2 and 27 to 30 % at K = 3 and 4, and never
+with a source at end-fire. Note that for a noise-free source exactly at u = 1
+the float64 reference fails, because E22 is singular, while the rotated pencil
+gives every angle to within 1e-6.
+
+.. list-table:: QR steps of the ESPRIT iteration (threshold 8 units, no cap)
+   :header-rows: 1
+   :widths: 40 10 8 8 8 8 10 12
+
+   * - Sources
+     - Trials
+     - Max
+     - 99.9 %
+     - 99 %
+     - Mean
+     - Over 16
+     - RMS to numpy
+   * - K = 2, 0.1 apart, 20 dB, one snapshot
+     - 2,000
+     - 9
+     - 8
+     - 6
+     - 4.14
+     - 0
+     - 9.9e-8
+   * - K = 2, 0.1 apart, 40 dB, eight snapshots
+     - 2,000
+     - 4
+     - 4
+     - 4
+     - 4.00
+     - 0
+     - 1.6e-8
+   * - K = 3, at least 0.15 apart, 20 dB, one snapshot
+     - 2,000
+     - 13
+     - 12
+     - 9
+     - 5.63
+     - 0
+     - 2.6e-7
+   * - K = 3, at least 0.15 apart, 40 dB, eight snapshots
+     - 2,000
+     - 12
+     - 11
+     - 9
+     - 5.71
+     - 0
+     - 2.8e-7
+   * - K = 4, at least 0.15 apart, 20 dB, one snapshot
+     - 2,000
+     - 15
+     - 14
+     - 12
+     - 7.64
+     - 0
+     - 3.9e-7
+   * - K = 4, at least 0.15 apart, 40 dB, eight snapshots
+     - 2,000
+     - 20
+     - 17
+     - 12
+     - 7.82
+     - 3
+     - 3.5e-7
+   * - K = 2, ±0.2, noise-free
+     - 200
+     - 4
+     - 4
+     - 4
+     - 4.00
+     - 0
+     - 9.7e-9
+   * - K = 2 to 4, u = 1 or 1 - 2^-15 beside 0.3, 20 dB, one snapshot
+     - 200 each
+     - 9
+     - 9
+     - 9
+     - 4.36 to 7.13
+     - 0
+     - 2.5e-7 or less
+
 Registers (ej_reg)
 ------------------
 
