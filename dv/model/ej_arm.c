@@ -30,7 +30,10 @@ static void run_arm(struct ej_job *job, struct ej_job *arm_job, int arm)
     arm_job->flags |= flags;
   }
   ej_mdl(arm_job);
-  ej_spec(arm_job);
+  if (arm_job->desc.method == EJ_METHOD_ESPRIT)
+    ej_esp(arm_job);
+  else
+    ej_spec(arm_job);
   job->sat = arm_job->sat;
 
   out->code = arm_job->code;
@@ -41,6 +44,8 @@ static void run_arm(struct ej_job *job, struct ej_job *arm_job, int arm)
   out->noise = arm_job->noise;
   out->found = arm_job->found;
   memcpy(out->angle, arm_job->angle, sizeof(out->angle));
+  out->sweeps2 = arm_job->sweeps2;
+  out->qr2 = arm_job->qr2;
 }
 
 void ej_two(struct ej_job *job, struct ej_job *arms, const uint8_t *snap)

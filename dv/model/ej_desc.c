@@ -28,7 +28,9 @@ void ej_desc_parse(const uint8_t *bytes, struct ej_desc *desc)
   desc->l = bytes[EJ_D_L];
   desc->m = bytes[EJ_D_M];
   desc->k = bytes[EJ_D_K];
-  desc->calset = bytes[EJ_D_CALSET];
+  desc->calset = bytes[EJ_D_CALSET] & 3;
+  desc->method = (bytes[EJ_D_CALSET] >> 4) & 3;
+  desc->byte15_reserved = bytes[EJ_D_CALSET] & 0xcc;
   desc->start = (int)ej_sext((int64_t)get_le(bytes + EJ_D_START, 2), EJ_Q15_W);
   desc->step = (int)get_le(bytes + EJ_D_STEP, 2);
   desc->count = (int)get_le(bytes + EJ_D_COUNT, 2);
@@ -71,17 +73,19 @@ int ej_desc_check(const struct ej_desc *desc, const struct ej_cfg *cfg)
   kmax = desc->m - 1 < EJ_K_MAX ? desc->m - 1 : EJ_K_MAX;
   if (desc->k > kmax)
     return EJ_CODE_MALFORMED;
-  if (desc->count == 0 || desc->count > EJ_BIN_MAX)
+  if (desc->byte15_reserved || desc->method > EJ_METHOD_ESPRIT)
     return EJ_CODE_MALFORMED;
 
-  /* span in Q1.15, 2.0 is 1 << 16 */
-  span = (int64_t)(desc->count - 1) * desc->step;
-  if (span >= ((int64_t)1 << EJ_Q15_W))
-    return EJ_CODE_MALFORMED;
+  /* the grid of a music job, span in Q1.15 with 2.0 at 1 << 16 */
+  if (desc->method == EJ_METHOD_MUSIC) {
+    if (desc->count == 0 || desc->count > EJ_BIN_MAX)
+      return EJ_CODE_MALFORMED;
+    span = (int64_t)(desc->count - 1) * desc->step;
+    if (span >= ((int64_t)1 << EJ_Q15_W))
+      return EJ_CODE_MALFORMED;
+  }
 
   if (desc->my == 0 && (desc->start_y != 0 || desc->step_y != 0))
-    return EJ_CODE_MALFORMED;
-  if (desc->calset >= EJ_CAL_SETS)
     return EJ_CODE_MALFORMED;
   if ((desc->addr & 0xf) || (desc->addr >> EJ_ADDR_W))
     return EJ_CODE_MALFORMED;
@@ -101,7 +105,7 @@ int ej_desc_check(const struct ej_desc *desc, const struct ej_cfg *cfg)
     if (desc->k > desc->my - 1)
       return EJ_CODE_MALFORMED;
     span = (int64_t)(desc->count - 1) * desc->step_y;
-    if (span >= ((int64_t)1 << EJ_Q15_W))
+    if (desc->method == EJ_METHOD_MUSIC && span >= ((int64_t)1 << EJ_Q15_W))
       return EJ_CODE_MALFORMED;
   }
 
@@ -148,6 +152,8 @@ void ej_rec_pack(const struct ej_job *job, uint8_t *rec)
   rec[EJ_R_EXP] = (uint8_t)job->blk_exp;
   put_le(rec + EJ_R_SAT, 4, job->sat > 0xffff ? 0xffff : job->sat);
   put_le(rec + EJ_R_NOISE, 4, (uint64_t)ej_sext(job->noise, EJ_NOISE_W));
+  rec[EJ_R_SWEEPS2] = (uint8_t)job->sweeps2;
+  rec[EJ_R_QR2] = (uint8_t)job->qr2;
   for (n = 0; n < EJ_K_MAX; n++) {
     put_le(rec + EJ_R_ANGLE + 2 * n, 2, (uint64_t)job->angle[n]);
     put_le(rec + EJ_R_PEAKM + 2 * n, 2, (uint64_t)job->peak_m[n]);
@@ -174,6 +180,10 @@ void ej_rec_pack_two(const struct ej_job *job, uint8_t *rec)
   rec[EJ_R_SWEEPS_Y] = (uint8_t)job->arm[1].sweeps;
   rec[EJ_R_EXP_Y] = (uint8_t)job->arm[1].blk_exp;
   put_le(rec + EJ_R_NOISE_Y, 4, (uint64_t)ej_sext(job->arm[1].noise, EJ_NOISE_W));
+
+  /* esprit, the larger of the two arms */
+  rec[EJ_R_SWEEPS2] = (uint8_t)(job->arm[0].sweeps2 > job->arm[1].sweeps2 ? job->arm[0].sweeps2 : job->arm[1].sweeps2);
+  rec[EJ_R_QR2] = (uint8_t)(job->arm[0].qr2 > job->arm[1].qr2 ? job->arm[0].qr2 : job->arm[1].qr2);
 
   /* pairs */
   for (n = 0; n < EJ_K_MAX; n++) {

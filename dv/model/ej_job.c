@@ -57,7 +57,10 @@ void ej_job_run(struct ej_job *job, struct ej_job *arms, const int32_t *cfg, con
     job->flags |= flags;
   }
   ej_mdl(job);
-  ej_spec(job);
+  if (job->desc.method == EJ_METHOD_ESPRIT)
+    ej_esp(job);
+  else
+    ej_spec(job);
 }
 
 void ej_model_job(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int ring, int index, int desc_err,

@@ -1,6 +1,7 @@
 #include "svdpi.h"
 
 #include "ej_model.h"
+#include "ej_model_int.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -105,6 +106,28 @@ void ej_dpi_pair(int l, int ly, int nx, int job_exp, int fx, const int *u, int f
     pair_sum[n] = p[n];
     group_sum[n] = g[n];
   }
+}
+
+void ej_dpi_esp_tls(int m, int k, const int *eigidx, const int *v, int *ag, int *trace, int *angle1, int *sat)
+{
+  uint32_t sum;
+  ej_esp_tls(m, k, eigidx, v, ag, &sum, angle1, sat);
+  *trace = (int)sum;
+}
+
+void ej_dpi_esp_pen(int k, const int *idx2, const int *v2, int *h, int *q, int *d, int *m_sel, int *sat)
+{
+  ej_esp_pen(k, idx2, v2, h, q, d, m_sel, sat);
+}
+
+void ej_dpi_esp_qr(int k, const int *h, int *nu, int *count, int *steps, int *cap, int *fewer, int *sat)
+{
+  ej_esp_qr(k, h, nu, count, steps, cap, fewer, sat);
+}
+
+void ej_dpi_esp_ang(int k, int m_sel, int q, int d, const int *nu, int count, int *angle, int *nang)
+{
+  ej_esp_ang(k, m_sel, q, d, nu, count, angle, nang);
 }
 
 #ifdef __cplusplus

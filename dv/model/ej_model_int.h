@@ -106,6 +106,8 @@
 #define EJ_MS_PHASE_VPASS 1
 #define EJ_MS_PHASE_OFF 2
 #define EJ_MS_PHASE_SPEC 3
+#define EJ_MS_PHASE_ESP_SUB 4
+#define EJ_MS_PHASE_ESP_PEN 5
 #define EJ_MS_FIELD_A 0
 #define EJ_MS_FIELD_V 1
 #define EJ_INJ_A 0
@@ -115,6 +117,13 @@
 #define EJ_STORE_FAULT_BANK_LSB 2
 #define EJ_STORE_FAULT_WORD_LSB 5
 #define EJ_STORE_FAULT_PHASE_LSB 12
+
+#define EJ_METHOD_MUSIC 0
+#define EJ_METHOD_ESPRIT 1
+#define EJ_ESP_QR_CAP 16
+#define EJ_ESP_DEFLATE 8
+#define EJ_R_SWEEPS2 38
+#define EJ_R_QR2 39
 
 #define EJ_ST_CODE_LSB 0
 #define EJ_ST_FLAG_LSB 4
@@ -138,6 +147,8 @@ struct ej_desc {
   int m;
   int k;
   int calset;
+  int method;
+  int byte15_reserved;
   int start;
   int step;
   int count;
@@ -166,6 +177,8 @@ struct ej_arm {
   int32_t noise;
   int found;
   int32_t angle[EJ_K_MAX];
+  int sweeps2;
+  int qr2;
 };
 
 struct ej_job {
@@ -208,6 +221,10 @@ struct ej_job {
   int32_t angle_y[EJ_K_MAX];
   int weak_pair;
   struct ej_arm arm[2];
+
+  /* esprit */
+  int sweeps2;
+  int qr2;
   int64_t pair_sum[EJ_K_MAX][EJ_K_MAX];
   int64_t group_sum[EJ_K_MAX][EJ_K_MAX];
 
@@ -259,6 +276,16 @@ void ej_spec(struct ej_job *job);
 uint32_t ej_store_fault_word(int field, int row, int col, int phase);
 void ej_store_inject(struct ej_job *job, int inject);
 int ej_store_read_phase(int m, int sweeps, int signal, int read);
+
+/* esprit stages; ag is 8 x 8 at row stride 8, h is 4 x 4 at row stride 4 */
+void ej_esp_invariance(int m, const int64_t *e, int64_t *cx, int64_t *cy);
+void ej_esp_tls(int m, int k, const int32_t *eigidx, const int32_t *v, int32_t *ag, uint32_t *trace, int32_t *angle1,
+                int *sat);
+void ej_esp_pen(int k, const int32_t *idx2, const int32_t *v2, int32_t *h, int *q, int32_t *d, int *m_sel, int *sat);
+void ej_esp_qr(int k, const int32_t *h, int32_t *nu, int *count, int *steps, int *cap, int *fewer, int *sat);
+void ej_esp_ang(int k, int m_sel, int q, int32_t d, const int32_t *nu, int count, int32_t *angle, int *nang);
+int32_t ej_esp_pencil_constant(int k, int m, int which);
+void ej_esp(struct ej_job *job);
 
 void ej_two(struct ej_job *job, struct ej_job *arms, const uint8_t *snap);
 void ej_two_inject(struct ej_job *job, struct ej_job *arms, int inject);

@@ -3007,6 +3007,208 @@ static void test_pair_bounds(void)
   printf("pairing: %d of 60 full-scale jobs paired\n", paired);
 }
 
+/* invariance table on exact steering vectors, in double */
+static void float_invariance(int m, double root2, const double *e, double *cx, double *cy)
+{
+  int pairs = (m & 1) ? (m - 3) / 2 : m / 2 - 1;
+  int i;
+  for (i = 0; i < pairs; i++) {
+    cx[2 * i] = e[2 * i] + e[2 * i + 2];
+    cy[2 * i] = e[2 * i + 3] - e[2 * i + 1];
+    cx[2 * i + 1] = e[2 * i + 1] + e[2 * i + 3];
+    cy[2 * i + 1] = e[2 * i] - e[2 * i + 2];
+  }
+  if (!(m & 1)) {
+    cx[m - 2] = root2 * e[m - 2];
+    cy[m - 2] = -root2 * e[m - 1];
+  } else {
+    cx[m - 3] = e[m - 3] + root2 * e[m - 1];
+    cy[m - 3] = -e[m - 2];
+    cx[m - 2] = e[m - 2];
+    cy[m - 2] = e[m - 3] - root2 * e[m - 1];
+  }
+}
+
+/* d(u) in the element order and scaling of the unitary transform, phase centred so that it is real */
+static double steering_real(int m, double u, double *d)
+{
+  const double pi = 3.14159265358979323846;
+  double worst_imag = 0.0;
+  int i;
+  for (i = 0; i < m / 2; i++) {
+    double lo = pi * u * (i - (m - 1) / 2.0);
+    double hi = pi * u * (m - 1 - i - (m - 1) / 2.0);
+    double imag0 = sin(lo) + sin(hi);
+    double imag1 = cos(hi) - cos(lo);
+    d[2 * i] = cos(lo) + cos(hi);
+    d[2 * i + 1] = sin(lo) - sin(hi);
+    if (fabs(imag0) > worst_imag)
+      worst_imag = fabs(imag0);
+    if (fabs(imag1) > worst_imag)
+      worst_imag = fabs(imag1);
+  }
+  if (m & 1)
+    d[m - 1] = sqrt(2.0);
+  return worst_imag;
+}
+
+static void test_esp_invariance(void)
+{
+  const double pi = 3.14159265358979323846;
+  double worst = 0.0;
+  double worst_imag = 0.0;
+  int exact = 1;
+  int m;
+
+  for (m = EJ_M_MIN; m <= EJ_M_MAX; m++) {
+    int n;
+    for (n = 0; n <= 64; n++) {
+      double u = -1.0 + n / 32.0;
+      double d[EJ_N];
+      double cx[EJ_N];
+      double cy[EJ_N];
+      double imag = steering_real(m, u, d);
+      int r;
+      if (imag > worst_imag)
+        worst_imag = imag;
+      float_invariance(m, sqrt(2.0), d, cx, cy);
+      for (r = 0; r < m - 1; r++) {
+        double miss = fabs(sin(pi * u / 2) * cx[r] - cos(pi * u / 2) * cy[r]);
+        if (miss > worst)
+          worst = miss;
+      }
+    }
+
+    /* the integer products of the model, with the sqrt 2 constant of cov */
+    for (n = 0; n < 20; n++) {
+      int64_t e[EJ_N];
+      int64_t cx[EJ_N];
+      int64_t cy[EJ_N];
+      double de[EJ_N];
+      double dx[EJ_N];
+      double dy[EJ_N];
+      int r;
+      for (r = 0; r < m; r++) {
+        e[r] = rand_signed(EJ_V_W);
+        de[r] = (double)e[r];
+      }
+      ej_esp_invariance(m, e, cx, cy);
+      float_invariance(m, 92682.0 / 65536.0, de, dx, dy);
+      for (r = 0; r < m - 1; r++)
+        if (fabs(cx[r] - dx[r]) > 0.5 || fabs(cy[r] - dy[r]) > 0.5)
+          exact = 0;
+    }
+  }
+  printf("esprit invariance: worst residual %.2e, worst imaginary part %.2e over m 4 to 16\n", worst, worst_imag);
+  check(worst < 1e-12 && worst_imag < 1e-12, "esprit invariance identity at every m");
+  check(exact, "esprit invariance products within half an lsb of the table");
+}
+
+/* pencil constants against cos and sin */
+static void test_esp_constants(void)
+{
+  const double pi = 3.14159265358979323846;
+  int ok = 1;
+  int k;
+  int m;
+  for (k = 2; k <= EJ_K_MAX; k++)
+    for (m = 0; m <= k; m++) {
+      double phi = m * pi / (k + 1);
+      if (phi > pi / 2 + 1e-9)
+        phi -= pi;
+      ok = ok && ej_esp_pencil_constant(k, m, 0) == lround(65536.0 * cos(phi));
+      ok = ok && ej_esp_pencil_constant(k, m, 1) == lround(65536.0 * sin(phi));
+      ok = ok && ej_esp_pencil_constant(k, m, 2) == lround(16777216.0 * phi / (2.0 * pi));
+    }
+  check(ok, "esprit pencil constants");
+}
+
+static void make_esp_desc(uint8_t *desc, int l, int m, int k, uint32_t tag)
+{
+  make_desc(desc, l, m, k, 0, 0, 0, tag);
+  desc[EJ_D_CALSET] = EJ_METHOD_ESPRIT << 4;
+}
+
+static int esp_flag(const uint8_t *rec, int flag)
+{
+  return (rec[EJ_R_STATUS] >> (EJ_ST_FLAG_LSB + flag)) & 1;
+}
+
+/* worst error of the sources to their nearest angle among the first count */
+static double esp_error(const uint8_t *rec, int count, const struct scenario *sc)
+{
+  double worst = 0.0;
+  int src;
+  int n;
+  for (src = 0; src < sc->sources; src++) {
+    double best = 10.0;
+    for (n = 0; n < count; n++) {
+      double got = rec16(rec, EJ_R_ANGLE + 2 * n) / 32768.0;
+      double miss = fabs(got - sc->sine[src]);
+      if (miss > 1.0)
+        miss = 2.0 - miss;
+      if (miss < best)
+        best = miss;
+    }
+    if (best > worst)
+      worst = best;
+  }
+  return worst;
+}
+
+static int esp_ascending(const uint8_t *rec, int count)
+{
+  int n;
+  for (n = 1; n < count; n++)
+    if (rec16(rec, EJ_R_ANGLE + 2 * n) < rec16(rec, EJ_R_ANGLE + 2 * n - 2))
+      return 0;
+  for (n = count; n < EJ_K_MAX; n++)
+    if (rec16(rec, EJ_R_ANGLE + 2 * n) != 0)
+      return 0;
+  return 1;
+}
+
+static void test_esp_jobs(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[128];
+  struct job_view view;
+  double worst = 0.0;
+  double square = 0.0;
+  int found = 0;
+  int trials = 100;
+  int trial;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_THRESH] = 16;
+  for (trial = 0; trial < trials; trial++) {
+    struct scenario sc;
+    double error;
+    memset(&sc, 0, sizeof(sc));
+    sc.l = 32;
+    sc.m = 16;
+    sc.sources = 2;
+    sc.sine[0] = -0.8 + 1.5 * (rng() / 4294967296.0);
+    sc.sine[1] = sc.sine[0] + 0.1;
+    sc.snr_db = 20.0;
+    make_snapshot(&sc, snap);
+    make_esp_desc(desc, 32, 16, 2, (uint32_t)trial);
+    run_job(cfg, desc, snap, &view);
+    check(rec_code(view.rec) == EJ_CODE_OK && view.rec[EJ_R_K] == 2, "esprit resolution job ok");
+    check(esp_ascending(view.rec, 2), "esprit angles ascending");
+    error = esp_error(view.rec, esp_flag(view.rec, EJ_FLAG_FEWER_PEAKS) ? 1 : 2, &sc);
+    if (error < 0.05 && !esp_flag(view.rec, EJ_FLAG_FEWER_PEAKS))
+      found++;
+    if (error > worst)
+      worst = error;
+    square += error * error;
+  }
+  printf("esprit resolution: both found in %d of %d, worst error %.5f, rms of worst %.5f\n", found, trials, worst,
+         sqrt(square / trials));
+  check(found >= trials * 9 / 10, "esprit resolution, both found in 90 percent");
+}
+
 int main(void)
 {
   test_desc();
@@ -3025,6 +3227,9 @@ int main(void)
   test_pair_map();
   test_pair_jobs();
   test_pair_bounds();
+  test_esp_invariance();
+  test_esp_constants();
+  test_esp_jobs();
   (void)rng;
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
