@@ -3209,6 +3209,233 @@ static void test_esp_jobs(void)
   check(found >= trials * 9 / 10, "esprit resolution, both found in 90 percent");
 }
 
+static double esp_job(const int32_t *cfg, int l, int m, int k, int sources, const double *sine, double snr_db,
+                      uint8_t *rec)
+{
+  struct scenario sc;
+  uint8_t desc[32];
+  uint8_t snap[128];
+  int n;
+
+  memset(&sc, 0, sizeof(sc));
+  sc.l = l;
+  sc.m = m;
+  sc.sources = sources;
+  for (n = 0; n < sources; n++)
+    sc.sine[n] = sine[n];
+  sc.snr_db = snr_db;
+  make_snapshot(&sc, snap);
+  make_esp_desc(desc, l, m, k, 0xe500 + (uint32_t)k);
+  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+  return esp_error(rec, esp_flag(rec, EJ_FLAG_FEWER_PEAKS) ? k - 1 : k, &sc);
+}
+
+/* model orders 1 to 4 and a source at end-fire */
+static void test_esp_orders(void)
+{
+  static const double one[1] = {0.37};
+  static const double three[3] = {-0.5, 0.1, 0.6};
+  static const double four[4] = {-0.7, -0.2, 0.3, 0.75};
+  static const double edges[4] = {1.0, 1.0 - 1.0 / 32768.0, -1.0, 0.999};
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t rec[64];
+  double worst[5] = {0.0, 0.0, 0.0, 0.0, 0.0};
+  double worst_edge = 0.0;
+  int steps_most = 0;
+  int ok = 1;
+  int trial;
+  int k;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_THRESH] = 16;
+  for (trial = 0; trial < 20; trial++) {
+    double error;
+    error = esp_job(cfg, 32, 16, 1, 1, one, 20.0, rec);
+    ok = ok && rec_code(rec) == EJ_CODE_OK && rec[EJ_R_SWEEPS2] == 0 && rec[EJ_R_QR2] == 0;
+    worst[1] = error > worst[1] ? error : worst[1];
+    error = esp_job(cfg, 32, 16, 3, 3, three, 20.0, rec);
+    ok = ok && rec_code(rec) == EJ_CODE_OK && esp_ascending(rec, 3) && rec[EJ_R_SWEEPS2] >= 1;
+    worst[3] = error > worst[3] ? error : worst[3];
+    steps_most = rec[EJ_R_QR2] > steps_most ? rec[EJ_R_QR2] : steps_most;
+    error = esp_job(cfg, 32, 16, 4, 4, four, 20.0, rec);
+    ok = ok && rec_code(rec) == EJ_CODE_OK && esp_ascending(rec, 4) && rec[EJ_R_SWEEPS2] >= 1;
+    worst[4] = error > worst[4] ? error : worst[4];
+    steps_most = rec[EJ_R_QR2] > steps_most ? rec[EJ_R_QR2] : steps_most;
+  }
+  printf("esprit orders: worst error k 1 %.5f, k 3 %.5f, k 4 %.5f, most qr steps %d\n", worst[1], worst[3], worst[4],
+         steps_most);
+  check(ok, "esprit jobs of k 1, 3 and 4 computed");
+  check(worst[1] < 0.01 && worst[3] < 0.02 && worst[4] < 0.02, "esprit k 1, 3 and 4 within tolerance");
+
+  /* end-fire beside 0.3, with k above the source count too */
+  for (k = 2; k <= EJ_K_MAX; k++)
+    for (trial = 0; trial < 4; trial++) {
+      double sine[2];
+      double error;
+      sine[0] = edges[trial];
+      sine[1] = 0.3;
+      error = esp_job(cfg, 32, 16, k, 2, sine, 20.0, rec);
+      ok = ok && rec_code(rec) == EJ_CODE_OK;
+      worst_edge = error > worst_edge ? error : worst_edge;
+    }
+  printf("esprit end-fire: worst error %.5f with k 2 to 4\n", worst_edge);
+  check(ok && worst_edge < 0.02, "esprit source at end-fire beside 0.3");
+}
+
+/* the plain shift only swaps [[0, b], [c, 0]] */
+static void test_esp_equal_pair(void)
+{
+  static const double pair[2] = {-0.2, 0.2};
+  int32_t cfg[EJ_CFG_WORDS];
+  int32_t h[16];
+  int32_t nu[4];
+  uint8_t rec[64];
+  double root;
+  double worst = 0.0;
+  int count;
+  int steps;
+  int cap;
+  int fewer;
+  int sat;
+  int most = 0;
+  int capped = 0;
+  int trial;
+
+  memset(h, 0, sizeof(h));
+  h[1] = (int32_t)lround(0.3127 * (1 << 19));
+  h[4] = (int32_t)lround(0.2759 * (1 << 19));
+  ej_esp_qr(2, h, nu, &count, &steps, &cap, &fewer, &sat);
+  root = sqrt((double)h[1] * h[4]);
+  printf("esprit swap matrix: %d qr steps, eigenvalues %d %d against +-%.0f\n", steps, nu[0], nu[1], root);
+  check(count == 2 && !cap && !fewer && sat == 0, "esprit swap matrix converges");
+  check(fabs(fabs((double)nu[0]) - root) < 64 && fabs(fabs((double)nu[1]) - root) < 64 &&
+          ((nu[0] < 0) != (nu[1] < 0)),
+        "esprit swap matrix eigenvalues");
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_THRESH] = 16;
+  for (trial = 0; trial < 20; trial++) {
+    double error = esp_job(cfg, 32, 16, 2, 2, pair, 200.0, rec);
+    worst = error > worst ? error : worst;
+    most = rec[EJ_R_QR2] > most ? rec[EJ_R_QR2] : most;
+    capped += esp_flag(rec, EJ_FLAG_SWEEP_CAP) || esp_flag(rec, EJ_FLAG_FEWER_PEAKS);
+  }
+  printf("esprit equal pair at +-0.2 without noise: worst error %.5f, most qr steps %d, %d capped\n", worst, most,
+         capped);
+  check(capped == 0 && worst < 0.002, "esprit equal pair at +-0.2 converges");
+}
+
+/* angles with d = 0 and with d = nu = 0 */
+static void test_esp_zero_d(void)
+{
+  const double pi = 3.14159265358979323846;
+  int ok = 1;
+  int k;
+  int m;
+
+  for (k = 2; k <= EJ_K_MAX; k++)
+    for (m = 0; m <= k; m++) {
+      int32_t phi = ej_esp_pencil_constant(k, m, 2);
+      double turn = ej_esp_pencil_constant(k, m, 2) / 4194304.0;
+      int32_t nu[4] = {5000, -5000, 0, 0};
+      int32_t angle[4];
+      int32_t want[3];
+      int nang;
+      int n;
+      int q;
+      want[0] = (int32_t)ej_sext(ej_round_shift((1 << 22) + (int64_t)phi, 7), 16);
+      want[1] = (int32_t)ej_sext(ej_round_shift(-(1 << 22) + (int64_t)phi, 7), 16);
+      want[2] = (int32_t)ej_sext(ej_round_shift(phi, 7), 16);
+      for (q = -2; q <= 3; q += 5) {
+        ej_esp_ang(k, m, q, 0, nu, 3, angle, &nang);
+        for (n = 0; n < 3; n++) {
+          int hit = 0;
+          int slot;
+          double expect = n == 0 ? 1.0 + turn : (n == 1 ? -1.0 + turn : turn);
+          double got = want[n] / 32768.0;
+          for (slot = 0; slot < 3; slot++)
+            hit |= angle[slot] == want[n];
+          ok = ok && hit && nang == 3 && angle[3] == 0;
+          ok = ok && fabs(wrap_turn(got - expect, 2.0)) < 1.0 / 32768.0;
+        }
+      }
+    }
+  (void)pi;
+  check(ok, "esprit angles for d = 0 and d = nu = 0");
+}
+
+/* method field of byte 15 and the grid fields */
+static void test_esp_desc(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  int bit;
+
+  default_cfg(cfg);
+  make_esp_desc(desc, 32, 16, 2, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "esprit descriptor with a zero grid");
+  put16(desc + EJ_D_COUNT, 600);
+  put16(desc + EJ_D_STEP, 0xffff);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "esprit descriptor with an out-of-range grid");
+  desc[EJ_D_CALSET] = (EJ_METHOD_ESPRIT << 4) | 3;
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "esprit descriptor with calset 3");
+  desc[EJ_D_CALSET] = 2 << 4;
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "method 2 malformed");
+  desc[EJ_D_CALSET] = 3 << 4;
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "method 3 malformed");
+  for (bit = 2; bit < 8; bit++) {
+    if (bit == 4 || bit == 5)
+      continue;
+    desc[EJ_D_CALSET] = (uint8_t)((EJ_METHOD_ESPRIT << 4) | (1 << bit));
+    check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "reserved bit of byte 15 malformed");
+  }
+  make_esp_desc(desc, 32, 16, 2, 1);
+  desc[EJ_D_START_Y] = 1;
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "esprit 1-D descriptor with byte 28 set");
+  make_desc(desc, 32, 16, 2, 0, 0, 0, 1);
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "music descriptor with a zero count");
+  two_desc(desc, 16, 12, 12, 2, 0, 0xffff, 2);
+  cfg[EJ_CFG_Y_ARM] = 16;
+  check(desc_code(cfg, desc) == EJ_CODE_MALFORMED, "music 2-D descriptor with a wide y grid");
+  desc[EJ_D_CALSET] = EJ_METHOD_ESPRIT << 4;
+  put16(desc + EJ_D_COUNT, 0);
+  check(desc_code(cfg, desc) == EJ_CODE_OK, "esprit 2-D descriptor with any grid");
+}
+
+/* a 2-D job pairs the esprit angles of both arms */
+static void test_esp_two(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  uint8_t rec[64];
+  double gain[4] = {1.0, 1.0, 1.0, 1.0};
+  double u[2] = {-0.35, 0.25};
+  double v[2] = {0.4, -0.3};
+  int right = 0;
+  int trial;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_Y_ARM] = 16;
+  for (trial = 0; trial < 10; trial++) {
+    int n;
+    memset(snap, 0, sizeof(snap));
+    for (n = 0; n < 4; n++)
+      make_snapshot_two(16, 16, 2, u, v, gain, NULL, 30.0, snap + 128 * n);
+    two_desc(desc, 16, 12, 12, 2, 0, 0, 0xe200 + (uint32_t)trial);
+    desc[EJ_D_CALSET] = EJ_METHOD_ESPRIT << 4;
+    desc[EJ_D_NX] = 3;
+    put32(desc + EJ_D_STRIDE, 128);
+    put16(desc + EJ_D_COUNT, 0);
+    ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+    check(rec_code(rec) == EJ_CODE_OK && (rec[EJ_R_STATUS] >> EJ_ST_TWO_D_BIT) == 1, "esprit 2-D job ok");
+    check(rec[EJ_R_SWEEPS2] >= 1 && rec[EJ_R_SWEEPS2] <= EJ_SWEEP_MAX, "esprit 2-D sweeps of the second solve");
+    right += pairs_match(rec, 2, u, v, 0.02);
+  }
+  printf("esprit 2-D: %d of 10 jobs paired right\n", right);
+  check(right == 10, "esprit 2-D pairs");
+}
+
 int main(void)
 {
   test_desc();
@@ -3230,6 +3457,11 @@ int main(void)
   test_esp_invariance();
   test_esp_constants();
   test_esp_jobs();
+  test_esp_orders();
+  test_esp_equal_pair();
+  test_esp_zero_d();
+  test_esp_desc();
+  test_esp_two();
   (void)rng;
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
