@@ -46,3 +46,34 @@ import "DPI-C" function void ej_dpi_esp_ang(
   output int angle[4],
   output int nang
 );
+
+// STORE_FAULT of a field of element (row, col) of an ESPRIT job corrupted
+// after its last write before read first of its word, and the read that
+// reports it (-1 for none)
+import "DPI-C" function int ej_dpi_store_flip_esp(
+  input int field,
+  input int row,
+  input int col,
+  input int m,
+  input int sweeps,
+  input int k,
+  input int passes,
+  input int sweeps2,
+  input int first,
+  output int read
+);
+
+// STORE_FAULT of read n of element (row, col) of an ESPRIT job served from
+// word other
+import "DPI-C" function int ej_dpi_store_misread_esp(
+  input int row,
+  input int col,
+  input int other,
+  input int m,
+  input int sweeps,
+  input int k,
+  input int passes,
+  input int sweeps2,
+  input int read,
+  input int v_parity_differs
+);

@@ -50,6 +50,13 @@ uint32_t ej_model_store_flip(int field, int row, int col, int m, int sweeps, int
 uint32_t ej_model_store_misread(int row, int col, int other, int m, int sweeps, int signal, int read,
                                 int v_parity_differs);
 
+/* the same for an ESPRIT job of model order k, with passes accumulation passes of G and sweeps2 sweeps of the
+   second solve; an element of the 2K x 2K block counts its reads from the first one after ej_esp rewrites it */
+uint32_t ej_model_store_flip_esp(int field, int row, int col, int m, int sweeps, int k, int passes, int sweeps2,
+                                 int first, int *read);
+uint32_t ej_model_store_misread_esp(int row, int col, int other, int m, int sweeps, int k, int passes, int sweeps2,
+                                    int read, int v_parity_differs);
+
 void ej_model_job_trace(int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out, int32_t *eig,
                         int32_t *idx, int *trace, int *blk_exp, int *sweeps);
 

@@ -64,6 +64,18 @@ int ej_dpi_store_misread(int row, int col, int other, int m, int sweeps, int sig
   return (int)ej_model_store_misread(row, col, other, m, sweeps, signal, read, v_parity_differs);
 }
 
+int ej_dpi_store_flip_esp(int field, int row, int col, int m, int sweeps, int k, int passes, int sweeps2, int first,
+                          int *read)
+{
+  return (int)ej_model_store_flip_esp(field, row, col, m, sweeps, k, passes, sweeps2, first, read);
+}
+
+int ej_dpi_store_misread_esp(int row, int col, int other, int m, int sweeps, int k, int passes, int sweeps2, int read,
+                             int v_parity_differs)
+{
+  return (int)ej_model_store_misread_esp(row, col, other, m, sweeps, k, passes, sweeps2, read, v_parity_differs);
+}
+
 void ej_dpi_prep_cov(const int *cfg, const unsigned char *desc, const unsigned char *snap, int *snap_prep, int *a_in,
                      int *trace, int *blk_exp, int *flags)
 {

@@ -276,6 +276,7 @@ void ej_spec(struct ej_job *job);
 uint32_t ej_store_fault_word(int field, int row, int col, int phase);
 void ej_store_inject(struct ej_job *job, int inject);
 int ej_store_read_phase(int m, int sweeps, int signal, int read);
+int ej_store_read_phase_esp(int row, int col, int m, int sweeps, int k, int passes, int sweeps2, int read);
 
 /* esprit stages; ag is 8 x 8 at row stride 8, h is 4 x 4 at row stride 4 */
 void ej_esp_invariance(int m, const int64_t *e, int64_t *cx, int64_t *cy);

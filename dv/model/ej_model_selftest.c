@@ -3436,6 +3436,76 @@ static void test_esp_two(void)
   check(right == 10, "esprit 2-D pairs");
 }
 
+/* store reads of an esprit job and a pending injection */
+static void test_esp_store(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[128];
+  uint8_t rec[64];
+  struct scenario sc;
+  uint32_t fault;
+  int first_reads = 1 + 3 * 31;
+  int second_reads = 1 + 2 * 7;
+  int taken;
+  int count;
+  int read;
+
+  /* m 16, 3 sweeps, k 2, 2 accumulation passes, 2 sweeps of the second solve */
+  fault = ej_model_store_flip_esp(EJ_MS_FIELD_V, 0, 0, 16, 3, 2, 2, 2, first_reads - 1, &read);
+  check(fault == ej_store_fault_word(EJ_MS_FIELD_V, 0, 0, EJ_MS_PHASE_ESP_SUB) && read == first_reads,
+        "esprit flip of v after the off-norm pass found by the accumulation pass");
+  fault = ej_model_store_flip_esp(EJ_MS_FIELD_A, 3, 1, 16, 3, 2, 2, 2, first_reads + 2, &read);
+  check(fault == ej_store_fault_word(EJ_MS_FIELD_A, 3, 1, EJ_MS_PHASE_APASS) && read == first_reads + 2,
+        "esprit flip of a in the block found by the second solve");
+  fault = ej_model_store_flip_esp(EJ_MS_FIELD_V, 3, 1, 16, 3, 2, 2, 2, first_reads + 2, &read);
+  check(fault == ej_store_fault_word(EJ_MS_FIELD_V, 3, 1, EJ_MS_PHASE_VPASS) && read == first_reads + 4,
+        "esprit flip of v in the block found by the v pass of the second solve");
+  fault = ej_model_store_flip_esp(EJ_MS_FIELD_V, 3, 1, 16, 3, 2, 2, 2, first_reads + 2 + second_reads, &read);
+  check(fault == ej_store_fault_word(EJ_MS_FIELD_V, 3, 1, EJ_MS_PHASE_ESP_PEN) && read == first_reads + 2 + second_reads,
+        "esprit flip after the second solve found by the pencil pass");
+  fault = ej_model_store_flip_esp(EJ_MS_FIELD_V, 3, 1, 16, 3, 2, 2, 2, first_reads + 6 + second_reads, &read);
+  check(fault == 0 && read == -1, "esprit flip after the last pencil pass never found");
+  fault = ej_model_store_flip_esp(EJ_MS_FIELD_A, 5, 9, 16, 3, 2, 2, 2, first_reads + 2, &read);
+  check(fault == 0 && read == -1, "esprit flip outside the block after the accumulation passes never found");
+  fault = ej_model_store_flip_esp(EJ_MS_FIELD_V, 1, 1, 16, 3, 1, 1, 0, first_reads, &read);
+  check(fault == ej_store_fault_word(EJ_MS_FIELD_V, 1, 1, EJ_MS_PHASE_ESP_SUB) && read == first_reads,
+        "esprit k 1 flip found by the accumulation pass");
+  fault = ej_model_store_flip_esp(EJ_MS_FIELD_V, 1, 1, 16, 3, 1, 1, 0, first_reads + 1, &read);
+  check(fault == 0 && read == -1, "esprit k 1 has no read after the accumulation pass");
+
+  /* m 4 with k 3: rows 4 and 5 are read only by the second solve and the pencil passes */
+  fault = ej_model_store_flip_esp(EJ_MS_FIELD_A, 5, 4, 4, 2, 3, 3, 1, 0, &read);
+  check(fault == ej_store_fault_word(EJ_MS_FIELD_A, 5, 4, EJ_MS_PHASE_APASS) && read == 0,
+        "esprit m 4 k 3 element beyond m read first by the second solve");
+  fault = ej_model_store_flip_esp(EJ_MS_FIELD_V, 5, 4, 4, 2, 3, 3, 1, 1 + 11, &read);
+  check(fault == ej_store_fault_word(EJ_MS_FIELD_V, 5, 4, EJ_MS_PHASE_ESP_PEN) && read == 12,
+        "esprit m 4 k 3 element beyond m read by the pencil pass");
+  check(ej_model_store_misread_esp(2, 3, 2 * 2 ^ 1, 16, 3, 2, 2, 2, first_reads, 0) ==
+          ej_store_fault_word(EJ_MS_FIELD_A, 2, 3, EJ_MS_PHASE_ESP_SUB),
+        "esprit misread in the accumulation pass");
+
+  /* the injection is found by the first pass of the m x m solve, as for music */
+  default_cfg(cfg);
+  memset(&sc, 0, sizeof(sc));
+  sc.l = 16;
+  sc.m = 8;
+  sc.sources = 2;
+  sc.sine[0] = -0.3;
+  sc.sine[1] = 0.4;
+  sc.snr_db = 20.0;
+  make_snapshot(&sc, snap);
+  make_esp_desc(desc, 16, 8, 2, 0xe5e5);
+  ej_model_job_inject(cfg, desc, snap, 0, 0, 0, 0, 1 << EJ_INJ_A, rec, &taken, &fault, &count);
+  check(taken && fault == ej_store_fault_word(EJ_MS_FIELD_A, 0, 0, EJ_MS_PHASE_APASS) && count == 8 &&
+          rec_code(rec) == EJ_CODE_STORE_ERROR && rec[EJ_R_SWEEPS2] == 0 && rec[EJ_R_QR2] == 0,
+        "esprit job with a pending a injection");
+  ej_model_job_inject(cfg, desc, snap, 0, 0, 0, 0, 1 << EJ_INJ_V, rec, &taken, &fault, &count);
+  check(taken && fault == ej_store_fault_word(EJ_MS_FIELD_V, 0, 0, EJ_MS_PHASE_VPASS) && count == 8 &&
+          rec_code(rec) == EJ_CODE_STORE_ERROR,
+        "esprit job with a pending v injection");
+}
+
 int main(void)
 {
   test_desc();
@@ -3462,6 +3532,7 @@ int main(void)
   test_esp_zero_d();
   test_esp_desc();
   test_esp_two();
+  test_esp_store();
   (void)rng;
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;

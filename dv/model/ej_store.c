@@ -95,3 +95,77 @@ uint32_t ej_model_store_misread(int row, int col, int other, int m, int sweeps, 
     return ej_store_fault_word(EJ_MS_FIELD_V, row, col, phase);
   return 0;
 }
+
+/* Reads of element (row, col) in an ESPRIT job: those of the M x M solve, one in each accumulation pass of G if the
+   element is below M, and for K of 2 or more, if the element lies in the 2K x 2K block, those of the second solve
+   and one in each of the K + 2 pencil passes. The block is rewritten between the last accumulation pass and the
+   second solve, so read n is taken to follow the latest write of the element. */
+int ej_store_read_phase_esp(int row, int col, int m, int sweeps, int k, int passes, int sweeps2, int read)
+{
+  int in_first = row < m && col < m;
+  int in_block = k >= 2 && row < 2 * k && col < 2 * k;
+  int first_reads = in_first ? 1 + sweeps * (2 * (m % 2 == 0 ? m - 1 : m) + 1) : 0;
+  int sub_reads = in_first && k >= 1 ? passes : 0;
+  int second_reads = in_block ? 1 + sweeps2 * (2 * (2 * k - 1) + 1) : 0;
+  int pencil_reads = in_block ? k + 2 : 0;
+
+  if (read < 0)
+    return -1;
+  if (read < first_reads)
+    return ej_store_read_phase(m, sweeps, 0, read);
+  read -= first_reads;
+  if (read < sub_reads)
+    return EJ_MS_PHASE_ESP_SUB;
+  read -= sub_reads;
+  if (read < second_reads)
+    return ej_store_read_phase(2 * k, sweeps2, 0, read);
+  read -= second_reads;
+  if (read < pencil_reads)
+    return EJ_MS_PHASE_ESP_PEN;
+  return -1;
+}
+
+static int reads_v(int phase)
+{
+  return phase == EJ_MS_PHASE_VPASS || phase == EJ_MS_PHASE_SPEC || phase == EJ_MS_PHASE_ESP_SUB ||
+         phase == EJ_MS_PHASE_ESP_PEN;
+}
+
+uint32_t ej_model_store_flip_esp(int field, int row, int col, int m, int sweeps, int k, int passes, int sweeps2,
+                                 int first, int *read)
+{
+  int n;
+  int phase;
+
+  *read = -1;
+  if (first < 0)
+    return 0;
+  for (n = first; (phase = ej_store_read_phase_esp(row, col, m, sweeps, k, passes, sweeps2, n)) >= 0; n++) {
+    if (field == EJ_MS_FIELD_A || reads_v(phase)) {
+      *read = n;
+      return ej_store_fault_word(field, row, col, phase);
+    }
+  }
+  return 0;
+}
+
+uint32_t ej_model_store_misread_esp(int row, int col, int other, int m, int sweeps, int k, int passes, int sweeps2,
+                                    int read, int v_parity_differs)
+{
+  int word = 2 * row + col / EJ_BANKS;
+  int phase = ej_store_read_phase_esp(row, col, m, sweeps, k, passes, sweeps2, read);
+  int distance = word ^ other;
+  int a_fail = 0;
+
+  if (phase < 0)
+    return 0;
+  while (distance) {
+    a_fail ^= distance & 1;
+    distance >>= 1;
+  }
+  if (a_fail)
+    return ej_store_fault_word(EJ_MS_FIELD_A, row, col, phase);
+  if (v_parity_differs && reads_v(phase))
+    return ej_store_fault_word(EJ_MS_FIELD_V, row, col, phase);
+  return 0;
+}
