@@ -18,7 +18,9 @@ Release 1.2 descriptors use every field of that release, 2-D jobs included,
 and the register image carries Y_ARM. A descriptor drawn to break the CALSET
 check never holds 16 to 19 in byte 15, because bits 5:4 of that byte select
 the method from the next release on, and those values then describe a
-computed TLS-ESPRIT job.
+computed TLS-ESPRIT job. Release 1.0 and 1.1 descriptors are drawn as those
+releases allow, so one that breaks the CALSET check with 16 to 19 is
+counted apart, and it passes only if the current model computes it.
 """
 
 import argparse
@@ -1019,7 +1021,7 @@ def new_summary():
             "mk": set(), "sweeps": set(), "calset": set(), "load": set(), "count": set(), "kinds": {},
             "rules": {}, "bus": {}, "mismatches": [], "nx": set(), "sign": set(), "arms": set(),
             "arm_k": set(), "ly": set(), "full": 0, "weak": 0, "overlap": 0, "ignored_y_arm": 0,
-            "rings": set(), "snap_later": 0, "y_arm": set()}
+            "rings": set(), "snap_later": 0, "y_arm": set(), "method": 0}
 
 
 def tally(summary, cfg, job, rec):
@@ -1199,6 +1201,14 @@ def known_image(cfg, release):
     return cfg[:CFG_LY] + [0] + cfg[CFG_LY + 1:]
 
 
+def now_esprit(job, expected, seen):
+    """A byte 15 of 16 to 19 was MALFORMED up to release 1.2 and selects
+    TLS-ESPRIT since, so such a job must now be computed."""
+    malformed = 1
+    return (16 <= job["desc"][15] <= 19 and expected[4] & 7 == malformed
+            and seen[4] & 7 != malformed)
+
+
 def compare_group(seed_index):
     seed, index = seed_index
 
@@ -1215,7 +1225,9 @@ def compare_group(seed_index):
         # bytes past snapshot NX must not matter
         seen = current.record(group["cfg"], job, group["padding"])
         tally(summary, group["cfg"], job, expected)
-        if expected != seen:
+        if expected != seen and now_esprit(job, expected, seen):
+            summary["method"] += 1
+        elif expected != seen:
             summary["mismatches"].append((index, n, job, group["cfg"], expected, seen))
     return summary
 
@@ -1249,6 +1261,7 @@ def command_model(args):
         print(f"  group {index} job {n}: {describe(job)} THRESH {cfg[0]} LOAD {cfg[1]} Y_ARM {cfg[CFG_LY]}")
         print(f"    {label}{expected.hex()}\n    current {seen.hex()}")
         print(f"    {field_diff(expected, seen)}")
+    print(f"  MALFORMED by a byte 15 of 16 to 19, now computed as TLS-ESPRIT jobs: {total['method']}")
     print(f"  records that differ: {len(mismatches)}")
     print("PASS" if not mismatches else "FAIL")
     return 0 if not mismatches else 1
