@@ -635,24 +635,14 @@ int32_t ej_esp_pencil_constant(int k, int m, int which)
 
 void ej_esp(struct ej_job *job)
 {
-  int32_t ag[4 * EJ_K_MAX * EJ_K_MAX];
   int32_t a_in[EJ_N * EJ_N];
   int32_t a2[EJ_N * EJ_N];
-  int32_t v2[EJ_N * EJ_N];
   int32_t eig2[EJ_N];
-  int32_t idx2[EJ_N];
-  int32_t h[EJ_K_MAX * EJ_K_MAX];
-  int32_t nu[EJ_K_MAX];
   int32_t angle1;
-  int32_t d;
-  uint32_t trace;
   int k = job->k;
   int size = 2 * k;
   int sat = 0;
   int flags = 0;
-  int q;
-  int m_sel;
-  int count;
   int cap;
   int fewer;
   int i;
@@ -667,7 +657,7 @@ void ej_esp(struct ej_job *job)
   if (job->code != EJ_CODE_OK || k == 0 || (job->flags & (1 << EJ_FLAG_ZERO_SIGNAL)))
     return;
 
-  ej_esp_tls(job->desc.m, k, job->idx_sig, job->v, ag, &trace, &angle1, &sat);
+  ej_esp_tls(job->desc.m, k, job->idx_sig, job->v, job->esp_ag, &job->esp_trace, &angle1, &sat);
   job->sat += (uint32_t)sat;
   if (k == 1) {
     job->angle[0] = angle1;
@@ -679,17 +669,18 @@ void ej_esp(struct ej_job *job)
   memset(a_in, 0, sizeof(a_in));
   for (i = 0; i < size; i++)
     for (j = 0; j < size; j++)
-      a_in[EJ_AT(i, j)] = ag[i * 2 * EJ_K_MAX + j];
-  ej_jac(size, job->cfg.thresh, (int)trace, a_in, a2, v2, eig2, idx2, &job->sweeps2, &flags, &job->sat);
+      a_in[EJ_AT(i, j)] = job->esp_ag[i * 2 * EJ_K_MAX + j];
+  ej_jac(size, job->cfg.thresh, (int)job->esp_trace, a_in, a2, job->esp_v2, eig2, job->esp_idx2, &job->sweeps2,
+         &flags, &job->sat);
   job->flags |= flags;
 
-  ej_esp_pen(k, idx2, v2, h, &q, &d, &m_sel, &sat);
+  ej_esp_pen(k, job->esp_idx2, job->esp_v2, job->esp_h, &job->esp_q, &job->esp_d, &job->esp_m_sel, &sat);
   job->sat += (uint32_t)sat;
-  ej_esp_qr(k, h, nu, &count, &job->qr2, &cap, &fewer, &sat);
+  ej_esp_qr(k, job->esp_h, job->esp_nu, &job->esp_count, &job->qr2, &cap, &fewer, &sat);
   job->sat += (uint32_t)sat;
   if (cap)
     job->flags |= 1 << EJ_FLAG_SWEEP_CAP;
   if (fewer)
     job->flags |= 1 << EJ_FLAG_FEWER_PEAKS;
-  ej_esp_ang(k, m_sel, q, d, nu, count, job->angle, &job->found);
+  ej_esp_ang(k, job->esp_m_sel, job->esp_q, job->esp_d, job->esp_nu, job->esp_count, job->angle, &job->found);
 }

@@ -77,3 +77,21 @@ import "DPI-C" function int ej_dpi_store_misread_esp(
   input int read,
   input int v_parity_differs
 );
+
+// ESPRIT values of the last job given to ej_dpi_job or ej_dpi_job_inject,
+// of arm 0 or 1 in a 2-D job
+import "DPI-C" function void ej_dpi_job_esp(
+  input int arm,
+  output int ag[64],
+  output int trace,
+  output int v2[256],
+  output int idx2[16],
+  output int sweeps2,
+  output int h[16],
+  output int q,
+  output int d,
+  output int m_sel,
+  output int nu[4],
+  output int count,
+  output int steps
+);

@@ -113,6 +113,24 @@ void ej_model_job_trace_arm(int arm, int32_t *snap_prep, int32_t *a_in, int32_t 
            v_out, eig, idx, trace, blk_exp, sweeps);
 }
 
+void ej_model_job_esp(int arm, int32_t *ag, uint32_t *trace, int32_t *v2, int32_t *idx2, int *sweeps2, int32_t *h,
+                      int *q, int32_t *d, int *m_sel, int32_t *nu, int *count, int *steps)
+{
+  const struct ej_job *job = last_job.desc.my != 0 && (arm == 0 || arm == 1) ? &last_arms[arm] : &last_job;
+  memcpy(ag, job->esp_ag, sizeof(job->esp_ag));
+  memcpy(v2, job->esp_v2, sizeof(job->esp_v2));
+  memcpy(idx2, job->esp_idx2, sizeof(job->esp_idx2));
+  memcpy(h, job->esp_h, sizeof(job->esp_h));
+  memcpy(nu, job->esp_nu, sizeof(job->esp_nu));
+  *trace = job->esp_trace;
+  *sweeps2 = job->sweeps2;
+  *q = job->esp_q;
+  *d = job->esp_d;
+  *m_sel = job->esp_m_sel;
+  *count = job->esp_count;
+  *steps = job->qr2;
+}
+
 void ej_model_prep_cov(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int32_t *snap_prep,
                        int32_t *a_in, int *trace, int *blk_exp, int *flags)
 {

@@ -65,6 +65,12 @@ void ej_model_job_trace(int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32
 void ej_model_job_trace_arm(int arm, int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out,
                             int32_t *eig, int32_t *idx, int *trace, int *blk_exp, int *sweeps);
 
+/* the ESPRIT values of the last job (of arm 0 or 1 of a 2-D job), zero where the job did not reach them: AG at row
+   stride 8 and its trace, V and the sorted indices of the second solve, H at row stride 4 with its shift q, d, the
+   pencil rotation m, the eigenvalues in the order found and the QR steps */
+void ej_model_job_esp(int arm, int32_t *ag, uint32_t *trace, int32_t *v2, int32_t *idx2, int *sweeps2, int32_t *h,
+                      int *q, int32_t *d, int *m_sel, int32_t *nu, int *count, int *steps);
+
 void ej_model_prep_cov(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int32_t *snap_prep,
                        int32_t *a_in, int *trace, int *blk_exp, int *flags);
 

@@ -120,6 +120,14 @@ void ej_dpi_pair(int l, int ly, int nx, int job_exp, int fx, const int *u, int f
   }
 }
 
+void ej_dpi_job_esp(int arm, int *ag, int *trace, int *v2, int *idx2, int *sweeps2, int *h, int *q, int *d, int *m_sel,
+                    int *nu, int *count, int *steps)
+{
+  uint32_t sum;
+  ej_model_job_esp(arm, ag, &sum, v2, idx2, sweeps2, h, q, d, m_sel, nu, count, steps);
+  *trace = (int)sum;
+}
+
 void ej_dpi_esp_tls(int m, int k, const int *eigidx, const int *v, int *ag, int *trace, int *angle1, int *sat)
 {
   uint32_t sum;

@@ -225,6 +225,16 @@ struct ej_job {
   /* esprit */
   int sweeps2;
   int qr2;
+  int32_t esp_ag[4 * EJ_K_MAX * EJ_K_MAX];
+  uint32_t esp_trace;
+  int32_t esp_v2[EJ_N * EJ_N];
+  int32_t esp_idx2[EJ_N];
+  int32_t esp_h[EJ_K_MAX * EJ_K_MAX];
+  int esp_q;
+  int32_t esp_d;
+  int esp_m_sel;
+  int32_t esp_nu[EJ_K_MAX];
+  int esp_count;
   int64_t pair_sum[EJ_K_MAX][EJ_K_MAX];
   int64_t group_sum[EJ_K_MAX][EJ_K_MAX];
 

@@ -3168,6 +3168,72 @@ static int esp_ascending(const uint8_t *rec, int count)
   return 1;
 }
 
+/* the stage entry points, chained by hand, give the job's values */
+static int esp_stages_agree(const struct job_view *view, int m, int thresh)
+{
+  int32_t ag[64];
+  int32_t job_ag[64];
+  int32_t a_in[EJ_N * EJ_N];
+  int32_t a_out[EJ_N * EJ_N];
+  int32_t v2[EJ_N * EJ_N];
+  int32_t job_v2[EJ_N * EJ_N];
+  int32_t eig2[EJ_N];
+  int32_t idx2[EJ_N];
+  int32_t job_idx2[EJ_N];
+  int32_t h[16];
+  int32_t job_h[16];
+  int32_t nu[4];
+  int32_t job_nu[4];
+  int32_t angle[4];
+  int32_t angle1;
+  int32_t d;
+  int32_t job_d;
+  uint32_t trace;
+  uint32_t job_trace;
+  int k = view->rec[EJ_R_K];
+  int sweeps2;
+  int job_sweeps2;
+  int flags;
+  int sat;
+  int q;
+  int job_q;
+  int m_sel;
+  int job_m_sel;
+  int count;
+  int job_count;
+  int steps;
+  int job_steps;
+  int cap;
+  int fewer;
+  int nang;
+  int ok;
+  int i;
+  int j;
+
+  ej_model_job_esp(0, job_ag, &job_trace, job_v2, job_idx2, &job_sweeps2, job_h, &job_q, &job_d, &job_m_sel, job_nu,
+                   &job_count, &job_steps);
+  ej_esp_tls(m, k, view->idx, view->v_out, ag, &trace, &angle1, &sat);
+  ok = memcmp(ag, job_ag, sizeof(ag)) == 0 && trace == job_trace;
+  if (k < 2)
+    return ok && angle1 == rec16(view->rec, EJ_R_ANGLE);
+
+  memset(a_in, 0, sizeof(a_in));
+  for (i = 0; i < 2 * k; i++)
+    for (j = 0; j < 2 * k; j++)
+      a_in[EJ_AT(i, j)] = ag[8 * i + j];
+  ej_model_jac_run(2 * k, thresh, (int)trace, a_in, a_out, v2, eig2, idx2, &sweeps2, &flags);
+  ok = ok && memcmp(v2, job_v2, sizeof(v2)) == 0 && memcmp(idx2, job_idx2, sizeof(idx2)) == 0 &&
+       sweeps2 == job_sweeps2 && sweeps2 == view->rec[EJ_R_SWEEPS2];
+  ej_esp_pen(k, idx2, v2, h, &q, &d, &m_sel, &sat);
+  ok = ok && memcmp(h, job_h, sizeof(h)) == 0 && q == job_q && d == job_d && m_sel == job_m_sel;
+  ej_esp_qr(k, h, nu, &count, &steps, &cap, &fewer, &sat);
+  ok = ok && memcmp(nu, job_nu, sizeof(nu)) == 0 && count == job_count && steps == view->rec[EJ_R_QR2];
+  ej_esp_ang(k, m_sel, q, d, nu, count, angle, &nang);
+  for (i = 0; i < 4; i++)
+    ok = ok && angle[i] == rec16(view->rec, EJ_R_ANGLE + 2 * i);
+  return ok;
+}
+
 static void test_esp_jobs(void)
 {
   int32_t cfg[EJ_CFG_WORDS];
@@ -3197,6 +3263,10 @@ static void test_esp_jobs(void)
     run_job(cfg, desc, snap, &view);
     check(rec_code(view.rec) == EJ_CODE_OK && view.rec[EJ_R_K] == 2, "esprit resolution job ok");
     check(esp_ascending(view.rec, 2), "esprit angles ascending");
+    if (trial < 20)
+      check(esp_stages_agree(&view, 16, 16), "esprit stage entry points agree with the job");
+    check(view.rec[EJ_R_PEAKM] == 0 && view.rec[EJ_R_PEAKE] == 0 && view.rec[36] == 0 && view.rec[37] == 0,
+          "esprit record peaks and reserved bytes zero");
     error = esp_error(view.rec, esp_flag(view.rec, EJ_FLAG_FEWER_PEAKS) ? 1 : 2, &sc);
     if (error < 0.05 && !esp_flag(view.rec, EJ_FLAG_FEWER_PEAKS))
       found++;
