@@ -3206,6 +3206,7 @@ static int esp_stages_agree(const struct job_view *view, int m, int thresh)
   int cap;
   int fewer;
   int nang;
+  int saturated = 0;
   int ok;
   int i;
   int j;
@@ -3213,9 +3214,10 @@ static int esp_stages_agree(const struct job_view *view, int m, int thresh)
   ej_model_job_esp(0, job_ag, &job_trace, job_v2, job_idx2, &job_sweeps2, job_h, &job_q, &job_d, &job_m_sel, job_nu,
                    &job_count, &job_steps);
   ej_esp_tls(m, k, view->idx, view->v_out, ag, &trace, &angle1, &sat);
+  saturated += sat;
   ok = memcmp(ag, job_ag, sizeof(ag)) == 0 && trace == job_trace;
   if (k < 2)
-    return ok && angle1 == rec16(view->rec, EJ_R_ANGLE);
+    return ok && angle1 == rec16(view->rec, EJ_R_ANGLE) && saturated == 0;
 
   memset(a_in, 0, sizeof(a_in));
   for (i = 0; i < 2 * k; i++)
@@ -3225,13 +3227,15 @@ static int esp_stages_agree(const struct job_view *view, int m, int thresh)
   ok = ok && memcmp(v2, job_v2, sizeof(v2)) == 0 && memcmp(idx2, job_idx2, sizeof(idx2)) == 0 &&
        sweeps2 == job_sweeps2 && sweeps2 == view->rec[EJ_R_SWEEPS2];
   ej_esp_pen(k, idx2, v2, h, &q, &d, &m_sel, &sat);
+  saturated += sat;
   ok = ok && memcmp(h, job_h, sizeof(h)) == 0 && q == job_q && d == job_d && m_sel == job_m_sel;
   ej_esp_qr(k, h, nu, &count, &steps, &cap, &fewer, &sat);
+  saturated += sat;
   ok = ok && memcmp(nu, job_nu, sizeof(nu)) == 0 && count == job_count && steps == view->rec[EJ_R_QR2];
   ej_esp_ang(k, m_sel, q, d, nu, count, angle, &nang);
   for (i = 0; i < 4; i++)
     ok = ok && angle[i] == rec16(view->rec, EJ_R_ANGLE + 2 * i);
-  return ok;
+  return ok && saturated == 0;
 }
 
 static void test_esp_jobs(void)
@@ -3282,6 +3286,7 @@ static void test_esp_jobs(void)
 static double esp_job(const int32_t *cfg, int l, int m, int k, int sources, const double *sine, double snr_db,
                       uint8_t *rec)
 {
+  static struct job_view view;
   struct scenario sc;
   uint8_t desc[32];
   uint8_t snap[128];
@@ -3296,7 +3301,10 @@ static double esp_job(const int32_t *cfg, int l, int m, int k, int sources, cons
   sc.snr_db = snr_db;
   make_snapshot(&sc, snap);
   make_esp_desc(desc, l, m, k, 0xe500 + (uint32_t)k);
-  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+  run_job(cfg, desc, snap, &view);
+  memcpy(rec, view.rec, sizeof(view.rec));
+  if (rec_code(rec) == EJ_CODE_OK && !esp_flag(rec, EJ_FLAG_ZERO_SIGNAL))
+    check(esp_stages_agree(&view, m, cfg[EJ_CFG_THRESH]), "esprit stage entry points agree with the job");
   return esp_error(rec, esp_flag(rec, EJ_FLAG_FEWER_PEAKS) ? k - 1 : k, &sc);
 }
 
