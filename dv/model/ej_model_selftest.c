@@ -3584,6 +3584,48 @@ static void test_esp_store(void)
         "esprit job with a pending v injection");
 }
 
+/* every m and order, 2k above m included */
+static void test_esp_sizes(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t rec[64];
+  double worst = 0.0;
+  int worst_m = 0;
+  int worst_k = 0;
+  int most_steps = 0;
+  int most_sweeps = 0;
+  int capped = 0;
+  int bad = 0;
+  int m;
+  int k;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_THRESH] = 16;
+  for (m = EJ_M_MIN; m <= EJ_M_MAX; m++)
+    for (k = 1; k <= (m - 1 < EJ_K_MAX ? m - 1 : EJ_K_MAX); k++) {
+      double sine[EJ_K_MAX];
+      double error;
+      int n;
+      for (n = 0; n < k; n++)
+        sine[n] = -0.75 + 1.5 * (n + 0.5) / k + 0.01 * m;
+      error = esp_job(cfg, 32, m, k, k, sine, 40.0, rec);
+      bad += rec_code(rec) != EJ_CODE_OK || rec[EJ_R_K] != k || !esp_ascending(rec, k);
+      capped += esp_flag(rec, EJ_FLAG_SWEEP_CAP) || esp_flag(rec, EJ_FLAG_FEWER_PEAKS);
+      most_steps = rec[EJ_R_QR2] > most_steps ? rec[EJ_R_QR2] : most_steps;
+      most_sweeps = rec[EJ_R_SWEEPS2] > most_sweeps ? rec[EJ_R_SWEEPS2] : most_sweeps;
+      if (error > worst) {
+        worst = error;
+        worst_m = m;
+        worst_k = k;
+      }
+    }
+  printf("esprit sizes: m 4 to 16, k 1 to 4 at 40 dB, worst error %.5f at m %d k %d, most sweeps %d, most qr "
+         "steps %d, %d capped or short\n",
+         worst, worst_m, worst_k, most_sweeps, most_steps, capped);
+  check(bad == 0 && capped == 0, "esprit jobs at every m and order");
+  check(worst < 0.02, "esprit angles at every m and order");
+}
+
 int main(void)
 {
   test_desc();
@@ -3606,6 +3648,7 @@ int main(void)
   test_esp_constants();
   test_esp_jobs();
   test_esp_orders();
+  test_esp_sizes();
   test_esp_equal_pair();
   test_esp_zero_d();
   test_esp_desc();
