@@ -3626,6 +3626,57 @@ static void test_esp_sizes(void)
   check(worst < 0.02, "esprit angles at every m and order");
 }
 
+/* qr steps of the resolution case at 20 dB, and at 40 dB with eight snapshots */
+static void test_esp_steps(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  uint8_t rec[64];
+  int histogram[2][EJ_ESP_QR_CAP + 1];
+  int run;
+  int trial;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_THRESH] = 16;
+  memset(histogram, 0, sizeof(histogram));
+  for (run = 0; run < 2; run++) {
+    int nx = run ? 7 : 0;
+    int most = 0;
+    int capped = 0;
+    int found = 0;
+    for (trial = 0; trial < 200; trial++) {
+      struct scenario sc;
+      int n;
+      memset(&sc, 0, sizeof(sc));
+      sc.l = 32;
+      sc.m = 16;
+      sc.sources = 2;
+      sc.sine[0] = -0.8 + 1.5 * (rng() / 4294967296.0);
+      sc.sine[1] = sc.sine[0] + 0.1;
+      sc.snr_db = run ? 40.0 : 20.0;
+      memset(snap, 0, sizeof(snap));
+      for (n = 0; n <= nx; n++)
+        make_snapshot(&sc, snap + 128 * n);
+      make_esp_desc(desc, 32, 16, 2, 0xe700 + (uint32_t)trial);
+      desc[EJ_D_NX] = (uint8_t)nx;
+      put32(desc + EJ_D_STRIDE, 128);
+      ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+      histogram[run][rec[EJ_R_QR2]]++;
+      most = rec[EJ_R_QR2] > most ? rec[EJ_R_QR2] : most;
+      capped += rec[EJ_R_QR2] == EJ_ESP_QR_CAP;
+      found += !esp_flag(rec, EJ_FLAG_FEWER_PEAKS) && esp_error(rec, 2, &sc) < 0.05;
+    }
+    printf("esprit qr steps at %s: most %d, %d of 200 at the cap, both found in %d, steps", run ? "40 dB, nx 7" : "20 dB",
+           most, capped, found);
+    for (trial = 0; trial <= EJ_ESP_QR_CAP; trial++)
+      if (histogram[run][trial])
+        printf(" %d:%d", trial, histogram[run][trial]);
+    printf("\n");
+    check(capped == 0, "esprit resolution case below the qr cap");
+  }
+}
+
 int main(void)
 {
   test_desc();
@@ -3649,6 +3700,7 @@ int main(void)
   test_esp_jobs();
   test_esp_orders();
   test_esp_sizes();
+  test_esp_steps();
   test_esp_equal_pair();
   test_esp_zero_d();
   test_esp_desc();
