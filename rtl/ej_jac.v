@@ -4,8 +4,12 @@ module ej_jac (
     cov_ctx_valid_i,
     jac_ctx_ready_o,
     cov_ctx_i,
+    esp_jac_valid_i,
+    esp_jac_ctx_i,
     jac_ctx_valid_o,
     mdl_ctx_ready_i,
+    jac_esp_valid_o,
+    esp_jac_ready_i,
     jac_ctx_o,
     jac_own_o,
     jobq_abort_i,
@@ -81,8 +85,12 @@ module ej_jac (
   input wire cov_ctx_valid_i;
   output wire jac_ctx_ready_o;
   input wire [EJ_CTX_W-1:0] cov_ctx_i;
+  input wire esp_jac_valid_i;
+  input wire [EJ_CTX_W-1:0] esp_jac_ctx_i;
   output wire jac_ctx_valid_o;
   input wire mdl_ctx_ready_i;
+  output wire jac_esp_valid_o;
+  input wire esp_jac_ready_i;
   output wire [EJ_CTX_W-1:0] jac_ctx_o;
   output wire jac_own_o;
   input wire jobq_abort_i;
@@ -178,6 +186,10 @@ module ej_jac (
   reg [EJ_ACC_W-1:0] jac_thr_q;
 
   wire jac_own;
+  wire jac_in_valid;
+  wire jac_in_pass;
+  wire [EJ_CODE_W-1:0] jac_in_code;
+  wire jac_in_zero;
   wire [EJ_M_W-1:0] jac_ctx_m;
   wire [EJ_M_W-1:0] jac_ctx_size;
   wire jac_ctx_wide;
@@ -185,9 +197,21 @@ module ej_jac (
   assign jac_own = jac_state_q != S_IDLE;
   assign jac_own_o = jac_own;
   assign jac_ctx_ready_o = jac_state_q == S_IDLE;
-  assign jac_ctx_valid_o = jac_state_q == S_OUT;
+  assign jac_ctx_valid_o = (jac_state_q == S_OUT) && !jac_ctx_q[EJ_X_PASS_LSB];
+  assign jac_esp_valid_o = (jac_state_q == S_OUT) && jac_ctx_q[EJ_X_PASS_LSB];
   assign jac_ctx_o = jac_ctx_q;
-  assign jac_ctx_m = cov_ctx_i[EJ_X_M_LSB+:EJ_M_W];
+
+  // Only one of ej_cov and ej_esp can offer, because the chain holds one job.
+  // The second solve takes only the fields it uses from ej_esp, which keeps the
+  // select off the wide context; the other fields still hold the same job.
+  assign jac_in_valid = cov_ctx_valid_i || esp_jac_valid_i;
+  assign jac_in_pass = esp_jac_valid_i;
+  assign jac_in_code = esp_jac_valid_i ? esp_jac_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W] :
+      cov_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W];
+  assign jac_in_zero = esp_jac_valid_i ? esp_jac_ctx_i[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL] :
+      cov_ctx_i[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL];
+  assign jac_ctx_m = esp_jac_valid_i ? esp_jac_ctx_i[EJ_X_M_LSB+:EJ_M_W] :
+      cov_ctx_i[EJ_X_M_LSB+:EJ_M_W];
   assign jac_ctx_size = jac_ctx_m + {{(EJ_M_W - 1) {1'b0}}, jac_ctx_m[0]};
 
   // a row spans both halves of a store line only above M = 8
@@ -481,7 +505,7 @@ module ej_jac (
   reg [EJ_IDX_W-1:0] srt_index_q;
   wire srt_clear;
 
-  assign srt_clear = cov_ctx_valid_i && jac_state_q == S_IDLE;
+  assign srt_clear = jac_in_valid && jac_state_q == S_IDLE;
 
   ej_jac_sort #(
       .M_MAX(M_MAX)
@@ -569,8 +593,17 @@ module ej_jac (
     end else begin
       case (jac_state_q)
         S_IDLE: begin
-          if (cov_ctx_valid_i) begin
-            jac_ctx_q <= cov_ctx_i;
+          if (jac_in_valid) begin
+            if (jac_in_pass) begin
+              jac_ctx_q[EJ_X_M_LSB+:EJ_M_W] <= jac_ctx_m;
+              jac_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= jac_in_code;
+              jac_ctx_q[EJ_X_FLAG_LSB+:EJ_FLAG_W] <= esp_jac_ctx_i[EJ_X_FLAG_LSB+:EJ_FLAG_W];
+              jac_ctx_q[EJ_X_TRACE_LSB+:EJ_X_TRACE_W] <=
+                  esp_jac_ctx_i[EJ_X_TRACE_LSB+:EJ_X_TRACE_W];
+            end else begin
+              jac_ctx_q <= cov_ctx_i;
+            end
+            jac_ctx_q[EJ_X_PASS_LSB] <= jac_in_pass;
             jac_ctx_q[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W] <= {EJ_SWEEP_W{1'b0}};
             jac_ctx_q[EJ_X_FLAG_LSB+EJ_FLAG_SWEEP_CAP] <= 1'b0;
             jac_m_q <= jac_ctx_m;
@@ -581,8 +614,7 @@ module ej_jac (
             jac_last_step_q <= jac_ctx_size[EJ_IDX_W-1:0] - 4'd2;
             jac_next_step_q <= {EJ_IDX_W{1'b0}};
             jac_sweeps_q <= {EJ_SWEEP_W{1'b0}};
-            if (cov_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W] != EJ_CODE_OK ||
-                cov_ctx_i[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL]) begin
+            if (jac_in_code != EJ_CODE_OK || jac_in_zero) begin
               jac_state_q <= S_OUT;
             end else if (jobq_abort_i) begin
               jac_ctx_q[EJ_X_CODE_LSB+:EJ_CODE_W] <= EJ_CODE_ABORTED;
@@ -672,7 +704,7 @@ module ej_jac (
           end
         end
         S_OUT: begin
-          if (mdl_ctx_ready_i) begin
+          if (jac_ctx_q[EJ_X_PASS_LSB] ? esp_jac_ready_i : mdl_ctx_ready_i) begin
             jac_state_q <= S_IDLE;
           end
         end

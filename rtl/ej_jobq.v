@@ -111,6 +111,11 @@ module ej_jobq (
   localparam Y_GRID_W = 2 * EJ_D_HALF_W;
   localparam [EJ_D_BYTE_W-1:0] K_MAX = EJ_K_MAX;
   localparam [EJ_D_BYTE_W-1:0] CALSET_MAX = EJ_CAL_SETS - 1;
+  localparam METHOD_SHIFT = EJ_D_METHOD_LSB - EJ_D_CALSET_LSB;
+  localparam [EJ_D_BYTE_W-1:0] METHOD_MAX = {
+    {(EJ_D_BYTE_W - EJ_METHOD_W) {1'b0}}, EJ_METHOD_ESPRIT
+  };
+  localparam [EJ_D_BYTE_W-1:0] BYTE15_USED = CALSET_MAX | (METHOD_MAX << METHOD_SHIFT);
   localparam [EJ_D_HALF_W-1:0] COUNT_MAX = EJ_BIN_MAX;
   localparam [EJ_STARVE_W-1:0] STARVE_SAT = {EJ_STARVE_W{1'b1}};
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
@@ -246,7 +251,6 @@ module ej_jobq (
   wire m_bad = (m_q < M_MIN) || (m_q > M_MAX);
   wire l_bad = (l_q < m_q) || (l_q > L_MAX);
   wire k_bad = k_q > k_limit;
-  wire calset_bad = calset_q > CALSET_MAX;
   wire count_bad = (count_q == 0) || (count_q > COUNT_MAX);
   wire span_bad = span_acc_q[SPAN_W-1:EJ_Q15_W] != 0;
   wire map_bad = {4'b0000, pmax_entry} >= channels_q;
@@ -260,8 +264,14 @@ module ej_jobq (
   wire y_bad = two_d & (my_bad | ly_bad | (channels_q > CHANNELS_MAX) | (k_q > k_limit_y));
   wire span_y_bad = span_y_acc_q[SPAN_W-1:EJ_Q15_W] != 0;
 
-  wire malformed = format_bad_q | m_bad | l_bad | k_bad | calset_bad | count_bad | span_bad |
-      map_bad | nx_bad | stride_bad | reach_bad_q | y_bad | span_y_bad;
+  // byte 15: calibration set in bits 1:0, method in bits 5:4, the rest zero.
+  // TLS-ESPRIT reads no grid, so its grid fields are not checked.
+  wire byte15_bad = (calset_q & ~BYTE15_USED) != 0;
+  wire esprit = calset_q[METHOD_SHIFT];
+  wire grid_bad = ~esprit & (count_bad | span_bad | span_y_bad);
+
+  wire malformed = format_bad_q | m_bad | l_bad | k_bad | byte15_bad | grid_bad | map_bad |
+      nx_bad | stride_bad | reach_bad_q | y_bad;
   wire check_done = (state_q == ST_CHECK) && (check_step_q == CHECK_LAST + 1'b1);
 
   // fetch sequence
@@ -607,6 +617,7 @@ module ej_jobq (
     ctx[EJ_X_STEP_LSB+:EJ_Q15_W] = step_q;
     ctx[EJ_X_COUNT_LSB+:EJ_BIN_W] = count_q[EJ_BIN_W-1:0];
     ctx[EJ_X_CALSET_LSB+:EJ_CALSET_W] = calset_q[EJ_CALSET_W-1:0];
+    ctx[EJ_X_METHOD_LSB] = esprit;
     ctx[EJ_X_RING_LSB] = ring_q;
     ctx[EJ_X_INDEX_LSB+:EJ_RING_IDX_W] = index_q;
     ctx[EJ_X_BUF_LSB] = buf_q;

@@ -26,6 +26,7 @@ module ej_mstore (
     ms_a_rd_keep_i,
     ms_a_rd_off_i,
     ms_v_rd_keep_i,
+    ms_v_rd_phase_i,
     ms_a_wr_inject_i,
     ms_v_wr_inject_i,
     ms_perr_valid_o,
@@ -43,6 +44,7 @@ module ej_mstore (
   input wire [EJ_BANKS-1:0] ms_a_rd_keep_i;
   input wire ms_a_rd_off_i;
   input wire [EJ_BANKS-1:0] ms_v_rd_keep_i;
+  input wire [EJ_MS_PHASE_W-1:0] ms_v_rd_phase_i;
   input wire ms_a_wr_inject_i;
   input wire ms_v_wr_inject_i;
   output wire ms_perr_valid_o;
@@ -104,6 +106,7 @@ module ej_mstore (
   reg ms_chk_col_q;
   reg [EJ_IDX_W-1:0] ms_chk_line_q;
   reg ms_chk_half_q;
+  reg [EJ_MS_PHASE_W-1:0] ms_chk_phase_q;
   reg [EJ_BANKS-1:0] ms_a_err_q;
   reg [EJ_BANKS-1:0] ms_v_err_q;
   reg ms_err_a_rd_q;
@@ -111,6 +114,7 @@ module ej_mstore (
   reg ms_err_col_q;
   reg [EJ_IDX_W-1:0] ms_err_line_q;
   reg ms_err_half_q;
+  reg [EJ_MS_PHASE_W-1:0] ms_err_phase_q;
 
   wire [EJ_BANKS*WORD_W-1:0] ms_bank_word;
   wire [EJ_BANKS-1:0] ms_a_rd_check;
@@ -267,6 +271,7 @@ module ej_mstore (
       ms_chk_col_q <= 1'b0;
       ms_chk_line_q <= {EJ_IDX_W{1'b0}};
       ms_chk_half_q <= 1'b0;
+      ms_chk_phase_q <= {EJ_MS_PHASE_W{1'b0}};
       ms_a_err_q <= {EJ_BANKS{1'b0}};
       ms_v_err_q <= {EJ_BANKS{1'b0}};
       ms_err_a_rd_q <= 1'b0;
@@ -274,6 +279,7 @@ module ej_mstore (
       ms_err_col_q <= 1'b0;
       ms_err_line_q <= {EJ_IDX_W{1'b0}};
       ms_err_half_q <= 1'b0;
+      ms_err_phase_q <= {EJ_MS_PHASE_W{1'b0}};
     end else begin
       ms_a_chk_q <= ms_a_rd_check;
       ms_v_chk_q <= ms_v_rd_check;
@@ -282,6 +288,7 @@ module ej_mstore (
       ms_chk_col_q <= ms_a_rd_en_i ? ms_a_rd_col_i : ms_v_rd_col_i;
       ms_chk_line_q <= ms_a_rd_en_i ? ms_a_rd_line_i : ms_v_rd_line_i;
       ms_chk_half_q <= ms_a_rd_en_i ? ms_a_rd_half_i : ms_v_rd_half_i;
+      ms_chk_phase_q <= ms_a_rd_en_i ? {EJ_MS_PHASE_W{1'b0}} : ms_v_rd_phase_i;
       // A V read checks A's bit of its word as well, because V's own bit is
       // read from the named word and cannot show that the macro returned another.
       ms_a_err_q <= (ms_a_chk_q | ms_v_chk_q) & ms_a_rd_fail;
@@ -291,6 +298,7 @@ module ej_mstore (
       ms_err_col_q <= ms_chk_col_q;
       ms_err_line_q <= ms_chk_line_q;
       ms_err_half_q <= ms_chk_half_q;
+      ms_err_phase_q <= ms_chk_phase_q;
     end
   end
 
@@ -319,8 +327,10 @@ module ej_mstore (
   assign ms_perr_bank_o = ms_err_bank;
   assign ms_perr_word_o = ms_err_col_q ?
       {ms_err_half_q, ms_err_elem, ms_err_line_q[EJ_IDX_W-1]} : {ms_err_line_q, ms_err_half_q};
+  // a V read that names its own phase reports it, for A and V errors alike
   assign ms_perr_phase_o = (ms_err_a & ms_err_a_rd_q) ?
       (ms_err_off_q ? EJ_MS_PHASE_OFF : EJ_MS_PHASE_APASS) :
+      (ms_err_phase_q != EJ_MS_PHASE_APASS) ? ms_err_phase_q :
       (ms_err_col_q ? EJ_MS_PHASE_SPEC : EJ_MS_PHASE_VPASS);
 
 endmodule

@@ -71,6 +71,8 @@ module ej_res (
   wire ctx_arm;
   wire ctx_two_d;
   wire ctx_weak_pair;
+  wire [EJ_SWEEP_W-1:0] ctx_sweeps2;
+  wire [EJ_ESP_QR_W-1:0] ctx_qr2;
 
   assign ctx_code = spec_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W];
   assign ctx_flag = spec_ctx_i[EJ_X_FLAG_LSB+:EJ_FLAG_W];
@@ -85,6 +87,8 @@ module ej_res (
   assign ctx_arm = spec_ctx_i[EJ_X_ARM_LSB];
   assign ctx_two_d = spec_ctx_i[EJ_X_ALT_M_LSB+:EJ_M_W] != {EJ_M_W{1'b0}};
   assign ctx_weak_pair = spec_ctx_i[EJ_X_WEAK_PAIR_LSB];
+  assign ctx_sweeps2 = spec_ctx_i[EJ_X_SWEEPS2_LSB+:EJ_SWEEP_W];
+  assign ctx_qr2 = spec_ctx_i[EJ_X_QR2_LSB+:EJ_ESP_QR_W];
 
   // Arm 0 of a 2-D job that ends well writes no record. Its x-arm fields wait
   // here for arm 1, whose context carries the pairs and the y-arm fields.
@@ -96,6 +100,8 @@ module ej_res (
   reg [EJ_EXP_W-1:0] held_exp_q;
   reg [EJ_NOISE_W-1:0] held_noise_q;
   reg [EJ_FLAG_W-1:0] held_flag_q;
+  reg [EJ_SWEEP_W-1:0] held_sweeps2_q;
+  reg [EJ_ESP_QR_W-1:0] held_qr2_q;
 
   assign rec_ok = ctx_code == EJ_CODE_OK;
   assign ctx_hold = ctx_two_d & ~ctx_arm & rec_ok & ~ctx_flag[EJ_FLAG_ZERO_SIGNAL];
@@ -105,6 +111,13 @@ module ej_res (
   wire [EJ_EXP_W-1:0] arm0_exp = held_q ? held_exp_q : {EJ_EXP_W{1'b0}};
   wire [EJ_NOISE_W-1:0] arm0_noise = held_q ? held_noise_q : {EJ_NOISE_W{1'b0}};
   wire [EJ_FLAG_W-1:0] arm0_flag = (held_q & ctx_pairs) ? held_flag_q : {EJ_FLAG_W{1'b0}};
+  wire [EJ_SWEEP_W-1:0] arm0_sweeps2 = held_q ? held_sweeps2_q : {EJ_SWEEP_W{1'b0}};
+  wire [EJ_ESP_QR_W-1:0] arm0_qr2 = held_q ? held_qr2_q : {EJ_ESP_QR_W{1'b0}};
+
+  // second solve and qr steps, the larger of the two arms in a 2-D record
+  wire [EJ_SWEEP_W-1:0] rec_sweeps2 = (ctx_pairs && (arm0_sweeps2 > ctx_sweeps2)) ?
+      arm0_sweeps2 : ctx_sweeps2;
+  wire [EJ_ESP_QR_W-1:0] rec_qr2 = (ctx_pairs && (arm0_qr2 > ctx_qr2)) ? arm0_qr2 : ctx_qr2;
 
   // record image
   reg [EJ_REC_W-1:0] rec_d;
@@ -126,6 +139,8 @@ module ej_res (
       rec_d[EJ_R_STATUS_LSB+EJ_ST_TWO_D_BIT] = ctx_two_d;
       rec_d[EJ_R_K_LSB+:EJ_K_W] = ctx_k;
       rec_d[EJ_R_SAT_LSB+:EJ_SAT_W] = ctx_sat;
+      rec_d[EJ_R_SWEEPS2_LSB+:EJ_SWEEP_W] = rec_sweeps2;
+      rec_d[EJ_R_QR2_LSB+:EJ_ESP_QR_W] = rec_qr2;
       for (n = 0; n < EJ_K_MAX; n = n + 1) begin
         if (n < ctx_k) begin
           rec_d[EJ_R_ANGLE_LSB+n*HALF_W+:EJ_Q15_W] =
@@ -243,6 +258,8 @@ module ej_res (
       held_exp_q <= ctx_exp;
       held_noise_q <= ctx_noise;
       held_flag_q <= ctx_flag & ARM0_FLAGS;
+      held_sweeps2_q <= ctx_sweeps2;
+      held_qr2_q <= ctx_qr2;
     end
   end
 

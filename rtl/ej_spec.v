@@ -145,6 +145,7 @@ module ej_spec (
   reg spec_abort_q;
   reg spec_worked_q;
   reg spec_perr_q;
+  reg spec_esprit_q;
   reg [EJ_SAT_W-1:0] spec_sat_q;
 
   // job fields
@@ -157,6 +158,8 @@ module ej_spec (
   wire [EJ_K_W-1:0] spec_in_k;
   wire [SPEC_ELEM_W:0] spec_in_m;
   wire [EJ_Q15_W-1:0] spec_in_start;
+  wire spec_in_esprit;
+  wire [EJ_K_W-1:0] spec_esprit_found;
 
   assign spec_m = spec_ctx_q[EJ_X_M_LSB+:EJ_M_W];
   assign spec_k = spec_ctx_q[EJ_X_K_LSB+:EJ_K_W];
@@ -167,6 +170,11 @@ module ej_spec (
   assign spec_in_k = mdl_ctx_i[EJ_X_K_LSB+:EJ_K_W];
   assign spec_in_m = mdl_ctx_i[EJ_X_M_LSB+:SPEC_ELEM_W+1];
   assign spec_in_start = mdl_ctx_i[EJ_X_START_LSB+:EJ_Q15_W];
+  assign spec_in_esprit = mdl_ctx_i[EJ_X_METHOD_LSB];
+
+  // an ESPRIT context brings its angles, and pairing takes them as found ones
+  assign spec_esprit_found = (spec_code_q == EJ_CODE_OK) ?
+      spec_ctx_q[EJ_X_NANG_LSB+:EJ_K_W] : {EJ_K_W{1'b0}};
 
   // arm 1 of a 2-D job is paired with the angles kept from arm 0
   wire spec_in_pair;
@@ -398,7 +406,7 @@ module ej_spec (
       .clk(clk),
       .rst_n(rst_n),
       .pair_hand_off_i(spec_hand_off),
-      .pair_found_i(spec_fields ? spec_found : {EJ_K_W{1'b0}}),
+      .pair_found_i(spec_esprit_q ? spec_esprit_found : spec_fields ? spec_found : {EJ_K_W{1'b0}}),
       .pair_ctx_i(spec_ctx_out),
       .pair_start_i(spec_pair_go_q),
       .pair_stop_i(jobq_abort_i || spec_perr_q),
@@ -533,6 +541,7 @@ module ej_spec (
       spec_back_q <= {SPEC_ITEM_W{1'b0}};
       spec_pair_job_q <= 1'b0;
       spec_pair_go_q <= 1'b0;
+      spec_esprit_q <= 1'b0;
     end else begin
       spec_pair_go_q <= 1'b0;
       if (spec_item_issue) begin
@@ -548,10 +557,11 @@ module ej_spec (
             spec_abort_q <= 1'b0;
             spec_worked_q <= 1'b0;
             spec_pair_job_q <= spec_in_pair;
+            spec_esprit_q <= spec_in_esprit;
             if (spec_in_code == EJ_CODE_OK) begin
               if (jobq_abort_i) begin
                 spec_state_q <= SPEC_OUT;
-              end else if (spec_in_k == {EJ_K_W{1'b0}}) begin
+              end else if ((spec_in_k == {EJ_K_W{1'b0}}) || spec_in_esprit) begin
                 spec_pair_go_q <= spec_in_pair;
                 spec_state_q   <= spec_in_pair ? SPEC_PAIR : SPEC_OUT;
               end else begin
@@ -683,6 +693,9 @@ module ej_spec (
             spec_out_mant[slot*EJ_PEAK_W+:EJ_PEAK_W];
         spec_ctx_out[EJ_X_PEAKE_LSB+slot*EJ_PEAK_EXP_W+:EJ_PEAK_EXP_W] =
             spec_out_expo[slot*EJ_PEAK_EXP_W+:EJ_PEAK_EXP_W];
+      end else if (spec_esprit_q && (spec_code_q == EJ_CODE_OK)) begin
+        spec_ctx_out[EJ_X_PEAKM_LSB+slot*EJ_PEAK_W+:EJ_PEAK_W] = {EJ_PEAK_W{1'b0}};
+        spec_ctx_out[EJ_X_PEAKE_LSB+slot*EJ_PEAK_EXP_W+:EJ_PEAK_EXP_W] = {EJ_PEAK_EXP_W{1'b0}};
       end else begin
         spec_ctx_out[EJ_X_ANGLE_LSB+slot*EJ_Q15_W+:EJ_Q15_W] = {EJ_Q15_W{1'b0}};
         spec_ctx_out[EJ_X_PEAKM_LSB+slot*EJ_PEAK_W+:EJ_PEAK_W] = {EJ_PEAK_W{1'b0}};
