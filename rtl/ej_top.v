@@ -371,6 +371,49 @@ module ej_top (
   wire [EJ_ROT_TAG_W-1:0] spec_rot_tag;
   wire spec_rot_valid;
   wire spec_rot_vsat;
+  wire [EJ_CTX_W-1:0] esp_ctx;
+  wire esp_ctx_ready;
+  wire esp_ctx_valid;
+  wire [EJ_CTX_W-1:0] esp_jac_ctx;
+  wire esp_jac_valid;
+  wire esp_jac_ready;
+  wire jac_esp_valid;
+  wire esp_own;
+  wire [EJ_LANES*EJ_LANE_A_W-1:0] esp_rot_a0;
+  wire [EJ_LANES*EJ_LANE_A_W-1:0] esp_rot_a1;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] esp_rot_b0;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] esp_rot_b1;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] esp_rot_b2;
+  wire [EJ_LANES*EJ_LANE_B_W-1:0] esp_rot_b3;
+  wire [EJ_ROT_OP_W-1:0] esp_rot_op;
+  wire [EJ_ROT_SHIFT_W-1:0] esp_rot_shift;
+  wire [EJ_ROT_TAG_W-1:0] esp_rot_tag;
+  wire esp_rot_valid;
+  wire esp_rot_vsat;
+  wire esp_cor_gain;
+  wire [EJ_COR_OP_W-1:0] esp_cor_op;
+  wire [EJ_COR_TAG_W-1:0] esp_cor_tag;
+  wire esp_cor_valid;
+  wire [EJ_COR_W-1:0] esp_cor_x;
+  wire [EJ_COR_W-1:0] esp_cor_y;
+  wire [EJ_ANG_W-1:0] esp_cor_z;
+  wire esp_ms_v_rd_en;
+  wire [EJ_IDX_W-1:0] esp_ms_v_rd_line;
+  wire esp_ms_v_rd_half;
+  wire [EJ_BANKS-1:0] esp_ms_v_rd_keep;
+  wire [EJ_MS_PHASE_W-1:0] esp_ms_rd_phase;
+  wire esp_ms_a_wr_en;
+  wire esp_ms_a_wr_col;
+  wire [EJ_IDX_W-1:0] esp_ms_a_wr_line;
+  wire esp_ms_a_wr_half;
+  wire [EJ_BANKS-1:0] esp_ms_a_wr_mask;
+  wire [EJ_BANKS*EJ_A_W-1:0] esp_ms_a_wr_data;
+  wire esp_ms_v_wr_en;
+  wire [EJ_IDX_W-1:0] esp_ms_v_wr_line;
+  wire esp_ms_v_wr_half;
+  wire [EJ_BANKS-1:0] esp_ms_v_wr_mask;
+  wire [EJ_BANKS*EJ_V_W-1:0] esp_ms_v_wr_data;
+  wire [EJ_MS_PHASE_W-1:0] ms_v_rd_phase;
 
   ej_rst_sync u_rst_sync (
       .clk(clk),
@@ -380,7 +423,7 @@ module ej_top (
   );
 
   // chain owners
-  assign own = {1'b0, spec_own, mdl_own, jac_own, cov_own, prep_own};
+  assign own = {esp_own, spec_own, mdl_own, jac_own, cov_own, prep_own};
 
   // owner multiplexers of the lanes, the CORDIC and the matrix store
   ej_top_rot_mux u_rot_mux (
@@ -440,6 +483,17 @@ module ej_top (
       .spec_rot_b1_i(spec_rot_b1),
       .spec_rot_b2_i(spec_rot_b2),
       .spec_rot_b3_i(spec_rot_b3),
+      .esp_rot_valid_i(esp_rot_valid),
+      .esp_rot_op_i(esp_rot_op),
+      .esp_rot_tag_i(esp_rot_tag),
+      .esp_rot_shift_i(esp_rot_shift),
+      .esp_rot_vsat_i(esp_rot_vsat),
+      .esp_rot_a0_i(esp_rot_a0),
+      .esp_rot_a1_i(esp_rot_a1),
+      .esp_rot_b0_i(esp_rot_b0),
+      .esp_rot_b1_i(esp_rot_b1),
+      .esp_rot_b2_i(esp_rot_b2),
+      .esp_rot_b3_i(esp_rot_b3),
       .rot_req_valid_o(rot_req_valid),
       .rot_req_op_o(rot_req_op),
       .rot_req_tag_o(rot_req_tag),
@@ -471,6 +525,13 @@ module ej_top (
       .spec_cor_x_i(spec_cor_x),
       .spec_cor_y_i(spec_cor_y),
       .spec_cor_z_i(spec_cor_z),
+      .esp_cor_valid_i(esp_cor_valid),
+      .esp_cor_op_i(esp_cor_op),
+      .esp_cor_tag_i(esp_cor_tag),
+      .esp_cor_gain_i(esp_cor_gain),
+      .esp_cor_x_i(esp_cor_x),
+      .esp_cor_y_i(esp_cor_y),
+      .esp_cor_z_i(esp_cor_z),
       .cor_req_valid_o(cor_req_valid),
       .cor_req_op_o(cor_req_op),
       .cor_req_tag_o(cor_req_tag),
@@ -520,9 +581,26 @@ module ej_top (
       .spec_ms_v_rd_col_i(spec_ms_v_rd_col),
       .spec_ms_v_rd_line_i(spec_ms_v_rd_line),
       .spec_ms_v_rd_half_i(spec_ms_v_rd_half),
+      .esp_ms_v_rd_en_i(esp_ms_v_rd_en),
+      .esp_ms_v_rd_line_i(esp_ms_v_rd_line),
+      .esp_ms_v_rd_half_i(esp_ms_v_rd_half),
+      .esp_ms_v_rd_keep_i(esp_ms_v_rd_keep),
+      .esp_ms_rd_phase_i(esp_ms_rd_phase),
+      .esp_ms_a_wr_en_i(esp_ms_a_wr_en),
+      .esp_ms_a_wr_col_i(esp_ms_a_wr_col),
+      .esp_ms_a_wr_line_i(esp_ms_a_wr_line),
+      .esp_ms_a_wr_half_i(esp_ms_a_wr_half),
+      .esp_ms_a_wr_mask_i(esp_ms_a_wr_mask),
+      .esp_ms_a_wr_data_i(esp_ms_a_wr_data),
+      .esp_ms_v_wr_en_i(esp_ms_v_wr_en),
+      .esp_ms_v_wr_line_i(esp_ms_v_wr_line),
+      .esp_ms_v_wr_half_i(esp_ms_v_wr_half),
+      .esp_ms_v_wr_mask_i(esp_ms_v_wr_mask),
+      .esp_ms_v_wr_data_i(esp_ms_v_wr_data),
       .ms_a_rd_keep_o(ms_a_rd_keep),
       .ms_a_rd_off_o(ms_a_rd_off),
       .ms_v_rd_keep_o(ms_v_rd_keep),
+      .ms_v_rd_phase_o(ms_v_rd_phase),
       .ms_a_wr_inject_o(ms_a_wr_inject),
       .ms_v_wr_inject_o(ms_v_wr_inject),
       .ms_a_rd_en_o(ms_a_rd_en),
@@ -820,8 +898,12 @@ module ej_top (
       .cov_ctx_valid_i(cov_ctx_valid),
       .jac_ctx_ready_o(jac_ctx_ready),
       .cov_ctx_i(cov_ctx),
+      .esp_jac_valid_i(esp_jac_valid),
+      .esp_jac_ctx_i(esp_jac_ctx),
       .jac_ctx_valid_o(jac_ctx_valid),
       .mdl_ctx_ready_i(mdl_ctx_ready),
+      .jac_esp_valid_o(jac_esp_valid),
+      .esp_jac_ready_i(esp_jac_ready),
       .jac_ctx_o(jac_ctx),
       .jac_own_o(jac_own),
       .jobq_abort_i(jobq_abort),
@@ -889,7 +971,7 @@ module ej_top (
       .mdl_ctx_ready_o(mdl_ctx_ready),
       .jac_ctx_i(jac_ctx),
       .mdl_ctx_valid_o(mdl_ctx_valid),
-      .spec_ctx_ready_i(spec_ctx_ready),
+      .spec_ctx_ready_i(esp_ctx_ready),
       .mdl_ctx_o(mdl_ctx),
       .mdl_own_o(mdl_own),
       .jobq_abort_i(jobq_abort),
@@ -914,12 +996,79 @@ module ej_top (
       .rot_acc1_i(rot_acc1)
   );
 
-  ej_spec u_spec (
+  ej_esp u_esp (
       .clk(clk),
       .rst_n(rst_n_sync),
       .mdl_ctx_valid_i(mdl_ctx_valid),
-      .spec_ctx_ready_o(spec_ctx_ready),
+      .esp_ctx_ready_o(esp_ctx_ready),
       .mdl_ctx_i(mdl_ctx),
+      .esp_ctx_valid_o(esp_ctx_valid),
+      .spec_ctx_ready_i(spec_ctx_ready),
+      .esp_ctx_o(esp_ctx),
+      .esp_jac_valid_o(esp_jac_valid),
+      .jac_ctx_ready_i(jac_ctx_ready),
+      .esp_jac_ctx_o(esp_jac_ctx),
+      .jac_esp_valid_i(jac_esp_valid),
+      .esp_jac_ready_o(esp_jac_ready),
+      .jac_ctx_i(jac_ctx),
+      .jac_eig_idx_i(jac_eig_idx),
+      .esp_own_o(esp_own),
+      .jobq_abort_i(jobq_abort),
+      .ms_perr_valid_i(ms_perr_valid),
+      .esp_rot_valid_o(esp_rot_valid),
+      .esp_rot_op_o(esp_rot_op),
+      .esp_rot_tag_o(esp_rot_tag),
+      .esp_rot_shift_o(esp_rot_shift),
+      .esp_rot_vsat_o(esp_rot_vsat),
+      .esp_rot_a0_o(esp_rot_a0),
+      .esp_rot_a1_o(esp_rot_a1),
+      .esp_rot_b0_o(esp_rot_b0),
+      .esp_rot_b1_o(esp_rot_b1),
+      .esp_rot_b2_o(esp_rot_b2),
+      .esp_rot_b3_o(esp_rot_b3),
+      .rot_valid_i(rot_valid),
+      .rot_tag_i(rot_tag),
+      .rot_r0_i(rot_r0),
+      .rot_r1_i(rot_r1),
+      .rot_acc0_i(rot_acc0),
+      .rot_acc1_i(rot_acc1),
+      .esp_cor_valid_o(esp_cor_valid),
+      .esp_cor_op_o(esp_cor_op),
+      .esp_cor_tag_o(esp_cor_tag),
+      .esp_cor_gain_o(esp_cor_gain),
+      .esp_cor_x_o(esp_cor_x),
+      .esp_cor_y_o(esp_cor_y),
+      .esp_cor_z_o(esp_cor_z),
+      .cor_valid_i(cor_valid),
+      .cor_tag_i(cor_tag),
+      .cor_x_i(cor_x),
+      .cor_y_i(cor_y),
+      .cor_z_i(cor_z),
+      .esp_ms_v_rd_en_o(esp_ms_v_rd_en),
+      .esp_ms_v_rd_line_o(esp_ms_v_rd_line),
+      .esp_ms_v_rd_half_o(esp_ms_v_rd_half),
+      .esp_ms_v_rd_keep_o(esp_ms_v_rd_keep),
+      .esp_ms_rd_phase_o(esp_ms_rd_phase),
+      .ms_v_rd_data_i(ms_v_rd_data),
+      .esp_ms_a_wr_en_o(esp_ms_a_wr_en),
+      .esp_ms_a_wr_col_o(esp_ms_a_wr_col),
+      .esp_ms_a_wr_line_o(esp_ms_a_wr_line),
+      .esp_ms_a_wr_half_o(esp_ms_a_wr_half),
+      .esp_ms_a_wr_mask_o(esp_ms_a_wr_mask),
+      .esp_ms_a_wr_data_o(esp_ms_a_wr_data),
+      .esp_ms_v_wr_en_o(esp_ms_v_wr_en),
+      .esp_ms_v_wr_line_o(esp_ms_v_wr_line),
+      .esp_ms_v_wr_half_o(esp_ms_v_wr_half),
+      .esp_ms_v_wr_mask_o(esp_ms_v_wr_mask),
+      .esp_ms_v_wr_data_o(esp_ms_v_wr_data)
+  );
+
+  ej_spec u_spec (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .mdl_ctx_valid_i(esp_ctx_valid),
+      .spec_ctx_ready_o(spec_ctx_ready),
+      .mdl_ctx_i(esp_ctx),
       .spec_ctx_valid_o(spec_ctx_valid),
       .res_ctx_ready_i(res_ctx_ready),
       .spec_ctx_o(spec_ctx),
@@ -1062,6 +1211,7 @@ module ej_top (
       .ms_a_rd_keep_i(ms_a_rd_keep),
       .ms_a_rd_off_i(ms_a_rd_off),
       .ms_v_rd_keep_i(ms_v_rd_keep),
+      .ms_v_rd_phase_i(ms_v_rd_phase),
       .ms_a_wr_inject_i(ms_a_wr_inject),
       .ms_v_wr_inject_i(ms_v_wr_inject),
       .ms_perr_valid_o(ms_perr_valid),

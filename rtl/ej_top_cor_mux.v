@@ -16,6 +16,13 @@ module ej_top_cor_mux (
     spec_cor_x_i,
     spec_cor_y_i,
     spec_cor_z_i,
+    esp_cor_valid_i,
+    esp_cor_op_i,
+    esp_cor_tag_i,
+    esp_cor_gain_i,
+    esp_cor_x_i,
+    esp_cor_y_i,
+    esp_cor_z_i,
     cor_req_valid_o,
     cor_req_op_o,
     cor_req_tag_o,
@@ -45,6 +52,13 @@ module ej_top_cor_mux (
   input wire [EJ_COR_W-1:0] spec_cor_x_i;
   input wire [EJ_COR_W-1:0] spec_cor_y_i;
   input wire [EJ_ANG_W-1:0] spec_cor_z_i;
+  input wire esp_cor_valid_i;
+  input wire [EJ_COR_OP_W-1:0] esp_cor_op_i;
+  input wire [EJ_COR_TAG_W-1:0] esp_cor_tag_i;
+  input wire esp_cor_gain_i;
+  input wire [EJ_COR_W-1:0] esp_cor_x_i;
+  input wire [EJ_COR_W-1:0] esp_cor_y_i;
+  input wire [EJ_ANG_W-1:0] esp_cor_z_i;
   output wire cor_req_valid_o;
   output wire [EJ_COR_OP_W-1:0] cor_req_op_o;
   output wire [EJ_COR_TAG_W-1:0] cor_req_tag_o;
@@ -61,23 +75,34 @@ module ej_top_cor_mux (
   wire [EJ_COR_W-1:0] cor_req_y;
   wire [EJ_ANG_W-1:0] cor_req_z;
 
-  assign cor_req_valid = (own_i[EJ_OWN_JAC] & jac_cor_valid_i) | (own_i[EJ_OWN_SPEC] & spec_cor_valid_i);
+  assign cor_req_valid =
+      (own_i[EJ_OWN_JAC] & jac_cor_valid_i) |
+      (own_i[EJ_OWN_SPEC] & spec_cor_valid_i) |
+      (own_i[EJ_OWN_ESP] & esp_cor_valid_i);
   assign cor_req_op =
       ({EJ_COR_OP_W{own_i[EJ_OWN_JAC]}} & jac_cor_op_i) |
-      ({EJ_COR_OP_W{own_i[EJ_OWN_SPEC]}} & spec_cor_op_i);
+      ({EJ_COR_OP_W{own_i[EJ_OWN_SPEC]}} & spec_cor_op_i) |
+      ({EJ_COR_OP_W{own_i[EJ_OWN_ESP]}} & esp_cor_op_i);
   assign cor_req_tag =
       ({EJ_COR_TAG_W{own_i[EJ_OWN_JAC]}} & jac_cor_tag_i) |
-      ({EJ_COR_TAG_W{own_i[EJ_OWN_SPEC]}} & spec_cor_tag_i);
-  assign cor_req_gain = (own_i[EJ_OWN_JAC] & jac_cor_gain_i) | (own_i[EJ_OWN_SPEC] & spec_cor_gain_i);
+      ({EJ_COR_TAG_W{own_i[EJ_OWN_SPEC]}} & spec_cor_tag_i) |
+      ({EJ_COR_TAG_W{own_i[EJ_OWN_ESP]}} & esp_cor_tag_i);
+  assign cor_req_gain =
+      (own_i[EJ_OWN_JAC] & jac_cor_gain_i) |
+      (own_i[EJ_OWN_SPEC] & spec_cor_gain_i) |
+      (own_i[EJ_OWN_ESP] & esp_cor_gain_i);
   assign cor_req_x =
       ({EJ_COR_W{own_i[EJ_OWN_JAC]}} & jac_cor_x_i) |
-      ({EJ_COR_W{own_i[EJ_OWN_SPEC]}} & spec_cor_x_i);
+      ({EJ_COR_W{own_i[EJ_OWN_SPEC]}} & spec_cor_x_i) |
+      ({EJ_COR_W{own_i[EJ_OWN_ESP]}} & esp_cor_x_i);
   assign cor_req_y =
       ({EJ_COR_W{own_i[EJ_OWN_JAC]}} & jac_cor_y_i) |
-      ({EJ_COR_W{own_i[EJ_OWN_SPEC]}} & spec_cor_y_i);
+      ({EJ_COR_W{own_i[EJ_OWN_SPEC]}} & spec_cor_y_i) |
+      ({EJ_COR_W{own_i[EJ_OWN_ESP]}} & esp_cor_y_i);
   assign cor_req_z =
       ({EJ_ANG_W{own_i[EJ_OWN_JAC]}} & jac_cor_z_i) |
-      ({EJ_ANG_W{own_i[EJ_OWN_SPEC]}} & spec_cor_z_i);
+      ({EJ_ANG_W{own_i[EJ_OWN_SPEC]}} & spec_cor_z_i) |
+      ({EJ_ANG_W{own_i[EJ_OWN_ESP]}} & esp_cor_z_i);
 
   // the request is registered after the multiplexer to take the path from a
   // unit's state through its owner bit out of the input fold. Units match

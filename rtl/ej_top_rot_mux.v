@@ -55,6 +55,17 @@ module ej_top_rot_mux (
     spec_rot_b1_i,
     spec_rot_b2_i,
     spec_rot_b3_i,
+    esp_rot_valid_i,
+    esp_rot_op_i,
+    esp_rot_tag_i,
+    esp_rot_shift_i,
+    esp_rot_vsat_i,
+    esp_rot_a0_i,
+    esp_rot_a1_i,
+    esp_rot_b0_i,
+    esp_rot_b1_i,
+    esp_rot_b2_i,
+    esp_rot_b3_i,
     rot_req_valid_o,
     rot_req_op_o,
     rot_req_tag_o,
@@ -127,6 +138,17 @@ module ej_top_rot_mux (
   input wire [EJ_LANES*EJ_LANE_B_W-1:0] spec_rot_b1_i;
   input wire [EJ_LANES*EJ_LANE_B_W-1:0] spec_rot_b2_i;
   input wire [EJ_LANES*EJ_LANE_B_W-1:0] spec_rot_b3_i;
+  input wire esp_rot_valid_i;
+  input wire [EJ_ROT_OP_W-1:0] esp_rot_op_i;
+  input wire [EJ_ROT_TAG_W-1:0] esp_rot_tag_i;
+  input wire [EJ_ROT_SHIFT_W-1:0] esp_rot_shift_i;
+  input wire esp_rot_vsat_i;
+  input wire [EJ_LANES*EJ_LANE_A_W-1:0] esp_rot_a0_i;
+  input wire [EJ_LANES*EJ_LANE_A_W-1:0] esp_rot_a1_i;
+  input wire [EJ_LANES*EJ_LANE_B_W-1:0] esp_rot_b0_i;
+  input wire [EJ_LANES*EJ_LANE_B_W-1:0] esp_rot_b1_i;
+  input wire [EJ_LANES*EJ_LANE_B_W-1:0] esp_rot_b2_i;
+  input wire [EJ_LANES*EJ_LANE_B_W-1:0] esp_rot_b3_i;
   output wire rot_req_valid_o;
   output wire [EJ_ROT_OP_W-1:0] rot_req_op_o;
   output wire [EJ_ROT_TAG_W-1:0] rot_req_tag_o;
@@ -144,66 +166,77 @@ module ej_top_rot_mux (
       (own_i[EJ_OWN_COV] & cov_rot_valid_i) |
       (own_i[EJ_OWN_JAC] & jac_rot_valid_i) |
       (own_i[EJ_OWN_MDL] & mdl_rot_valid_i) |
-      (own_i[EJ_OWN_SPEC] & spec_rot_valid_i);
+      (own_i[EJ_OWN_SPEC] & spec_rot_valid_i) |
+      (own_i[EJ_OWN_ESP] & esp_rot_valid_i);
   assign rot_req_op_o =
       ({EJ_ROT_OP_W{own_i[EJ_OWN_PREP]}} & prep_rot_op_i) |
       ({EJ_ROT_OP_W{own_i[EJ_OWN_COV]}} & cov_rot_op_i) |
       ({EJ_ROT_OP_W{own_i[EJ_OWN_JAC]}} & jac_rot_op_i) |
       ({EJ_ROT_OP_W{own_i[EJ_OWN_MDL]}} & mdl_rot_op_i) |
-      ({EJ_ROT_OP_W{own_i[EJ_OWN_SPEC]}} & spec_rot_op_i);
+      ({EJ_ROT_OP_W{own_i[EJ_OWN_SPEC]}} & spec_rot_op_i) |
+      ({EJ_ROT_OP_W{own_i[EJ_OWN_ESP]}} & esp_rot_op_i);
   assign rot_req_tag_o =
       ({EJ_ROT_TAG_W{own_i[EJ_OWN_PREP]}} & prep_rot_tag_i) |
       ({EJ_ROT_TAG_W{own_i[EJ_OWN_COV]}} & cov_rot_tag_i) |
       ({EJ_ROT_TAG_W{own_i[EJ_OWN_JAC]}} & jac_rot_tag_i) |
       ({EJ_ROT_TAG_W{own_i[EJ_OWN_MDL]}} & mdl_rot_tag_i) |
-      ({EJ_ROT_TAG_W{own_i[EJ_OWN_SPEC]}} & spec_rot_tag_i);
+      ({EJ_ROT_TAG_W{own_i[EJ_OWN_SPEC]}} & spec_rot_tag_i) |
+      ({EJ_ROT_TAG_W{own_i[EJ_OWN_ESP]}} & esp_rot_tag_i);
   assign rot_req_shift_o =
       ({EJ_ROT_SHIFT_W{own_i[EJ_OWN_PREP]}} & prep_rot_shift_i) |
       ({EJ_ROT_SHIFT_W{own_i[EJ_OWN_COV]}} & cov_rot_shift_i) |
       ({EJ_ROT_SHIFT_W{own_i[EJ_OWN_JAC]}} & jac_rot_shift_i) |
       ({EJ_ROT_SHIFT_W{own_i[EJ_OWN_MDL]}} & mdl_rot_shift_i) |
-      ({EJ_ROT_SHIFT_W{own_i[EJ_OWN_SPEC]}} & spec_rot_shift_i);
+      ({EJ_ROT_SHIFT_W{own_i[EJ_OWN_SPEC]}} & spec_rot_shift_i) |
+      ({EJ_ROT_SHIFT_W{own_i[EJ_OWN_ESP]}} & esp_rot_shift_i);
   assign rot_req_vsat_o =
       (own_i[EJ_OWN_PREP] & prep_rot_vsat_i) |
       (own_i[EJ_OWN_COV] & cov_rot_vsat_i) |
       (own_i[EJ_OWN_JAC] & jac_rot_vsat_i) |
       (own_i[EJ_OWN_MDL] & mdl_rot_vsat_i) |
-      (own_i[EJ_OWN_SPEC] & spec_rot_vsat_i);
+      (own_i[EJ_OWN_SPEC] & spec_rot_vsat_i) |
+      (own_i[EJ_OWN_ESP] & esp_rot_vsat_i);
   assign rot_req_a0_o =
       ({EJ_LANES*EJ_LANE_A_W{own_i[EJ_OWN_PREP]}} & prep_rot_a0_i) |
       ({EJ_LANES*EJ_LANE_A_W{own_i[EJ_OWN_COV]}} & cov_rot_a0_i) |
       ({EJ_LANES*EJ_LANE_A_W{own_i[EJ_OWN_JAC]}} & jac_rot_a0_i) |
       ({EJ_LANES*EJ_LANE_A_W{own_i[EJ_OWN_MDL]}} & mdl_rot_a0_i) |
-      ({EJ_LANES*EJ_LANE_A_W{own_i[EJ_OWN_SPEC]}} & spec_rot_a0_i);
+      ({EJ_LANES*EJ_LANE_A_W{own_i[EJ_OWN_SPEC]}} & spec_rot_a0_i) |
+      ({EJ_LANES*EJ_LANE_A_W{own_i[EJ_OWN_ESP]}} & esp_rot_a0_i);
   assign rot_req_a1_o =
       ({EJ_LANES*EJ_LANE_A_W{own_i[EJ_OWN_PREP]}} & prep_rot_a1_i) |
       ({EJ_LANES*EJ_LANE_A_W{own_i[EJ_OWN_COV]}} & cov_rot_a1_i) |
       ({EJ_LANES*EJ_LANE_A_W{own_i[EJ_OWN_JAC]}} & jac_rot_a1_i) |
       ({EJ_LANES*EJ_LANE_A_W{own_i[EJ_OWN_MDL]}} & mdl_rot_a1_i) |
-      ({EJ_LANES*EJ_LANE_A_W{own_i[EJ_OWN_SPEC]}} & spec_rot_a1_i);
+      ({EJ_LANES*EJ_LANE_A_W{own_i[EJ_OWN_SPEC]}} & spec_rot_a1_i) |
+      ({EJ_LANES*EJ_LANE_A_W{own_i[EJ_OWN_ESP]}} & esp_rot_a1_i);
   assign rot_req_b0_o =
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_PREP]}} & prep_rot_b0_i) |
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_COV]}} & cov_rot_b0_i) |
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_JAC]}} & jac_rot_b0_i) |
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_MDL]}} & mdl_rot_b0_i) |
-      ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_SPEC]}} & spec_rot_b0_i);
+      ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_SPEC]}} & spec_rot_b0_i) |
+      ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_ESP]}} & esp_rot_b0_i);
   assign rot_req_b1_o =
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_PREP]}} & prep_rot_b1_i) |
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_COV]}} & cov_rot_b1_i) |
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_JAC]}} & jac_rot_b1_i) |
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_MDL]}} & mdl_rot_b1_i) |
-      ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_SPEC]}} & spec_rot_b1_i);
+      ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_SPEC]}} & spec_rot_b1_i) |
+      ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_ESP]}} & esp_rot_b1_i);
   assign rot_req_b2_o =
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_PREP]}} & prep_rot_b2_i) |
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_COV]}} & cov_rot_b2_i) |
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_JAC]}} & jac_rot_b2_i) |
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_MDL]}} & mdl_rot_b2_i) |
-      ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_SPEC]}} & spec_rot_b2_i);
+      ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_SPEC]}} & spec_rot_b2_i) |
+      ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_ESP]}} & esp_rot_b2_i);
   assign rot_req_b3_o =
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_PREP]}} & prep_rot_b3_i) |
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_COV]}} & cov_rot_b3_i) |
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_JAC]}} & jac_rot_b3_i) |
       ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_MDL]}} & mdl_rot_b3_i) |
-      ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_SPEC]}} & spec_rot_b3_i);
+      ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_SPEC]}} & spec_rot_b3_i) |
+      ({EJ_LANES*EJ_LANE_B_W{own_i[EJ_OWN_ESP]}} & esp_rot_b3_i);
 
 endmodule
