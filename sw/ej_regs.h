@@ -93,7 +93,7 @@
 #define EJ_STORE_FAULT_WORD_SHIFT 5
 #define EJ_STORE_FAULT_WORD_MASK (0x1Fu << EJ_STORE_FAULT_WORD_SHIFT)
 #define EJ_STORE_FAULT_PHASE_SHIFT 12
-#define EJ_STORE_FAULT_PHASE_MASK (0x3u << EJ_STORE_FAULT_PHASE_SHIFT)
+#define EJ_STORE_FAULT_PHASE_MASK (0x7u << EJ_STORE_FAULT_PHASE_SHIFT)
 
 /* FIELD values */
 #define EJ_STORE_FIELD_A 0u
@@ -104,6 +104,8 @@
 #define EJ_STORE_PHASE_V_PASS 1u
 #define EJ_STORE_PHASE_OFF_NORM 2u
 #define EJ_STORE_PHASE_SPECTRUM 3u
+#define EJ_STORE_PHASE_ESP_SUBSPACE 4u
+#define EJ_STORE_PHASE_ESP_PENCIL 5u
 
 /* STORE_COUNT, STORE_INJECT */
 #define EJ_STORE_COUNT_MASK 0xFFu
@@ -146,6 +148,7 @@
 #define EJ_DESC_M 13u
 #define EJ_DESC_K 14u
 #define EJ_DESC_CALSET 15u
+#define EJ_DESC_METHOD 15u
 #define EJ_DESC_START 16u
 #define EJ_DESC_STEP 18u
 #define EJ_DESC_COUNT 20u
@@ -155,6 +158,16 @@
 #define EJ_DESC_START_Y 28u
 #define EJ_DESC_STEP_Y 30u
 #define EJ_NX_MAX 7u
+
+/* byte 15: CALSET in bits 1:0, METHOD in bits 5:4 */
+#define EJ_CALSET_MASK 0x03u
+#define EJ_METHOD_SHIFT 4
+#define EJ_METHOD_MASK (0x3u << EJ_METHOD_SHIFT)
+#define EJ_METHOD_MUSIC 0u
+#define EJ_METHOD_ESPRIT 1u
+#define EJ_BYTE15(calset, method) \
+  ((uint8_t)(((uint32_t)(calset) & EJ_CALSET_MASK) | \
+             (((uint32_t)(method) << EJ_METHOD_SHIFT) & EJ_METHOD_MASK)))
 #define EJ_STRIDE_ALIGN 16
 
 struct ej_desc {
@@ -163,7 +176,7 @@ struct ej_desc {
   uint8_t l;
   uint8_t m;
   uint8_t k;
-  uint8_t calset;
+  uint8_t calset_method;
   int16_t start;
   uint16_t step;
   uint16_t count;
@@ -186,6 +199,8 @@ struct ej_desc {
 #define EJ_REC_ANGLE 16u
 #define EJ_REC_PEAKM 24u
 #define EJ_REC_PEAKE 32u
+#define EJ_REC_SWEEPS2 38u
+#define EJ_REC_QR2 39u
 #define EJ_REC_EIG 40u
 
 /* 2-D record: u in ANGLE, pair powers in PEAKM and PEAKE */
@@ -205,7 +220,9 @@ struct ej_rec {
   int16_t angle[4];
   uint16_t peak_mant[4];
   int8_t peak_exp[4];
-  uint8_t reserved0[4];
+  uint8_t reserved0[2];
+  uint8_t sweeps2;
+  uint8_t qr2;
   int32_t eig[4];
   uint8_t reserved1[8];
 };
@@ -223,7 +240,8 @@ struct ej_rec_2d {
   int8_t power_exp[4];
   uint8_t sweeps_y;
   int8_t exp_y;
-  uint8_t reserved0[2];
+  uint8_t sweeps2;
+  uint8_t qr2;
   int16_t angle_v[4];
   int32_t noise_y;
   uint8_t reserved1[12];

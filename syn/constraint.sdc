@@ -116,6 +116,7 @@ set feed_departures {
   ej_rot {rot_acc0_o 0.1 rot_acc1_o 0.1}
   ej_mdl {mdl_own_o 0.1}
   ej_spec {spec_own_o 0.1}
+  ej_esp {esp_own_o 0.1}
 }
 if { [dict exists $feed_arrivals $::env(DESIGN_NAME)] } {
   dict for {port share} [dict get $feed_arrivals $::env(DESIGN_NAME)] {

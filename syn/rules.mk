@@ -11,7 +11,7 @@ SYN_NETLIST = $(SYN_WORK)/results/asap7/ej_top/base/1_2_yosys.v
 # largest first; ej_rst_sync, two flops, is not laid out alone, and ej_jac and
 # ej_rot are laid out at the reduced sizes that syn/config.mk sets
 PNR_UNITS := ej_jac ej_rot ej_cov ej_spec ej_cordic ej_mstore ej_reg ej_prep ej_dma ej_mdl \
-  ej_jobq ej_res
+  ej_esp ej_jobq ej_res
 UNIT ?= $(PNR_UNITS)
 
 .PHONY: synth pnr pnr-report gls gls-rtl gls-rtl-flops gls-job feedthrough
