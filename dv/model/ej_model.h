@@ -50,6 +50,13 @@ uint32_t ej_model_store_flip(int field, int row, int col, int m, int sweeps, int
 uint32_t ej_model_store_misread(int row, int col, int other, int m, int sweeps, int signal, int read,
                                 int v_parity_differs);
 
+/* the same for an ESPRIT job of model order k, with passes accumulation passes of G and sweeps2 sweeps of the
+   second solve; an element of the 2K x 2K block counts its reads from the first one after ej_esp rewrites it */
+uint32_t ej_model_store_flip_esp(int field, int row, int col, int m, int sweeps, int k, int passes, int sweeps2,
+                                 int first, int *read);
+uint32_t ej_model_store_misread_esp(int row, int col, int other, int m, int sweeps, int k, int passes, int sweeps2,
+                                    int read, int v_parity_differs);
+
 void ej_model_job_trace(int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out, int32_t *eig,
                         int32_t *idx, int *trace, int *blk_exp, int *sweeps);
 
@@ -57,6 +64,12 @@ void ej_model_job_trace(int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32
    ej_model_job_trace gives arm 0 of a 2-D job, and a 1-D job gives its own values for every arm */
 void ej_model_job_trace_arm(int arm, int32_t *snap_prep, int32_t *a_in, int32_t *a_out, int32_t *v_out,
                             int32_t *eig, int32_t *idx, int *trace, int *blk_exp, int *sweeps);
+
+/* the ESPRIT values of the last job (of arm 0 or 1 of a 2-D job), zero where the job did not reach them: AG at row
+   stride 8 and its trace, V and the sorted indices of the second solve, H at row stride 4 with its shift q, d, the
+   pencil rotation m, the eigenvalues in the order found and the QR steps */
+void ej_model_job_esp(int arm, int32_t *ag, uint32_t *trace, int32_t *v2, int32_t *idx2, int *sweeps2, int32_t *h,
+                      int *q, int32_t *d, int *m_sel, int32_t *nu, int *count, int *steps);
 
 void ej_model_prep_cov(const int32_t *cfg, const uint8_t *desc, const uint8_t *snap, int32_t *snap_prep,
                        int32_t *a_in, int *trace, int *blk_exp, int *flags);
