@@ -545,14 +545,13 @@ module ej_esp_tls (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [EJ_ANG_W-1:0] tls_z_round = tls_z_full + 24'd128 - {23'd0, tls_z_full[EJ_ANG_W-1]};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire tls_vector_zero = (tls_x_q == {EJ_COR_W{1'b0}}) && (tls_y_q == {EJ_COR_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tls_cor_q   <= 1'b0;
       tls_angle_q <= {EJ_Q15_W{1'b0}};
     end else begin
-      tls_cor_q <= (tls_state_q == TLS_VECTOR) && !tls_vector_zero;
+      tls_cor_q <= tls_state_q == TLS_VECTOR;
       if (tls_start_i) begin
         tls_angle_q <= {EJ_Q15_W{1'b0}};
       end else if ((tls_state_q == TLS_ANGLE) && cor_valid_i) begin
@@ -672,7 +671,7 @@ module ej_esp_tls (
           end
         end
         TLS_VECTOR: begin
-          tls_state_q <= tls_vector_zero ? TLS_DONE : TLS_ANGLE;
+          tls_state_q <= TLS_ANGLE;
         end
         TLS_ANGLE: begin
           if (cor_valid_i) begin
