@@ -150,6 +150,18 @@ module ej_esp_qr (
     end
   endfunction
 
+  // the scaled block never holds -2^23, but a quarter turn of it must not wrap
+  function automatic [EJ_A_W-1:0] negate;
+    input [EJ_A_W-1:0] value;
+    begin
+      if (value == {1'b1, {(EJ_A_W - 1) {1'b0}}}) begin
+        negate = {1'b0, {(EJ_A_W - 1) {1'b1}}};
+      end else begin
+        negate = -value;
+      end
+    end
+  endfunction
+
   function automatic [WIDE_W-1:0] widen;
     input [EJ_A_W-1:0] value;
     begin
@@ -320,11 +332,11 @@ module ej_esp_qr (
         qr_pass_a0[i*EJ_LANE_A_W+:EJ_LANE_A_W] = {EJ_LANE_A_W{1'b0}};
         qr_pass_a1[i*EJ_LANE_A_W+:EJ_LANE_A_W] = {EJ_LANE_A_W{1'b0}};
       end else if (qr_pass_turn == TURN_PLUS) begin
-        qr_pass_a0[i*EJ_LANE_A_W+:EJ_LANE_A_W] = -qr_second;
+        qr_pass_a0[i*EJ_LANE_A_W+:EJ_LANE_A_W] = negate(qr_second);
         qr_pass_a1[i*EJ_LANE_A_W+:EJ_LANE_A_W] = qr_first;
       end else if (qr_pass_turn == TURN_MINUS) begin
         qr_pass_a0[i*EJ_LANE_A_W+:EJ_LANE_A_W] = qr_second;
-        qr_pass_a1[i*EJ_LANE_A_W+:EJ_LANE_A_W] = -qr_first;
+        qr_pass_a1[i*EJ_LANE_A_W+:EJ_LANE_A_W] = negate(qr_first);
       end else begin
         qr_pass_a0[i*EJ_LANE_A_W+:EJ_LANE_A_W] = qr_first;
         qr_pass_a1[i*EJ_LANE_A_W+:EJ_LANE_A_W] = qr_second;
