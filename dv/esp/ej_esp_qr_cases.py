@@ -120,15 +120,18 @@ def cases(rng, random_count, pencil_count):
             rest = rng.integers(-150000, 150000, k * k)
             out.append((f"hess_{name}_k{k}", k, first_rotation(k, x, y, rest)))
 
-    # slow convergence up to the cap of 16 steps
+    # slow convergence of two close eigenvalues
     for i, (b, c) in enumerate(((1 << 18, 16), (1 << 19, 12), (400000, 40), (-(1 << 18), -20))):
         a = int(rng.integers(-100000, 100000))
-        out.append((f"cap_k2_{i}", 2, np.array([[a, b], [c, a]])))
-    for k in (3, 4):
-        block = np.eye(k) * 0.4
-        block[0, 1] = 1.0
-        block[1, 0] = 1e-4
-        out.append((f"cap_k{k}", k, scaled(conjugated(rng, k, block), rng)))
+        out.append((f"slow_k2_{i}", 2, np.array([[a, b], [c, a]])))
+
+    # two complex pairs never split into real blocks, so the step cap ends the iteration
+    for i in range(3):
+        block = np.zeros((4, 4))
+        for j in (0, 2):
+            a, b = rng.uniform(-1, 1), rng.uniform(0.3, 1)
+            block[j:j + 2, j:j + 2] = [[a, b], [-b, a]]
+        out.append((f"cap_k4_{i}", 4, scaled(conjugated(rng, 4, block), rng)))
 
     # the extremes of the scaled range
     for k in (2, 3, 4):

@@ -19,6 +19,7 @@ module tb_esp_qr;
   localparam int QUIET_CYCLES = 40;
   localparam int OMC_LIMIT = 153616;
   localparam int STOP_EVERY = 7;
+  localparam int RESET_EVERY = 50;
   localparam int TURN_PLUS = 1;
   localparam int TURN_MINUS = 2;
 
@@ -228,6 +229,7 @@ module tb_esp_qr;
   // rotations seen, for the coverage of the directed cases
   int turns_plus;
   int turns_minus;
+  int turns_none;
   int identities;
 
   always @(posedge clk) begin
@@ -235,6 +237,7 @@ module tb_esp_qr;
       if (u_qr.u_givens.giv_identity_o) identities++;
       else if (int'(u_qr.u_givens.giv_turn_o) == TURN_PLUS) turns_plus++;
       else if (int'(u_qr.u_givens.giv_turn_o) == TURN_MINUS) turns_minus++;
+      else turns_none++;
     end
   end
 
@@ -278,6 +281,26 @@ module tb_esp_qr;
       end
     end
     qr_stop = 1'b0;
+  endtask
+
+  // a reset in mid-job clears the requests while it is asserted, and the next job runs normally
+  task automatic reset_during(string name, int k, int h[16]);
+    @(negedge clk);
+    qr_start = 1'b1;
+    qr_k = EJ_K_W'(k);
+    for (int e = 0; e < 16; e++) qr_h[e*EJ_A_W+:EJ_A_W] = EJ_A_W'(h[e]);
+    running = 1'b1;
+    @(negedge clk);
+    qr_start = 1'b0;
+    qr_h = '0;
+    qr_k = '0;
+    repeat ($urandom_range(300, 1)) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    checks++;
+    if (qr_rot_valid || qr_cor_valid || qr_done) fail($sformatf("%s: request in reset", name));
+    running = 1'b0;
+    rst_n = 1'b1;
   endtask
 
   // nothing the unit asked for may still arrive after its done
@@ -327,6 +350,7 @@ module tb_esp_qr;
     int cycles;
     int cases;
     int stopped;
+    int resets;
     int capped;
     int complex_pairs;
     int k2_jobs;
@@ -350,9 +374,11 @@ module tb_esp_qr;
     rot_sat_clear = 1'b0;
     turns_plus = 0;
     turns_minus = 0;
+    turns_none = 0;
     identities = 0;
     cases = 0;
     stopped = 0;
+    resets = 0;
     capped = 0;
     complex_pairs = 0;
     k2_jobs = 0;
@@ -397,9 +423,18 @@ module tb_esp_qr;
         stopped++;
       end
 
+      if (cases % RESET_EVERY == 0) begin
+        reset_during(name, k, h);
+        resets++;
+      end
+
       run(name, k, h, -1, cycles);
       compare(name, k, h);
       quiet(name);
+      if (name.substr(0, 4) == "equal" || name.substr(0, 3) == "cap_") begin
+        $display("tb_esp_qr: %s K %0d steps %0d count %0d cap %0d fewer %0d, %0d cycles", name, k,
+                 qr_steps, qr_count, qr_cap, qr_fewer, cycles);
+      end
 
       if (qr_cap) capped++;
       if (qr_fewer) complex_pairs++;
@@ -424,14 +459,14 @@ module tb_esp_qr;
     if (capped == 0) fail("no job reached the step cap");
     if (complex_pairs == 0) fail("no complex pair");
     if (turns_plus == 0 || turns_minus == 0) fail("a quarter turn direction was never taken");
-    if (identities == 0) fail("no identity rotation");
+    if (identities == 0 || turns_none == 0) fail("no identity rotation or none without a turn");
 
     k2_slope = (k2_jobs * k2_sum_sc - k2_sum_steps * k2_sum_cycles) /
         (k2_jobs * k2_sum_ss - k2_sum_steps * k2_sum_steps);
-    $display("tb_esp_qr: %0d cases, %0d stopped, %0d at the cap, %0d with a complex pair, most steps %0d",
-             cases, stopped, capped, complex_pairs, steps_max);
-    $display("tb_esp_qr: rotations %0d with +90, %0d with -90, %0d identity", turns_plus,
-             turns_minus, identities);
+    $display("tb_esp_qr: %0d cases, %0d stopped, %0d reset, %0d at the cap, %0d with a complex pair, most steps %0d",
+             cases, stopped, resets, capped, complex_pairs, steps_max);
+    $display("tb_esp_qr: rotations %0d with +90, %0d with -90, %0d without a turn, %0d identity",
+             turns_plus, turns_minus, turns_none, identities);
     $display("tb_esp_qr: K = 2 %.1f cycles per QR step, mean job %.1f cycles", k2_slope,
              k2_sum_cycles / k2_jobs);
     $display("tb_esp_qr: K = 4 mean job %.1f cycles, longest %0d", real'(k4_cycles) / k4_jobs,
