@@ -189,7 +189,9 @@ module ej_esp_pen (
     input [EJ_K_W-1:0] k;
     input [2:0] m;
     begin
-      case ({k, m})
+      case ({
+        k, m
+      })
         {3'd2, 3'd1}, {3'd2, 3'd2} : pencil_cos = 18'd32768;
         {3'd3, 3'd1}, {3'd3, 3'd3} : pencil_cos = 18'd46341;
         {3'd3, 3'd2} : pencil_cos = 18'd0;
@@ -204,7 +206,9 @@ module ej_esp_pen (
     input [EJ_K_W-1:0] k;
     input [2:0] m;
     begin
-      case ({k, m})
+      case ({
+        k, m
+      })
         {3'd2, 3'd1} : pencil_sin = 18'd56756;
         {3'd2, 3'd2} : pencil_sin = -18'sd56756;
         {3'd3, 3'd1} : pencil_sin = 18'd46341;
@@ -265,9 +269,9 @@ module ej_esp_pen (
       default: last_value = (item_row == k_last) && (item_col == k_last);
     endcase
     case (group_q)
-      G_NROW: last_pair = k2 ? 2'd0 : 2'd1;
-      G_DET: last_pair = k_q[1:0] - 2'd2;
-      G_COF: last_pair = k3 ? 2'd0 : 2'd1;
+      G_NROW:  last_pair = k2 ? 2'd0 : 2'd1;
+      G_DET:   last_pair = k_q[1:0] - 2'd2;
+      G_COF:   last_pair = k3 ? 2'd0 : 2'd1;
       default: last_pair = 2'd0;
     endcase
     if (square_group && (item_col == k_last)) next_value = {item_row + 2'd1, 2'd0};
@@ -388,7 +392,9 @@ module ej_esp_pen (
           endcase
         end else begin
           // P(u[ca], w[cb cc]; -u[cb], w[ca cc]; u[cc], w[ca cb])
-          case ({pair_q[0], fetch_q})
+          case ({
+            pair_q[0], fetch_q
+          })
             3'd0: src_slot = y_slot(row_a, col_a);
             3'd1: begin
               src_slot = y_slot(row_a, col_b);
@@ -483,7 +489,9 @@ module ej_esp_pen (
   wire [1:0] result_kind = rot_tag_i[EJ_ROT_TAG_W-1:EJ_ROT_TAG_W-2];
   wire [SLOT_W-1:0] result_slot = rot_tag_i[SLOT_W-1:0];
   wire result_dot = result && !result_kind[1];
-  wire [SUM_W-1:0] result_acc = {{(SUM_W - EJ_ACC_W) {rot_acc0_i[EJ_ACC_W-1]}}, rot_acc0_i[EJ_ACC_W-1:0]};
+  wire [SUM_W-1:0] result_acc = {
+    {(SUM_W - EJ_ACC_W) {rot_acc0_i[EJ_ACC_W-1]}}, rot_acc0_i[EJ_ACC_W-1:0]
+  };
 
   // pair sums are added exactly, then rounded by 16 and held to the working word
   reg [SUM_W-1:0] sum_q;
@@ -509,7 +517,7 @@ module ej_esp_pen (
   wire [W-1:0] best_mag = best_q[W-1] ? -best_q : best_q;
 
   // scale of N
-  reg [4:0] lead;
+  reg  [  4:0] lead;
 
   always @(*) begin
     lead = 5'd0;
@@ -540,7 +548,9 @@ module ej_esp_pen (
       capture_word[c*W+:W] = {W{1'b0}};
       for (e = 0; e < EJ_BANKS; e = e + 1) begin
         if (idx_q[c*EJ_IDX_W+:3] == e[2:0]) begin
-          capture_word[c*W+:W] = {ms_v_rd_data_i[e*EJ_V_W+EJ_V_W-1], ms_v_rd_data_i[e*EJ_V_W+:EJ_V_W]};
+          capture_word[c*W+:W] = {
+            ms_v_rd_data_i[e*EJ_V_W+EJ_V_W-1], ms_v_rd_data_i[e*EJ_V_W+:EJ_V_W]
+          };
         end
       end
     end
@@ -649,8 +659,8 @@ module ej_esp_pen (
             busy_q <= 1'b1;
             state_q <= ST_READ;
             if ((pen_k_i < 3'd2) || (pen_k_i > 3'd4)) begin
-              busy_q <= 1'b0;
-              done_q <= 1'b1;
+              busy_q  <= 1'b0;
+              done_q  <= 1'b1;
               state_q <= ST_IDLE;
             end
           end
@@ -663,7 +673,7 @@ module ej_esp_pen (
             state_q <= ST_FETCH;
             group_q <= G_CMUL;
             item_q <= 4'd0;
-            pair_q  <= 2'd0;
+            pair_q <= 2'd0;
             fetch_q <= 2'd0;
           end
         end
@@ -672,7 +682,7 @@ module ej_esp_pen (
           fetch_q <= fetch_q + 2'd1;
           if (fetch_end) begin
             req_valid_q <= 1'b1;
-            req_cmul_q <= cmul_group;
+            req_cmul_q  <= cmul_group;
             if (cmul_group) req_tag_q <= {(pass_q == P_N) ? TAG_R1 : TAG_R0, dst_slot};
             else req_tag_q <= {(pair_q == last_pair) ? TAG_LAST : TAG_PAIR, dst_slot};
             if (pair_q != last_pair) begin
@@ -692,7 +702,7 @@ module ej_esp_pen (
 
         ST_DRAIN: begin
           if (drained) begin
-            item_q <= 4'd0;
+            item_q  <= 4'd0;
             pair_q  <= 2'd0;
             fetch_q <= 2'd0;
             case (group_q)
@@ -739,11 +749,11 @@ module ej_esp_pen (
                 end
               end
               G_COF, G_COPY: begin
-                row_q <= 2'd0;
-                pass_q <= P_N;
+                row_q   <= 2'd0;
+                pass_q  <= P_N;
                 state_q <= pen_stop_i ? ST_IDLE : ST_READ;
-                busy_q <= !pen_stop_i;
-                done_q <= pen_stop_i;
+                busy_q  <= !pen_stop_i;
+                done_q  <= pen_stop_i;
               end
               default: begin
                 state_q <= ST_IDLE;
@@ -835,10 +845,18 @@ module ej_esp_pen (
   assign pen_rot_op_o = req_valid_q ? (req_cmul_q ? EJ_ROT_OP_CMUL : EJ_ROT_OP_DOT) : {EJ_ROT_OP_W{1'b0}};
   assign pen_rot_tag_o = req_valid_q ? req_tag_q : {EJ_ROT_TAG_W{1'b0}};
   assign pen_rot_shift_o = (req_valid_q && req_cmul_q) ? PENCIL_SHIFT : {EJ_ROT_SHIFT_W{1'b0}};
-  assign pen_rot_a0_o = {{((EJ_LANES - 1) * EJ_LANE_A_W) {1'b0}}, req_valid_q ? req_a0_q : {EJ_LANE_A_W{1'b0}}};
-  assign pen_rot_a1_o = {{((EJ_LANES - 1) * EJ_LANE_A_W) {1'b0}}, req_valid_q ? req_a1_q : {EJ_LANE_A_W{1'b0}}};
-  assign pen_rot_b0_o = {{((EJ_LANES - 1) * EJ_LANE_B_W) {1'b0}}, req_valid_q ? req_b0_q : {EJ_LANE_B_W{1'b0}}};
-  assign pen_rot_b1_o = {{((EJ_LANES - 1) * EJ_LANE_B_W) {1'b0}}, req_valid_q ? req_b1_q : {EJ_LANE_B_W{1'b0}}};
+  assign pen_rot_a0_o = {
+    {((EJ_LANES - 1) * EJ_LANE_A_W) {1'b0}}, req_valid_q ? req_a0_q : {EJ_LANE_A_W{1'b0}}
+  };
+  assign pen_rot_a1_o = {
+    {((EJ_LANES - 1) * EJ_LANE_A_W) {1'b0}}, req_valid_q ? req_a1_q : {EJ_LANE_A_W{1'b0}}
+  };
+  assign pen_rot_b0_o = {
+    {((EJ_LANES - 1) * EJ_LANE_B_W) {1'b0}}, req_valid_q ? req_b0_q : {EJ_LANE_B_W{1'b0}}
+  };
+  assign pen_rot_b1_o = {
+    {((EJ_LANES - 1) * EJ_LANE_B_W) {1'b0}}, req_valid_q ? req_b1_q : {EJ_LANE_B_W{1'b0}}
+  };
   assign pen_rot_b2_o = {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
   assign pen_rot_b3_o = {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
 
