@@ -1256,3 +1256,260 @@ bind ej_spec_pair_map ej_cover_pair u_cover_pair (
     .fx(map_fx_i),
     .fy(map_fy_i)
 );
+
+// TLS-ESPRIT jobs, at the record handshake of ej_top and at the descriptor checks
+module ej_cover_esp (
+    clk,
+    rst_n,
+    record,
+    ctx,
+    abort_req,
+    own,
+    lane_valid,
+    lane_op,
+    lane_b0,
+    lane_b1,
+    a_write,
+    perr_valid,
+    perr_phase,
+    desc_valid,
+    desc_err,
+    desc,
+    ctx_take,
+    ctx_code
+);
+
+  `include "ej_defs.vh"
+  `include "ej_layout.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic record;
+  input logic [EJ_CTX_W-1:0] ctx;
+  input logic abort_req;
+  input logic [EJ_OWN_W-1:0] own;
+  input logic lane_valid;
+  input logic [EJ_ROT_OP_W-1:0] lane_op;
+  input logic [EJ_LANE_B_W-1:0] lane_b0;
+  input logic [EJ_LANE_B_W-1:0] lane_b1;
+  input logic a_write;
+  input logic perr_valid;
+  input logic [EJ_MS_PHASE_W-1:0] perr_phase;
+  input logic desc_valid;
+  input logic desc_err;
+  input logic [EJ_DESC_W-1:0] desc;
+  input logic ctx_take;
+  input logic [EJ_CODE_W-1:0] ctx_code;
+
+  logic record_ok;
+  logic method;
+  logic [EJ_K_W-1:0] k;
+  logic [EJ_FLAG_W-1:0] flag;
+  logic two_d;
+  logic abort_before;
+  logic abort_start;
+  logic [1:0] visits;
+  logic in_solve;
+  logic wrote;
+  logic rotated;
+  logic own_esp_before;
+  logic own_jac_before;
+  logic own_cov_before;
+  logic signed [EJ_LANE_B_W-1:0] pen_c;
+  logic signed [EJ_LANE_B_W-1:0] pen_s;
+  logic [2:0] pen_m;
+
+  // descriptors waiting for their context, at most two ahead of the chain
+  logic [EJ_DESC_W-1:0] held[4];
+  logic [1:0] held_wr;
+  logic [1:0] held_rd;
+  logic [EJ_DESC_W-1:0] taken;
+  logic [7:0] byte15;
+  logic [15:0] count;
+  logic [15:0] step;
+  logic [15:0] step_y;
+  logic [7:0] my;
+  logic take_malformed;
+  logic take_ok;
+
+  assign method = ctx[EJ_X_METHOD_LSB];
+  assign k = ctx[EJ_X_K_LSB+:EJ_K_W];
+  assign flag = ctx[EJ_X_FLAG_LSB+:EJ_FLAG_W];
+  assign two_d = ctx[EJ_X_ALT_M_LSB+:EJ_M_W] != 0;
+  assign record_ok = record && method && ctx[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK &&
+      (!two_d || ctx[EJ_X_ARM_LSB]);
+  assign abort_start = abort_req && !abort_before;
+
+  assign taken = held[held_rd];
+  assign byte15 = taken[EJ_D_CALSET_LSB+:8];
+  assign count = taken[EJ_D_COUNT_LSB+:16];
+  assign step = taken[EJ_D_STEP_LSB+:16];
+  assign step_y = taken[EJ_D_STEP_Y_LSB+:16];
+  assign my = taken[EJ_D_MY_LSB+:8];
+  assign take_malformed = ctx_take && ctx_code == EJ_CODE_MALFORMED;
+  assign take_ok = ctx_take && ctx_code == EJ_CODE_OK;
+
+  // the pencil rotation of the N pass is the last CMUL of the second visit
+  function automatic logic [2:0] pencil(input logic [EJ_K_W-1:0] size, input int c, input int s);
+    case (size)
+      2: pencil = (s == 0) ? 3'd0 : (s > 0) ? 3'd1 : 3'd2;
+      3: pencil = (s == 0) ? 3'd0 : (c == 0) ? 3'd2 : (s > 0) ? 3'd1 : 3'd3;
+      4: pencil = (s == 0) ? 3'd0 : (c > 40000) ? ((s > 0) ? 3'd1 : 3'd4) : ((s > 0) ? 3'd2 : 3'd3);
+      default: pencil = 3'd7;
+    endcase
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_before <= 1'b0;
+      visits <= '0;
+      in_solve <= 1'b0;
+      wrote <= 1'b0;
+      rotated <= 1'b0;
+      own_esp_before <= 1'b0;
+      own_jac_before <= 1'b0;
+      own_cov_before <= 1'b0;
+      pen_c <= '0;
+      pen_s <= '0;
+      held_wr <= '0;
+      held_rd <= '0;
+    end else begin
+      abort_before <= abort_req;
+      own_esp_before <= own[EJ_OWN_ESP];
+      own_jac_before <= own[EJ_OWN_JAC];
+      own_cov_before <= own[EJ_OWN_COV];
+      if (own[EJ_OWN_COV] && !own_cov_before) begin
+        visits <= '0;
+        in_solve <= 1'b0;
+      end else if (own[EJ_OWN_ESP] && !own_esp_before) begin
+        visits <= visits + 2'd1;
+        in_solve <= 1'b0;
+        wrote <= 1'b0;
+        rotated <= 1'b0;
+      end else if (own[EJ_OWN_JAC] && !own_jac_before && visits != 0) begin
+        in_solve <= 1'b1;
+      end
+      if (own[EJ_OWN_ESP] && a_write) wrote <= 1'b1;
+      if (own[EJ_OWN_ESP] && lane_valid && lane_op == EJ_ROT_OP_ROTATE) rotated <= 1'b1;
+      if (own[EJ_OWN_ESP] && visits == 2'd2 && lane_valid && lane_op == EJ_ROT_OP_CMUL) begin
+        pen_c <= lane_b0;
+        pen_s <= lane_b1;
+      end
+      if (desc_valid) begin
+        held[held_wr] <= desc_err ? '0 : desc;
+        held_wr <= held_wr + 2'd1;
+      end
+      if (ctx_take && held_rd != held_wr) held_rd <= held_rd + 2'd1;
+    end
+  end
+
+  assign pen_m = pencil(k, int'(pen_c), int'(pen_s));
+
+  covergroup cg_esp;
+    k: coverpoint k {
+      bins k0 = {0};
+      bins k1 = {1};
+      bins k2 = {2};
+      bins k3 = {3};
+      bins k4 = {4};
+    }
+  endgroup
+
+  covergroup cg_pencil;
+    chosen: coverpoint {k, pen_m} {
+      bins k2_m0 = {{3'd2, 3'd0}};
+      bins k2_m1 = {{3'd2, 3'd1}};
+      bins k2_m2 = {{3'd2, 3'd2}};
+      bins k3_m0 = {{3'd3, 3'd0}};
+      bins k3_m1 = {{3'd3, 3'd1}};
+      bins k3_m2 = {{3'd3, 3'd2}};
+      bins k3_m3 = {{3'd3, 3'd3}};
+      bins k4_m0 = {{3'd4, 3'd0}};
+      bins k4_m1 = {{3'd4, 3'd1}};
+      bins k4_m2 = {{3'd4, 3'd2}};
+      bins k4_m3 = {{3'd4, 3'd3}};
+      bins k4_m4 = {{3'd4, 3'd4}};
+    }
+  endgroup
+
+  cg_esp esp_results = new();
+  cg_pencil esp_pencils = new();
+
+  always @(posedge clk) begin
+    if (record_ok) esp_results.sample();
+    if (record_ok && !two_d && k >= 2) esp_pencils.sample();
+  end
+
+  // outcomes
+  cp_esp_k1 : cover property (@(posedge clk) disable iff (!rst_n) record_ok && k == 1);
+  cp_esp_second_solve : cover property (@(posedge clk) disable iff (!rst_n)
+      record_ok && ctx[EJ_X_SWEEPS2_LSB+:EJ_SWEEP_W] != 0);
+  cp_esp_complex_pair : cover property (@(posedge clk) disable iff (!rst_n)
+      record_ok && flag[EJ_FLAG_FEWER_PEAKS]);
+  cp_esp_qr_cap : cover property (@(posedge clk) disable iff (!rst_n)
+      record_ok && ctx[EJ_X_QR2_LSB+:EJ_ESP_QR_W] == EJ_ESP_QR_CAP);
+  cp_esp_noise_only : cover property (@(posedge clk) disable iff (!rst_n)
+      record_ok && k == 0 && !flag[EJ_FLAG_ZERO_SIGNAL]);
+  cp_esp_zero_signal : cover property (@(posedge clk) disable iff (!rst_n)
+      record_ok && flag[EJ_FLAG_ZERO_SIGNAL]);
+  cp_esp_two_d : cover property (@(posedge clk) disable iff (!rst_n) record_ok && two_d);
+
+  // aborts in each phase
+  cp_esp_abort_subspace : cover property (@(posedge clk) disable iff (!rst_n)
+      abort_start && own[EJ_OWN_ESP] && visits == 2'd1 && !wrote);
+  cp_esp_abort_g : cover property (@(posedge clk) disable iff (!rst_n)
+      abort_start && own[EJ_OWN_ESP] && visits == 2'd1 && wrote);
+  cp_esp_abort_solve : cover property (@(posedge clk) disable iff (!rst_n)
+      abort_start && own[EJ_OWN_JAC] && in_solve);
+  cp_esp_abort_pencil : cover property (@(posedge clk) disable iff (!rst_n)
+      abort_start && own[EJ_OWN_ESP] && visits == 2'd2 && !rotated);
+  cp_esp_abort_qr : cover property (@(posedge clk) disable iff (!rst_n)
+      abort_start && own[EJ_OWN_ESP] && visits == 2'd2 && rotated);
+
+  // parity errors in the ESPRIT reads and the second solve
+  cp_esp_perr_subspace : cover property (@(posedge clk) disable iff (!rst_n)
+      perr_valid && perr_phase == EJ_MS_PHASE_ESP_SUB);
+  cp_esp_perr_pencil : cover property (@(posedge clk) disable iff (!rst_n)
+      perr_valid && perr_phase == EJ_MS_PHASE_ESP_PEN);
+  cp_esp_perr_solve : cover property (@(posedge clk) disable iff (!rst_n)
+      perr_valid && in_solve && own[EJ_OWN_JAC]);
+
+  // descriptor checks of the method
+  cp_esp_check_byte15_bits : cover property (@(posedge clk) disable iff (!rst_n)
+      take_malformed && (byte15 & 8'hCC) != 0);
+  cp_esp_check_method2 : cover property (@(posedge clk) disable iff (!rst_n)
+      take_malformed && byte15[5:4] == 2'd2);
+  cp_esp_check_method3 : cover property (@(posedge clk) disable iff (!rst_n)
+      take_malformed && byte15[5:4] == 2'd3);
+  cp_esp_check_reserved : cover property (@(posedge clk) disable iff (!rst_n)
+      take_malformed && byte15[5:4] == 2'd1 && my == 0 && taken[EJ_D_START_Y_LSB+:32] != 0);
+  cp_esp_grid_count_free : cover property (@(posedge clk) disable iff (!rst_n)
+      take_ok && byte15[5:4] == 2'd1 && (count == 0 || count > 512));
+  cp_esp_grid_span_free : cover property (@(posedge clk) disable iff (!rst_n)
+      take_ok && byte15[5:4] == 2'd1 && count != 0 && (32'(count) - 1) * 32'(step) >= 32'h10000);
+  cp_esp_grid_span_y_free : cover property (@(posedge clk) disable iff (!rst_n)
+      take_ok && byte15[5:4] == 2'd1 && my != 0 && count != 0 &&
+      (32'(count) - 1) * 32'(step_y) >= 32'h10000);
+
+endmodule
+
+bind ej_top ej_cover_esp u_cover_esp (
+    .clk(clk),
+    .rst_n(rst_n),
+    .record(spec_ctx_valid && res_ctx_ready),
+    .ctx(spec_ctx),
+    .abort_req(jobq_abort),
+    .own(own),
+    .lane_valid(u_rot.rot_valid_i),
+    .lane_op(u_rot.rot_op_i),
+    .lane_b0(u_rot.rot_b0_i[EJ_LANE_B_W-1:0]),
+    .lane_b1(u_rot.rot_b1_i[EJ_LANE_B_W-1:0]),
+    .a_write(u_mstore.ms_a_wr_en_i),
+    .perr_valid(u_mstore.ms_perr_valid_o),
+    .perr_phase(u_mstore.ms_perr_phase_o),
+    .desc_valid(u_jobq.dma_desc_rsp_valid_i),
+    .desc_err(u_jobq.dma_desc_rsp_err_i),
+    .desc(u_jobq.dma_desc_rsp_data_i),
+    .ctx_take(jobq_ctx_valid && prep_ctx_ready),
+    .ctx_code(jobq_ctx[EJ_X_CODE_LSB+:EJ_CODE_W])
+);

@@ -21,7 +21,9 @@ TOP_NAMES := smoke_m4 smoke_m4_waits desc_checks bus_errors priority res_full co
   store_doppler store_prefetch_abort speed_n8 speed_n8_cap_forced compat10 compat12 ring_reach \
   store_inject_back store_addr_m4 store_addr_m16 two_d_basic two_d_sources two_d_abort two_d_store \
   two_d_reset two_d_flow two_d_malformed two_d_limits two_d_hold_abort two_d_store_arm0 \
-  two_d_abort_wide two_d_abort_search speed_2d speed_2d_n8 full_flight
+  two_d_abort_wide two_d_abort_search speed_2d speed_2d_n8 full_flight \
+  esprit_basic esprit_edges esprit_two_d esprit_mixed esprit_malformed esprit_abort esprit_store \
+  esprit_reset
 TOP_TARGETS := $(addprefix test-top-,$(TOP_NAMES))
 
 TESTS += $(TOP_TARGETS)
@@ -124,6 +126,7 @@ mdl-rate: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
 	  --sim $(TOP_OUT)/Vtb_top --rtl-trials 10 --out $(TOP_OUT)/mdl_rate --cells 1 4
 
 # rewrites the scenario files read by the top-level tests
-top-cases:
+top-cases: $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/gen_scenarios.py --seed 1
 	$(PYTHON) dv/scen/gen_2d.py --seed 2
+	$(PYTHON) dv/scen/gen_esprit.py --seed 3 --lib $(BUILD)/model/libejmodel.so

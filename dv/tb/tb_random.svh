@@ -25,7 +25,7 @@ string traffic_kind_name[TrafficKinds] = '{
     "L below M",
     "L above 32",
     "K too large",
-    "CALSET",
+    "byte 15",
     "COUNT 0",
     "COUNT above 512",
     "span",
@@ -140,6 +140,12 @@ int unsigned two_d_next_kind = 0;
 // +store_inject=0 leaves the rest of the traffic as it is without the feature
 bit parity_on = 1'b1;
 int unsigned parity_rng = 1;
+// TLS-ESPRIT jobs, also from a generator of their own, and +esprit=0 leaves them out
+bit esprit_on = 1'b1;
+int unsigned esprit_rng = 1;
+int unsigned traffic_esprit = 0;
+int unsigned traffic_esprit_two_d = 0;
+int unsigned traffic_esprit_grid = 0;
 logic [1:0] parity_pending = 2'b00;
 bit parity_holder = 1'b0;
 int unsigned parity_holder_seq = 0;
@@ -173,6 +179,13 @@ function automatic int unsigned two_d_rand();
   two_d_rng = two_d_rng ^ (two_d_rng >> 17);
   two_d_rng = two_d_rng ^ (two_d_rng << 5);
   return two_d_rng;
+endfunction
+
+function automatic int unsigned esprit_rand();
+  esprit_rng = esprit_rng ^ (esprit_rng << 13);
+  esprit_rng = esprit_rng ^ (esprit_rng >> 17);
+  esprit_rng = esprit_rng ^ (esprit_rng << 5);
+  return esprit_rng;
 endfunction
 
 function automatic int unsigned parity_rand();
@@ -482,6 +495,7 @@ function automatic int unsigned traffic_checks(job_t job);
   int m = job.desc[13];
   int k = job.desc[14];
   int calset = job.desc[15];
+  bit grid = calset[5:4] == 0;
   int step = {job.desc[19], job.desc[18]};
   int count = {job.desc[21], job.desc[20]};
   int nx = desc_nx(job);
@@ -498,10 +512,10 @@ function automatic int unsigned traffic_checks(job_t job);
   if (l > 32) mask |= 1 << 3;
   if (k > traffic_min(4, m - 1)) mask |= 1 << 4;
   if (my != 0 && k > traffic_min(4, my - 1)) mask |= 1 << 4;
-  if (calset > 3) mask |= 1 << 5;
-  if (count == 0) mask |= 1 << 6;
-  if (count > 512) mask |= 1 << 7;
-  if (count > 0 && longint'(count - 1) * longint'(step) >= 65536) mask |= 1 << 8;
+  if ((calset & 8'hCC) != 0 || calset[5:4] > 1) mask |= 1 << 5;
+  if (grid && count == 0) mask |= 1 << 6;
+  if (grid && count > 512) mask |= 1 << 7;
+  if (grid && count > 0 && longint'(count - 1) * longint'(step) >= 65536) mask |= 1 << 8;
   if (my == 0) foreach (reserved[i]) if (job.desc[reserved[i]] != 0) mask |= 1 << 9;
   if (addr[3:0] != 0) mask |= 1 << 10;
   if (addr[63:40] != 0) mask |= 1 << 11;
@@ -523,7 +537,7 @@ function automatic int unsigned traffic_checks(job_t job);
     if (my < 4 || my > 16) mask |= 1 << 17;
     if (ly < my) mask |= 1 << 18;
     if (l + ly - 1 > 32) mask |= 1 << 19;
-    if (count > 0 && longint'(count - 1) * longint'(step_y) >= 65536) mask |= 1 << 20;
+    if (grid && count > 0 && longint'(count - 1) * longint'(step_y) >= 65536) mask |= 1 << 20;
   end
   return mask;
 endfunction
@@ -609,6 +623,7 @@ function automatic void traffic_draw(ref job_t job);
   end
   traffic_fill_snap(job);
   traffic_draw_2d(job);
+  traffic_draw_esprit(job);
 
   // room for 32 channels of every snapshot, so a descriptor broken later never
   // spills into the snapshots of another job
@@ -654,6 +669,28 @@ function automatic void traffic_draw_2d(ref job_t job);
   end
 endfunction
 
+// About three jobs in ten use TLS-ESPRIT. Its driver may leave the grid at
+// zero or anywhere, since the method does not read it.
+function automatic void traffic_draw_esprit(ref job_t job);
+  int unsigned pick;
+  if (!esprit_on || esprit_rand() % 10 >= 3) return;
+  job.calset |= 8'h10;
+  pick = esprit_rand() % 4;
+  if (pick == 0) begin
+    job.start = 0;
+    job.step = 0;
+    job.count = 0;
+    if (job.my != 0) begin
+      job.start_y = 0;
+      job.step_y = 0;
+    end
+  end else if (pick == 1) begin
+    job.count = int'(esprit_rand() % 65536);
+    job.step = int'(esprit_rand() % 65536);
+    if (job.my != 0) job.step_y = int'(esprit_rand() % 65536);
+  end
+endfunction
+
 // one check of a 2-D descriptor broken on purpose, the kinds taken in turn
 function automatic void traffic_break_2d(ref job_t job);
   case (
@@ -687,7 +724,10 @@ function automatic void traffic_break(ref job_t job);
     2: job.l = int'(tb_rand() % job.m);
     3: job.l = 33 + int'(tb_rand() % 223);
     4: job.k = traffic_min(4, job.m - 1) + 1 + int'(tb_rand() % 8);
-    5: job.calset = 4 + int'(tb_rand() % 252);
+    5: begin
+      job.calset = 4 + int'(tb_rand() % 252);
+      if (job.calset >= 8'h10 && job.calset <= 8'h13) job.calset ^= 8'h20;
+    end
     6: job.count = 0;
     7: job.count = 513 + int'(tb_rand() % 65023);
     8: begin
@@ -922,6 +962,11 @@ function automatic void traffic_check(traffic_entry_t entry, rec_t seen);
     if (job.m % 2 != 0) traffic_odd_m++;
     else traffic_even_m++;
     traffic_n[desc_nx(job)]++;
+    if (job.desc[15][5:4] == 1) begin
+      traffic_esprit++;
+      if (job.desc[23] != 0) traffic_esprit_two_d++;
+      if ({job.desc[21], job.desc[20]} == 0 || {job.desc[21], job.desc[20]} > 512) traffic_esprit_grid++;
+    end
     if (job.desc[23] != 0) begin
       traffic_two_d++;
       traffic_two_d_lys[cfg[CfgYArm]]++;
@@ -1577,6 +1622,8 @@ task automatic traffic_summary();
   $display("  malformed: %s", kinds);
   $display("  2-D: %0d computed records, %0d of them at LY 4 to 16, %0d at LY 17 to 29",
            traffic_two_d, two_d_ly_count(4, 16), two_d_ly_count(17, 29));
+  $display("  TLS-ESPRIT: %0d computed records, %0d of them 2-D, %0d with a grid MUSIC would refuse",
+           traffic_esprit, traffic_esprit_two_d, traffic_esprit_grid);
   $display("  computed records: M %0d to %0d (%0d odd, %0d even), L %0d to %0d", traffic_m_low,
            traffic_m_high, traffic_odd_m, traffic_even_m, traffic_l_low, traffic_l_high);
   $display(
@@ -1670,6 +1717,9 @@ task automatic test_random();
   if ($value$plusargs("traffic_trace=%d", flag)) traffic_trace = flag != 0;
   if ($value$plusargs("store_inject=%d", flag)) parity_on = flag != 0;
   if ($value$plusargs("two_d=%d", flag)) two_d_on = flag != 0;
+  if ($value$plusargs("esprit=%d", flag)) esprit_on = flag != 0;
+  esprit_rng = rng ^ 32'hE5B1_7A3C;
+  if (esprit_rng == 0) esprit_rng = 1;
   parity_rng = rng ^ 32'h5A3C_96E1;
   if (parity_rng == 0) parity_rng = 1;
   two_d_rng = rng ^ 32'h2D2D_C3A5;
@@ -1705,6 +1755,10 @@ task automatic test_random();
     if (traffic_n[n] == 0) fail($sformatf("no computed record with N = %0d", n + 1));
   if (traffic_negative == 0) fail("no computed record with a negative stride");
   if (two_d_on && traffic_two_d == 0) fail("no computed 2-D record");
+  if (esprit_on && traffic_esprit == 0) fail("no computed TLS-ESPRIT record");
+  if (esprit_on && two_d_on && traffic_esprit_two_d == 0) fail("no computed 2-D TLS-ESPRIT record");
+  if (esprit_on && traffic_esprit_grid == 0)
+    fail("no computed TLS-ESPRIT record with COUNT 0 or above 512");
   if (traffic_split_later == 0) fail("no computed record with a later snapshot split at 4 KB");
   if (traffic_starved == 0) fail("no normal job taken by the starvation rule");
   if (traffic_urgent_first == 0) fail("no urgent job taken with the normal ring waiting");

@@ -830,7 +830,7 @@ localparam int EvOwnArm1 = 6;
 localparam int EvPairing = 7;
 localparam int AbortBound = 512;
 
-string unit_names[5] = '{"prep", "cov", "jac", "mdl", "spec"};
+string unit_names[EJ_OWN_W] = '{"prep", "cov", "jac", "mdl", "spec", "esp"};
 
 bit rd_is_desc[$];
 bit ar_open = 1'b0;
@@ -842,9 +842,9 @@ longint unsigned mon_started = 0;
 longint unsigned mon_formed = 0;
 longint unsigned mon_rec_issued = 0;
 longint unsigned mon_rec_done = 0;
-longint unsigned own_rise[5];
-longint unsigned own_fall[5];
-logic [4:0] own_before = '0;
+longint unsigned own_rise[EJ_OWN_W];
+longint unsigned own_fall[EJ_OWN_W];
+logic [EJ_OWN_W-1:0] own_before = '0;
 bit abort_before = 1'b0;
 bit irq_before = 1'b0;
 bit enable_before = 1'b0;
@@ -887,8 +887,9 @@ endfunction
 // what the engine holds in the cycle the abort reaches the units
 function automatic void phase_parts(ref string parts[$]);
   parts.delete();
-  for (int u = 0; u < 5; u++) begin
+  for (int u = 0; u < EJ_OWN_W; u++) begin
     string name = (u == EJ_OWN_JAC && at_cap) ? "jac at cap" : unit_names[u];
+    if (esp_part(u) != "") name = esp_part(u);
     if (chain_two_d) name = {name, chain_arm ? " arm 1" : " arm 0"};
     if (u == EJ_OWN_SPEC && chain_pairing) name = "pairing";
     if (u_dut.own[u]) parts.push_back(name);
@@ -943,7 +944,7 @@ always @(posedge clk) begin
       mon_formed++;
       formed_at = cycle;
     end
-    for (int u = 0; u < 5; u++) begin
+    for (int u = 0; u < EJ_OWN_W; u++) begin
       if (u_dut.own[u] && !own_before[u]) own_rise[u] = cycle;
       if (!u_dut.own[u] && own_before[u]) own_fall[u] = cycle;
     end
@@ -1896,6 +1897,14 @@ task automatic run_test(input string name);
     "two_d_abort_search": test_two_d_abort_search();
     "speed_2d": test_speed_2d("speed_2d.hex");
     "speed_2d_n8": test_speed_2d("speed_2d_n8.hex");
+    "esprit_basic": test_esprit_basic();
+    "esprit_edges": test_esprit_edges();
+    "esprit_two_d": test_esprit_two_d();
+    "esprit_mixed": test_esprit_mixed();
+    "esprit_malformed": test_esprit_malformed();
+    "esprit_abort": test_esprit_abort();
+    "esprit_store": test_esprit_store();
+    "esprit_reset": test_esprit_reset();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -923,6 +923,7 @@ module tb_top;
   `include "tb_inject_back.svh"
   `include "tb_2d.svh"
   `include "tb_2d_edges.svh"
+  `include "tb_esprit.svh"
 
   initial begin
     int unsigned seed;
