@@ -1,6 +1,7 @@
 #include "svdpi.h"
 
 #include "ej_model.h"
+#include "ej_model_int.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -63,6 +64,18 @@ int ej_dpi_store_misread(int row, int col, int other, int m, int sweeps, int sig
   return (int)ej_model_store_misread(row, col, other, m, sweeps, signal, read, v_parity_differs);
 }
 
+int ej_dpi_store_flip_esp(int field, int row, int col, int m, int sweeps, int k, int passes, int sweeps2, int first,
+                          int *read)
+{
+  return (int)ej_model_store_flip_esp(field, row, col, m, sweeps, k, passes, sweeps2, first, read);
+}
+
+int ej_dpi_store_misread_esp(int row, int col, int other, int m, int sweeps, int k, int passes, int sweeps2, int read,
+                             int v_parity_differs)
+{
+  return (int)ej_model_store_misread_esp(row, col, other, m, sweeps, k, passes, sweeps2, read, v_parity_differs);
+}
+
 void ej_dpi_prep_cov(const int *cfg, const unsigned char *desc, const unsigned char *snap, int *snap_prep, int *a_in,
                      int *trace, int *blk_exp, int *flags)
 {
@@ -105,6 +118,28 @@ void ej_dpi_pair(int l, int ly, int nx, int job_exp, int fx, const int *u, int f
     pair_sum[n] = p[n];
     group_sum[n] = g[n];
   }
+}
+
+void ej_dpi_esp_tls(int m, int k, const int *eigidx, const int *v, int *ag, int *trace, int *angle1, int *sat)
+{
+  uint32_t sum;
+  ej_esp_tls(m, k, eigidx, v, ag, &sum, angle1, sat);
+  *trace = (int)sum;
+}
+
+void ej_dpi_esp_pen(int k, const int *idx2, const int *v2, int *h, int *q, int *d, int *m_sel, int *sat)
+{
+  ej_esp_pen(k, idx2, v2, h, q, d, m_sel, sat);
+}
+
+void ej_dpi_esp_qr(int k, const int *h, int *nu, int *count, int *steps, int *cap, int *fewer, int *sat)
+{
+  ej_esp_qr(k, h, nu, count, steps, cap, fewer, sat);
+}
+
+void ej_dpi_esp_ang(int k, int m_sel, int q, int d, const int *nu, int count, int *angle, int *nang)
+{
+  ej_esp_ang(k, m_sel, q, d, nu, count, angle, nang);
 }
 
 #ifdef __cplusplus
