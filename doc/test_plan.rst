@@ -1240,6 +1240,132 @@ Fx < Fy up to 4. A job that ends in arm 0 is reported at the handoff of arm
 0, and a pairing abort is one that reaches the units after the first pairing
 fill of arm 1.
 
+TLS-ESPRIT jobs
+---------------
+
+A TLS-ESPRIT job has ``METHOD`` 1 in bits 5:4 of descriptor byte 15. The
+tests below compare every record with the model, bit for bit, with bytes 38
+and 39 named ``SWEEPS2`` and ``QR2`` in the mismatch report, and check the
+snapshot bursts as the 2-D tests do. Each test also checks the model's record
+against what the interface specification fixes for the case (code, flags
+that must be set or clear, and K where the case gives it) and against the
+layout of an ESPRIT record: ``ANGLE`` ascending as signed values and zero
+from the angle count on (K, or K - 1 or K - 2 with ``FEWER_PEAKS``),
+``PEAKM``, ``PEAKE`` and bytes 36 and 37 zero in a 1-D record, bytes 56 to 63
+(52 to 63 in a 2-D record) zero, ``SWEEPS2`` at most 10, ``QR2`` at most 16,
+and both zero for K of 0 or 1. A MUSIC record in these tests must have bytes
+38 and 39 zero.
+
+The scenarios are written by ``dv/scen/gen_esprit.py --seed 3`` with the
+model library (``make top-cases``). Jobs are drawn as in ``gen_scenarios.py``
+with the grid fields left at zero in every other job. Two cases have no
+closed form and are found by a search through the model, which the generator
+describes: a complex pair (two equal sources 0.02 apart at 0 to 6 dB, M = 16,
+L = 32, K = 2, the first seed whose record has ``FEWER_PEAKS``) and the QR
+cap (three or four equal sources 0.03 to 0.06 apart at 0 to 10 dB, the
+first seed whose record has ``QR2`` = 16 and ``SWEEP_CAP``). The testbench
+checks both conditions on the model's record again, so a model change that
+loses a case fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Make target
+     - Scope
+   * - ``test-top-esprit_basic``
+     - Every M from 4 to 16, with L = M and L = 32, K from 1 to
+       min(4, M - 1) and automatic, at N = 1 and N = 8 (130 jobs of
+       ``esprit_every_m.hex``), in batches of 12 on alternate rings at zero
+       wait. A third of the jobs run again with every AXI channel stalling
+       in 40 % of cycles, and their records must be the same.
+   * - ``test-top-esprit_edges``
+     - K = M - 1 at M = 4 and 5 and K = 4 at M = 6 and 7, where 2K is above
+       M; a source at u = 1, -1 and 1 - 2^-15 beside one at 0.3 for K = 2, 3
+       and 4, where the model's record must hold both within 0.02; the
+       equal-power pair at -0.2 and 0.2 without noise at four geometries,
+       which must come out within 0.005 with no flag and ``QR2`` below the
+       cap (its G has two eigenvalues that are both zero up to rounding);
+       K = 1 at 0.95, -0.999, 1 and 0; every input at -32768 with K given
+       and automatic; all-zero snapshots (``ZERO_SIGNAL``, K = 0, bytes 38
+       and 39 zero); four noise-only cells whose automatic order is 0, with
+       no flag; the complex pair and the QR cap of the search. All run at
+       zero wait and again under waits, with identical records.
+   * - ``test-top-esprit_two_d``
+     - Five 2-D ESPRIT jobs (``esprit_2d.hex``) with K given and automatic,
+       N = 1, 2 and 8, and the grid fields zero in three of them, each at
+       its own ``LY``, at zero wait and under waits.
+   * - ``test-top-esprit_mixed``
+     - 1-D MUSIC, 1-D ESPRIT, 2-D MUSIC and 2-D ESPRIT jobs in a sequence
+       in which every ordered pair of the four kinds follows once, on the
+       normal ring in one batch, on the urgent ring in two batches that
+       overlap by one job, and on the normal ring again under waits.
+   * - ``test-top-esprit_malformed``
+     - Byte 15 with bit 2, 3, 6 or 7 set or ``METHOD`` 2 or 3 (MALFORMED)
+       against byte 15 of 0x00, 0x03, 0x10, 0x12 and 0x13 (computed).
+       ``COUNT`` 0, 513 and 65535, a span of exactly 65536 and the values
+       just inside each limit, with ``METHOD`` 0 (checked) and 1 (not
+       checked). One of bytes 28 to 31 set in a 1-D job with either method
+       (MALFORMED). In a 2-D job the span of the y grid at 65536 and 65280,
+       ``COUNT`` 0 and 600, with either method. K above min(4, M - 1) and
+       M = 17 with ``METHOD`` 1 stay MALFORMED. No snapshot of a malformed
+       job may be read.
+   * - ``test-top-esprit_abort``
+     - ABORT landed at six points spread over the first visit of ej_esp,
+       six over the second solve and twelve over the second visit, plus
+       one in the middle of the last part of each visit, for K = 1, 2 and 4
+       at M = 16, L = 32, placed from the ownership of ej_esp in a
+       reference run of the same job; K = 2 again with every AXI channel
+       stalling in 30 % of cycles. The outcome rule and the 512-cycle bound
+       of ``test-top-abort`` apply. Each landing is named by what holds the
+       job when the abort reaches the units: esp subspace (ej_esp up to its
+       last store read of the first visit), esp G (after it), second solve,
+       esp pencil (ej_esp up to its last store read of the second visit)
+       and esp QR and angles (after it). A name that no landing reaches at
+       zero wait fails the test.
+   * - ``test-top-esprit_store``
+     - ``STORE_INJECT`` A, V and both taken by an ESPRIT job (M = 12, K =
+       3), with the record, ``STORE_FAULT`` and ``STORE_COUNT`` from the
+       model. Single-bit flips placed at the start of each phase, before
+       the first read of their word: a V bit of elements (0, 0) and (11, 9)
+       and an A bit of (5, 2) when ej_esp takes the job (``PHASE`` 4), a V
+       bit of (5, 5) and an A bit of (3, 1) when it takes the job back
+       (``PHASE`` 5), and an A bit of (0, 0) (``PHASE`` 0) and a V bit of
+       (4, 1) (``PHASE`` 1) when the second solve starts. At M = 4 with K =
+       3 and at M = 5, 6 and 7 with K = 4 the flips go to row or column
+       2K - 1, beyond M, in the second solve and in the pencil reads. Each
+       flip must end its job STORE_ERROR with ``STORE_FAULT`` naming the
+       field, bank, word and phase of the element and ``STORE_COUNT``
+       raised by one, within the record bound of the store tests, and the
+       next job must run clean.
+   * - ``test-top-esprit_reset``
+     - Reset during the first visit of ej_esp, during the second solve and
+       during the second visit, at zero wait and under waits, with an APB
+       read in the first cycle after reset that must take as long as the
+       next one. The registers read their reset values and the same jobs
+       then run against the model.
+
+The random test draws three jobs in ten, 1-D and 2-D, as ESPRIT jobs from a
+generator of its own (``+esprit=0`` leaves them out), so the draws of the
+other jobs keep their sequence. One ESPRIT job in four has every grid field
+zero and one in four has a random ``COUNT`` and ``STEP`` (and ``STEP_Y``).
+Its descriptor checks follow the method, and a run fails if it computed no
+1-D or 2-D ESPRIT record or none with ``COUNT`` 0 or above 512.
+
+The following cover points of ``ej_cover.sv`` belong to ESPRIT jobs:
+``cp_esp_k1``, ``cp_esp_second_solve``, ``cp_esp_complex_pair``,
+``cp_esp_qr_cap``, ``cp_esp_noise_only``, ``cp_esp_zero_signal``,
+``cp_esp_two_d``, ``cg_esp.k`` and ``cg_pencil.chosen`` (each pencil
+rotation m for K = 2, 3 and 4, taken from the lane operands of the last
+CMUL pass) at the record handshake; ``cp_esp_abort_subspace``,
+``cp_esp_abort_g``, ``cp_esp_abort_solve``, ``cp_esp_abort_pencil`` and
+``cp_esp_abort_qr`` at the abort; ``cp_esp_perr_subspace``,
+``cp_esp_perr_pencil`` and ``cp_esp_perr_solve`` at a parity report; and
+``cp_esp_check_byte15_bits``, ``cp_esp_check_method2``,
+``cp_esp_check_method3``, ``cp_esp_check_reserved``,
+``cp_esp_grid_count_free``, ``cp_esp_grid_span_free`` and
+``cp_esp_grid_span_y_free`` at the descriptor checks.
+
 Release 1.0 descriptors
 -----------------------
 
@@ -1464,3 +1590,30 @@ The numbers are those of the design review table.
    * - 31
      - ``test-top-two_d_basic``
      - None
+   * - 32
+     - ``test-top-esprit_basic`` and ``test-top-esprit_edges`` run QR steps
+       on every job with K of 2 or more against the model; the angles of the
+       single rotations are not chosen or measured at the top level
+     - ``cg_pencil.chosen``
+   * - 33
+     - ``test-top-esprit_edges`` (the equal-power pair without noise)
+     - ``cp_esp_qr_cap``
+   * - 34
+     - ``test-top-esprit_edges`` (sources at u = 1, -1 and 1 - 2^-15 beside
+       0.3)
+     - ``cg_pencil.chosen``
+   * - 35
+     - ``test-top-esprit_edges`` (noise-only cells with automatic K)
+     - ``cp_esp_noise_only``
+   * - 36
+     - ``test-top-esprit_store`` (flips beyond M at M = 4 to 7),
+       ``test-top-esprit_edges``
+     - ``cp_esp_perr_solve``
+   * - 37
+     - ``test-top-esprit_malformed``
+     - ``cp_esp_grid_count_free``, ``cp_esp_grid_span_free``,
+       ``cp_esp_grid_span_y_free``
+   * - 38
+     - Every ESPRIT test, with the layout checks of the model's records and
+       the record fields compared by name
+     - ``cp_esp_second_solve``

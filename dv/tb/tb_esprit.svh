@@ -246,11 +246,11 @@ function automatic void esp_expect_case(two_d_probe_t probe);
     EspTagWideK:
     if (rec[38] == 0) fail($sformatf("%s: the model ran no second solve (SWEEPS2 0)", what));
     EspTagEndFire: begin
-      real edge = (low / 16 == 0) ? 1.0 : (low / 16 == 1) ? -1.0 : 1.0 - 1.0 / 32768.0;
+      real end_fire = (low / 16 == 0) ? 1.0 : (low / 16 == 1) ? -1.0 : 1.0 - 1.0 / 32768.0;
       if (!esp_has_angle(rec, 0.3, 0.02))
         fail($sformatf("%s: the model lost the source at 0.3 beside end-fire", what));
-      if (!esp_has_angle(rec, edge, 0.02))
-        fail($sformatf("%s: the model lost the source at %f", what, edge));
+      if (!esp_has_angle(rec, end_fire, 0.02))
+        fail($sformatf("%s: the model lost the source at %f", what, end_fire));
     end
     EspTagEqualPair: begin
       if (flags != 0 || rec[39] >= EspQrCap)
