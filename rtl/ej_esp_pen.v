@@ -34,19 +34,16 @@ module ej_esp_pen (
 );
 
   `include "ej_defs.vh"
+  `include "ej_esp_pen.vh"
 
   // working word, wide enough for every entry of a rotated pencil and its minors
   localparam W = 22;
-  localparam SLOT_W = 6;
   localparam SLOTS = 36;
   localparam SUM_W = 42;
   localparam Q_W = 6;
   localparam CNT_W = 3;
   localparam Y_BASE = 16;
   localparam B_BASE = 32;
-  localparam [SLOT_W-1:0] SLOT_Y = 6'd16;
-  localparam [SLOT_W-1:0] SLOT_B = 6'd32;
-  localparam [SLOT_W-1:0] SLOT_ZERO = 6'd63;
   localparam [EJ_LANE_B_W-1:0] T_MAX = {1'b0, {(EJ_LANE_B_W - 1) {1'b1}}};
   localparam [EJ_ROT_SHIFT_W-1:0] PENCIL_SHIFT = 6'd16;
 
@@ -56,20 +53,6 @@ module ej_esp_pen (
   localparam [STATE_W-1:0] ST_FETCH = 3'd2;
   localparam [STATE_W-1:0] ST_MOVE = 3'd3;
   localparam [STATE_W-1:0] ST_DRAIN = 3'd4;
-
-  localparam GROUP_W = 3;
-  localparam [GROUP_W-1:0] G_CMUL = 3'd0;
-  localparam [GROUP_W-1:0] G_NROW = 3'd1;
-  localparam [GROUP_W-1:0] G_MINOR = 3'd2;
-  localparam [GROUP_W-1:0] G_DET = 3'd3;
-  localparam [GROUP_W-1:0] G_COF = 3'd4;
-  localparam [GROUP_W-1:0] G_COPY = 3'd5;
-  localparam [GROUP_W-1:0] G_SCALE = 3'd6;
-
-  localparam PASS_W = 2;
-  localparam [PASS_W-1:0] P_PICK = 2'd0;
-  localparam [PASS_W-1:0] P_COF = 2'd1;
-  localparam [PASS_W-1:0] P_N = 2'd2;
 
   // lane tag: kind in the top two bits, destination slot below
   localparam [1:0] TAG_PAIR = 2'd0;
@@ -115,75 +98,6 @@ module ej_esp_pen (
   integer e;
   integer n;
 
-  // other index n (0 .. 2) of 0 .. 3 with skip left out
-  function automatic [1:0] other;
-    input [1:0] skip;
-    input [1:0] index;
-    begin
-      other = (index >= skip) ? index + 2'd1 : index;
-    end
-  endfunction
-
-  // column pairs in the order 01, 02, 03, 12, 13, 23
-  function automatic [2:0] pair_index;
-    input [1:0] low;
-    input [1:0] high;
-    begin
-      if (low == 2'd0) pair_index = {1'b0, high} - 3'd1;
-      else if (low == 2'd1) pair_index = {1'b0, high} + 3'd1;
-      else pair_index = 3'd5;
-    end
-  endfunction
-
-  function automatic [1:0] pair_low;
-    input [2:0] index;
-    begin
-      pair_low = (index < 3'd3) ? 2'd0 : (index < 3'd5) ? 2'd1 : 2'd2;
-    end
-  endfunction
-
-  function automatic [1:0] pair_high;
-    input [2:0] index;
-    begin
-      case (index)
-        3'd0: pair_high = 2'd1;
-        3'd1: pair_high = 2'd2;
-        3'd3: pair_high = 2'd2;
-        default: pair_high = 2'd3;
-      endcase
-    end
-  endfunction
-
-  // minors of rows 0 and 1 sit in B and at the top of X, those of rows 2 and 3 below them
-  function automatic [SLOT_W-1:0] p_slot;
-    input [2:0] index;
-    begin
-      p_slot = (index < 3'd4) ? SLOT_B + {3'd0, index} : 6'd10 + {3'd0, index};
-    end
-  endfunction
-
-  function automatic [SLOT_W-1:0] q_slot;
-    input [2:0] index;
-    begin
-      q_slot = 6'd8 + {3'd0, index};
-    end
-  endfunction
-
-  function automatic [SLOT_W-1:0] x_slot;
-    input [1:0] row;
-    input [1:0] column;
-    begin
-      x_slot = {2'b00, row, column};
-    end
-  endfunction
-
-  function automatic [SLOT_W-1:0] y_slot;
-    input [1:0] row;
-    input [1:0] column;
-    begin
-      y_slot = SLOT_Y + {2'b00, row, column};
-    end
-  endfunction
 
   function automatic [EJ_LANE_B_W-1:0] pencil_cos;
     input [EJ_K_W-1:0] k;
@@ -225,8 +139,8 @@ module ej_esp_pen (
 
   // control
   reg [STATE_W-1:0] state_q;
-  reg [GROUP_W-1:0] group_q;
-  reg [PASS_W-1:0] pass_q;
+  reg [PEN_GROUP_W-1:0] group_q;
+  reg [PEN_PASS_W-1:0] pass_q;
   reg [EJ_K_W-1:0] k_q;
   reg [EJ_K_MAX*EJ_IDX_W-1:0] idx_q;
   reg [2:0] m_q;
@@ -278,161 +192,24 @@ module ej_esp_pen (
     else next_value = item_q + 4'd1;
   end
 
+
   // operand source of the current fetch
-  wire nrow_second = ({1'b0, pair_q[0], 1'b1} < k_q);
-  reg [SLOT_W-1:0] src_slot;
-  reg src_neg;
-  reg [SLOT_W-1:0] dst_slot;
-  reg [1:0] row_a;
-  reg [1:0] row_b;
-  reg [1:0] col_a;
-  reg [1:0] col_b;
-  reg [1:0] col_c;
-  reg [2:0] pair_k;
-  reg [2:0] term;
-  reg use_p;
+  wire [SLOT_W-1:0] src_slot;
+  wire src_neg;
+  wire [SLOT_W-1:0] dst_slot;
 
-  always @(*) begin
-    src_slot = SLOT_ZERO;
-    src_neg = 1'b0;
-    dst_slot = SLOT_ZERO;
-    row_a = 2'd0;
-    row_b = 2'd1;
-    col_a = 2'd0;
-    col_b = 2'd1;
-    col_c = 2'd2;
-    pair_k = 3'd0;
-    term = 3'd0;
-    use_p = 1'b0;
-
-    // rows and columns of a 2 x 2 item_col or of a three-term expansion
-    case (group_q)
-      G_MINOR: begin
-        if (k3) begin
-          row_a = 2'd1;
-          row_b = 2'd2;
-          col_a = other(item_q[1:0], 2'd0);
-          col_b = other(item_q[1:0], 2'd1);
-          dst_slot = q_slot(pair_index(col_a, col_b));
-        end else begin
-          pair_k = (item_q < 4'd6) ? item_q[2:0] : item_q[2:0] - 3'd6;
-          row_a = (item_q < 4'd6) ? 2'd0 : 2'd2;
-          row_b = row_a + 2'd1;
-          col_a = pair_low(pair_k);
-          col_b = pair_high(pair_k);
-          dst_slot = (item_q < 4'd6) ? p_slot(pair_k) : q_slot(pair_k);
-        end
-      end
-      G_DET: begin
-        row_a = 2'd0;
-        row_b = 2'd1;
-        col_a = 2'd0;
-        col_b = 2'd1;
-        col_c = 2'd2;
-      end
-      G_COF: begin
-        row_a = k3 ? other(item_row, 2'd0) : item_row ^ 2'd1;
-        row_b = other(item_row, 2'd1);
-        col_a = other(item_col, 2'd0);
-        col_b = other(item_col, 2'd1);
-        col_c = other(item_col, 2'd2);
-        use_p = item_row[1];
-        dst_slot = x_slot(item_row, item_col);
-      end
-      default: ;
-    endcase
-
-    case (group_q)
-      G_CMUL: begin
-        src_slot = (fetch_q == 2'd0) ? y_slot(row_q, item_q[1:0]) : SLOT_B + {4'd0, item_q[1:0]};
-        dst_slot = (pass_q == P_N) ? SLOT_B + {4'd0, item_q[1:0]} : y_slot(row_q, item_q[1:0]);
-      end
-      G_NROW: begin
-        dst_slot = y_slot(row_q, item_q[1:0]);
-        case (fetch_q)
-          2'd0: begin
-            src_slot = SLOT_B + {3'd0, pair_q, 1'b0};
-            src_neg  = 1'b1;
-          end
-          2'd1: begin
-            src_slot = nrow_second ? SLOT_B + {3'd0, pair_q, 1'b1} : SLOT_ZERO;
-            src_neg  = 1'b1;
-          end
-          2'd2: begin
-            src_slot = x_slot(item_q[1:0], {pair_q[0], 1'b0});
-            src_neg  = item_q[0];
-          end
-          default: begin
-            src_slot = nrow_second ? x_slot(item_q[1:0], {pair_q[0], 1'b1}) : SLOT_ZERO;
-            src_neg  = !item_q[0];
-          end
-        endcase
-      end
-      G_DET, G_COF: begin
-        if ((group_q == G_DET) && k4) begin
-          // P(p01, q23; -p02, q13; p03, q12; p12, q03; -p13, q02; p23, q01)
-          term = {pair_q, 1'b0} + {2'd0, fetch_q[0]};
-          case (fetch_q)
-            2'd0, 2'd1: begin
-              src_slot = p_slot(term);
-              src_neg  = (term == 3'd1) || (term == 3'd4);
-            end
-            default: src_slot = q_slot(3'd5 - term);
-          endcase
-        end else if (k2 || ((group_q == G_COF) && k3)) begin
-          // P(x[ra][ca], x[rb][cb]; -x[ra][cb], x[rb][ca])
-          case (fetch_q)
-            2'd0: src_slot = y_slot(row_a, col_a);
-            2'd1: begin
-              src_slot = y_slot(row_a, col_b);
-              src_neg  = 1'b1;
-            end
-            2'd2: src_slot = y_slot(row_b, col_b);
-            default: src_slot = y_slot(row_b, col_a);
-          endcase
-        end else begin
-          // P(u[ca], w[cb cc]; -u[cb], w[ca cc]; u[cc], w[ca cb])
-          case ({
-            pair_q[0], fetch_q
-          })
-            3'd0: src_slot = y_slot(row_a, col_a);
-            3'd1: begin
-              src_slot = y_slot(row_a, col_b);
-              src_neg  = 1'b1;
-            end
-            3'd2: pair_k = pair_index(col_b, col_c);
-            3'd3: pair_k = pair_index(col_a, col_c);
-            3'd4: src_slot = y_slot(row_a, col_c);
-            3'd6: pair_k = pair_index(col_a, col_b);
-            default: ;
-          endcase
-          if ((fetch_q == 2'd2) || ({pair_q[0], fetch_q} == 3'd3)) begin
-            src_slot = use_p ? p_slot(pair_k) : q_slot(pair_k);
-          end
-        end
-      end
-      G_MINOR: begin
-        case (fetch_q)
-          2'd0: src_slot = y_slot(row_a, col_a);
-          2'd1: begin
-            src_slot = y_slot(row_a, col_b);
-            src_neg  = 1'b1;
-          end
-          2'd2: src_slot = y_slot(row_b, col_b);
-          default: src_slot = y_slot(row_b, col_a);
-        endcase
-      end
-      G_COPY: begin
-        src_slot = y_slot(item_row ^ 2'd1, item_col ^ 2'd1);
-        dst_slot = x_slot(item_row, item_col);
-      end
-      G_SCALE: begin
-        src_slot = y_slot(item_row, item_col);
-        dst_slot = src_slot;
-      end
-      default: ;
-    endcase
-  end
+  ej_esp_pen_src u_src (
+      .src_group_i(group_q),
+      .src_pass_i (pass_q),
+      .src_k_i    (k_q),
+      .src_row_i  (row_q),
+      .src_item_i (item_q),
+      .src_pair_i (pair_q),
+      .src_fetch_i(fetch_q),
+      .src_slot_o (src_slot),
+      .src_neg_o  (src_neg),
+      .src_dst_o  (dst_slot)
+  );
 
   // read port
   reg [W-1:0] port_raw;

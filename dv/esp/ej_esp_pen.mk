@@ -1,5 +1,5 @@
 ESP_PEN_OUT := $(BUILD)/esp_pen
-ESP_PEN_RTL := rtl/ej_ram_1r1w.v rtl/ej_mstore.v rtl/ej_rot.v rtl/ej_esp_pen.v
+ESP_PEN_RTL := rtl/ej_ram_1r1w.v rtl/ej_mstore.v rtl/ej_rot.v rtl/ej_esp_pen_src.v rtl/ej_esp_pen.v
 ESP_PEN_DV := dv/formal/ej_mstore_map_chk.sv dv/jac/ej_mstore_chk.sv dv/rot/ej_rot_chk.sv dv/esp/tb_esp_pen.sv
 ESP_PEN_MODEL := $(filter-out dv/model/ej_model_cli.c dv/model/ej_model_selftest.c,$(wildcard dv/model/*.c))
 ESP_PEN_SEED ?= 1
