@@ -165,42 +165,47 @@ module ej_esp_ang (
   assign ang_x_d = ang_d_neg ? -{1'b1, ang_d_q} : {1'b0, ang_d_q};
   assign ang_x_width = width_of(ang_x_d);
 
-  // issue stage 1: sgn(d) nu
+  // issue stage 1: sgn(d) nu and its bits after the shift of H
   reg ang_s1_valid_q;
   reg [POS_W-1:0] ang_s1_index_q;
   reg [MAG_W-1:0] ang_s1_y_q;
+  reg [SHIFT_W-1:0] ang_s1_y_bits_q;
   wire ang_take;
   wire [EJ_A_W-1:0] ang_nu_pick;
+  wire [MAG_W-1:0] ang_y_d;
+  wire [SHIFT_W-1:0] ang_y_bits_d;
 
   assign ang_take = ang_issue_q && !ang_stop_i && (ang_next_q != ang_count_q);
   assign ang_nu_pick = ang_nu_q[ang_next_q[POS_W-1:0]*EJ_A_W+:EJ_A_W];
-
-  // issue stage 2: the common right shift n, then the aligned pair
-  wire [SHIFT_W-1:0] ang_y_bits;
-  wire [SHIFT_W-1:0] ang_over;
-  wire [SHIFT_W-1:0] ang_n;
-
-  assign ang_y_bits = (ang_s1_y_q == {MAG_W{1'b0}}) ? {SHIFT_W{1'b0}} :
+  assign ang_y_d = ang_d_neg ? -{ang_nu_pick[EJ_A_W-1], ang_nu_pick} :
+      {ang_nu_pick[EJ_A_W-1], ang_nu_pick};
+  assign ang_y_bits_d = (ang_y_d == {MAG_W{1'b0}}) ? {SHIFT_W{1'b0}} :
       {{(SHIFT_W - LEAD_W) {1'b0}}, width_of(
-      ang_s1_y_q
+      ang_y_d
   )} + ang_q_right;
-  assign ang_over = (ang_x_bits_q > ang_y_bits) ? ang_x_bits_q : ang_y_bits;
-  assign ang_n = (ang_over > EJ_COR_W - 1) ? ang_over - (EJ_COR_W - 1) : {SHIFT_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ang_s1_valid_q <= 1'b0;
       ang_s1_index_q <= {POS_W{1'b0}};
       ang_s1_y_q <= {MAG_W{1'b0}};
+      ang_s1_y_bits_q <= {SHIFT_W{1'b0}};
     end else begin
       ang_s1_valid_q <= ang_take;
       if (ang_take) begin
         ang_s1_index_q <= ang_next_q[POS_W-1:0];
-        ang_s1_y_q <= ang_d_neg ? -{ang_nu_pick[EJ_A_W-1], ang_nu_pick} :
-            {ang_nu_pick[EJ_A_W-1], ang_nu_pick};
+        ang_s1_y_q <= ang_y_d;
+        ang_s1_y_bits_q <= ang_y_bits_d;
       end
     end
   end
+
+  // issue stage 2: the common right shift n, then the aligned pair
+  wire [SHIFT_W-1:0] ang_over;
+  wire [SHIFT_W-1:0] ang_n;
+
+  assign ang_over = (ang_x_bits_q > ang_s1_y_bits_q) ? ang_x_bits_q : ang_s1_y_bits_q;
+  assign ang_n = (ang_over > EJ_COR_W - 1) ? ang_over - (EJ_COR_W - 1) : {SHIFT_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

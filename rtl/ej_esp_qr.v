@@ -95,10 +95,10 @@ module ej_esp_qr (
   output wire [EJ_ROT_SHIFT_W-1:0] qr_rot_shift_o;
   output reg [EJ_LANES*EJ_LANE_A_W-1:0] qr_rot_a0_o;
   output reg [EJ_LANES*EJ_LANE_A_W-1:0] qr_rot_a1_o;
-  output reg [EJ_LANES*EJ_LANE_B_W-1:0] qr_rot_b0_o;
-  output reg [EJ_LANES*EJ_LANE_B_W-1:0] qr_rot_b1_o;
+  output wire [EJ_LANES*EJ_LANE_B_W-1:0] qr_rot_b0_o;
+  output wire [EJ_LANES*EJ_LANE_B_W-1:0] qr_rot_b1_o;
   output wire [EJ_LANES*EJ_LANE_B_W-1:0] qr_rot_b2_o;
-  output reg [EJ_LANES*EJ_LANE_B_W-1:0] qr_rot_b3_o;
+  output wire [EJ_LANES*EJ_LANE_B_W-1:0] qr_rot_b3_o;
   input wire rot_valid_i;
   input wire [EJ_ROT_TAG_W-1:0] rot_tag_i;
   input wire [EJ_LANES*EJ_A_W-1:0] rot_r0_i;
@@ -120,6 +120,16 @@ module ej_esp_qr (
 
   assign qr_rot_shift_o = {EJ_ROT_SHIFT_W{1'b0}};
   assign qr_rot_b2_o = {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
+
+  // every lane of a rotation takes the same coefficients, and the lanes beside the pair test
+  // multiply zero operands, so one copy of each b operand is kept
+  reg [EJ_LANE_B_W-1:0] qr_rot_b0_q;
+  reg [EJ_LANE_B_W-1:0] qr_rot_b1_q;
+  reg [EJ_LANE_B_W-1:0] qr_rot_b3_q;
+
+  assign qr_rot_b0_o = {EJ_LANES{qr_rot_b0_q}};
+  assign qr_rot_b1_o = {EJ_LANES{qr_rot_b1_q}};
+  assign qr_rot_b3_o = {{((EJ_LANES - 1) * EJ_LANE_B_W) {1'b0}}, qr_rot_b3_q};
 
   function automatic [EJ_A_W-1:0] element;
     input [CELLS*EJ_A_W-1:0] matrix;
@@ -206,14 +216,19 @@ module ej_esp_qr (
   wire [EJ_OMC_W-1:0] giv_omc;
   wire [EJ_SIN_W-1:0] giv_sin;
 
+  wire [EJ_A_W-1:0] giv_x;
+  wire [EJ_A_W-1:0] giv_y;
+
   assign giv_start = (qr_state_q == ST_ANG) && !qr_stop_i && !qr_start_i;
+  assign giv_x = element(qr_h_q, qr_p_q, qr_zc);
+  assign giv_y = element(qr_h_q, qr_p_q + 1'b1, qr_zc);
 
   ej_esp_givens u_givens (
       .clk(clk),
       .rst_n(rst_n),
       .giv_start_i(giv_start),
-      .giv_x_i(element(qr_h_q, qr_p_q, qr_zc)),
-      .giv_y_i(element(qr_h_q, qr_p_q + 1'b1, qr_zc)),
+      .giv_x_i(giv_x),
+      .giv_y_i(giv_y),
       .giv_done_o(giv_done),
       .giv_identity_o(giv_identity),
       .giv_turn_o(giv_turn),
@@ -310,6 +325,7 @@ module ej_esp_qr (
   reg [EJ_A_W-1:0] qr_first;
   reg [EJ_A_W-1:0] qr_second;
   reg qr_in_range;
+  integer lane;
 
   assign qr_row_issue = (qr_state_q == ST_ANG_WAIT) && giv_done && !giv_identity;
   assign qr_col_skip  = qr_ident_q[qr_p_q];
@@ -319,27 +335,27 @@ module ej_esp_qr (
   assign qr_pass_sin  = qr_row_issue ? giv_sin : qr_sin_q[qr_p_q*EJ_SIN_W+:EJ_SIN_W];
 
   always @(*) begin
-    for (i = 0; i < EJ_LANES; i = i + 1) begin
+    for (lane = 0; lane < EJ_LANES; lane = lane + 1) begin
       if (qr_row_issue) begin
-        qr_first  = element(qr_h_q, qr_p_q, i[POS_W-1:0]);
-        qr_second = element(qr_h_q, qr_p_q + 1'b1, i[POS_W-1:0]);
+        qr_first  = element(qr_h_q, qr_p_q, lane[POS_W-1:0]);
+        qr_second = element(qr_h_q, qr_p_q + 1'b1, lane[POS_W-1:0]);
       end else begin
-        qr_first  = element(qr_h_q, i[POS_W-1:0], qr_p_q);
-        qr_second = element(qr_h_q, i[POS_W-1:0], qr_p_q + 1'b1);
+        qr_first  = element(qr_h_q, lane[POS_W-1:0], qr_p_q);
+        qr_second = element(qr_h_q, lane[POS_W-1:0], qr_p_q + 1'b1);
       end
-      qr_in_range = i[POS_W-1:0] >= qr_range_lo && i[POS_W-1:0] <= qr_range_hi;
+      qr_in_range = lane[POS_W-1:0] >= qr_range_lo && lane[POS_W-1:0] <= qr_range_hi;
       if (!qr_in_range) begin
-        qr_pass_a0[i*EJ_LANE_A_W+:EJ_LANE_A_W] = {EJ_LANE_A_W{1'b0}};
-        qr_pass_a1[i*EJ_LANE_A_W+:EJ_LANE_A_W] = {EJ_LANE_A_W{1'b0}};
+        qr_pass_a0[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = {EJ_LANE_A_W{1'b0}};
+        qr_pass_a1[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = {EJ_LANE_A_W{1'b0}};
       end else if (qr_pass_turn == TURN_PLUS) begin
-        qr_pass_a0[i*EJ_LANE_A_W+:EJ_LANE_A_W] = negate(qr_second);
-        qr_pass_a1[i*EJ_LANE_A_W+:EJ_LANE_A_W] = qr_first;
+        qr_pass_a0[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = negate(qr_second);
+        qr_pass_a1[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = qr_first;
       end else if (qr_pass_turn == TURN_MINUS) begin
-        qr_pass_a0[i*EJ_LANE_A_W+:EJ_LANE_A_W] = qr_second;
-        qr_pass_a1[i*EJ_LANE_A_W+:EJ_LANE_A_W] = negate(qr_first);
+        qr_pass_a0[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = qr_second;
+        qr_pass_a1[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = negate(qr_first);
       end else begin
-        qr_pass_a0[i*EJ_LANE_A_W+:EJ_LANE_A_W] = qr_first;
-        qr_pass_a1[i*EJ_LANE_A_W+:EJ_LANE_A_W] = qr_second;
+        qr_pass_a0[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = qr_first;
+        qr_pass_a1[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = qr_second;
       end
     end
   end
@@ -354,36 +370,36 @@ module ej_esp_qr (
       qr_rot_tag_o <= {EJ_ROT_TAG_W{1'b0}};
       qr_rot_a0_o <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
       qr_rot_a1_o <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
-      qr_rot_b0_o <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      qr_rot_b1_o <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      qr_rot_b3_o <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
+      qr_rot_b0_q <= {EJ_LANE_B_W{1'b0}};
+      qr_rot_b1_q <= {EJ_LANE_B_W{1'b0}};
+      qr_rot_b3_q <= {EJ_LANE_B_W{1'b0}};
     end else if (qr_row_issue || qr_col_issue) begin
       qr_rot_valid_o <= 1'b1;
       qr_rot_op_o <= EJ_ROT_OP_ROTATE;
       qr_rot_tag_o <= qr_row_issue ? TAG_ROW : TAG_COL;
       qr_rot_a0_o <= qr_pass_a0;
       qr_rot_a1_o <= qr_pass_a1;
-      qr_rot_b0_o <= {EJ_LANES{qr_pass_omc}};
-      qr_rot_b1_o <= {EJ_LANES{qr_pass_sin}};
-      qr_rot_b3_o <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
+      qr_rot_b0_q <= qr_pass_omc;
+      qr_rot_b1_q <= qr_pass_sin;
+      qr_rot_b3_q <= {EJ_LANE_B_W{1'b0}};
     end else if (qr_pair_issue) begin
       qr_rot_valid_o <= 1'b1;
       qr_rot_op_o <= EJ_ROT_OP_DOT;
       qr_rot_tag_o <= TAG_PAIR;
       qr_rot_a0_o <= {{((EJ_LANES - 1) * EJ_LANE_A_W) {1'b0}}, qr_pair_d};
       qr_rot_a1_o <= {{((EJ_LANES - 1) * EJ_LANE_A_W) {1'b0}}, qr_pair_b};
-      qr_rot_b0_o <= {{((EJ_LANES - 1) * EJ_LANE_B_W) {1'b0}}, qr_pair_d[EJ_A_W-1:PAIR_SHIFT]};
-      qr_rot_b1_o <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      qr_rot_b3_o <= {{((EJ_LANES - 1) * EJ_LANE_B_W) {1'b0}}, qr_pair_c[EJ_A_W-1:PAIR_SHIFT]};
+      qr_rot_b0_q <= qr_pair_d[EJ_A_W-1:PAIR_SHIFT];
+      qr_rot_b1_q <= {EJ_LANE_B_W{1'b0}};
+      qr_rot_b3_q <= qr_pair_c[EJ_A_W-1:PAIR_SHIFT];
     end else begin
       qr_rot_valid_o <= 1'b0;
       qr_rot_op_o <= EJ_ROT_OP_ROTATE;
       qr_rot_tag_o <= {EJ_ROT_TAG_W{1'b0}};
       qr_rot_a0_o <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
       qr_rot_a1_o <= {(EJ_LANES * EJ_LANE_A_W) {1'b0}};
-      qr_rot_b0_o <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      qr_rot_b1_o <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
-      qr_rot_b3_o <= {(EJ_LANES * EJ_LANE_B_W) {1'b0}};
+      qr_rot_b0_q <= {EJ_LANE_B_W{1'b0}};
+      qr_rot_b1_q <= {EJ_LANE_B_W{1'b0}};
+      qr_rot_b3_q <= {EJ_LANE_B_W{1'b0}};
     end
   end
 
@@ -394,6 +410,7 @@ module ej_esp_qr (
   reg [POS_W-1:0] qr_put_first_col;
   reg [POS_W-1:0] qr_put_second_row;
   reg [POS_W-1:0] qr_put_second_col;
+  integer j;
 
   always @(*) begin
     qr_h_d = qr_h_q;
@@ -403,32 +420,32 @@ module ej_esp_qr (
     qr_put_second_row = {POS_W{1'b0}};
     qr_put_second_col = {POS_W{1'b0}};
     if (qr_state_q == ST_SHIFT || qr_state_q == ST_UNSHIFT) begin
-      for (i = 0; i < DIM; i = i + 1) begin
-        if (i[POS_W-1:0] >= qr_lo_q && i[POS_W-1:0] <= qr_hi) begin
-          qr_diag = element(qr_h_q, i[POS_W-1:0], i[POS_W-1:0]);
-          qr_h_d[(DIM*i+i)*EJ_A_W+:EJ_A_W] = (qr_state_q == ST_SHIFT) ?
+      for (j = 0; j < DIM; j = j + 1) begin
+        if (j[POS_W-1:0] >= qr_lo_q && j[POS_W-1:0] <= qr_hi) begin
+          qr_diag = element(qr_h_q, j[POS_W-1:0], j[POS_W-1:0]);
+          qr_h_d[(DIM*j+j)*EJ_A_W+:EJ_A_W] = (qr_state_q == ST_SHIFT) ?
               sat_a(widen(qr_diag) - {qr_mu_q[MAG_W-1], qr_mu_q}) :
               sat_a(widen(qr_diag) + {qr_mu_q[MAG_W-1], qr_mu_q});
         end
       end
     end
     if (qr_row_result || qr_col_result) begin
-      for (i = 0; i < EJ_LANES; i = i + 1) begin
+      for (j = 0; j < EJ_LANES; j = j + 1) begin
         if (qr_row_result) begin
           qr_put_first_row  = qr_p_q;
-          qr_put_first_col  = i[POS_W-1:0];
+          qr_put_first_col  = j[POS_W-1:0];
           qr_put_second_row = qr_p_q + 1'b1;
-          qr_put_second_col = i[POS_W-1:0];
+          qr_put_second_col = j[POS_W-1:0];
         end else begin
-          qr_put_first_row  = i[POS_W-1:0];
+          qr_put_first_row  = j[POS_W-1:0];
           qr_put_first_col  = qr_p_q;
-          qr_put_second_row = i[POS_W-1:0];
+          qr_put_second_row = j[POS_W-1:0];
           qr_put_second_col = qr_p_q + 1'b1;
         end
-        if (i[POS_W-1:0] >= qr_range_lo && i[POS_W-1:0] <= qr_range_hi) begin
-          qr_h_d[{qr_put_first_row, qr_put_first_col}*EJ_A_W+:EJ_A_W] = rot_r0_i[i*EJ_A_W+:EJ_A_W];
+        if (j[POS_W-1:0] >= qr_range_lo && j[POS_W-1:0] <= qr_range_hi) begin
+          qr_h_d[{qr_put_first_row, qr_put_first_col}*EJ_A_W+:EJ_A_W] = rot_r0_i[j*EJ_A_W+:EJ_A_W];
           qr_h_d[{qr_put_second_row, qr_put_second_col}*EJ_A_W+:EJ_A_W] =
-              rot_r1_i[i*EJ_A_W+:EJ_A_W];
+              rot_r1_i[j*EJ_A_W+:EJ_A_W];
         end
       end
     end
@@ -628,7 +645,6 @@ module ej_esp_qr (
           qr_mark_q  <= {qr_last_sub, 1'b0} > {1'b0, qr_sb_q};
         end
         default: begin
-          qr_p_q <= qr_p_q;
         end
       endcase
     end
