@@ -25,7 +25,7 @@ MUTANTS :=
 .PHONY: all ci lint lint-verilator lint-slang test elab clean
 all: lint test elab
 
-include $(sort $(wildcard dv/*/rules.mk dv/esp/*.mk))
+include $(sort $(wildcard dv/*/rules.mk))
 include dv/scen/compat.mk
 
 test: $(TESTS)
