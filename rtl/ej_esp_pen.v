@@ -93,10 +93,16 @@ module ej_esp_pen (
   input wire [EJ_LANES*EJ_ACC_W-1:0] rot_acc0_i;
   input wire [EJ_LANES*EJ_ACC_W-1:0] rot_acc1_i;
 
-  integer s;
-  integer c;
-  integer e;
-  integer n;
+  // loop indices
+  integer slot;
+  integer slot_w;
+  integer position;
+  integer lane;
+  integer elem;
+  integer column;
+  integer row;
+  integer keep_elem;
+  integer entry;
 
 
   function automatic [EJ_LANE_B_W-1:0] pencil_cos;
@@ -216,8 +222,8 @@ module ej_esp_pen (
 
   always @(*) begin
     port_raw = {W{1'b0}};
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      if (src_slot == s[SLOT_W-1:0]) port_raw = file_q[s*W+:W];
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (src_slot == slot[SLOT_W-1:0]) port_raw = file_q[slot*W+:W];
     end
   end
 
@@ -298,8 +304,8 @@ module ej_esp_pen (
 
   always @(*) begin
     lead = 5'd0;
-    for (n = 0; n < W; n = n + 1) begin
-      if (largest_q[n]) lead = n[4:0];
+    for (position = 0; position < W; position = position + 1) begin
+      if (largest_q[position]) lead = position[4:0];
     end
   end
 
@@ -321,12 +327,12 @@ module ej_esp_pen (
   reg [W-1:0] write_word;
 
   always @(*) begin
-    for (c = 0; c < EJ_K_MAX; c = c + 1) begin
-      capture_word[c*W+:W] = {W{1'b0}};
-      for (e = 0; e < EJ_BANKS; e = e + 1) begin
-        if (idx_q[c*EJ_IDX_W+:3] == e[2:0]) begin
-          capture_word[c*W+:W] = {
-            ms_v_rd_data_i[e*EJ_V_W+EJ_V_W-1], ms_v_rd_data_i[e*EJ_V_W+:EJ_V_W]
+    for (lane = 0; lane < EJ_K_MAX; lane = lane + 1) begin
+      capture_word[lane*W+:W] = {W{1'b0}};
+      for (elem = 0; elem < EJ_BANKS; elem = elem + 1) begin
+        if (idx_q[lane*EJ_IDX_W+:3] == elem[2:0]) begin
+          capture_word[lane*W+:W] = {
+            ms_v_rd_data_i[elem*EJ_V_W+EJ_V_W-1], ms_v_rd_data_i[elem*EJ_V_W+:EJ_V_W]
           };
         end
       end
@@ -351,14 +357,14 @@ module ej_esp_pen (
   end
 
   always @(posedge clk) begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      if (write_en && (write_slot == s[SLOT_W-1:0])) file_q[s*W+:W] <= write_word;
+    for (slot_w = 0; slot_w < SLOTS; slot_w = slot_w + 1) begin
+      if (write_en && (write_slot == slot_w[SLOT_W-1:0])) file_q[slot_w*W+:W] <= write_word;
     end
-    for (c = 0; c < EJ_K_MAX; c = c + 1) begin
-      if (capture_e12 && (c < k_q)) file_q[(B_BASE+c)*W+:W] <= capture_word[c*W+:W];
-      for (e = 0; e < EJ_K_MAX; e = e + 1) begin
-        if (capture_e22 && (c < k_q) && (row_q == e[1:0])) begin
-          file_q[(Y_BASE+4*e+c)*W+:W] <= capture_word[c*W+:W];
+    for (column = 0; column < EJ_K_MAX; column = column + 1) begin
+      if (capture_e12 && (column < k_q)) file_q[(B_BASE+column)*W+:W] <= capture_word[column*W+:W];
+      for (row = 0; row < EJ_K_MAX; row = row + 1) begin
+        if (capture_e22 && (column < k_q) && (row_q == row[1:0])) begin
+          file_q[(Y_BASE+4*row+column)*W+:W] <= capture_word[column*W+:W];
         end
       end
     end
@@ -375,8 +381,8 @@ module ej_esp_pen (
   wire read_issue = (state_q == ST_READ) && !read_step_q[1];
 
   always @(*) begin
-    for (e = 0; e < EJ_BANKS; e = e + 1) begin
-      read_keep[e] = ({1'b0, e[2:0]} < {k_q, 1'b0});
+    for (keep_elem = 0; keep_elem < EJ_BANKS; keep_elem = keep_elem + 1) begin
+      read_keep[keep_elem] = ({1'b0, keep_elem[2:0]} < {k_q, 1'b0});
     end
     capture_e12 = rd_pipe_q[EJ_MS_LAT] && !rd_e22_pipe_q[EJ_MS_LAT];
     capture_e22 = rd_pipe_q[EJ_MS_LAT] && rd_e22_pipe_q[EJ_MS_LAT];
@@ -597,11 +603,11 @@ module ej_esp_pen (
   reg [16*EJ_A_W-1:0] h_word;
 
   always @(*) begin
-    for (e = 0; e < 16; e = e + 1) begin
-      h_word[e*EJ_A_W+:EJ_A_W] = {EJ_A_W{1'b0}};
-      if (k_valid && ((e / 4) < k_q) && ((e % 4) < k_q)) begin
-        h_word[e*EJ_A_W+:EJ_A_W] = {
-          {(EJ_A_W - W) {file_q[(Y_BASE+e)*W+W-1]}}, file_q[(Y_BASE+e)*W+:W]
+    for (entry = 0; entry < 16; entry = entry + 1) begin
+      h_word[entry*EJ_A_W+:EJ_A_W] = {EJ_A_W{1'b0}};
+      if (k_valid && ((entry / 4) < k_q) && ((entry % 4) < k_q)) begin
+        h_word[entry*EJ_A_W+:EJ_A_W] = {
+          {(EJ_A_W - W) {file_q[(Y_BASE+entry)*W+W-1]}}, file_q[(Y_BASE+entry)*W+:W]
         };
       end
     end
