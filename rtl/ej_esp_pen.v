@@ -102,7 +102,6 @@ module ej_esp_pen (
   integer column;
   integer row;
   integer keep_elem;
-  integer entry;
 
 
   function automatic [EJ_LANE_B_W-1:0] pencil_cos;
@@ -176,7 +175,8 @@ module ej_esp_pen (
   // value and pair sequencing
   wire [1:0] item_row = item_q[3:2];
   wire [1:0] item_col = item_q[1:0];
-  wire square_group = (group_q == G_COF) || (group_q == G_COPY) || (group_q == G_SCALE);
+  wire in_block = k_valid && ({1'b0, item_row} < k_q) && ({1'b0, item_col} < k_q);
+  wire square_group = (group_q == G_COF) || (group_q == G_COPY);
   reg last_value;
   reg [1:0] last_pair;
   reg [3:0] next_value;
@@ -186,6 +186,7 @@ module ej_esp_pen (
       G_CMUL, G_NROW: last_value = (item_q[1:0] == k_last);
       G_MINOR: last_value = (item_q == (k3 ? 4'd2 : 4'd11));
       G_DET: last_value = 1'b1;
+      G_SCALE: last_value = (item_q == 4'd15);
       default: last_value = (item_row == k_last) && (item_col == k_last);
     endcase
     case (group_q)
@@ -352,7 +353,7 @@ module ej_esp_pen (
     end else if (state_q == ST_MOVE) begin
       write_en   = 1'b1;
       write_slot = dst_slot;
-      write_word = (group_q == G_SCALE) ? scale_word : port_raw;
+      write_word = (group_q != G_SCALE) ? port_raw : in_block ? scale_word : {W{1'b0}};
     end
   end
 
@@ -414,7 +415,6 @@ module ej_esp_pen (
       group_q <= G_CMUL;
       pass_q <= P_PICK;
       k_q <= {EJ_K_W{1'b0}};
-      idx_q <= {(EJ_K_MAX * EJ_IDX_W) {1'b0}};
       m_q <= 3'd0;
       row_q <= 2'd0;
       item_q <= 4'd0;
@@ -434,7 +434,6 @@ module ej_esp_pen (
         ST_IDLE: begin
           if (pen_start_i) begin
             k_q <= pen_k_i;
-            idx_q <= pen_idx_i;
             pass_q <= P_PICK;
             m_q <= 3'd0;
             row_q <= 2'd0;
@@ -442,9 +441,9 @@ module ej_esp_pen (
             busy_q <= 1'b1;
             state_q <= ST_READ;
             if ((pen_k_i < 3'd2) || (pen_k_i > 3'd4)) begin
-              busy_q  <= 1'b0;
-              done_q  <= 1'b1;
-              state_q <= ST_IDLE;
+              group_q <= G_SCALE;
+              item_q  <= 4'd0;
+              state_q <= ST_MOVE;
             end
           end
         end
@@ -557,29 +556,15 @@ module ej_esp_pen (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= {CNT_W{1'b0}};
-      sum_q <= {SUM_W{1'b0}};
       finish_q <= 1'b0;
-      finish_slot_q <= {SLOT_W{1'b0}};
-      value_q <= {W{1'b0}};
       value_valid_q <= 1'b0;
-      value_slot_q <= {SLOT_W{1'b0}};
       best_q <= {W{1'b0}};
       best_m_q <= 3'd0;
       largest_q <= {W{1'b0}};
     end else begin
       pending_q <= pending_q + {{(CNT_W - 1) {1'b0}}, req_valid_q} - {{(CNT_W - 1) {1'b0}}, result};
       finish_q <= result_dot && (result_kind == TAG_LAST);
-      if (result_dot) begin
-        sum_q <= sum_q + result_acc;
-        finish_slot_q <= result_slot;
-      end else if (finish_q) begin
-        sum_q <= {SUM_W{1'b0}};
-      end
       value_valid_q <= finish_q;
-      if (finish_q) begin
-        value_q <= sum_word;
-        value_slot_q <= finish_slot_q;
-      end
 
       // the largest |d| over the rotations, the smaller m on a tie
       if (value_valid_q && (group_q == G_DET) && ((m_q == 3'd0) || (value_mag > best_mag))) begin
@@ -591,7 +576,6 @@ module ej_esp_pen (
       end
 
       if ((state_q == ST_IDLE) && pen_start_i) begin
-        sum_q <= {SUM_W{1'b0}};
         best_q <= {W{1'b0}};
         best_m_q <= 3'd0;
         largest_q <= {W{1'b0}};
@@ -599,22 +583,33 @@ module ej_esp_pen (
     end
   end
 
-  // outputs
-  reg [16*EJ_A_W-1:0] h_word;
-
-  always @(*) begin
-    for (entry = 0; entry < 16; entry = entry + 1) begin
-      h_word[entry*EJ_A_W+:EJ_A_W] = {EJ_A_W{1'b0}};
-      if (k_valid && ((entry / 4) < k_q) && ((entry % 4) < k_q)) begin
-        h_word[entry*EJ_A_W+:EJ_A_W] = {
-          {(EJ_A_W - W) {file_q[(Y_BASE+entry)*W+W-1]}}, file_q[(Y_BASE+entry)*W+:W]
-        };
-      end
+  always @(posedge clk) begin
+    if ((state_q == ST_IDLE) && pen_start_i) begin
+      idx_q <= pen_idx_i;
+      sum_q <= {SUM_W{1'b0}};
+    end else if (result_dot) begin
+      sum_q <= sum_q + result_acc;
+      finish_slot_q <= result_slot;
+    end else if (finish_q) begin
+      sum_q <= {SUM_W{1'b0}};
+    end
+    if (finish_q) begin
+      value_q <= sum_word;
+      value_slot_q <= finish_slot_q;
     end
   end
 
+  // outputs; the scale step clears every entry outside K x K
+  genvar entry;
+  generate
+    for (entry = 0; entry < 16; entry = entry + 1) begin : g_h
+      assign pen_h_o[entry*EJ_A_W+:EJ_A_W] = {
+        {(EJ_A_W - W) {file_q[(Y_BASE+entry)*W+W-1]}}, file_q[(Y_BASE+entry)*W+:W]
+      };
+    end
+  endgenerate
+
   assign pen_done_o = done_q;
-  assign pen_h_o = h_word;
   assign pen_q_o = scale_q;
   assign pen_d_o = {{(EJ_A_W - W) {best_q[W-1]}}, best_q};
   assign pen_m_o = best_m_q;

@@ -494,6 +494,12 @@ module tb_esp_pen;
       end
     end
 
+    // entries outside K x K are cleared after a larger K, and K below 2 gives zeros
+    for (int k = 3; k >= 0; k--) begin
+      make_random(k);
+      run_case(k, "smaller_k");
+    end
+
     for (int k = 2; k <= 4; k++) begin
       $display("cycles K=%0d: min %0d mean %0d max %0d over %0d random cases", k, cycles_min[k],
                int'(cycles_sum[k] / longint'(cycles_count[k])), cycles_max[k], cycles_count[k]);
