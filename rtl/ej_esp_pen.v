@@ -103,7 +103,7 @@ module ej_esp_pen (
   integer row;
   integer keep_elem;
 
-
+  // pencil constants
   function automatic [EJ_LANE_B_W-1:0] pencil_cos;
     input [EJ_K_W-1:0] k;
     input [2:0] m;
@@ -163,7 +163,9 @@ module ej_esp_pen (
   reg [2:0] best_m_q;
   reg [W-1:0] largest_q;
 
-  // working slots: X 0 .. 15, Y 16 .. 31, B 32 .. 35
+  // working slots: X 0 .. 15, Y 16 .. 31, B 32 .. 35. Y holds E22' of one rotation
+  // only, so the chosen rotation is formed again in a pass of its own before the
+  // cofactors. X then takes the cofactors, Y the rows of N and H, B one E12' row.
   reg [SLOTS*W-1:0] file_q;
 
   wire k_valid = (k_q >= 3'd2) && (k_q <= 3'd4);

@@ -152,6 +152,9 @@ module ej_esp_pen_src (
         col_b = 2'd1;
         col_c = 2'd2;
       end
+      // Cofactors are written in place of the minors while later ones still read
+      // them. At K = 4 rows 0 and 1 read q and land in X 0 .. 7, rows 2 and 3 read
+      // p, and (3, 2) and (3, 3) overwrite p4 and p5 only after their last reads.
       G_COF: begin
         row_a = k3 ? other(item_row, 2'd0) : item_row ^ 2'd1;
         row_b = other(item_row, 2'd1);
