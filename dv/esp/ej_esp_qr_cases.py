@@ -3,12 +3,20 @@
 
 Each case is one line: a name, K and the 16 codes of H, row-major with a row
 stride of 4 and zero outside the K x K block. Every matrix is scaled as the
-pencil phase scales N, so that its largest entry lies in [2^18, 2^19].
+pencil phase scales N, so that its largest entry lies in [2^18, 2^19]. The
+real pencils take E12 and E22 from the float64 TLS-ESPRIT reference and the
+rotation of the pencil with the largest |det E22'|.
 """
 
 import argparse
+import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scen"))
+
+import esprit_ref  # noqa: E402
 
 LOW = 1 << 18
 HIGH = 1 << 19
@@ -36,6 +44,38 @@ def pencil(rng, angles, phi=0.0):
     """N = d Psi' for sources at the angles u, rotated by phi."""
     nu = np.tan(np.pi * np.asarray(angles) / 2 - phi)
     return rng.uniform(0.2, 1.0) * conjugated(rng, len(angles), np.diag(nu))
+
+
+def real_pencil(rng, m, sources, snr_db=None, l=32, snapshots=1):
+    """N = -E12' adj(E22') of a covariance, scaled by a power of two as H is."""
+    k = len(sources)
+    if snr_db is None:
+        c = esprit_ref.exact_covariance(m, sources)
+    else:
+        sigma = 10 ** (-snr_db / 20)
+        cells = []
+        for _ in range(snapshots):
+            x = np.zeros(l, dtype=complex)
+            for u in sources:
+                x += np.exp(2j * np.pi * rng.random()) * np.exp(1j * np.pi * np.arange(l) * u)
+            x += sigma * (rng.standard_normal(l) + 1j * rng.standard_normal(l)) / np.sqrt(2)
+            cells.append(x)
+        c = esprit_ref.real_covariance(cells, l, m)
+    _, e12, e22 = esprit_ref.tls(c, m, k)
+    best = None
+    for index in range(k + 1):
+        phi = index * np.pi / (k + 1)
+        if phi > np.pi / 2:
+            phi -= np.pi
+        e22r = e22 * np.cos(phi) - e12 * np.sin(phi)
+        e12r = e12 * np.cos(phi) + e22 * np.sin(phi)
+        d = np.linalg.det(e22r)
+        if best is None or abs(d) > abs(best[0]):
+            best = (d, e12r, e22r)
+    d, e12r, e22r = best
+    n = -e12r @ (d * np.linalg.inv(e22r))
+    q = 18 - int(np.floor(np.log2(np.max(np.abs(n)))))
+    return np.clip(np.rint(n * 2.0 ** q), -HIGH, HIGH).astype(np.int64)
 
 
 def first_rotation(k, x, y, rest):
@@ -72,6 +112,22 @@ def cases(rng, random_count, pencil_count):
         for i, gap in enumerate((0.1, 0.05, 0.02)):
             angles = np.linspace(-gap * (k - 1) / 2, gap * (k - 1) / 2, k) + rng.uniform(-0.3, 0.3)
             out.append((f"close_k{k}_{i}", k, scaled(pencil(rng, angles), rng)))
+
+    # real pencils: noise-free sources, end-fire, and the resolution case at 20 and 40 dB
+    for k in (2, 3, 4):
+        for i in range(12):
+            m = int(rng.integers(max(k + 2, 6), 17))
+            sources = np.sort(rng.uniform(-0.9, 0.9, k))
+            out.append((f"exact_k{k}_m{m}_{i}", k, real_pencil(rng, m, sources)))
+        for edge in (1.0, 1.0 - 2.0 ** -15, -1.0):
+            sources = np.linspace(-0.5, 0.3, k - 1).tolist() + [edge]
+            out.append((f"endfire_k{k}_{edge:+.5f}", k, real_pencil(rng, 16, sources)))
+        for i in range(8):
+            centre = rng.uniform(-0.6, 0.6)
+            sources = centre + 0.1 * (np.arange(k) - (k - 1) / 2)
+            out.append((f"snr20_k{k}_{i}", k, real_pencil(rng, 16, sources, 20)))
+            out.append((f"snr40_n8_k{k}_{i}", k, real_pencil(rng, 16, sources, 40, snapshots=8)))
+    out.append(("equal_pencil", 2, real_pencil(rng, 16, [-0.2, 0.2])))
 
     # noise-free equal-power pair at +-0.2, zero diagonal
     out.append(("equal_pair", 2, scaled([[0, 0.3127], [0.2759, 0]], rng, HIGH)))

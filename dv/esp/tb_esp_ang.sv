@@ -128,10 +128,10 @@ module tb_esp_ang;
       .cor_shift_o(cor_shift)
   );
 
-  int failed;
-  int checks;
-  int cases;
-  int near_end;
+  int   failed;
+  int   checks;
+  int   cases;
+  int   near_end;
   logic running;
 
   task automatic fail(string message);
@@ -161,8 +161,8 @@ module tb_esp_ang;
   endfunction
 
   task automatic run(string name, int k, int m, int q, int d, int nu[4], int count, int stop_at);
-    int cycles;
-    int stop_cycle;
+    int   cycles;
+    int   stop_cycle;
     logic seen_stop;
     @(negedge clk);
     ang_start = 1'b1;
@@ -172,7 +172,7 @@ module tb_esp_ang;
     ang_d = EJ_A_W'(d);
     for (int e = 0; e < EJ_K_MAX; e++) ang_nu[e*EJ_A_W+:EJ_A_W] = EJ_A_W'(nu[e]);
     ang_count = EJ_K_W'(count);
-    running = 1'b1;
+    running   = 1'b1;
     @(negedge clk);
     ang_start = 1'b0;
     ang_k = '0;
@@ -186,14 +186,14 @@ module tb_esp_ang;
     stop_cycle = 0;
     while (!ang_done && cycles < JOB_TIMEOUT) begin
       if (stop_at >= 0 && cycles == stop_at) begin
-        ang_stop = 1'b1;
-        seen_stop = 1'b1;
+        ang_stop   = 1'b1;
+        seen_stop  = 1'b1;
         stop_cycle = cycles;
       end
       @(negedge clk);
       cycles++;
     end
-    running = 1'b0;
+    running  = 1'b0;
     ang_stop = 1'b0;
     if (!ang_done) begin
       fail($sformatf("%s: no done within %0d cycles", name, JOB_TIMEOUT));
@@ -210,8 +210,8 @@ module tb_esp_ang;
   endtask
 
   task automatic check(string name, int k, int m, int q, int d, int nu[4], int count);
-    int angle[4];
-    int nang;
+    int   angle [4];
+    int   nang;
     logic match;
     ej_dpi_esp_ang(k, m, q, d, nu, count, angle, nang);
     run(name, k, m, q, d, nu, count, -1);
@@ -223,8 +223,19 @@ module tb_esp_ang;
     checks++;
     cases++;
     if (!match) begin
-      fail($sformatf("%s K %0d m %0d q %0d d %0d nu %0d %0d %0d %0d count %0d", name, k, m, q, d,
-                     nu[0], nu[1], nu[2], nu[3], count));
+      fail($sformatf(
+           "%s K %0d m %0d q %0d d %0d nu %0d %0d %0d %0d count %0d",
+           name,
+           k,
+           m,
+           q,
+           d,
+           nu[0],
+           nu[1],
+           nu[2],
+           nu[3],
+           count
+           ));
       if (failed <= 30) begin
         $display("  angle %0d %0d %0d %0d / %0d %0d %0d %0d nang %0d/%0d", angle_code(0),
                  angle_code(1), angle_code(2), angle_code(3), angle[0], angle[1], angle[2],
@@ -290,7 +301,7 @@ module tb_esp_ang;
 
     // wrap-around at u near +-1: PHI_m of 90 degrees with nu / d large of either sign
     for (int e = 0; e < 12; e++) begin
-      d = 1 + int'($urandom_range(40, 0));
+      d  = 1 + int'($urandom_range(40, 0));
       nu = '{524287 - e, 524288 + e * 3, -524287 + e, 300000};
       check("wrap", 3, 2, 0, d, nu, 3);
       check("wrap_neg_d", 3, 2, 1, -d, nu, 3);

@@ -186,8 +186,8 @@ module tb_esp_qr;
       .cor_shift_o(cor_shift)
   );
 
-  int failed;
-  int checks;
+  int   failed;
+  int   checks;
   logic running;
 
   task automatic fail(string message);
@@ -204,8 +204,12 @@ module tb_esp_qr;
     if (rst_n && qr_rot_valid && qr_rot_op == EJ_ROT_OP_ROTATE) begin
       for (int lane = 0; lane < EJ_LANES; lane++) begin
         if (int'(qr_rot_b0[lane*EJ_LANE_B_W+:EJ_LANE_B_W]) > OMC_LIMIT) begin
-          fail($sformatf("lane %0d 1 - cos operand %0d above %0d", lane,
-                         qr_rot_b0[lane*EJ_LANE_B_W+:EJ_LANE_B_W], OMC_LIMIT));
+          fail($sformatf(
+               "lane %0d 1 - cos operand %0d above %0d",
+               lane,
+               qr_rot_b0[lane*EJ_LANE_B_W+:EJ_LANE_B_W],
+               OMC_LIMIT
+               ));
         end
       end
     end
@@ -244,7 +248,7 @@ module tb_esp_qr;
   // one job; stop_at >= 0 raises the stop that many cycles after the start
   task automatic run(string name, int k, int h[16], int stop_at, output int cycles);
     logic seen_stop;
-    int stop_cycle;
+    int   stop_cycle;
     @(negedge clk);
     rot_sat_clear = 1'b1;
     @(negedge clk);
@@ -300,7 +304,7 @@ module tb_esp_qr;
     checks++;
     if (qr_rot_valid || qr_cor_valid || qr_done) fail($sformatf("%s: request in reset", name));
     running = 1'b0;
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
   endtask
 
   // nothing the unit asked for may still arrive after its done
@@ -331,12 +335,11 @@ module tb_esp_qr;
     if (!match) begin
       fail($sformatf("%s K %0d", name, k));
       if (failed <= 30) begin
-        $display("  nu    %0d %0d %0d %0d / %0d %0d %0d %0d", code(qr_nu[0+:EJ_A_W]),
-                 code(qr_nu[EJ_A_W+:EJ_A_W]), code(qr_nu[2*EJ_A_W+:EJ_A_W]),
-                 code(qr_nu[3*EJ_A_W+:EJ_A_W]), nu[0], nu[1], nu[2], nu[3]);
-        $display("  count %0d/%0d steps %0d/%0d cap %0d/%0d fewer %0d/%0d sat %0d/%0d",
-                 qr_count, count, qr_steps, steps, qr_cap, cap, qr_fewer, fewer,
-                 rot_sat_count, sat);
+        $display("  nu    %0d %0d %0d %0d / %0d %0d %0d %0d", code(qr_nu[0+:EJ_A_W]), code(
+                 qr_nu[EJ_A_W+:EJ_A_W]), code(qr_nu[2*EJ_A_W+:EJ_A_W]), code(
+                 qr_nu[3*EJ_A_W+:EJ_A_W]), nu[0], nu[1], nu[2], nu[3]);
+        $display("  count %0d/%0d steps %0d/%0d cap %0d/%0d fewer %0d/%0d sat %0d/%0d", qr_count,
+                 count, qr_steps, steps, qr_cap, cap, qr_fewer, fewer, rot_sat_count, sat);
       end
     end
   endtask
@@ -363,6 +366,8 @@ module tb_esp_qr;
     int k4_cycles;
     int k4_max;
     int steps_max;
+    int noisy_steps[5];
+    int noisy_capped;
 
     failed = 0;
     checks = 0;
@@ -390,6 +395,8 @@ module tb_esp_qr;
     k4_cycles = 0;
     k4_max = 0;
     steps_max = 0;
+    noisy_steps = '{0, 0, 0, 0, 0};
+    noisy_capped = 0;
 
     if (!$value$plusargs("cases=%s", path)) begin
       $display("FAIL tb_esp_qr: no +cases file");
@@ -405,7 +412,9 @@ module tb_esp_qr;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       int fields;
       fields = $fscanf(fd, "%s %d", name, k);
       if (fields <= 0) break;
@@ -439,6 +448,10 @@ module tb_esp_qr;
       if (qr_cap) capped++;
       if (qr_fewer) complex_pairs++;
       if (int'(qr_steps) > steps_max) steps_max = int'(qr_steps);
+      if (name.substr(0, 2) == "snr") begin
+        if (int'(qr_steps) > noisy_steps[k]) noisy_steps[k] = int'(qr_steps);
+        if (qr_cap) noisy_capped++;
+      end
       if (k == 2) begin
         k2_jobs++;
         k2_sum_steps += real'(qr_steps);
@@ -463,10 +476,14 @@ module tb_esp_qr;
 
     k2_slope = (k2_jobs * k2_sum_sc - k2_sum_steps * k2_sum_cycles) /
         (k2_jobs * k2_sum_ss - k2_sum_steps * k2_sum_steps);
-    $display("tb_esp_qr: %0d cases, %0d stopped, %0d reset, %0d at the cap, %0d with a complex pair, most steps %0d",
-             cases, stopped, resets, capped, complex_pairs, steps_max);
+    $display(
+        "tb_esp_qr: %0d cases, %0d stopped, %0d reset, %0d at the cap, %0d with a complex pair, most steps %0d",
+        cases, stopped, resets, capped, complex_pairs, steps_max);
     $display("tb_esp_qr: rotations %0d with +90, %0d with -90, %0d without a turn, %0d identity",
              turns_plus, turns_minus, turns_none, identities);
+    $display(
+        "tb_esp_qr: pencils at 20 and 40 dB, most steps %0d, %0d and %0d at K = 2, 3 and 4, %0d at the cap",
+        noisy_steps[2], noisy_steps[3], noisy_steps[4], noisy_capped);
     $display("tb_esp_qr: K = 2 %.1f cycles per QR step, mean job %.1f cycles", k2_slope,
              k2_sum_cycles / k2_jobs);
     $display("tb_esp_qr: K = 4 mean job %.1f cycles, longest %0d", real'(k4_cycles) / k4_jobs,
