@@ -74,8 +74,7 @@ module ej_esp_qr (
   localparam [STATE_W-1:0] ST_PAIR_WAIT = 4'd7;
   localparam [STATE_W-1:0] ST_CAP = 4'd8;
   localparam [STATE_W-1:0] ST_SHIFT = 4'd9;
-  localparam [STATE_W-1:0] ST_UNSHIFT = 4'd10;
-  localparam [STATE_W-1:0] ST_FINISH = 4'd11;
+  localparam [STATE_W-1:0] ST_FINISH = 4'd10;
 
   input wire clk;
   input wire rst_n;
@@ -196,6 +195,8 @@ module ej_esp_qr (
   reg [SLOTS*EJ_SIN_W-1:0] qr_sin_q;
   reg [SLOTS-1:0] qr_ident_q;
 
+  reg [CELLS*EJ_A_W-1:0] qr_h_d;
+  wire qr_shift_now;
   wire [POS_W-1:0] qr_hi;
   wire [POS_W-1:0] qr_k_top;
   wire [POS_W-1:0] qr_zc;
@@ -219,9 +220,14 @@ module ej_esp_qr (
   wire [EJ_A_W-1:0] giv_x;
   wire [EJ_A_W-1:0] giv_y;
 
-  assign giv_start = (qr_state_q == ST_ANG) && !qr_stop_i && !qr_start_i;
-  assign giv_x = element(qr_h_q, qr_p_q, qr_zc);
-  assign giv_y = element(qr_h_q, qr_p_q + 1'b1, qr_zc);
+  // the first rotation of a step starts with the shifted diagonal element as it is written
+  assign giv_start = (qr_state_q == ST_ANG || qr_shift_now) && !qr_stop_i && !qr_start_i;
+  assign giv_x = qr_shift_now ? element(qr_h_d, qr_lo_q, qr_lo_q) : element(qr_h_q, qr_p_q, qr_zc);
+  assign giv_y = qr_shift_now ? element(
+      qr_h_q, qr_lo_q + 1'b1, qr_lo_q
+  ) : element(
+      qr_h_q, qr_p_q + 1'b1, qr_zc
+  );
 
   ej_esp_givens u_givens (
       .clk(clk),
@@ -403,8 +409,18 @@ module ej_esp_qr (
     end
   end
 
+  // a real 2 x 2 block is shifted as its test result returns, and every block is shifted
+  // back as its last column pass is written
+  wire qr_unshift_now;
+  wire [MAG_W-1:0] qr_next_sub;
+
+  assign qr_shift_now = (qr_state_q == ST_SHIFT) ||
+      (qr_pair_result && !qr_complex && qr_steps_o != QR_CAP);
+  assign qr_unshift_now = !qr_hess_q && qr_p_last &&
+      ((qr_state_q == ST_COL && !qr_stop_i && qr_col_skip) || qr_col_result);
+  assign qr_next_sub = magnitude(element(qr_h_d, qr_hi, qr_hi - 1'b1));
+
   // matrix updates
-  reg [CELLS*EJ_A_W-1:0] qr_h_d;
   reg [EJ_A_W-1:0] qr_diag;
   reg [POS_W-1:0] qr_put_first_row;
   reg [POS_W-1:0] qr_put_first_col;
@@ -419,16 +435,6 @@ module ej_esp_qr (
     qr_put_first_col = {POS_W{1'b0}};
     qr_put_second_row = {POS_W{1'b0}};
     qr_put_second_col = {POS_W{1'b0}};
-    if (qr_state_q == ST_SHIFT || qr_state_q == ST_UNSHIFT) begin
-      for (j = 0; j < DIM; j = j + 1) begin
-        if (j[POS_W-1:0] >= qr_lo_q && j[POS_W-1:0] <= qr_hi) begin
-          qr_diag = element(qr_h_q, j[POS_W-1:0], j[POS_W-1:0]);
-          qr_h_d[(DIM*j+j)*EJ_A_W+:EJ_A_W] = (qr_state_q == ST_SHIFT) ?
-              sat_a(widen(qr_diag) - {qr_mu_q[MAG_W-1], qr_mu_q}) :
-              sat_a(widen(qr_diag) + {qr_mu_q[MAG_W-1], qr_mu_q});
-        end
-      end
-    end
     if (qr_row_result || qr_col_result) begin
       for (j = 0; j < EJ_LANES; j = j + 1) begin
         if (qr_row_result) begin
@@ -451,6 +457,16 @@ module ej_esp_qr (
     end
     if (qr_row_result) begin
       qr_h_d[{qr_p_q+1'b1, qr_zc}*EJ_A_W+:EJ_A_W] = {EJ_A_W{1'b0}};
+    end
+    if (qr_shift_now || qr_unshift_now) begin
+      for (j = 0; j < DIM; j = j + 1) begin
+        if (j[POS_W-1:0] >= qr_lo_q && j[POS_W-1:0] <= qr_hi) begin
+          qr_diag = element(qr_h_d, j[POS_W-1:0], j[POS_W-1:0]);
+          qr_h_d[(DIM*j+j)*EJ_A_W+:EJ_A_W] = qr_shift_now ?
+              sat_a(widen(qr_diag) - {qr_mu_q[MAG_W-1], qr_mu_q}) :
+              sat_a(widen(qr_diag) + {qr_mu_q[MAG_W-1], qr_mu_q});
+        end
+      end
     end
   end
 
@@ -513,14 +529,14 @@ module ej_esp_qr (
         end else if (qr_hess_q) begin
           qr_state_d = (qr_p_q == qr_c_q + 1'b1 && !qr_hess_next_col) ? ST_DRIVE : ST_ANG;
         end else begin
-          qr_state_d = qr_p_last ? ST_UNSHIFT : ST_COL;
+          qr_state_d = qr_p_last ? ST_DRIVE : ST_COL;
         end
       end
       ST_COL_WAIT: begin
         if (qr_col_result && qr_hess_q) begin
           qr_state_d = (qr_p_q == qr_c_q + 1'b1 && !qr_hess_next_col) ? ST_DRIVE : ST_ANG;
         end else if (qr_col_result) begin
-          qr_state_d = qr_p_last ? ST_UNSHIFT : ST_COL;
+          qr_state_d = qr_p_last ? ST_DRIVE : ST_COL;
         end
       end
       ST_DRIVE: begin
@@ -537,18 +553,17 @@ module ej_esp_qr (
       ST_PAIR_WAIT: begin
         if (qr_pair_result && qr_complex) begin
           qr_state_d = ST_DRIVE;
+        end else if (qr_pair_result && qr_steps_o == QR_CAP) begin
+          qr_state_d = ST_CAP;
         end else if (qr_pair_result) begin
-          qr_state_d = (qr_steps_o == QR_CAP) ? ST_CAP : ST_SHIFT;
+          qr_state_d = qr_stop_i ? ST_FINISH : ST_ANG_WAIT;
         end
       end
       ST_CAP: begin
         if (qr_p_q == qr_hi) qr_state_d = ST_FINISH;
       end
       ST_SHIFT: begin
-        qr_state_d = ST_ANG;
-      end
-      ST_UNSHIFT: begin
-        qr_state_d = ST_DRIVE;
+        qr_state_d = qr_stop_i ? ST_FINISH : ST_ANG_WAIT;
       end
       ST_FINISH: begin
         qr_state_d = ST_IDLE;
@@ -617,6 +632,10 @@ module ej_esp_qr (
               qr_hess_q <= 1'b0;
             end
           end
+          if (qr_unshift_now) begin
+            qr_steps_o <= qr_steps_o + 1'b1;
+            qr_mark_q  <= {qr_next_sub, 1'b0} > {1'b0, qr_sb_q};
+          end
         end
         ST_DRIVE: begin
           qr_lo_q <= qr_lo;
@@ -631,6 +650,8 @@ module ej_esp_qr (
             qr_size_q  <= qr_size_q - 3'd2;
             qr_mark_q  <= 1'b0;
             qr_fewer_o <= 1'b1;
+          end else if (qr_shift_now) begin
+            qr_p_q <= qr_lo_q;
           end
         end
         ST_CAP: begin
@@ -639,10 +660,6 @@ module ej_esp_qr (
         end
         ST_SHIFT: begin
           qr_p_q <= qr_lo_q;
-        end
-        ST_UNSHIFT: begin
-          qr_steps_o <= qr_steps_o + 1'b1;
-          qr_mark_q  <= {qr_last_sub, 1'b0} > {1'b0, qr_sb_q};
         end
         default: begin
         end
