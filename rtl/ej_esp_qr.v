@@ -197,6 +197,7 @@ module ej_esp_qr (
 
   reg [CELLS*EJ_A_W-1:0] qr_h_d;
   wire qr_shift_now;
+  wire qr_p_last;
   wire [POS_W-1:0] qr_hi;
   wire [POS_W-1:0] qr_k_top;
   wire [POS_W-1:0] qr_zc;
@@ -496,7 +497,6 @@ module ej_esp_qr (
   end
 
   // sequence
-  wire qr_p_last;
   wire qr_hess_next_col;
   reg [STATE_W-1:0] qr_state_d;
 
