@@ -93,12 +93,17 @@ module ej_esp_pen (
   input wire [EJ_LANES*EJ_ACC_W-1:0] rot_acc0_i;
   input wire [EJ_LANES*EJ_ACC_W-1:0] rot_acc1_i;
 
-  integer s;
-  integer c;
-  integer e;
-  integer n;
+  // loop indices
+  integer slot;
+  integer slot_w;
+  integer position;
+  integer lane;
+  integer elem;
+  integer column;
+  integer row;
+  integer keep_elem;
 
-
+  // pencil constants
   function automatic [EJ_LANE_B_W-1:0] pencil_cos;
     input [EJ_K_W-1:0] k;
     input [2:0] m;
@@ -158,7 +163,9 @@ module ej_esp_pen (
   reg [2:0] best_m_q;
   reg [W-1:0] largest_q;
 
-  // working slots: X 0 .. 15, Y 16 .. 31, B 32 .. 35
+  // working slots: X 0 .. 15, Y 16 .. 31, B 32 .. 35. Y holds E22' of one rotation
+  // only, so the chosen rotation is formed again in a pass of its own before the
+  // cofactors. X then takes the cofactors, Y the rows of N and H, B one E12' row.
   reg [SLOTS*W-1:0] file_q;
 
   wire k_valid = (k_q >= 3'd2) && (k_q <= 3'd4);
@@ -170,7 +177,8 @@ module ej_esp_pen (
   // value and pair sequencing
   wire [1:0] item_row = item_q[3:2];
   wire [1:0] item_col = item_q[1:0];
-  wire square_group = (group_q == G_COF) || (group_q == G_COPY) || (group_q == G_SCALE);
+  wire in_block = k_valid && ({1'b0, item_row} < k_q) && ({1'b0, item_col} < k_q);
+  wire square_group = (group_q == G_COF) || (group_q == G_COPY);
   reg last_value;
   reg [1:0] last_pair;
   reg [3:0] next_value;
@@ -180,6 +188,7 @@ module ej_esp_pen (
       G_CMUL, G_NROW: last_value = (item_q[1:0] == k_last);
       G_MINOR: last_value = (item_q == (k3 ? 4'd2 : 4'd11));
       G_DET: last_value = 1'b1;
+      G_SCALE: last_value = (item_q == 4'd15);
       default: last_value = (item_row == k_last) && (item_col == k_last);
     endcase
     case (group_q)
@@ -216,8 +225,8 @@ module ej_esp_pen (
 
   always @(*) begin
     port_raw = {W{1'b0}};
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      if (src_slot == s[SLOT_W-1:0]) port_raw = file_q[s*W+:W];
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (src_slot == slot[SLOT_W-1:0]) port_raw = file_q[slot*W+:W];
     end
   end
 
@@ -298,8 +307,8 @@ module ej_esp_pen (
 
   always @(*) begin
     lead = 5'd0;
-    for (n = 0; n < W; n = n + 1) begin
-      if (largest_q[n]) lead = n[4:0];
+    for (position = 0; position < W; position = position + 1) begin
+      if (largest_q[position]) lead = position[4:0];
     end
   end
 
@@ -321,12 +330,12 @@ module ej_esp_pen (
   reg [W-1:0] write_word;
 
   always @(*) begin
-    for (c = 0; c < EJ_K_MAX; c = c + 1) begin
-      capture_word[c*W+:W] = {W{1'b0}};
-      for (e = 0; e < EJ_BANKS; e = e + 1) begin
-        if (idx_q[c*EJ_IDX_W+:3] == e[2:0]) begin
-          capture_word[c*W+:W] = {
-            ms_v_rd_data_i[e*EJ_V_W+EJ_V_W-1], ms_v_rd_data_i[e*EJ_V_W+:EJ_V_W]
+    for (lane = 0; lane < EJ_K_MAX; lane = lane + 1) begin
+      capture_word[lane*W+:W] = {W{1'b0}};
+      for (elem = 0; elem < EJ_BANKS; elem = elem + 1) begin
+        if (idx_q[lane*EJ_IDX_W+:3] == elem[2:0]) begin
+          capture_word[lane*W+:W] = {
+            ms_v_rd_data_i[elem*EJ_V_W+EJ_V_W-1], ms_v_rd_data_i[elem*EJ_V_W+:EJ_V_W]
           };
         end
       end
@@ -346,19 +355,19 @@ module ej_esp_pen (
     end else if (state_q == ST_MOVE) begin
       write_en   = 1'b1;
       write_slot = dst_slot;
-      write_word = (group_q == G_SCALE) ? scale_word : port_raw;
+      write_word = (group_q != G_SCALE) ? port_raw : in_block ? scale_word : {W{1'b0}};
     end
   end
 
   always @(posedge clk) begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      if (write_en && (write_slot == s[SLOT_W-1:0])) file_q[s*W+:W] <= write_word;
+    for (slot_w = 0; slot_w < SLOTS; slot_w = slot_w + 1) begin
+      if (write_en && (write_slot == slot_w[SLOT_W-1:0])) file_q[slot_w*W+:W] <= write_word;
     end
-    for (c = 0; c < EJ_K_MAX; c = c + 1) begin
-      if (capture_e12 && (c < k_q)) file_q[(B_BASE+c)*W+:W] <= capture_word[c*W+:W];
-      for (e = 0; e < EJ_K_MAX; e = e + 1) begin
-        if (capture_e22 && (c < k_q) && (row_q == e[1:0])) begin
-          file_q[(Y_BASE+4*e+c)*W+:W] <= capture_word[c*W+:W];
+    for (column = 0; column < EJ_K_MAX; column = column + 1) begin
+      if (capture_e12 && (column < k_q)) file_q[(B_BASE+column)*W+:W] <= capture_word[column*W+:W];
+      for (row = 0; row < EJ_K_MAX; row = row + 1) begin
+        if (capture_e22 && (column < k_q) && (row_q == row[1:0])) begin
+          file_q[(Y_BASE+4*row+column)*W+:W] <= capture_word[column*W+:W];
         end
       end
     end
@@ -375,8 +384,8 @@ module ej_esp_pen (
   wire read_issue = (state_q == ST_READ) && !read_step_q[1];
 
   always @(*) begin
-    for (e = 0; e < EJ_BANKS; e = e + 1) begin
-      read_keep[e] = ({1'b0, e[2:0]} < {k_q, 1'b0});
+    for (keep_elem = 0; keep_elem < EJ_BANKS; keep_elem = keep_elem + 1) begin
+      read_keep[keep_elem] = ({1'b0, keep_elem[2:0]} < {k_q, 1'b0});
     end
     capture_e12 = rd_pipe_q[EJ_MS_LAT] && !rd_e22_pipe_q[EJ_MS_LAT];
     capture_e22 = rd_pipe_q[EJ_MS_LAT] && rd_e22_pipe_q[EJ_MS_LAT];
@@ -408,7 +417,6 @@ module ej_esp_pen (
       group_q <= G_CMUL;
       pass_q <= P_PICK;
       k_q <= {EJ_K_W{1'b0}};
-      idx_q <= {(EJ_K_MAX * EJ_IDX_W) {1'b0}};
       m_q <= 3'd0;
       row_q <= 2'd0;
       item_q <= 4'd0;
@@ -428,7 +436,6 @@ module ej_esp_pen (
         ST_IDLE: begin
           if (pen_start_i) begin
             k_q <= pen_k_i;
-            idx_q <= pen_idx_i;
             pass_q <= P_PICK;
             m_q <= 3'd0;
             row_q <= 2'd0;
@@ -436,9 +443,9 @@ module ej_esp_pen (
             busy_q <= 1'b1;
             state_q <= ST_READ;
             if ((pen_k_i < 3'd2) || (pen_k_i > 3'd4)) begin
-              busy_q  <= 1'b0;
-              done_q  <= 1'b1;
-              state_q <= ST_IDLE;
+              group_q <= G_SCALE;
+              item_q  <= 4'd0;
+              state_q <= ST_MOVE;
             end
           end
         end
@@ -551,29 +558,15 @@ module ej_esp_pen (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= {CNT_W{1'b0}};
-      sum_q <= {SUM_W{1'b0}};
       finish_q <= 1'b0;
-      finish_slot_q <= {SLOT_W{1'b0}};
-      value_q <= {W{1'b0}};
       value_valid_q <= 1'b0;
-      value_slot_q <= {SLOT_W{1'b0}};
       best_q <= {W{1'b0}};
       best_m_q <= 3'd0;
       largest_q <= {W{1'b0}};
     end else begin
       pending_q <= pending_q + {{(CNT_W - 1) {1'b0}}, req_valid_q} - {{(CNT_W - 1) {1'b0}}, result};
       finish_q <= result_dot && (result_kind == TAG_LAST);
-      if (result_dot) begin
-        sum_q <= sum_q + result_acc;
-        finish_slot_q <= result_slot;
-      end else if (finish_q) begin
-        sum_q <= {SUM_W{1'b0}};
-      end
       value_valid_q <= finish_q;
-      if (finish_q) begin
-        value_q <= sum_word;
-        value_slot_q <= finish_slot_q;
-      end
 
       // the largest |d| over the rotations, the smaller m on a tie
       if (value_valid_q && (group_q == G_DET) && ((m_q == 3'd0) || (value_mag > best_mag))) begin
@@ -585,7 +578,6 @@ module ej_esp_pen (
       end
 
       if ((state_q == ST_IDLE) && pen_start_i) begin
-        sum_q <= {SUM_W{1'b0}};
         best_q <= {W{1'b0}};
         best_m_q <= 3'd0;
         largest_q <= {W{1'b0}};
@@ -593,22 +585,33 @@ module ej_esp_pen (
     end
   end
 
-  // outputs
-  reg [16*EJ_A_W-1:0] h_word;
-
-  always @(*) begin
-    for (e = 0; e < 16; e = e + 1) begin
-      h_word[e*EJ_A_W+:EJ_A_W] = {EJ_A_W{1'b0}};
-      if (k_valid && ((e / 4) < k_q) && ((e % 4) < k_q)) begin
-        h_word[e*EJ_A_W+:EJ_A_W] = {
-          {(EJ_A_W - W) {file_q[(Y_BASE+e)*W+W-1]}}, file_q[(Y_BASE+e)*W+:W]
-        };
-      end
+  always @(posedge clk) begin
+    if ((state_q == ST_IDLE) && pen_start_i) begin
+      idx_q <= pen_idx_i;
+      sum_q <= {SUM_W{1'b0}};
+    end else if (result_dot) begin
+      sum_q <= sum_q + result_acc;
+      finish_slot_q <= result_slot;
+    end else if (finish_q) begin
+      sum_q <= {SUM_W{1'b0}};
+    end
+    if (finish_q) begin
+      value_q <= sum_word;
+      value_slot_q <= finish_slot_q;
     end
   end
 
+  // outputs; the scale step clears every entry outside K x K
+  genvar entry;
+  generate
+    for (entry = 0; entry < 16; entry = entry + 1) begin : g_h
+      assign pen_h_o[entry*EJ_A_W+:EJ_A_W] = {
+        {(EJ_A_W - W) {file_q[(Y_BASE+entry)*W+W-1]}}, file_q[(Y_BASE+entry)*W+:W]
+      };
+    end
+  endgenerate
+
   assign pen_done_o = done_q;
-  assign pen_h_o = h_word;
   assign pen_q_o = scale_q;
   assign pen_d_o = {{(EJ_A_W - W) {best_q[W-1]}}, best_q};
   assign pen_m_o = best_m_q;
