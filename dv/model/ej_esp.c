@@ -57,6 +57,13 @@ static int64_t reduce_t(int64_t value)
   return t;
 }
 
+/* pencil values are held in 22 bits */
+static int64_t held(int64_t value)
+{
+  int saturated = 0;
+  return ej_sat(value, 22, &saturated);
+}
+
 /* acc0 of one fresh dot request, b2 and b3 zero */
 static int64_t pair_dot(int64_t x0, int64_t b0, int64_t x1, int64_t b1, int *sat)
 {
@@ -79,7 +86,7 @@ static int64_t product_sum(int terms, const int64_t *x, const int64_t *y, int *s
     int64_t y1 = n + 1 < terms ? reduce_t(y[n + 1]) : 0;
     sum += pair_dot(x[n], reduce_t(y[n]), x1, y1, sat);
   }
-  return ej_round_shift(sum, 16);
+  return held(ej_round_shift(sum, 16));
 }
 
 static int64_t minor2(int64_t a, int64_t b, int64_t c, int64_t d, int *sat)
@@ -266,8 +273,8 @@ static void adjugate(int k, const int64_t x[EJ_K_MAX][EJ_K_MAX], int64_t adj[EJ_
 
   if (k == 2) {
     adj[0][0] = x[1][1];
-    adj[0][1] = -x[0][1];
-    adj[1][0] = -x[1][0];
+    adj[0][1] = held(-x[0][1]);
+    adj[1][0] = held(-x[1][0]);
     adj[1][1] = x[0][0];
     return;
   }
@@ -280,7 +287,7 @@ static void adjugate(int k, const int64_t x[EJ_K_MAX][EJ_K_MAX], int64_t adj[EJ_
         int c1 = l == 0 ? 1 : 0;
         int c2 = l == 2 ? 1 : 2;
         int64_t minor = minor2(x[r1][c1], x[r1][c2], x[r2][c1], x[r2][c2], sat);
-        adj[l][j] = ((j + l) & 1) ? -minor : minor;
+        adj[l][j] = ((j + l) & 1) ? held(-minor) : minor;
       }
     return;
   }
@@ -309,7 +316,7 @@ static void adjugate(int k, const int64_t x[EJ_K_MAX][EJ_K_MAX], int64_t adj[EJ_
         minor = expand3(x[row][cols[0]], p[cols[1]][cols[2]], x[row][cols[1]], p[cols[0]][cols[2]], x[row][cols[2]],
                         p[cols[0]][cols[1]], sat);
       }
-      adj[l][j] = ((j + l) & 1) ? -minor : minor;
+      adj[l][j] = ((j + l) & 1) ? held(-minor) : minor;
     }
 }
 
@@ -326,8 +333,8 @@ static void rotate_pencil(int k, int m, const int64_t e12[EJ_K_MAX][EJ_K_MAX], c
       int32_t r1;
       *sat += ej_lane(EJ_ROT_OP_CMUL, 16, 0, (int32_t)e22[i][c], (int32_t)e12[i][c], pencil_cos[k - 2][m],
                       pencil_sin[k - 2][m], 0, 0, &acc0, &acc1, &r0, &r1);
-      r22[i][c] = r0;
-      r12[i][c] = r1;
+      r22[i][c] = held(r0);
+      r12[i][c] = held(r1);
     }
 }
 
@@ -445,17 +452,18 @@ static void givens_apply(const struct esp_givens *g, int32_t *a, int32_t *b, int
   int64_t acc0 = 0;
   int64_t acc1 = 0;
   int32_t old_a = *a;
+  int saturated = 0;
   int32_t r0;
   int32_t r1;
 
   if (!g->active)
     return;
   if (g->turn > 0) {
-    *a = -*b;
+    *a = (int32_t)ej_sat(-(int64_t)*b, EJ_A_W, &saturated);
     *b = old_a;
   } else if (g->turn < 0) {
     *a = *b;
-    *b = -old_a;
+    *b = (int32_t)ej_sat(-(int64_t)old_a, EJ_A_W, &saturated);
   }
   *sat += ej_lane(EJ_ROT_OP_ROTATE, 0, 0, *a, *b, g->omc, g->sine, 0, 0, &acc0, &acc1, &r0, &r1);
   *a = r0;

@@ -3542,7 +3542,7 @@ static void test_esp_store(void)
   fault = ej_model_store_flip_esp(EJ_MS_FIELD_V, 3, 1, 16, 3, 2, 2, 2, first_reads + 2 + second_reads, &read);
   check(fault == ej_store_fault_word(EJ_MS_FIELD_V, 3, 1, EJ_MS_PHASE_ESP_PEN) && read == first_reads + 2 + second_reads,
         "esprit flip after the second solve found by the pencil pass");
-  fault = ej_model_store_flip_esp(EJ_MS_FIELD_V, 3, 1, 16, 3, 2, 2, 2, first_reads + 6 + second_reads, &read);
+  fault = ej_model_store_flip_esp(EJ_MS_FIELD_V, 3, 1, 16, 3, 2, 2, 2, first_reads + 7 + second_reads, &read);
   check(fault == 0 && read == -1, "esprit flip after the last pencil pass never found");
   fault = ej_model_store_flip_esp(EJ_MS_FIELD_A, 5, 9, 16, 3, 2, 2, 2, first_reads + 2, &read);
   check(fault == 0 && read == -1, "esprit flip outside the block after the accumulation passes never found");

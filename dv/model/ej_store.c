@@ -98,7 +98,7 @@ uint32_t ej_model_store_misread(int row, int col, int other, int m, int sweeps, 
 
 /* Reads of element (row, col) in an ESPRIT job: those of the M x M solve, one in each accumulation pass of G if the
    element is below M, and for K of 2 or more, if the element lies in the 2K x 2K block, those of the second solve
-   and one in each of the K + 2 pencil passes. The block is rewritten between the last accumulation pass and the
+   and one in each of the K + 3 pencil passes. The block is rewritten between the last accumulation pass and the
    second solve, so read n is taken to follow the latest write of the element. */
 int ej_store_read_phase_esp(int row, int col, int m, int sweeps, int k, int passes, int sweeps2, int read)
 {
@@ -107,7 +107,7 @@ int ej_store_read_phase_esp(int row, int col, int m, int sweeps, int k, int pass
   int first_reads = in_first ? 1 + sweeps * (2 * (m % 2 == 0 ? m - 1 : m) + 1) : 0;
   int sub_reads = in_first && k >= 1 ? passes : 0;
   int second_reads = in_block ? 1 + sweeps2 * (2 * (2 * k - 1) + 1) : 0;
-  int pencil_reads = in_block ? k + 2 : 0;
+  int pencil_reads = in_block ? k + 3 : 0;
 
   if (read < 0)
     return -1;
