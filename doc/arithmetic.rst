@@ -2146,6 +2146,10 @@ the quarter turn, exact, followed by the lane ROTATE with 24-bit saturation:
    turn = -1:  (a, b) <- (b, -a)
    (a, b) <- ROT_A(a, b; c', s)
 
+Every element of the working matrix lies below 2^22 in magnitude, so the
+negation of the quarter turn is exact in practice. A negation of -2^23 gives
+2^23 - 1.
+
 A rotation of rows p and p + 1 applies this to (h[p][col], h[p + 1][col]) for
 every column of its range, and a rotation of columns p and p + 1 to
 (h[row][p], h[row][p + 1]) for every row of its range. The element that the
@@ -2164,7 +2168,8 @@ The eigenvalues are then taken from the bottom up. The deflation threshold is
 ``EJ_ESP_DEFLATE`` = 8 and the step cap ``EJ_ESP_QR_CAP`` = 16. With hi = K - 1,
 steps = 0 and the exceptional mark X clear, the following is repeated:
 
-1. If hi = 0, h[0][0] is an eigenvalue and the iteration ends.
+1. If hi < 0 the iteration ends. If hi = 0, h[0][0] is an eigenvalue and
+   the iteration ends.
 2. lo is the smallest index such that |h[i][i-1]| > 8 for every i in
    lo + 1 .. hi.
 3. If lo = hi, h[hi][hi] is an eigenvalue, hi is lowered by one and X is
