@@ -2088,7 +2088,10 @@ columns other than l:
      M_jl = P(x[s][c1], p_c2c3; -x[s][c2], p_c1c3; x[s][c3], p_c1c2)
 
 Because E has orthonormal columns, every minor, cofactor and determinant is
-at most 1 in magnitude (2^20 in Q1.20 units) up to rounding.
+at most 1 in magnitude (2^20 in Q1.20 units) up to rounding. E22', E12',
+every minor and cofactor, d and every entry of N are held as sat_22 of the
+value defined here. With the columns of V orthonormal to rounding no value is
+clamped.
 
 For every m the determinant d_m = det(E22'_m) is formed. The chosen m is the
 one with the largest |d_m|, the smaller m on a tie. With that m, d = d_m and

@@ -1275,8 +1275,9 @@ active module drives them:
    * - ``ej_esp_pen``
      - Reads E from V rows 0 .. 2K - 1 (phase 5) for each of the K + 1 pencil
        rotations, forms the rotated E22' with CMUL, its minors and
-       determinant with DOT, keeps the rotation of the largest |d|, then
-       forms the cofactors, N and the scaled H
+       determinant with DOT, keeps the rotation of the largest |d|, reads E
+       again for that rotation to form the cofactors, then forms N and the
+       scaled H
    * - ``ej_esp_qr``
      - Holds H in flip-flops and runs the Hessenberg reduction, the QR
        steps, the deflation and the complex-pair test, one Givens rotation
@@ -1333,7 +1334,8 @@ lane request and result ports ``esp_rot_*`` and ``rot_*``, the CORDIC ports
      - Reads
    * - Accumulation pass of G (phase 4), one or more per job
      - Rows 0 to M - 1 of V in order, each once per half, half 0 first
-   * - Pencil pass (phase 5), one for each m = 0 .. K, then one for N
+   * - Pencil pass (phase 5), one for each m = 0 .. K, one more for the
+       chosen m before the cofactors, then one for N
      - For i = 0 .. K - 1 in turn, row i and then row K + i of V, half 0
 
 Each pass reads every row it needs exactly once, so a word written with
