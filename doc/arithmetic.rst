@@ -2232,7 +2232,7 @@ Context and record
    * - ANGLE
      - The angles in ascending order, NANG of them
    * - NANG
-     - Number of angles, K or K - 1
+     - Number of angles, K less the number of complex pairs
    * - PEAKM, PEAKE
      - 0
    * - SWEEPS2

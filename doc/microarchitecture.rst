@@ -1332,7 +1332,8 @@ lane request and result ports ``esp_rot_*`` and ``rot_*``, the CORDIC ports
 
    * - Pass
      - Reads
-   * - Accumulation pass of G (phase 4), one or more per job
+   * - Accumulation pass of G (phase 4), 2K + 1 per job: two for the
+       diagonal, then one for each row i < 2K - 1 of G
      - Rows 0 to M - 1 of V in order, each once per half, half 0 first
    * - Pencil pass (phase 5), one for each m = 0 .. K, one more for the
        chosen m before the cofactors, then one for N
