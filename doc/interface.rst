@@ -1571,8 +1571,11 @@ off-norm pass does not change the record. Its word is still read by the
 spectrum's column load if the element lies in one of the K signal columns.
 The load then reports an error of A in the spectrum phase, and the job ends
 STORE_ERROR although its record would have been correct, because the fault is
-real. An A element of any other column corrupted after the last off-norm
-pass, and a V element corrupted after its last read, are never checked.
+real. In a MUSIC job an A element of any other column corrupted after the
+last off-norm pass, and a V element corrupted after its last read, are never
+checked. A TLS-ESPRIT job makes no column load. Its accumulation passes read
+every element below M, and its pencil passes every element of the 2K x 2K
+block after the second solve, as the microarchitecture document lists.
 
 A parity error has these effects:
 
@@ -1595,8 +1598,9 @@ a parity error too.
 
 When a job meets both a parity error and an abort, its code is STORE_ERROR,
 because the fault must reach software. Every parity error belongs to the job
-that was computed when it was found. The last store read of a job is the
-spectrum's, long before the job leaves the engine, so no error can be found
+that was computed when it was found. The last store read of a MUSIC job is
+the spectrum's, and that of a TLS-ESPRIT job its last pencil pass (its last
+accumulation pass for K = 1), long before the job leaves the engine, so no error can be found
 after the job that caused it has moved on. A reset clears ``STORE_FAULT``,
 ``STORE_COUNT``, ``STORE_INJECT`` and ``IRQ_STATUS.STORE_FAULT`` to zero, and
 the jobs in flight are lost as for any reset.
