@@ -24,6 +24,7 @@ module ej_jobq_chk #(
     parameter int CODE_MALFORMED = 1,
     parameter int ALT_LSB = 466,
     parameter int ALT_W = 43,
+    parameter int METHOD_LSB = 510,
     parameter int L_W = 6,
     parameter int D_L_LSB = 96,
     parameter int D_MY_LSB = 184
@@ -276,7 +277,7 @@ module ej_jobq_chk #(
 
   a_ctx_results_zero :
   assert property (jobq_ctx_valid_o |-> jobq_ctx_o[ALT_LSB-1:RESULT_LSB] == '0 &&
-      jobq_ctx_o[CTX_W-1:ALT_LSB+ALT_W] == '0)
+      jobq_ctx_o[METHOD_LSB-1:ALT_LSB+ALT_W] == '0 && jobq_ctx_o[CTX_W-1:METHOD_LSB+1] == '0)
   else $error("ej_jobq_chk: context result fields are not zero");
 
   a_ctx_one_d_alt_zero :
@@ -408,6 +409,7 @@ bind ej_jobq ej_jobq_chk #(
     .CODE_MALFORMED(int'(EJ_CODE_MALFORMED)),
     .ALT_LSB(EJ_X_ALT_L_LSB),
     .ALT_W(EJ_X_JOB_EXP_LSB - EJ_X_ALT_L_LSB),
+    .METHOD_LSB(EJ_X_METHOD_LSB),
     .L_W(EJ_L_W),
     .D_L_LSB(EJ_D_L_LSB),
     .D_MY_LSB(EJ_D_MY_LSB)
