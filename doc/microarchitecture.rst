@@ -64,10 +64,12 @@ and is stable while valid is high. A unit copies every field it does not own.
      - ej_prep
      - Exponent 2 s_job + 12 of the job shift that the pairing fills use
    * - CODE
-     - ej_jobq, any chain unit (ABORTED), ej_jac and ej_spec (STORE_ERROR)
+     - ej_jobq, any chain unit (ABORTED), ej_jac, ej_esp and ej_spec
+       (STORE_ERROR)
      - Status code (``EJ_CODE_*``)
    * - FLAG
-     - ej_jac (SWEEP_CAP), ej_spec (FEWER_PEAKS), ej_cov (ZERO_SIGNAL)
+     - ej_jac and ej_esp (SWEEP_CAP), ej_esp and ej_spec (FEWER_PEAKS),
+       ej_cov (ZERO_SIGNAL)
      - Status flags (``EJ_FLAG_*``)
    * - EXP
      - ej_prep, ej_cov
@@ -1254,9 +1256,14 @@ check, and only the low three bits of ``NX`` reach the sum.
 TLS-ESPRIT (ej_esp)
 -------------------
 
-``ej_esp`` sits between ``ej_mdl`` and ``ej_spec`` and owns the job from its
-input handshake until it hands the context to ``ej_jac`` for the second
-solve, and again from the return until it hands the context to ``ej_spec``.
+``ej_esp`` sits between ``ej_mdl`` and ``ej_spec``. Its owner bit is high
+from the cycle after it takes a context from ``ej_mdl`` up to the cycle in
+which ``ej_jac`` takes the context of the second solve, and again from the
+cycle after it takes the return up to the cycle in which ``ej_spec`` takes
+the context. ``esp_jac_ready_o`` is high in every cycle in which it waits for
+the second solve and low otherwise, and ``esp_ctx_ready_o`` is low from the
+input handshake until ``ej_spec`` takes the context. Every lane of a ROTATE
+request of ``ej_esp`` carries the c' and s of that rotation, or zero.
 Its work is split into four modules that run one after the other and share
 the unit's lane, CORDIC and store requests through an OR, because only the
 active module drives them:
