@@ -1947,11 +1947,11 @@ column c of Cy column K + c. For i ≤ j < 2K:
 
 .. code-block:: text
 
-   G[i][j] = sum over row pairs (r, r + 1) of
-             sat40(Z[r][i] b(Z[r][j]) + Z[r + 1][i] b(Z[r + 1][j]))
-   G[j][i] = G[i][j]
+   P_n     = Z[2n][i] b(Z[2n][j]) + Z[2n + 1][i] b(Z[2n + 1][j])
+   g       = sat40(P_0), then g = sat40(g + P_n) for n = 1, 2, ...
+   G[i][j] = G[j][i] = g after the last row pair
 
-with the row pairs (0, 1), (2, 3) and so on, and Z[M - 1][.] taken as zero
+so G is accumulated on one lane accumulator, with Z[M - 1][.] taken as zero
 for the last pair of an even M. Each column of Z has a norm of at most 2 in
 Q1.20 units, so every G[i][j] is below 2^37.1 in magnitude. The diagonal is
 never negative. G is scaled as ``ej_cov`` scales C:
@@ -1963,7 +1963,10 @@ never negative. G is scaled as ``ej_cov`` scales C:
    AG[i][j] = rnd(G[i][j], sh)        sh >= 0
    AG[i][j] = G[i][j] << -sh          sh < 0
 
-so the trace of AG lies in [1/4, 1/2) in Q1.23 up to rounding. T = 0 cannot
+so the trace of AG lies in [1/4, 1/2) in Q1.23 up to rounding. With
+orthonormal columns no accumulator clamps and G is the exact sum. The passes
+and the entries each computes are those of the implementation, so the SAT of
+the G passes is defined only when no accumulator clamps. T = 0 cannot
 arise from orthonormal columns; it gives sh = 0 and AG = 0. AG is exactly
 symmetric because each pair is computed once.
 

@@ -1327,7 +1327,9 @@ active module drives them:
 
 The other ports (``esp_own_o``, ``jobq_abort_i``, ``ms_perr_valid_i``, the
 lane request and result ports ``esp_rot_*`` and ``rot_*``, the CORDIC ports
-``esp_cor_*`` and ``cor_*``, and ``ms_v_rd_data_i``) follow ``ej_spec``. ``ej_jac`` gains ``esp_jac_valid_i``,
+``esp_cor_*`` and ``cor_*``, and ``ms_v_rd_data_i``) follow ``ej_spec``, except that ``ej_esp`` has no
+``cor_shift_i`` and no read column bit, because it issues no RECIP and reads
+rows only. ``ej_jac`` gains ``esp_jac_valid_i``,
 ``esp_jac_ctx_i``, ``jac_esp_valid_o`` and ``esp_jac_ready_i``. Its
 ``jac_ctx_valid_o`` is raised only for a context with PASS clear and
 ``jac_esp_valid_o`` only for one with PASS set, both with ``jac_ctx_o``, and
@@ -1341,7 +1343,8 @@ lane request and result ports ``esp_rot_*`` and ``rot_*``, the CORDIC ports
      - Reads
    * - Accumulation pass of G (phase 4), 2K + 1 per job: two for the
        diagonal, then one for each row i < 2K - 1 of G
-     - Rows 0 to M - 1 of V in order, each once per half, half 0 first
+     - Rows 0 to M - 1 of V in order, half 0 and then, for M above 8, half 1
+       of each row, once per accumulation pass
    * - Pencil pass (phase 5), one for each m = 0 .. K, one more for the
        chosen m before the cofactors, then one for N
      - For i = 0 .. K - 1 in turn, row i and then row K + i of V, half 0
