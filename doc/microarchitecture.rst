@@ -64,10 +64,12 @@ and is stable while valid is high. A unit copies every field it does not own.
      - ej_prep
      - Exponent 2 s_job + 12 of the job shift that the pairing fills use
    * - CODE
-     - ej_jobq, any chain unit (ABORTED), ej_jac and ej_spec (STORE_ERROR)
+     - ej_jobq, any chain unit (ABORTED), ej_jac, ej_esp and ej_spec
+       (STORE_ERROR)
      - Status code (``EJ_CODE_*``)
    * - FLAG
-     - ej_jac (SWEEP_CAP), ej_spec (FEWER_PEAKS), ej_cov (ZERO_SIGNAL)
+     - ej_jac and ej_esp (SWEEP_CAP), ej_esp and ej_spec (FEWER_PEAKS),
+       ej_cov (ZERO_SIGNAL)
      - Status flags (``EJ_FLAG_*``)
    * - EXP
      - ej_prep, ej_cov
@@ -1254,9 +1256,14 @@ check, and only the low three bits of ``NX`` reach the sum.
 TLS-ESPRIT (ej_esp)
 -------------------
 
-``ej_esp`` sits between ``ej_mdl`` and ``ej_spec`` and owns the job from its
-input handshake until it hands the context to ``ej_jac`` for the second
-solve, and again from the return until it hands the context to ``ej_spec``.
+``ej_esp`` sits between ``ej_mdl`` and ``ej_spec``. Its owner bit is high
+from the cycle after it takes a context from ``ej_mdl`` up to the cycle in
+which ``ej_jac`` takes the context of the second solve, and again from the
+cycle after it takes the return up to the cycle in which ``ej_spec`` takes
+the context. ``esp_jac_ready_o`` is high in every cycle in which it waits for
+the second solve and low otherwise, and ``esp_ctx_ready_o`` is low from the
+input handshake until ``ej_spec`` takes the context. Every lane of a ROTATE
+request of ``ej_esp`` carries the c' and s of that rotation, or zero.
 Its work is split into four modules that run one after the other and share
 the unit's lane, CORDIC and store requests through an OR, because only the
 active module drives them:
@@ -1320,7 +1327,9 @@ active module drives them:
 
 The other ports (``esp_own_o``, ``jobq_abort_i``, ``ms_perr_valid_i``, the
 lane request and result ports ``esp_rot_*`` and ``rot_*``, the CORDIC ports
-``esp_cor_*`` and ``cor_*``, and ``ms_v_rd_data_i``) follow ``ej_spec``. ``ej_jac`` gains ``esp_jac_valid_i``,
+``esp_cor_*`` and ``cor_*``, and ``ms_v_rd_data_i``) follow ``ej_spec``, except that ``ej_esp`` has no
+``cor_shift_i`` and no read column bit, because it issues no RECIP and reads
+rows only. ``ej_jac`` gains ``esp_jac_valid_i``,
 ``esp_jac_ctx_i``, ``jac_esp_valid_o`` and ``esp_jac_ready_i``. Its
 ``jac_ctx_valid_o`` is raised only for a context with PASS clear and
 ``jac_esp_valid_o`` only for one with PASS set, both with ``jac_ctx_o``, and
@@ -1334,7 +1343,8 @@ lane request and result ports ``esp_rot_*`` and ``rot_*``, the CORDIC ports
      - Reads
    * - Accumulation pass of G (phase 4), 2K + 1 per job: two for the
        diagonal, then one for each row i < 2K - 1 of G
-     - Rows 0 to M - 1 of V in order, each once per half, half 0 first
+     - Rows 0 to M - 1 of V in order, half 0 and then, for M above 8, half 1
+       of each row, once per accumulation pass
    * - Pencil pass (phase 5), one for each m = 0 .. K, one more for the
        chosen m before the cofactors, then one for N
      - For i = 0 .. K - 1 in turn, row i and then row K + i of V, half 0
