@@ -20,6 +20,6 @@ $(ESP_OUT)/Vtb_esp: $(ESP_RTL) $(ESP_DV) $(ESP_MODEL) $(wildcard dv/model/*.h) $
 test-esp: $(ESP_OUT)/Vtb_esp
 	@for seed in $(ESP_SEEDS); do \
 	  $(ESP_OUT)/Vtb_esp $(VRUN) +seed=$$seed > $(ESP_OUT)/seed$$seed.log 2>&1; \
-	  status=$$?; tail -n 3 $(ESP_OUT)/seed$$seed.log; \
+	  status=$$?; grep -A 40 -E "^(PASS|FAIL): " $(ESP_OUT)/seed$$seed.log || tail -n 20 $(ESP_OUT)/seed$$seed.log; \
 	  [ $$status -eq 0 ] && grep -q "^PASS: " $(ESP_OUT)/seed$$seed.log || exit 1; \
 	done

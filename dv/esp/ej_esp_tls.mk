@@ -20,6 +20,6 @@ $(ESP_TLS_OUT)/Vtb_esp_tls: $(ESP_TLS_RTL) $(ESP_TLS_DV) $(ESP_TLS_MODEL) $(wild
 test-esp-tls: $(ESP_TLS_OUT)/Vtb_esp_tls
 	@for seed in $(ESP_TLS_SEEDS); do \
 	  $(ESP_TLS_OUT)/Vtb_esp_tls $(VRUN) +seed=$$seed > $(ESP_TLS_OUT)/seed$$seed.log 2>&1; \
-	  status=$$?; tail -n 3 $(ESP_TLS_OUT)/seed$$seed.log; \
+	  status=$$?; grep -A 40 -E "^(PASS|FAIL): " $(ESP_TLS_OUT)/seed$$seed.log || tail -n 20 $(ESP_TLS_OUT)/seed$$seed.log; \
 	  [ $$status -eq 0 ] && grep -q "^PASS: " $(ESP_TLS_OUT)/seed$$seed.log || exit 1; \
 	done
