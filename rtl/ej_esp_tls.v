@@ -275,7 +275,10 @@ module ej_esp_tls (
     end
   end
 
-  // rows 2p to 2p + 3 of the pair being formed, the k signal columns of each
+  // window of rows 2p to 2p + 3, k signal columns each
+  // It is cleared while idle, so every lane operand is zero then. Row 2p + 4
+  // lands in slot 2 in the cycle that pair p issues, as slots 0 and 1 take
+  // slots 2 and 3, which lets the row reads run back to back.
   reg [SLOT_W-1:0] tls_win_q[0:SLOTS-1][0:EJ_K_MAX-1];
 
   reg tls_issue_q;
@@ -380,6 +383,8 @@ module ej_esp_tls (
   end
 
   // pair requests and results in flight
+  // A running dotacc sum clamps at 40 bits, where the g of the arithmetic adds
+  // clamped pairs, and the two differ only when an accumulator clamps.
   reg [PEND_W-1:0] tls_pend_q;
   reg tls_first_q;
 
