@@ -289,6 +289,7 @@ module tb_esp;
       .ms_a_rd_keep_i  ('0),
       .ms_a_rd_off_i   (1'b0),
       .ms_v_rd_keep_i  (esp_own ? esp_v_rd_keep : '0),
+      .ms_v_rd_phase_i (esp_own ? esp_rd_phase : '0),
       .ms_a_wr_inject_i(1'b0),
       .ms_v_wr_inject_i(1'b0),
       .ms_perr_valid_o (ms_perr_valid),
@@ -408,6 +409,9 @@ module tb_esp;
 
   // unit requests only while it holds the job
   bit expect_parity = 1'b0;
+  int reports = 0;
+  logic [EJ_MS_PHASE_W-1:0] report_phase;
+  logic report_field;
 
   always @(posedge clk) begin
     if (rst_n && !esp_own) begin
@@ -415,12 +419,16 @@ module tb_esp;
           (|esp_rot_a0) || (|esp_rot_b0) || (|esp_cor_x) || (|esp_rd_phase))
         fail($sformatf("request without ownership at %0t", $time));
     end
-    if (rst_n && esp_v_rd_en && esp_rd_phase != EJ_MS_PHASE_ESP_SUB &&
-        esp_rd_phase != EJ_MS_PHASE_ESP_PEN)
-      fail($sformatf("read phase %0d at %0t", esp_rd_phase, $time));
+    if (rst_n && !esp_v_rd_en && esp_rd_phase != '0)
+      fail($sformatf("read phase %0d without a read at %0t", esp_rd_phase, $time));
     if (rst_n && esp_v_rd_en && (esp_a_wr_en || esp_v_wr_en))
       fail($sformatf("read and write in one cycle at %0t", $time));
     if (rst_n && ms_perr_valid && !expect_parity) fail($sformatf("parity report at %0t", $time));
+    if (rst_n && ms_perr_valid) begin
+      reports++;
+      report_phase = ms_perr_phase;
+      report_field = ms_perr_field;
+    end
   end
 
   // phase of every read: the subspace before the second solve, the pencil after it
@@ -561,11 +569,14 @@ module tb_esp;
     mdl_ctx_valid = 1'b0;
     mdl_ctx = '0;
     if (kind == RUN_FLIP) begin
+      // The store checker expects a row read of V to report the V pass, not the
+      // phases of ej_esp, so its report check is held off here and the report
+      // is checked below instead.
+      $assertoff(0, u_ms.u_mstore_chk.report_after_kept_v);
+      reports = 0;
       // a V element of a signal column in row 1, read by the first accumulation pass
-      int b = (1 + idx[0]) % 8;
-      int w = 2 + idx[0] / 8;
       expect_parity = 1'b1;
-      flip_v(b, w, 3);
+      flip_v((1 + idx[0]) % 8, 2 + idx[0] / 8, 3);
     end
     cycles = 0;
     while (!esp_ctx_valid && !esp_jac_valid && cycles < 20000) begin
@@ -618,6 +629,12 @@ module tb_esp;
     spec_ctx_ready = 1'b0;
     jobq_abort = 1'b0;
     repeat (3) @(negedge clk);
+    if (kind == RUN_FLIP) begin
+      check(reports == 1 && report_field == 1'b1 && report_phase == EJ_MS_PHASE_ESP_SUB,
+            $sformatf("%s: %0d reports, field %0d, phase %0d", name, reports, report_field,
+                      report_phase));
+      $asserton(0, u_ms.u_mstore_chk.report_after_kept_v);
+    end
     expect_parity = 1'b0;
     check(!esp_own, $sformatf("%s: own after the hand-off", name));
     jobs++;

@@ -214,6 +214,7 @@ module tb_esp_tls;
       .ms_a_rd_keep_i  ('0),
       .ms_a_rd_off_i   (1'b0),
       .ms_v_rd_keep_i  (busy ? tls_v_rd_keep : '0),
+      .ms_v_rd_phase_i (busy & tls_v_rd_en ? EJ_MS_PHASE_ESP_SUB : '0),
       .ms_a_wr_inject_i(1'b0),
       .ms_v_wr_inject_i(1'b0),
       .ms_perr_valid_o (ms_perr_valid),
