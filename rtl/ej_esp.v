@@ -621,7 +621,7 @@ module ej_esp (
   assign esp_ms_v_rd_line_o = tls_ms_v_rd_line | pen_ms_v_rd_line;
   assign esp_ms_v_rd_half_o = tls_ms_v_rd_half | pen_ms_v_rd_half;
   assign esp_ms_v_rd_keep_o = tls_ms_v_rd_keep | pen_ms_v_rd_keep;
-  assign esp_ms_rd_phase_o = tls_run ? EJ_MS_PHASE_ESP_SUB :
-      (pen_run ? EJ_MS_PHASE_ESP_PEN : {EJ_MS_PHASE_W{1'b0}});
+  assign esp_ms_rd_phase_o = tls_ms_v_rd_en ? EJ_MS_PHASE_ESP_SUB :
+      (pen_ms_v_rd_en ? EJ_MS_PHASE_ESP_PEN : {EJ_MS_PHASE_W{1'b0}});
 
 endmodule
