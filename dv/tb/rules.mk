@@ -21,7 +21,9 @@ TOP_NAMES := smoke_m4 smoke_m4_waits desc_checks bus_errors priority res_full co
   store_doppler store_prefetch_abort speed_n8 speed_n8_cap_forced compat10 compat12 ring_reach \
   store_inject_back store_addr_m4 store_addr_m16 two_d_basic two_d_sources two_d_abort two_d_store \
   two_d_reset two_d_flow two_d_malformed two_d_limits two_d_hold_abort two_d_store_arm0 \
-  two_d_abort_wide two_d_abort_search speed_2d speed_2d_n8 full_flight
+  two_d_abort_wide two_d_abort_search speed_2d speed_2d_n8 full_flight \
+  esprit_basic esprit_edges esprit_two_d esprit_mixed esprit_malformed esprit_abort esprit_store \
+  esprit_reset
 TOP_TARGETS := $(addprefix test-top-,$(TOP_NAMES))
 
 TESTS += $(TOP_TARGETS)
@@ -71,14 +73,18 @@ $(TOP_RANDOM_TARGETS): test-top-random-%: $(TOP_OUT)/Vtb_top
 	  if [ $$status -ne 0 ] || ! grep -q "^PASS random" $(TOP_OUT)/random-$*.log; then echo "FAIL random-$*"; exit 1; fi
 
 # float references and the accuracy and resolution targets
-TOP_PY_TARGETS := test-top-accuracy test-top-resolution test-top-resolution_2d
+TOP_PY_TARGETS := test-top-accuracy test-top-resolution test-top-resolution_2d test-esprit-ref
 TESTS += $(TOP_PY_TARGETS)
 
 .PHONY: $(TOP_PY_TARGETS) top-cases resolution-auto resolution-doppler mdl-rate resolution-2d \
-  resolution-2d-auto resolution-2d-same-u resolution-2d-same-u-auto
+  resolution-2d-auto resolution-2d-same-u resolution-2d-same-u-auto resolution-esprit \
+  resolution-esprit-auto esprit-qr-study
 
 test-top-accuracy: $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/accuracy.py --lib $< --jobs 200
+
+test-esprit-ref:
+	$(PYTHON) dv/scen/esprit_ref.py --check
 
 # the scripts write the trials as one scenario file, run it through the top
 # level with +test=scenario and score the records it writes back
@@ -119,11 +125,25 @@ resolution-2d-same-u-auto: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/resolution_2d.py --lib $(BUILD)/model/libejmodel.so --trials 500 --same-u \
 	  --k 0 --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_2d_same_u_auto
 
+# TLS-ESPRIT figures against the float64 unitary TLS-ESPRIT, and the float
+# model of the QR iteration that sets its step cap
+resolution-esprit: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution_esprit.py --lib $(BUILD)/model/libejmodel.so --trials 500 \
+	  --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_esprit
+
+resolution-esprit-auto: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
+	$(PYTHON) dv/scen/resolution_esprit.py --lib $(BUILD)/model/libejmodel.so --trials 500 --k 0 \
+	  --sim $(TOP_OUT)/Vtb_top --out $(TOP_OUT)/resolution_esprit_auto
+
+esprit-qr-study:
+	$(PYTHON) dv/scen/esprit_qr_study.py --trials 2000
+
 mdl-rate: $(TOP_OUT)/Vtb_top $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/mdl_rate.py --lib $(BUILD)/model/libejmodel.so --trials 200 \
 	  --sim $(TOP_OUT)/Vtb_top --rtl-trials 10 --out $(TOP_OUT)/mdl_rate --cells 1 4
 
 # rewrites the scenario files read by the top-level tests
-top-cases:
+top-cases: $(BUILD)/model/libejmodel.so
 	$(PYTHON) dv/scen/gen_scenarios.py --seed 1
 	$(PYTHON) dv/scen/gen_2d.py --seed 2
+	$(PYTHON) dv/scen/gen_esprit.py --seed 3 --lib $(BUILD)/model/libejmodel.so
