@@ -1,5 +1,6 @@
 module ej_jobq_prop #(
-    parameter BOUNDED = 0
+    parameter BOUNDED = 0,
+    parameter UNITS = 0
 ) (
     clk,
     rst_n,
@@ -28,6 +29,9 @@ module ej_jobq_prop #(
     chain_abort_i,
     chain_store_error_i,
     chain_result_i,
+    unit_go_i,
+    chain_method_i,
+    chain_kbig_i,
     dma_rec_ready_i,
     dma_rec_done_valid_i,
     dma_rec_done_err_i
@@ -64,6 +68,9 @@ module ej_jobq_prop #(
   input logic chain_abort_i;
   input logic chain_store_error_i;
   input logic [EJ_CTX_W-1:0] chain_result_i;
+  input logic [EJ_OWN_W-1:0] unit_go_i;
+  input logic chain_method_i;
+  input logic chain_kbig_i;
   input logic dma_rec_ready_i;
   input logic dma_rec_done_valid_i;
   input logic dma_rec_done_err_i;
@@ -79,7 +86,8 @@ module ej_jobq_prop #(
   localparam SEQ_W = 3;
   localparam FLIGHT_W = 3;
   localparam TAG_W = 32;
-  localparam [FLIGHT_W-1:0] FLIGHT_MAX = 1 + CHAIN_DEPTH + 1;
+  localparam CHAIN_JOBS = UNITS ? 1 : CHAIN_DEPTH;
+  localparam [FLIGHT_W-1:0] FLIGHT_MAX = 1 + CHAIN_JOBS + 1;
 
   logic [EJ_RING_IDX_W-1:0] jobq_urg_cons_o;
   logic [EJ_RING_IDX_W-1:0] jobq_nrm_cons_o;
@@ -294,9 +302,13 @@ module ej_jobq_prop #(
   logic ctx_last;
   logic job_out;
 
-  assign prep_ctx_ready_i = chain_take_i && (chain_count_q < CHAIN_DEPTH);
-  assign spec_ctx_valid_i = chain_give_i && (chain_count_q != 0);
-  assign chain_code = (chain_code_q[0] != EJ_CODE_OK) ? chain_code_q[0] :
+  logic unit_prep_ready;
+  logic unit_spec_valid;
+  logic [EJ_CODE_W-1:0] unit_spec_code;
+
+  assign prep_ctx_ready_i = UNITS ? unit_prep_ready : chain_take_i && (chain_count_q < CHAIN_DEPTH);
+  assign spec_ctx_valid_i = UNITS ? unit_spec_valid : chain_give_i && (chain_count_q != 0);
+  assign chain_code = UNITS ? unit_spec_code : (chain_code_q[0] != EJ_CODE_OK) ? chain_code_q[0] :
       chain_store_error_i ? EJ_CODE_STORE_ERROR : chain_abort_i ? EJ_CODE_ABORTED : EJ_CODE_OK;
   assign chain_flag = chain_result_i[EJ_X_FLAG_LSB+:EJ_FLAG_W];
   assign chain_mark = {arm1_q, chain_tag_q[0][SEQ_W-1:0]};
@@ -783,6 +795,257 @@ module ej_jobq_prop #(
         cover (abort_age_q == ABORT_MAX);
       end
     end
+  end
+
+  // Compute chain as six units. Each unit holds at most one context, owns the
+  // chain from the cycle after its input handshake up to its output handshake,
+  // offers its context when its work ends and keeps the offer until taken.
+  // ej_esp hands an ESPRIT context of K >= 2 to ej_jac with PASS set and waits
+  // for it without owning the chain, and ej_jac routes by PASS.
+  localparam U_SEQ = 0;
+  localparam U_ARM = SEQ_W;
+  localparam U_PASS = U_ARM + 1;
+  localparam U_CODE = U_PASS + 1;
+  localparam U_METHOD = U_CODE + EJ_CODE_W;
+  localparam U_KBIG = U_METHOD + 1;
+  localparam UNIT_W = U_KBIG + 1;
+
+  logic [EJ_OWN_W-1:0] own;
+
+  if (UNITS) begin : g_units
+    logic [EJ_OWN_W-1:0] hold_q;
+    logic [EJ_OWN_W-1:0] offer_q;
+    logic [UNIT_W-1:0] unit_q[EJ_OWN_W];
+    logic esp_to_jac_q;
+    logic esp_wait_q;
+    logic esp_back_q;
+    logic jac_from_esp_q;
+    logic arm1_due_q;
+    logic job_method_q;
+    logic [SEQ_W-1:0] job_seq_q;
+    logic loop_open_q;
+    logic loop_done_q;
+
+    // hops
+    logic prep_in;
+    logic arm1_start;
+    logic cov_in;
+    logic jac_from_cov;
+    logic jac_from_esp;
+    logic jac_in;
+    logic mdl_in;
+    logic esp_from_jac;
+    logic esp_in;
+    logic spec_in;
+    logic cov_jac_valid;
+    logic esp_jac_valid;
+    logic jac_mdl_valid;
+    logic jac_esp_valid;
+    logic esp_spec_valid;
+    logic [EJ_OWN_W-1:0] go;
+    logic [EJ_OWN_W-1:0] give;
+    logic [EJ_CODE_W-1:0] go_code[EJ_OWN_W];
+
+    assign own = hold_q;
+    assign cov_jac_valid = offer_q[EJ_OWN_COV];
+    assign esp_jac_valid = offer_q[EJ_OWN_ESP] && esp_to_jac_q;
+    assign esp_spec_valid = offer_q[EJ_OWN_ESP] && !esp_to_jac_q;
+    assign jac_mdl_valid = offer_q[EJ_OWN_JAC] && !unit_q[EJ_OWN_JAC][U_PASS];
+    assign jac_esp_valid = offer_q[EJ_OWN_JAC] && unit_q[EJ_OWN_JAC][U_PASS];
+
+    assign unit_prep_ready = own == 0 && chain_count_q == 0;
+    assign arm1_start = arm1_due_q && own == 0;
+    assign prep_in = ctx_out || arm1_start;
+    assign cov_in = offer_q[EJ_OWN_PREP] && !hold_q[EJ_OWN_COV];
+    assign jac_from_cov = cov_jac_valid && !hold_q[EJ_OWN_JAC];
+    assign jac_from_esp = esp_jac_valid && !hold_q[EJ_OWN_JAC];
+    assign jac_in = jac_from_cov || jac_from_esp;
+    assign mdl_in = jac_mdl_valid && !hold_q[EJ_OWN_MDL];
+    assign esp_from_jac = jac_esp_valid && esp_wait_q;
+    assign esp_in = offer_q[EJ_OWN_MDL] && !hold_q[EJ_OWN_ESP] && !esp_wait_q;
+    assign spec_in = esp_spec_valid && !hold_q[EJ_OWN_SPEC];
+    assign unit_spec_valid = offer_q[EJ_OWN_SPEC];
+    assign unit_spec_code = unit_q[EJ_OWN_SPEC][U_CODE+:EJ_CODE_W];
+
+    assign give[EJ_OWN_PREP] = cov_in;
+    assign give[EJ_OWN_COV] = jac_from_cov;
+    assign give[EJ_OWN_JAC] = mdl_in || esp_from_jac;
+    assign give[EJ_OWN_MDL] = esp_in;
+    assign give[EJ_OWN_ESP] = jac_from_esp || spec_in;
+    assign give[EJ_OWN_SPEC] = ctx_in;
+
+    // end of work, with the code a unit may set at a step boundary
+    for (genvar u = 0; u < EJ_OWN_W; u++) begin : g_go
+      assign go[u] = unit_go_i[u] && hold_q[u] && !offer_q[u];
+      assign go_code[u] = (unit_q[u][U_CODE+:EJ_CODE_W] != EJ_CODE_OK) ? unit_q[u][U_CODE+:EJ_CODE_W] :
+          (chain_store_error_i && (u == EJ_OWN_JAC || u == EJ_OWN_ESP || u == EJ_OWN_SPEC)) ?
+          EJ_CODE_STORE_ERROR : chain_abort_i ? EJ_CODE_ABORTED : EJ_CODE_OK;
+    end
+
+    logic esp_solve;
+
+    assign esp_solve = !esp_back_q && unit_q[EJ_OWN_ESP][U_METHOD] && unit_q[EJ_OWN_ESP][U_KBIG] &&
+        go_code[EJ_OWN_ESP] == EJ_CODE_OK;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_q <= '0;
+        offer_q <= '0;
+        esp_to_jac_q <= 1'b0;
+        esp_wait_q <= 1'b0;
+        esp_back_q <= 1'b0;
+        arm1_due_q <= 1'b0;
+        loop_open_q <= 1'b0;
+        loop_done_q <= 1'b0;
+      end else begin
+        for (int u = 0; u < EJ_OWN_W; u++) begin
+          if (give[u]) begin
+            hold_q[u]  <= 1'b0;
+            offer_q[u] <= 1'b0;
+          end else if (go[u]) begin
+            offer_q[u] <= 1'b1;
+          end
+        end
+        if (prep_in) hold_q[EJ_OWN_PREP] <= 1'b1;
+        if (cov_in) hold_q[EJ_OWN_COV] <= 1'b1;
+        if (jac_in) hold_q[EJ_OWN_JAC] <= 1'b1;
+        if (mdl_in) hold_q[EJ_OWN_MDL] <= 1'b1;
+        if (esp_in || esp_from_jac) hold_q[EJ_OWN_ESP] <= 1'b1;
+        if (spec_in) hold_q[EJ_OWN_SPEC] <= 1'b1;
+
+        if (go[EJ_OWN_ESP]) esp_to_jac_q <= esp_solve;
+        if (jac_from_esp) esp_wait_q <= 1'b1;
+        else if (esp_from_jac) esp_wait_q <= 1'b0;
+        if (esp_from_jac) esp_back_q <= 1'b1;
+        else if (spec_in) esp_back_q <= 1'b0;
+
+        if (ctx_in && !ctx_last) arm1_due_q <= 1'b1;
+        else if (arm1_start) arm1_due_q <= 1'b0;
+
+        if (jac_from_esp) loop_open_q <= 1'b1;
+        else if (esp_from_jac) loop_open_q <= 1'b0;
+        if (esp_from_jac) loop_done_q <= 1'b1;
+        else if (spec_in) loop_done_q <= 1'b0;
+      end
+    end
+
+    // contexts, each unit copying the fields it does not own
+    always_ff @(posedge clk) begin
+      if (ctx_out) begin
+        job_method_q <= chain_method_i;
+        job_seq_q <= out_seq_q;
+      end
+      if (ctx_out) begin
+        unit_q[EJ_OWN_PREP] <= '0;
+        unit_q[EJ_OWN_PREP][U_SEQ+:SEQ_W] <= out_seq_q;
+        unit_q[EJ_OWN_PREP][U_CODE+:EJ_CODE_W] <= out_code;
+        unit_q[EJ_OWN_PREP][U_METHOD] <= chain_method_i;
+      end else if (arm1_start) begin
+        unit_q[EJ_OWN_PREP] <= '0;
+        unit_q[EJ_OWN_PREP][U_SEQ+:SEQ_W] <= job_seq_q;
+        unit_q[EJ_OWN_PREP][U_ARM] <= 1'b1;
+        unit_q[EJ_OWN_PREP][U_METHOD] <= job_method_q;
+      end
+      for (int u = 0; u < EJ_OWN_W; u++) begin
+        if (go[u]) unit_q[u][U_CODE+:EJ_CODE_W] <= go_code[u];
+      end
+      if (go[EJ_OWN_MDL]) unit_q[EJ_OWN_MDL][U_KBIG] <= chain_kbig_i;
+      if (go[EJ_OWN_ESP]) unit_q[EJ_OWN_ESP][U_PASS] <= esp_solve;
+      if (cov_in) unit_q[EJ_OWN_COV] <= unit_q[EJ_OWN_PREP];
+      if (jac_from_cov) unit_q[EJ_OWN_JAC] <= unit_q[EJ_OWN_COV];
+      if (jac_from_esp) unit_q[EJ_OWN_JAC] <= unit_q[EJ_OWN_ESP];
+      if (mdl_in) unit_q[EJ_OWN_MDL] <= unit_q[EJ_OWN_JAC];
+      if (esp_in) unit_q[EJ_OWN_ESP] <= unit_q[EJ_OWN_MDL];
+      if (esp_from_jac) begin
+        unit_q[EJ_OWN_ESP][U_CODE+:EJ_CODE_W] <= unit_q[EJ_OWN_JAC][U_CODE+:EJ_CODE_W];
+        unit_q[EJ_OWN_ESP][U_PASS] <= 1'b0;
+      end
+      if (spec_in) unit_q[EJ_OWN_SPEC] <= unit_q[EJ_OWN_ESP];
+      if (jac_in) jac_from_esp_q <= jac_from_esp;
+    end
+
+    // one owner, one offer to ej_jac, routing by PASS, one context in the chain
+    always_comb begin
+      if (rst_n) begin
+        assert ((own & (own - 1'b1)) == 0);
+        assert (!(cov_jac_valid && esp_jac_valid));
+        assert ((offer_q & ~hold_q) == 0);
+        if (hold_q[EJ_OWN_JAC]) assert (unit_q[EJ_OWN_JAC][U_PASS] == jac_from_esp_q);
+        if (jac_esp_valid) assert (esp_wait_q && loop_open_q);
+        if (jac_mdl_valid) assert (!esp_wait_q && !hold_q[EJ_OWN_MDL]);
+        if (esp_wait_q) assert (own == (1 << EJ_OWN_JAC) && jac_from_esp_q);
+        assert (esp_wait_q == loop_open_q);
+        if (hold_q[EJ_OWN_ESP]) assert (esp_back_q == loop_done_q);
+        if (jac_from_esp) assert (!loop_open_q && !loop_done_q);
+        if (spec_in) assert (!loop_open_q);
+        if (jac_from_cov || cov_in || mdl_in || esp_in) assert (!esp_back_q && !loop_done_q);
+        if (own != 0 || esp_wait_q) assert (chain_count_q == 1);
+        if (prep_in) assert (own == 0 && !esp_wait_q);
+        if (arm1_due_q) assert (arm1_q && own == 0 && !esp_wait_q);
+        if (chain_count_q != 0 && !arm1_due_q) assert (own != 0 || esp_wait_q);
+        for (int u = 0; u < EJ_OWN_W; u++) begin
+          if (hold_q[u]) begin
+            assert (unit_q[u][U_SEQ+:SEQ_W] == job_seq_q);
+            assert (unit_q[u][U_ARM] == arm1_q);
+            assert (unit_q[u][U_METHOD] == job_method_q);
+            if (u != EJ_OWN_JAC && u != EJ_OWN_ESP) assert (!unit_q[u][U_PASS]);
+            if (unit_q[u][U_CODE+:EJ_CODE_W] != EJ_CODE_OK) begin
+              assert (unit_q[u][U_CODE+:EJ_CODE_W] == chain_code_q[0] ||
+                      chain_code_q[0] == EJ_CODE_OK &&
+                      (unit_q[u][U_CODE+:EJ_CODE_W] == EJ_CODE_ABORTED ||
+                       unit_q[u][U_CODE+:EJ_CODE_W] == EJ_CODE_STORE_ERROR));
+            end
+            if (chain_code_q[0] != EJ_CODE_OK && !arm1_q) assert (unit_q[u][U_CODE+:EJ_CODE_W] == chain_code_q[0]);
+          end
+        end
+        if (esp_wait_q) begin
+          assert (unit_q[EJ_OWN_ESP][U_SEQ+:SEQ_W] == job_seq_q && unit_q[EJ_OWN_ESP][U_PASS]);
+          assert (unit_q[EJ_OWN_ESP][U_CODE+:EJ_CODE_W] == EJ_CODE_OK);
+        end
+        if (hold_q[EJ_OWN_ESP] && !esp_back_q) assert (!unit_q[EJ_OWN_ESP][U_PASS] || offer_q[EJ_OWN_ESP]);
+        if (chain_count_q != 0) assert (job_seq_q == write_seq_q + {2'b00, format_q});
+        if (esp_from_jac) begin
+          assert (unit_q[EJ_OWN_JAC][U_SEQ+:SEQ_W] == unit_q[EJ_OWN_ESP][U_SEQ+:SEQ_W]);
+          assert (unit_q[EJ_OWN_JAC][U_ARM] == unit_q[EJ_OWN_ESP][U_ARM]);
+        end
+        if (!unit_q[EJ_OWN_JAC][U_PASS] && hold_q[EJ_OWN_JAC]) assert (!unit_q[EJ_OWN_JAC][U_KBIG]);
+      end
+    end
+
+    if (BOUNDED) begin : g_unit_wait
+      logic [WAIT_W-1:0] unit_wait_q[EJ_OWN_W];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (int u = 0; u < EJ_OWN_W; u++) unit_wait_q[u] <= '0;
+        end else begin
+          for (int u = 0; u < EJ_OWN_W; u++) begin
+            unit_wait_q[u] <= (hold_q[u] && !offer_q[u] && !go[u]) ? unit_wait_q[u] + 1'b1 : '0;
+          end
+        end
+      end
+
+      always_comb begin
+        for (int u = 0; u < EJ_OWN_W; u++) begin
+          if (rst_n && hold_q[u] && !offer_q[u] && unit_wait_q[u] == CHAIN_WAIT - 1) assume (unit_go_i[u]);
+        end
+      end
+    end
+
+    // non-vacuity
+    always_comb begin
+      if (rst_n) begin
+        cover (esp_from_jac && unit_q[EJ_OWN_JAC][U_CODE+:EJ_CODE_W] == EJ_CODE_OK && arm1_q);
+        cover (esp_from_jac && unit_q[EJ_OWN_JAC][U_CODE+:EJ_CODE_W] == EJ_CODE_STORE_ERROR);
+        cover (ctx_in && loop_done_q && ctx_last && chain_code == EJ_CODE_OK);
+        cover (ctx_in && !job_method_q && chain_two_d_q[0] && arm1_q);
+      end
+    end
+  end else begin : g_queue
+    assign own = '0;
+    assign unit_prep_ready = 1'b0;
+    assign unit_spec_valid = 1'b0;
+    assign unit_spec_code = '0;
   end
 
   // non-vacuity
