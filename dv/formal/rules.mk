@@ -5,8 +5,8 @@ FORMAL_NAMES := cordic mstore jac-order jobq
 # the schedule proof of the store has a target for each M
 FORMAL_SCHED := formal-mstore-sched4 formal-mstore-sched5 formal-mstore-sched6
 # the job path splits its proofs, its bounded-response tasks and its cover tasks into three
-# targets of about the same length
-FORMAL_JOBQ := formal-jobq formal-jobq-progress formal-jobq-cover
+# targets of about the same length, and the same harness with the chain as six units into two
+FORMAL_JOBQ := formal-jobq formal-jobq-progress formal-jobq-cover formal-chain formal-chain-progress
 FORMAL_TARGETS := $(FORMAL_SCHED) $(FORMAL_JOBQ) $(addprefix formal-,$(filter-out jobq,$(FORMAL_NAMES)))
 
 .PHONY: formal $(FORMAL_TARGETS)
@@ -39,3 +39,11 @@ formal-jobq-progress:
 formal-jobq-cover:
 	@mkdir -p $(FORMAL_OUT)
 	$(SBY) -f -j $(JOBS) --prefix $(FORMAL_OUT)/jobq-cover dv/formal/ej_jobq_prop.sby cover dma_cover path_cover
+
+formal-chain:
+	@mkdir -p $(FORMAL_OUT)
+	$(SBY) -f -j $(JOBS) --prefix $(FORMAL_OUT)/chain dv/formal/ej_jobq_prop.sby chain chain_cover
+
+formal-chain-progress:
+	@mkdir -p $(FORMAL_OUT)
+	$(SBY) -f -j $(JOBS) --prefix $(FORMAL_OUT)/chain-progress dv/formal/ej_jobq_prop.sby chain_progress chain_progress_cover
