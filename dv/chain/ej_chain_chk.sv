@@ -9,6 +9,7 @@ module ej_chain_chk #(
     parameter int CODE_OK = 0,
     parameter int CODE_ABORTED = 4,
     parameter int CODE_STORE_ERROR = 5,
+    parameter int PASS_LSB = 462,
     parameter int REC_W = 512,
     parameter int ADDR_W = 40,
     parameter bit HAS_ARMS = 1'b0,
@@ -20,12 +21,13 @@ module ej_chain_chk #(
     input logic clk,
     input logic rst_n,
 
-    input logic [4:0] own,
+    input logic [5:0] own,
     input logic prep_own,
     input logic cov_own,
     input logic jac_own,
     input logic mdl_own,
     input logic spec_own,
+    input logic esp_own,
 
     input logic jobq_ctx_valid,
     input logic prep_ctx_ready,
@@ -40,11 +42,18 @@ module ej_chain_chk #(
     input logic mdl_ctx_ready,
     input logic [CTX_W-1:0] jac_ctx,
     input logic mdl_ctx_valid,
-    input logic spec_ctx_ready,
+    input logic esp_ctx_ready,
     input logic [CTX_W-1:0] mdl_ctx,
+    input logic esp_ctx_valid,
+    input logic spec_ctx_ready,
+    input logic [CTX_W-1:0] esp_ctx,
     input logic spec_ctx_valid,
     input logic res_ctx_ready,
     input logic [CTX_W-1:0] spec_ctx,
+    input logic esp_jac_valid,
+    input logic [CTX_W-1:0] esp_jac_ctx,
+    input logic jac_esp_valid,
+    input logic esp_jac_ready,
 
     input logic prep_rot_valid,
     input logic prep_snap_rd_en,
@@ -62,6 +71,11 @@ module ej_chain_chk #(
     input logic spec_rot_valid,
     input logic spec_cor_valid,
     input logic spec_ms_v_rd_en,
+    input logic esp_rot_valid,
+    input logic esp_cor_valid,
+    input logic esp_ms_v_rd_en,
+    input logic esp_ms_a_wr_en,
+    input logic esp_ms_v_wr_en,
 
     input logic rot_req_valid,
     input logic rot_valid,
@@ -81,8 +95,21 @@ module ej_chain_chk #(
   localparam int OwnJac = 2;
   localparam int OwnMdl = 3;
   localparam int OwnSpec = 4;
-  localparam int Units = 5;
+  localparam int OwnEsp = 5;
+  localparam int Units = 6;
   localparam int KeyW = 32 + 1 + IDX_W;
+
+  // hops, with the loop through ej_jac last
+  localparam int HopJobq = 0;
+  localparam int HopPrep = 1;
+  localparam int HopCov = 2;
+  localparam int HopJac = 3;
+  localparam int HopMdl = 4;
+  localparam int HopEsp = 5;
+  localparam int HopSpec = 6;
+  localparam int HopEspJac = 7;
+  localparam int HopJacEsp = 8;
+  localparam int Hops = 9;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -98,27 +125,67 @@ module ej_chain_chk #(
       jac_ms_v_rd_en | jac_ms_v_wr_en;
   assign unit_req[OwnMdl] = mdl_rot_valid;
   assign unit_req[OwnSpec] = spec_rot_valid | spec_cor_valid | spec_ms_v_rd_en;
+  assign unit_req[OwnEsp] = esp_rot_valid | esp_cor_valid | esp_ms_v_rd_en | esp_ms_a_wr_en |
+      esp_ms_v_wr_en;
 
-  // hops of the chain, hop u enters unit u and hop u + 1 leaves it
-  logic [Units:0] hop_valid;
-  logic [Units:0] hop_ready;
-  logic [Units:0][CTX_W-1:0] hop_ctx;
+  logic [Hops-1:0] hop_valid;
+  logic [Hops-1:0] hop_ready;
+  logic [Hops-1:0][CTX_W-1:0] hop_ctx;
 
   assign hop_valid = {
-    spec_ctx_valid, mdl_ctx_valid, jac_ctx_valid, cov_ctx_valid, prep_ctx_valid, jobq_ctx_valid
+    jac_esp_valid, esp_jac_valid, spec_ctx_valid, esp_ctx_valid, mdl_ctx_valid, jac_ctx_valid,
+    cov_ctx_valid, prep_ctx_valid, jobq_ctx_valid
   };
   assign hop_ready = {
-    res_ctx_ready, spec_ctx_ready, mdl_ctx_ready, jac_ctx_ready, cov_ctx_ready, prep_ctx_ready
+    esp_jac_ready, jac_ctx_ready, res_ctx_ready, spec_ctx_ready, esp_ctx_ready, mdl_ctx_ready,
+    jac_ctx_ready, cov_ctx_ready, prep_ctx_ready
   };
-  assign hop_ctx[0] = jobq_ctx;
-  assign hop_ctx[1] = prep_ctx;
-  assign hop_ctx[2] = cov_ctx;
-  assign hop_ctx[3] = jac_ctx;
-  assign hop_ctx[4] = mdl_ctx;
-  assign hop_ctx[5] = spec_ctx;
+  assign hop_ctx[HopJobq] = jobq_ctx;
+  assign hop_ctx[HopPrep] = prep_ctx;
+  assign hop_ctx[HopCov] = cov_ctx;
+  assign hop_ctx[HopJac] = jac_ctx;
+  assign hop_ctx[HopMdl] = mdl_ctx;
+  assign hop_ctx[HopEsp] = esp_ctx;
+  assign hop_ctx[HopSpec] = spec_ctx;
+  assign hop_ctx[HopEspJac] = esp_jac_ctx;
+  assign hop_ctx[HopJacEsp] = jac_ctx;
 
-  logic [Units:0] hop_take;
+  logic [Hops-1:0] hop_take;
   assign hop_take = hop_valid & hop_ready;
+
+  // input and output handshakes of each unit
+  logic [Units-1:0] unit_in;
+  logic [Units-1:0] unit_out;
+  logic [Units-1:0][CTX_W-1:0] in_ctx;
+  logic [Units-1:0][CTX_W-1:0] out_ctx;
+
+  assign unit_in[OwnPrep] = hop_take[HopJobq];
+  assign unit_in[OwnCov] = hop_take[HopPrep];
+  assign unit_in[OwnJac] = hop_take[HopCov] | hop_take[HopEspJac];
+  assign unit_in[OwnMdl] = hop_take[HopJac];
+  assign unit_in[OwnSpec] = hop_take[HopEsp];
+  assign unit_in[OwnEsp] = hop_take[HopMdl] | hop_take[HopJacEsp];
+
+  assign unit_out[OwnPrep] = hop_take[HopPrep];
+  assign unit_out[OwnCov] = hop_take[HopCov];
+  assign unit_out[OwnJac] = hop_take[HopJac] | hop_take[HopJacEsp];
+  assign unit_out[OwnMdl] = hop_take[HopMdl];
+  assign unit_out[OwnSpec] = hop_take[HopSpec];
+  assign unit_out[OwnEsp] = hop_take[HopEsp] | hop_take[HopEspJac];
+
+  assign in_ctx[OwnPrep] = jobq_ctx;
+  assign in_ctx[OwnCov] = prep_ctx;
+  assign in_ctx[OwnJac] = hop_take[HopEspJac] ? esp_jac_ctx : cov_ctx;
+  assign in_ctx[OwnMdl] = jac_ctx;
+  assign in_ctx[OwnSpec] = esp_ctx;
+  assign in_ctx[OwnEsp] = hop_take[HopJacEsp] ? jac_ctx : mdl_ctx;
+
+  assign out_ctx[OwnPrep] = prep_ctx;
+  assign out_ctx[OwnCov] = cov_ctx;
+  assign out_ctx[OwnJac] = jac_ctx;
+  assign out_ctx[OwnMdl] = mdl_ctx;
+  assign out_ctx[OwnSpec] = spec_ctx;
+  assign out_ctx[OwnEsp] = hop_take[HopEspJac] ? esp_jac_ctx : esp_ctx;
 
   // ownership
   a_own_onehot :
@@ -126,11 +193,11 @@ module ej_chain_chk #(
   else $error("ej_chain_chk: owner vector %b", own);
 
   a_own_wiring :
-  assert property (own == {spec_own, mdl_own, jac_own, cov_own, prep_own})
+  assert property (own == {esp_own, spec_own, mdl_own, jac_own, cov_own, prep_own})
   else $error("ej_chain_chk: owner vector does not match the unit outputs");
 
   a_prep_takes_when_free :
-  assert property (hop_take[0] |-> own == '0)
+  assert property (hop_take[HopJobq] |-> own == '0)
   else $error("ej_chain_chk: prep took a job while %b owns the chain", own);
 
   for (genvar u = 0; u < Units; u++) begin : g_unit
@@ -139,25 +206,25 @@ module ej_chain_chk #(
     else $error("ej_chain_chk: unit %0d requests without owning the chain", u);
 
     a_own_after_take :
-    assert property (hop_take[u] |=> own[u])
+    assert property (unit_in[u] |=> own[u])
     else $error("ej_chain_chk: unit %0d did not take ownership after its input handshake", u);
 
     a_own_until_give :
-    assert property (own[u] && !hop_take[u+1] |=> own[u])
+    assert property (own[u] && !unit_out[u] |=> own[u])
     else $error("ej_chain_chk: unit %0d dropped ownership before its output handshake", u);
 
     a_own_ends :
-    assert property (hop_take[u+1] |=> !own[u] || hop_take[u])
+    assert property (unit_out[u] |=> !own[u] || unit_in[u])
     else $error("ej_chain_chk: unit %0d kept ownership after its output handshake", u);
 
     a_give_while_own :
-    assert property (hop_take[u+1] |-> own[u])
+    assert property (unit_out[u] |-> own[u])
     else $error("ej_chain_chk: unit %0d handed on a context it does not own", u);
 
     // a job that arrives with an error code uses no shared resource
     logic [CODE_W-1:0] code_q;
     always_ff @(posedge clk) begin
-      if (hop_take[u]) code_q <= hop_ctx[u][CODE_LSB+:CODE_W];
+      if (unit_in[u]) code_q <= in_ctx[u][CODE_LSB+:CODE_W];
     end
 
     a_error_job_idle :
@@ -165,22 +232,88 @@ module ej_chain_chk #(
     else $error("ej_chain_chk: unit %0d uses a shared resource for a job with code %0d", u, code_q);
 
     // A code other than OK passes unchanged. An OK job leaves OK or ABORTED, or
-    // STORE_ERROR from the two units that read the matrix store.
+    // STORE_ERROR from the units that read the matrix store.
     logic [CODE_W-1:0] code_out;
-    assign code_out = hop_ctx[u+1][CODE_LSB+:CODE_W];
+    assign code_out = out_ctx[u][CODE_LSB+:CODE_W];
 
     a_code_outcome :
-    assert property (hop_take[u+1] |-> code_out == code_q || code_q == CODE_W'(CODE_OK) &&
+    assert property (unit_out[u] |-> code_out == code_q || code_q == CODE_W'(CODE_OK) &&
         (code_out == CODE_W'(CODE_ABORTED) ||
-         code_out == CODE_W'(CODE_STORE_ERROR) && (u == OwnJac || u == OwnSpec)))
+         code_out == CODE_W'(CODE_STORE_ERROR) && (u == OwnJac || u == OwnSpec || u == OwnEsp)))
     else $error("ej_chain_chk: unit %0d turns code %0d into %0d", u, code_q, code_out);
   end
 
-  for (genvar h = 0; h <= Units; h++) begin : g_hop
+  for (genvar h = 0; h < Hops; h++) begin : g_hop
     a_ctx_hold :
     assert property (hop_valid[h] && !hop_ready[h] |=> hop_valid[h] && $stable(hop_ctx[h]))
     else $error("ej_chain_chk: context on hop %0d changed or dropped before its handshake", h);
+
+    // PASS is set only on the way into and out of the second solve
+    a_pass_only_in_loop :
+    assert property (hop_valid[h] |-> hop_ctx[h][PASS_LSB] == (h == HopEspJac || h == HopJacEsp))
+    else $error("ej_chain_chk: context on hop %0d with PASS %b", h, hop_ctx[h][PASS_LSB]);
   end
+
+  // the loop through ej_jac
+  a_jac_one_offer :
+  assert property (!(cov_ctx_valid && esp_jac_valid))
+  else $error("ej_chain_chk: ej_cov and ej_esp both offer ej_jac a context");
+
+  a_jac_one_output :
+  assert property (!(jac_ctx_valid && jac_esp_valid))
+  else $error("ej_chain_chk: ej_jac offers its context to ej_mdl and ej_esp at once");
+
+  a_esp_one_output :
+  assert property (!(esp_ctx_valid && esp_jac_valid))
+  else $error("ej_chain_chk: ej_esp offers its context to ej_spec and ej_jac at once");
+
+  logic loop_open_q;
+  logic [KeyW:0] loop_key_q;
+  logic loop_ok_q;
+
+  function automatic logic [KeyW:0] loop_key(logic [CTX_W-1:0] ctx);
+    return {ctx[TAG_LSB+:32], ctx[RING_LSB], ctx[INDEX_LSB+:IDX_W], HAS_ARMS && ctx[ARM_LSB]};
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_open_q <= 1'b0;
+      loop_ok_q <= 1'b1;
+    end else begin
+      if (hop_take[HopEspJac]) begin
+        loop_open_q <= 1'b1;
+        loop_key_q  <= loop_key(esp_jac_ctx);
+        if (loop_open_q) begin
+          loop_ok_q <= 1'b0;
+          $error("ej_chain_chk: second solve handed to ej_jac while one is open");
+        end
+      end
+      if (hop_take[HopJacEsp]) begin
+        loop_open_q <= 1'b0;
+        if (!loop_open_q || loop_key_q != loop_key(jac_ctx)) begin
+          loop_ok_q <= 1'b0;
+          $error("ej_chain_chk: ej_jac returned %h, open %b with %h", loop_key(jac_ctx), loop_open_q,
+                 loop_key_q);
+        end
+      end
+      if (loop_open_q && (hop_take[HopJobq] || hop_take[HopCov] || hop_take[HopJac] ||
+                          hop_take[HopMdl] || hop_take[HopEsp])) begin
+        loop_ok_q <= 1'b0;
+        $error("ej_chain_chk: a context moved outside the loop while ej_jac solves for ej_esp");
+      end
+    end
+  end
+
+  a_loop_order :
+  assert property (loop_ok_q)
+  else $error("ej_chain_chk: second solve lost, duplicated or reordered");
+
+  a_loop_owner :
+  assert property (loop_open_q |-> !esp_own && !cov_ctx_valid && !jac_ctx_valid)
+  else $error("ej_chain_chk: ej_esp owns the chain or ej_jac serves another context during the second solve");
+
+  c_loop :
+  cover property (hop_take[HopJacEsp]);
 
   // lane and cordic results all return before the owner changes
   int rot_out;
@@ -205,11 +338,11 @@ module ej_chain_chk #(
   else $error("ej_chain_chk: cordic result with no request outstanding");
 
   a_rot_drained_at_handoff :
-  assert property (|hop_take[Units:1] |-> rot_out - int'(rot_valid) == 0)
+  assert property (|unit_out |-> rot_out - int'(rot_valid) == 0)
   else $error("ej_chain_chk: context handed on with %0d lane results outstanding", rot_out);
 
   a_cor_drained_at_handoff :
-  assert property (|hop_take[Units:1] |-> cor_out - int'(cor_valid) == 0)
+  assert property (|unit_out |-> cor_out - int'(cor_valid) == 0)
   else $error("ej_chain_chk: context handed on with %0d cordic results outstanding", cor_out);
 
   // every job leaves the chain once and in order
@@ -233,7 +366,7 @@ module ej_chain_chk #(
 
   assign job_held = HAS_ARMS && spec_ctx[ALT_M_LSB+:ALT_M_W] != '0 && !spec_ctx[ARM_LSB] &&
       spec_ctx[CODE_LSB+:CODE_W] == CODE_W'(CODE_OK) && !spec_ctx[ZERO_SIGNAL_BIT];
-  assign job_ends = hop_take[Units] && !job_held;
+  assign job_ends = hop_take[HopSpec] && !job_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,11 +375,11 @@ module ej_chain_chk #(
       jobs_in <= 0;
       jobs_out <= 0;
     end else begin
-      if (hop_take[0]) begin
+      if (hop_take[HopJobq]) begin
         job_queue.push_back(job_key_in);
         jobs_in <= jobs_in + 1;
       end
-      if (hop_take[Units] && job_held) begin
+      if (hop_take[HopSpec] && job_held) begin
         if (job_queue.size() == 0 || job_queue[0] != job_key_out) begin
           job_order_ok <= 1'b0;
           $error("ej_chain_chk: arm 0 of job %h reached res out of order", job_key_out);
@@ -343,6 +476,7 @@ bind ej_top ej_chain_chk #(
     .CODE_OK(int'(EJ_CODE_OK)),
     .CODE_ABORTED(int'(EJ_CODE_ABORTED)),
     .CODE_STORE_ERROR(int'(EJ_CODE_STORE_ERROR)),
+    .PASS_LSB(EJ_X_PASS_LSB),
     .REC_W(EJ_REC_W),
     .ADDR_W(EJ_ADDR_W),
     .HAS_ARMS(1'b1),
@@ -359,6 +493,7 @@ bind ej_top ej_chain_chk #(
     .jac_own(jac_own),
     .mdl_own(mdl_own),
     .spec_own(spec_own),
+    .esp_own(esp_own),
     .jobq_ctx_valid(jobq_ctx_valid),
     .prep_ctx_ready(prep_ctx_ready),
     .jobq_ctx(jobq_ctx),
@@ -372,11 +507,18 @@ bind ej_top ej_chain_chk #(
     .mdl_ctx_ready(mdl_ctx_ready),
     .jac_ctx(jac_ctx),
     .mdl_ctx_valid(mdl_ctx_valid),
-    .spec_ctx_ready(spec_ctx_ready),
+    .esp_ctx_ready(esp_ctx_ready),
     .mdl_ctx(mdl_ctx),
+    .esp_ctx_valid(esp_ctx_valid),
+    .spec_ctx_ready(spec_ctx_ready),
+    .esp_ctx(esp_ctx),
     .spec_ctx_valid(spec_ctx_valid),
     .res_ctx_ready(res_ctx_ready),
     .spec_ctx(spec_ctx),
+    .esp_jac_valid(esp_jac_valid),
+    .esp_jac_ctx(esp_jac_ctx),
+    .jac_esp_valid(jac_esp_valid),
+    .esp_jac_ready(esp_jac_ready),
     .prep_rot_valid(prep_rot_valid),
     .prep_snap_rd_en(prep_snap_rd_en),
     .prep_cal_rd_en(prep_cal_rd_en),
@@ -393,6 +535,11 @@ bind ej_top ej_chain_chk #(
     .spec_rot_valid(spec_rot_valid),
     .spec_cor_valid(spec_cor_valid),
     .spec_ms_v_rd_en(spec_ms_v_rd_en),
+    .esp_rot_valid(esp_rot_valid),
+    .esp_cor_valid(esp_cor_valid),
+    .esp_ms_v_rd_en(esp_ms_v_rd_en),
+    .esp_ms_a_wr_en(esp_ms_a_wr_en),
+    .esp_ms_v_wr_en(esp_ms_v_wr_en),
     .rot_req_valid(rot_req_valid),
     .rot_valid(rot_valid),
     .cor_req_valid(u_cor_mux.cor_req_valid),

@@ -5,7 +5,11 @@ module ej_chain_chk_tb;
   localparam int RingLsb = 32;
   localparam int IndexLsb = 33;
   localparam int CodeLsb = 43;
-  localparam int Units = 5;
+  localparam int PassLsb = 46;
+  localparam int LoopBit = TagLsb + 2;
+  localparam int Units = 6;
+  localparam int PosJac = 2;
+  localparam int PosEsp = 4;
   localparam int RotLat = 4;
 
   // fault to inject, 0 for none
@@ -20,6 +24,9 @@ module ej_chain_chk_tb;
   localparam int FaultErrorJobWorks = 8;
   localparam int FaultCtxChanged = 9;
   localparam int FaultCodeForged = 10;
+  localparam int FaultLoopToMdl = 11;
+  localparam int FaultLoopLost = 12;
+  localparam int FaultEspStray = 13;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -37,6 +44,15 @@ module ej_chain_chk_tb;
   logic [CtxW-1:0] hop_ctx[Units+1];
   logic [Units-1:0] own;
   logic [Units-1:0] own_q;
+  logic [Units-1:0] unit_in;
+  logic [Units-1:0] unit_out;
+  logic [CtxW-1:0] in_ctx[Units];
+  logic loop_valid_q;
+  logic ret_valid_q;
+  logic esp_wait_q;
+  logic esp_jac_take;
+  logic jac_esp_take;
+  logic stray_esp;
   logic [Units-1:0] out_valid_q;
   logic [CtxW-1:0] ctx_q[Units];
   int work_q[Units];
@@ -67,18 +83,28 @@ module ej_chain_chk_tb;
   logic stray_rec;
   logic stray_done;
 
+  // units in chain order prep, cov, jac, mdl, esp, spec; the loop goes from
+  // esp to jac and back
   assign hop_valid[0] = jobq_valid_q;
   assign hop_ctx[0]   = jobq_ctx_q;
   for (genvar u = 0; u < Units; u++) begin : g_hop
     assign hop_valid[u+1] = out_valid_q[u];
     assign hop_ctx[u+1] = ctx_q[u];
-    assign hop_ready[u] = (u == 0) ? (own_q == '0) : !own_q[u];
+    assign hop_ready[u] = (u == 0) ? (own_q == '0) : (u == PosEsp) ? !own_q[u] && !esp_wait_q : !own_q[u];
     assign ok[u] = ctx_q[u][CodeLsb+:3] == 3'd0 || (fault == FaultErrorJobWorks);
     assign req[u] = own_q[u] && work_q[u] > 0 && coin_q[u] && ok[u];
   end
   assign hop_ready[Units] = !res_busy_q;
   assign hop_take = hop_valid & hop_ready;
-  assign own = own_q | {4'd0, stray_own};
+  assign esp_jac_take = loop_valid_q && !own_q[PosJac];
+  assign jac_esp_take = ret_valid_q && esp_wait_q;
+  for (genvar u = 0; u < Units; u++) begin : g_take
+    assign unit_in[u] = hop_take[u] || (u == PosJac && esp_jac_take) || (u == PosEsp && jac_esp_take);
+    assign unit_out[u] = hop_take[u+1] || (u == PosJac && jac_esp_take) || (u == PosEsp && esp_jac_take);
+    assign in_ctx[u] = (u == PosJac && esp_jac_take) ? ctx_q[PosEsp] :
+        (u == PosEsp && jac_esp_take) ? ctx_q[PosJac] : hop_ctx[u];
+  end
+  assign own = {own_q[4], own_q[5], own_q[3:0]} | {5'd0, stray_own};
   assign rot_req_valid = |req;
   assign rot_valid = rot_pipe_q[RotLat-1];
   assign rec_ready = rec_wait_q == 0;
@@ -108,6 +134,9 @@ module ej_chain_chk_tb;
       rec_wait_q <= 0;
       rec_done_q <= 1'b0;
       res_rec_done_q <= 1'b0;
+      loop_valid_q <= 1'b0;
+      ret_valid_q <= 1'b0;
+      esp_wait_q <= 1'b0;
       for (int u = 0; u < Units; u++) begin
         work_q[u] <= 0;
         ctx_q[u]  <= '0;
@@ -127,30 +156,64 @@ module ej_chain_chk_tb;
 
       // chain units
       for (int u = 0; u < Units; u++) begin
-        if (hop_take[u]) begin
+        if (unit_in[u]) begin
           own_q[u] <= 1'b1;
-          ctx_q[u] <= hop_ctx[u];
-          // an OK job may end ABORTED anywhere and STORE_ERROR in jac or spec
-          if (hop_ctx[u][CodeLsb+:3] == 3'd0) begin
+          ctx_q[u] <= in_ctx[u];
+          // an OK job may end ABORTED anywhere and STORE_ERROR in jac, esp or spec
+          if (in_ctx[u][CodeLsb+:3] == 3'd0) begin
             case ($urandom % 16)
               0: ctx_q[u][CodeLsb+:3] <= 3'd4;
-              1: if (u == 2 || u == 4) ctx_q[u][CodeLsb+:3] <= 3'd5;
+              1: if (u == PosJac || u == PosEsp || u == 5) ctx_q[u][CodeLsb+:3] <= 3'd5;
               2: if (fault == FaultCodeForged && u == 1 && job_count > fault_at) ctx_q[u][CodeLsb+:3] <= 3'd5;
               default: ;
             endcase
           end
+          // ej_esp keeps its own copy and takes only the code from ej_jac
+          if (u == PosEsp && jac_esp_take) begin
+            ctx_q[u] <= ctx_q[PosEsp];
+            ctx_q[u][PassLsb] <= 1'b0;
+            ctx_q[u][CodeLsb+:3] <= in_ctx[u][CodeLsb+:3];
+          end
           work_q[u] <= 1 + $urandom % 12;
           out_valid_q[u] <= 1'b0;
-        end else if (hop_take[u+1]) begin
+        end else if (unit_out[u]) begin
           own_q[u] <= 1'b0;
           out_valid_q[u] <= 1'b0;
         end else if (own_q[u] && work_q[u] > 0) begin
           work_q[u] <= work_q[u] - 1;
-        end else if (own_q[u] && (rot_open - int'(rot_valid) == 0 || fault == FaultEarlyHandoff)) begin
-          out_valid_q[u] <= 1'b1;
+        end else if (own_q[u] && !out_valid_q[u] && !(u == PosEsp && loop_valid_q) &&
+                     !(u == PosJac && ret_valid_q) &&
+                     (rot_open - int'(rot_valid) == 0 || fault == FaultEarlyHandoff)) begin
+          // the second solve of a job with the loop bit, once
+          if (u == PosEsp && ctx_q[u][LoopBit] && !ctx_q[u][PassLsb] && ctx_q[u][CodeLsb+:3] == 3'd0 &&
+              !esp_wait_q && !ctx_q[u][PassLsb+1]) begin
+            loop_valid_q <= 1'b1;
+            ctx_q[u][PassLsb] <= 1'b1;
+            ctx_q[u][PassLsb+1] <= 1'b1;
+          end else if (u == PosJac && ctx_q[u][PassLsb] &&
+                       !(fault == FaultLoopToMdl && job_count > fault_at)) begin
+            ret_valid_q <= 1'b1;
+          end else begin
+            out_valid_q[u] <= 1'b1;
+          end
         end
         if (fault == FaultCtxChanged && out_valid_q[u] && !hop_ready[u+1] && job_count > fault_at)
           ctx_q[u][TagLsb] <= !ctx_q[u][TagLsb];
+      end
+      if (esp_jac_take) begin
+        loop_valid_q <= 1'b0;
+        esp_wait_q <= 1'b1;
+      end
+      if (jac_esp_take) begin
+        ret_valid_q <= 1'b0;
+        esp_wait_q <= 1'b0;
+      end
+      if (fault == FaultLoopLost && esp_jac_take && job_count > fault_at) begin
+        own_q[PosJac] <= 1'b0;
+        own_q[PosEsp] <= 1'b1;
+        esp_wait_q <= 1'b0;
+        ctx_q[PosEsp][PassLsb] <= 1'b0;
+        work_q[PosEsp] <= 2;
       end
       if (fault == FaultLostJob && hop_take[2] && job_count == fault_at) begin
         own_q[1] <= 1'b0;
@@ -171,7 +234,7 @@ module ej_chain_chk_tb;
       end else if (rec_valid_q) begin
         if (rec_ready) begin
           rec_valid_q <= 1'b0;
-          rec_wait_q  <= 2 + $urandom % 40;
+          rec_wait_q  <= 2 + $urandom % 80;
         end else begin
           rec_wait_q <= rec_wait_q - 1;
         end
@@ -193,7 +256,9 @@ module ej_chain_chk_tb;
       stray_req  <= 1'b0;
       stray_rec  <= 1'b0;
       stray_done <= 1'b0;
+      stray_esp  <= 1'b0;
     end else begin
+      stray_esp <= fault == FaultEspStray && esp_wait_q && job_count > fault_at;
       stray_own <= fault == FaultTwoOwners && own_q[2] && job_count == fault_at;
       stray_req <= fault == FaultStrayRequest && own_q[3] && job_count == fault_at;
       stray_rec <= fault == FaultSecondRecord && res_busy_q && !rec_valid_q && job_count == fault_at;
@@ -212,6 +277,7 @@ module ej_chain_chk_tb;
       .CODE_OK(0),
       .CODE_ABORTED(4),
       .CODE_STORE_ERROR(5),
+      .PASS_LSB(PassLsb),
       .REC_W(512),
       .ADDR_W(40)
   ) u_chk (
@@ -223,6 +289,7 @@ module ej_chain_chk_tb;
       .jac_own(own[2]),
       .mdl_own(own[3]),
       .spec_own(own[4]),
+      .esp_own(own[5]),
       .jobq_ctx_valid(hop_valid[0]),
       .prep_ctx_ready(hop_ready[0]),
       .jobq_ctx(hop_ctx[0]),
@@ -234,13 +301,20 @@ module ej_chain_chk_tb;
       .cov_ctx(hop_ctx[2]),
       .jac_ctx_valid(hop_valid[3]),
       .mdl_ctx_ready(hop_ready[3]),
-      .jac_ctx(hop_ctx[3]),
+      .jac_ctx(ctx_q[PosJac]),
       .mdl_ctx_valid(hop_valid[4]),
-      .spec_ctx_ready(hop_ready[4]),
+      .esp_ctx_ready(hop_ready[4]),
       .mdl_ctx(hop_ctx[4]),
-      .spec_ctx_valid(hop_valid[5]),
-      .res_ctx_ready(hop_ready[5]),
-      .spec_ctx(hop_ctx[5]),
+      .esp_ctx_valid(hop_valid[5]),
+      .spec_ctx_ready(hop_ready[5]),
+      .esp_ctx(hop_ctx[5]),
+      .spec_ctx_valid(hop_valid[6]),
+      .res_ctx_ready(hop_ready[6]),
+      .spec_ctx(hop_ctx[6]),
+      .esp_jac_valid(loop_valid_q),
+      .esp_jac_ctx(ctx_q[PosEsp]),
+      .jac_esp_valid(ret_valid_q),
+      .esp_jac_ready(esp_wait_q),
       .prep_rot_valid(req[0]),
       .prep_snap_rd_en(1'b0),
       .prep_cal_rd_en(1'b0),
@@ -254,9 +328,14 @@ module ej_chain_chk_tb;
       .jac_ms_v_rd_en(1'b0),
       .jac_ms_v_wr_en(1'b0),
       .mdl_rot_valid(req[3]),
-      .spec_rot_valid(req[4] | stray_req),
+      .spec_rot_valid(req[5] | stray_req),
       .spec_cor_valid(1'b0),
       .spec_ms_v_rd_en(1'b0),
+      .esp_rot_valid(req[4] | stray_esp),
+      .esp_cor_valid(1'b0),
+      .esp_ms_v_rd_en(1'b0),
+      .esp_ms_a_wr_en(1'b0),
+      .esp_ms_v_wr_en(1'b0),
       .rot_req_valid(rot_req_valid),
       .rot_valid(rot_valid),
       .cor_req_valid(1'b0),
@@ -282,7 +361,7 @@ module ej_chain_chk_tb;
         $finish;
       end
     join_any
-    // the last record write takes up to 43 cycles to complete
+    // the last record write takes up to 83 cycles to complete
     wait (!res_busy_q && !res_rec_done_q);
     repeat (20) @(negedge clk);
     $display("PASS ej_chain_chk_tb fault %0d", fault);

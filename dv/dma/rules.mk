@@ -23,7 +23,7 @@ test-dma: $(DMA_OUT)/Vej_dma_tb
 # the chain checker against a behavioral chain, clean and with each fault it must catch
 CHAIN_CHK_OUT := $(BUILD)/dma/chain
 CHAIN_CHK_SRC := dv/chain/ej_chain_chk.sv dv/chain/ej_chain_chk_tb.sv
-CHAIN_CHK_FAULTS := 1 2 3 4 5 6 7 8 9 10
+CHAIN_CHK_FAULTS := 1 2 3 4 5 6 7 8 9 10 11 12 13
 
 TESTS += test-chain-chk
 
