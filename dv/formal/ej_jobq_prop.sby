@@ -28,7 +28,7 @@ path_cover: depth 40
 chain: mode prove
 chain_progress: mode prove
 chain_cover: mode cover
-chain_cover: depth 80
+chain_cover: depth 50
 chain_progress_cover: mode cover
 chain_progress_cover: depth 100
 

@@ -693,10 +693,10 @@ module ej_jobq_prop #(
   // Short waits keep the proof small, and the bounds grow with them.
   localparam BUS_WAIT = 2;
   localparam CHAIN_WAIT = 2;
-  localparam REC_GAP_MAX = 29;
-  localparam ABORT_MAX = 20;
+  localparam REC_GAP_MAX = UNITS ? 120 : 29;
+  localparam ABORT_MAX = UNITS ? 120 : 20;
   localparam WAIT_W = 2;
-  localparam AGE_W = 6;
+  localparam AGE_W = UNITS ? 8 : 6;
 
   if (BOUNDED) begin : g_bounded
     logic [WAIT_W-1:0] desc_req_wait_q;
@@ -825,6 +825,7 @@ module ej_jobq_prop #(
     logic [SEQ_W-1:0] job_seq_q;
     logic loop_open_q;
     logic loop_done_q;
+    logic spec_looped_q;
 
     // hops
     logic prep_in;
@@ -897,6 +898,7 @@ module ej_jobq_prop #(
         arm1_due_q <= 1'b0;
         loop_open_q <= 1'b0;
         loop_done_q <= 1'b0;
+        spec_looped_q <= 1'b0;
       end else begin
         for (int u = 0; u < EJ_OWN_W; u++) begin
           if (give[u]) begin
@@ -926,6 +928,7 @@ module ej_jobq_prop #(
         else if (esp_from_jac) loop_open_q <= 1'b0;
         if (esp_from_jac) loop_done_q <= 1'b1;
         else if (spec_in) loop_done_q <= 1'b0;
+        if (spec_in) spec_looped_q <= loop_done_q;
       end
     end
 
@@ -1037,7 +1040,7 @@ module ej_jobq_prop #(
       if (rst_n) begin
         cover (esp_from_jac && unit_q[EJ_OWN_JAC][U_CODE+:EJ_CODE_W] == EJ_CODE_OK && arm1_q);
         cover (esp_from_jac && unit_q[EJ_OWN_JAC][U_CODE+:EJ_CODE_W] == EJ_CODE_STORE_ERROR);
-        cover (ctx_in && loop_done_q && ctx_last && chain_code == EJ_CODE_OK);
+        cover (ctx_in && spec_looped_q && ctx_last && chain_code == EJ_CODE_OK);
         cover (ctx_in && !job_method_q && chain_two_d_q[0] && arm1_q);
       end
     end
@@ -1048,11 +1051,13 @@ module ej_jobq_prop #(
     assign unit_spec_code = '0;
   end
 
-  // non-vacuity
+  // non-vacuity, with the deep traces left to the queue, whose jobs are short
   always_comb begin
     if (rst_n) begin
       cover (abort_offer_q == ABORT_OFFER_MAX);
       cover (in_flight == FLIGHT_MAX);
+    end
+    if (rst_n && !UNITS) begin
       cover (rec_take && rec_code == EJ_CODE_DESC_ERROR && write_seq_q == 3'd2);
       cover (rec_take && rec_code == EJ_CODE_ABORTED && write_seq_q == 3'd1);
       cover (rec_take && rec_code == EJ_CODE_STORE_ERROR && jobq_abort_o);
@@ -1065,7 +1070,7 @@ module ej_jobq_prop #(
 
   // arm 0 held past a record that waits for the bus or for ring space, which
   // the bounded environment never lets wait that long
-  if (!BOUNDED) begin : g_hold_cover
+  if (!BOUNDED && !UNITS) begin : g_hold_cover
     always_comb begin
       if (rst_n) begin
         cover (ctx_in && !ctx_last && format_q && !res_space);
