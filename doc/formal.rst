@@ -3,7 +3,9 @@ Formal verification
 
 Four parts of the design are proved with SymbiYosys at small sizes: the
 CORDIC tag path, the matrix-store mapping, the Jacobi pair ordering and the
-job path from ``ej_jobq`` through ``ej_dma`` to ``ej_res``. Each proof has its
+job path from ``ej_jobq`` through ``ej_dma`` to ``ej_res``, with the
+compute chain between them either as a queue or as six units with the loop
+of the ESPRIT second solve through ``ej_jac``. Each proof has its
 own harness module in ``dv/formal`` (``ej_<unit>_prop.sv``) with a ``.sby``
 file beside it, and the job path has three of them in ``ej_jobq_prop.sv``.
 The harness instantiates the unit, leaves every input free except where an
@@ -23,7 +25,7 @@ schedule of the unit, as stated with each property.
 ``make formal`` runs every job into ``build/formal`` and fails if any task
 fails, ends undecided, times out or does not build. ``make formal-<name>``
 runs one job (``cordic``, ``mstore``, ``jac-order``, ``jobq``,
-``jobq-progress``, ``jobq-cover``), and ``make formal-mstore-sched4`` to
+``jobq-progress``, ``jobq-cover``, ``chain``, ``chain-progress``), and ``make formal-mstore-sched4`` to
 ``-sched6`` run the schedule proof of the store at one M each. The ``formal``
 target is not part of ``make test``. Apart from the schedule tasks of
 ``mstore``, a whole run with its cover tasks took about eight minutes on two
@@ -80,6 +82,31 @@ that of the deepest one.
      - smtbmc yices, cover, all reached by step 37 of 40
      - 28 s
      - 29 s
+   * - ``make formal-chain``
+     - ``chain``
+     - abc pdr, unbounded
+     - 4 min 15 s
+     - 4 min 10 s
+   * -
+     - ``chain_cover``
+     - smtbmc yices, cover, all reached by step 42 of 50
+     - 18 min 37 s
+     - 18 min 21 s
+   * - ``make formal-chain-progress``
+     - ``chain_progress``
+     - abc pdr, unbounded
+     - stopped undecided after 50 min, 117 of 118 assertions proved
+     - 50 min
+   * -
+     - ``chain_progress_cover``
+     - smtbmc yices, cover, depth 100
+     - not run
+     -
+
+The chain tasks were run with ``make formal-chain JOBS=1``, which runs
+them one after the other, and ``chain_progress`` alone with ``sby`` under a
+limit of 50 minutes, on a shared 8-core machine under a load of about five
+to six.
 
 On the machine of the earlier runs, under a load of about ten, each schedule
 proof task takes 12 s to 15 s (``make formal-mstore-sched4`` to
@@ -298,6 +325,57 @@ harness at once, and the time given is the wall-clock time of that job.
      - abc pdr
      - unbounded
      - proved, 299 s (383 s process time)
+   * - With the compute chain as six units (see Assumptions), at most one
+       bit of the owner vector is set, and the chain holds at most one job:
+       a unit holds a context only while the job is counted in the chain,
+       and ``ej_prep`` takes a job only while no unit owns the chain and
+       ``ej_esp`` waits for no second solve.
+     - chain model, ej_jobq, ej_res
+     - abc pdr
+     - unbounded
+     - proved, 255 s (250 s process time)
+   * - ``ej_cov`` and ``ej_esp`` never offer ``ej_jac`` a context in the
+       same cycle. ``ej_jac`` holds a context with PASS set exactly when it
+       took it from ``ej_esp``, so it offers ``ej_mdl`` only contexts with
+       PASS clear and ``ej_esp`` only contexts with PASS set, and it offers
+       ``ej_mdl`` nothing while ``ej_esp`` waits. No unit other than
+       ``ej_jac`` and ``ej_esp`` holds a context with PASS set.
+     - chain model
+     - abc pdr
+     - unbounded
+     - proved, same run
+   * - Every context that ``ej_esp`` hands to ``ej_jac`` returns to
+       ``ej_esp`` exactly once, with the sequence number and arm of the job
+       that ``ej_esp`` holds, while ``ej_jac`` alone owns the chain and no
+       other context moves. ``ej_esp`` hands each arm to ``ej_jac`` at most
+       once and hands it on to ``ej_spec`` only after the return. Every unit
+       holds the sequence number, arm and METHOD of the oldest job in the
+       chain, and a code that is not OK is the job's code from ``ej_jobq``,
+       or ABORTED or STORE_ERROR set on the way.
+     - chain model
+     - abc pdr
+     - unbounded
+     - proved, same run
+   * - Every rule of the job path above, except the bounds, also holds with
+       the chain as six units, where jobs in flight never exceed three.
+     - ej_jobq, ej_res
+     - abc pdr
+     - unbounded
+     - proved, same run
+   * - With the chain as six units in the bounded environment below, while
+       any job is in flight a record is reported at least every 120
+       cycles. The bound is not exact, because the task that would reach
+       it was not run.
+     - chain model, ej_jobq, ej_res
+     - abc pdr
+     - unbounded
+     - proved in the run below, which failed
+   * - With the chain as six units in the bounded environment below, an
+       abort completes within 120 cycles of ``jobq_abort_o`` rising.
+     - chain model, ej_jobq, ej_res
+     - abc pdr
+     - unbounded
+     - undecided after 50 min, a failure
    * - A snapshot request that crosses a 4 KB boundary is read as two
        bursts, the first from its address to the end of the page and the
        second from the next page, one after the other. Any other request is
@@ -428,6 +506,52 @@ job is not zero in either arm. Its environment behaves as follows:
      - enable, abort, starvation limit, ring clears and channel map free,
        ``Y_ARM.LY`` free from 0 to 29 in every cycle
 
+The tasks ``chain`` to ``chain_progress_cover`` (``-G UNITS=1``) replace the
+queue with a model of the compute chain as six units, with the environment
+above. Each unit keeps a context of the job's sequence number, ARM, PASS,
+CODE, METHOD and whether K is 2 or more, and copies every field it does not
+write. A unit owns the chain (its bit of the owner vector, ordered as
+``EJ_OWN_*``) from the cycle after its input handshake up to its output
+handshake. It ends its work in any cycle, then offers its context and holds
+the offer until it is taken, and it is ready for a context whenever it holds
+none. The units follow the ports of the microarchitecture document:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Behavior in the model
+   * - ``ej_prep``
+     - Takes a job from ``ej_jobq`` only while no unit owns the chain and no
+       job is in it. Starts arm 1 of a 2-D job in the first cycle in which
+       the chain is free after ``ej_res`` took an arm 0 that did not end the
+       job. METHOD is free for each job and holds for both arms.
+   * - ``ej_cov``, ``ej_mdl``, ``ej_spec``
+     - Pass the context on. ``ej_mdl`` sets K (2 or more, or less) freely.
+   * - ``ej_jac``
+     - Takes a context from ``ej_cov`` or ``ej_esp`` with one ready, keeps
+       PASS as it came, and offers a context with PASS clear to ``ej_mdl``
+       and one with PASS set to ``ej_esp``.
+   * - ``ej_esp``
+     - Takes a context from ``ej_mdl`` while it neither holds one nor waits.
+       A context with METHOD 1, K of 2 or more and code OK at the end of its
+       work goes to ``ej_jac`` with PASS set, and ``ej_esp`` then waits
+       without owning the chain, with its ready for the return high. On the
+       return it owns the chain again, takes CODE from the returned context
+       and every other field from its own copy, and offers the context to
+       ``ej_spec`` after its work. Every other context goes to ``ej_spec``.
+
+Any unit may turn code OK into ABORTED at the end of its work, and
+``ej_jac``, ``ej_esp`` and ``ej_spec`` into STORE_ERROR, which takes
+precedence. ZERO_SIGNAL, the other flags and the result fields reach
+``ej_res`` as in the queue. In ``chain_progress`` and
+``chain_progress_cover`` each unit ends its work by the second cycle after
+its input handshake (``CHAIN_WAIT``), in place of the take and give waits of
+the queue. The model follows the handshake rules that ``ej_chain_chk``
+asserts on the real units in simulation, and it contains none of their
+logic, so the chain proof shows that these rules keep the job path and the
+loop in order, not that the RTL of the units keeps them.
+
 Out-of-range selects of the channel-map maximum in ``ej_jobq`` are given free
 values in the proof, which can only add behavior.
 
@@ -552,6 +676,16 @@ cycles at step 42, and no bound is proved for that case. That cover run is
 not a make target, because ``progress_cover`` limits ``NX`` to 0 or 1 and
 stops at depth 40.
 
+With the chain as six units, a job crosses it in at most three cycles a
+hop, and a 2-D ESPRIT job with the second solve in both arms takes 16 hops,
+so the record gap and the abort bound grow well past those of the queue.
+``chain_progress`` asserts both against a placeholder of 120 cycles. In one
+run of 50 minutes, abc pdr proved the record gap and the other 116
+assertions and left the abort bound undecided, so the task fails and is
+listed in the known failures. The exact bounds, their cover task
+(``chain_progress_cover``) and a counterexample one below each bound were
+not run.
+
 The bounds of the store schedule come from the pass counts of ``ej_jac``.
 Up to M = 8 an A pass covers one group of 16 row-pair slots, 5 cycles of
 reads before its first lane request, ``EJ_ROT_LAT`` cycles in the lanes and
@@ -565,14 +699,17 @@ bounds inductive at depth 3.
 Left out
 --------
 
-The compute chain from ``ej_prep`` to ``ej_spec`` is too large for these
-engines, so its one-job-at-a-time ordering is not proved, and neither is
-the rule that ``ej_prep`` hands on arm 1 of a 2-D job right after its arm 0
-and only when arm 0 did not end the job. The job-path harness assumes that
-rule, and ``ej_job_flow_chk`` asserts it at the input of ``ej_res`` in
-simulation. Nor is its time
-per job, because the job-path harness replaces it with a queue that answers
-within two cycles. The abort bound of 512 cycles in the interface
+The RTL of the compute chain from ``ej_prep`` to ``ej_spec`` is too large
+for these engines. Its one-job-at-a-time ordering, the loop through
+``ej_jac`` and the arm rule of ``ej_prep`` (arm 1 right after arm 0, and only
+when arm 0 did not end the job) are proved on the six-unit model only, whose
+unit rules are assumed. ``ej_chain_chk`` asserts those rules on the real
+units in simulation, and ``ej_job_flow_chk`` asserts the arm rule at the
+input of ``ej_res``. The routing of ``ej_jac`` by PASS and the handshakes of
+``ej_esp`` are therefore checked in simulation only, and only as far as the
+top-level tests reach them. The time of the chain per job is not proved,
+because both forms of the harness let a unit or the queue answer within two
+cycles. The abort bound of 512 cycles in the interface
 specification therefore rests on simulation (``make test-top-abort``), and
 the proof shows only that the bus side adds no wait beyond those of the bus
 and the chain. Progress is proved as bounded response only, and liveness
@@ -633,6 +770,12 @@ adding the file to its source list.
    * - ``ej_mstore_keep_chk.sv``
      - ej_mstore
      - tb_jac, tb_jac_eig, tb_top
+   * - ``ej_chain_chk.sv`` (dv/chain)
+     - ej_top
+     - tb_top, and ej_chain_chk_tb with a behavioral chain
+   * - ``ej_esp_chk.sv`` (dv/esp)
+     - ej_esp
+     - every testbench that holds ``ej_esp``
 
 The checkers were run with seed 1 without a failure in tb_cordic, tb_jac and
 ej_back_tb, and all of them but ``ej_mstore_keep_chk`` in tb_top with the
@@ -732,6 +875,81 @@ tests and the random test on seeds 1 to 4, and none of them fired.
 top-level test of ``make ci``. With
 keep bits in ``ej_jac`` that test only the column, ``a_kept_written`` fires
 in tb_jac in the power-up job at M = 5, on the read of the phantom's row.
+
+``ej_chain_chk`` is the simulation form of the unit rules of the chain
+model and of the chain properties. For each of the six units it asserts
+that the owner bit rises in the cycle after an input handshake, stays high
+up to the output handshake and falls after it, that a unit hands on only a
+context it owns and requests no shared resource without owning the chain or
+for a job whose code is not OK, and that an OK code becomes only ABORTED,
+or STORE_ERROR in ``ej_jac``, ``ej_esp`` and ``ej_spec``. ``ej_jac`` and
+``ej_esp`` have two inputs and two outputs each. On all nine hops the
+context is held until it is taken, and PASS is set exactly on the two hops
+of the loop (``a_pass_only_in_loop``). ``a_jac_one_offer``,
+``a_jac_one_output`` and ``a_esp_one_output`` allow one offer at a time at
+each branch of the loop, and ``a_loop_order`` requires every context that
+``ej_esp`` hands to ``ej_jac`` to come back once, with its tag, ring, index
+and arm, before any other context moves. ``a_loop_owner`` keeps ``ej_esp``
+from owning the chain and ``ej_jac`` from serving another context during
+the second solve. Every lane and CORDIC result must return before any unit,
+``ej_jac`` and ``ej_esp`` in the loop included, hands its context on.
+
+``make test-chain-chk`` runs the checker against a behavioral chain of the
+six units in which every job with bit 2 of its tag set takes the loop, once
+clean and once with each of 13 faults, and each fault must make the checker
+fire. Faults 11 to 13 are new: ``ej_jac`` hands a PASS 1 context to
+``ej_mdl``, ``ej_jac`` drops the second solve and ``ej_esp`` goes on without
+it, and ``ej_esp`` requests a lane operation while it waits. In ``make test-chain-chk`` the clean run passed with 200 jobs, all of them
+reaching ``ej_res``, and the checker fired for each of the 13 faults.
+
+``ej_esp_chk`` holds the rules of ``ej_esp`` alone and reads only its ports,
+so it works in a unit testbench as well as in tb_top:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_esp_req_owned``, ``a_esp_offer_owned``
+     - No lane, CORDIC or store request and no context offer while
+       ``esp_own_o`` is low
+   * - ``a_esp_one_output``
+     - Never an offer to ``ej_jac`` and to ``ej_spec`` in the same cycle
+   * - ``a_esp_rotate_range``
+     - In every lane of a ROTATE request, 1 - cos (``b0``) is at most
+       153,600 and sin (``b1``) lies in -92,682 to 92,682
+   * - ``a_esp_drained``
+     - No request in the cycle of either output handshake, and every lane
+       and CORDIC result that ``ej_esp`` requested has returned by then
+   * - ``a_esp_solve_context``
+     - A context offered to ``ej_jac`` has PASS set, K from 2 to 4 and
+       M = 2K
+   * - ``a_esp_solve_symmetric``
+     - When ``ej_jac`` takes that context, every element of A and V in
+       rows and columns 0 to 2K - 1 was written by ``ej_esp`` since it took
+       the job, A is exactly symmetric there, V is the identity
+       (2^20 - 1 on the diagonal) and TRACE is the sum of the diagonal of A
+   * - ``a_esp_return_expected``, ``a_esp_no_own_while_solving``
+     - A return from ``ej_jac`` only for a context handed to it, and no
+       ownership and no offer to ``ej_spec`` in between
+
+The checker shadows the A and V writes of ``ej_esp`` instead of reading the
+store, so a word that a parity test flips in the macro model does not fire
+it. The bound of 1 - cos is the arithmetic document's 0.293 × 2^19
+(153,616) rounded down to 153,600. A remainder angle of at most 45 degrees
+with the largest ROTATE error allowed in the CORDIC testbench (1.5 LSB of
+2^-22) gives at most 153,561, so the check cannot fire on a correct
+rotation. It also fires on operands from 153,601 to 153,616, which the
+document's bound allows but no rotation of at most 45 degrees produces. The
+sine bound is rnd((2^22 sin 45° + 1.5) / 2^5) = 92,682, which is also the 45
+degree value rounded to the lane format. Every lane is checked, because the
+lanes rotate and count saturations whether or not a result is used.
+``ej_esp`` in this tree still hands every context on with no work, so
+none of these rules has met a request or a second solve yet. The range rule
+alone was run with the same limits on the lane requests of ``ej_esp_qr`` in
+tb_esp_qr (``make test-esp-qr``, seed 1), through a bind that is not
+committed. Its 20,789 ROTATE requests reached at most c' = 153,560 and
+|s| = 92,682, and none was out of range.
 
 The simulation form of the sweep rule also checks that ``ej_jac`` steps
 through 0 to n - 1 in order, which the ordering proof takes as given. The job
