@@ -356,8 +356,9 @@ harness at once, and the time given is the wall-clock time of that job.
      - abc pdr
      - unbounded
      - proved, same run
-   * - Every rule of the job path above, except the bounds, also holds with
-       the chain as six units, where jobs in flight never exceed three.
+   * - Every rule of the job path above, apart from the record gap and
+       abort bounds of the ``progress`` task, also holds with the chain as
+       six units, where jobs in flight never exceed three.
      - ej_jobq, ej_res
      - abc pdr
      - unbounded
