@@ -166,8 +166,8 @@ module ej_esp_chk (
       end
     end else begin
       for (int t = 0; t < EJ_BANKS; t++) begin
-        automatic int along = {esp_ms_a_wr_half_o, 3'(t)};
-        automatic int line = esp_ms_a_wr_line_o;
+        automatic int along = int'({esp_ms_a_wr_half_o, 3'(t)});
+        automatic int line = int'(esp_ms_a_wr_line_o);
         automatic int row = esp_ms_a_wr_col_o ? along : line;
         automatic int col = esp_ms_a_wr_col_o ? line : along;
         if (esp_ms_a_wr_en_o && esp_ms_a_wr_mask_o[t]) begin
