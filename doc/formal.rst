@@ -903,6 +903,15 @@ fire. Faults 11 to 13 are new: ``ej_jac`` hands a PASS 1 context to
 it, and ``ej_esp`` requests a lane operation while it waits. In ``make test-chain-chk`` the clean run passed with 200 jobs, all of them
 reaching ``ej_res``, and the checker fired for each of the 13 faults.
 
+Both checkers were run in tb_top with seed 1 in the tests smoke_m4,
+two_d_basic and abort, with ``ej_esp_chk.sv`` added to the checker list of
+tb_top and ``rtl/ej_esp.v`` to the file list of the build, and neither
+fired. The random test on seed 1 stopped earlier on ``a_ctx_results_zero``
+of ``ej_jobq_chk``, which is not one of these checkers. With ``ej_esp``
+still passing every context on, no top-level test has taken the loop
+through ``ej_jac``, so the loop assertions have run only in
+``ej_chain_chk_tb``.
+
 ``ej_esp_chk`` holds the rules of ``ej_esp`` alone and reads only its ports,
 so it works in a unit testbench as well as in tb_top:
 
