@@ -177,12 +177,16 @@ void ej_esp_tls(int m, int k, const int32_t *eigidx, const int32_t *v, int32_t *
     }
   }
 
-  /* G over row pairs, row M - 1 zero */
+  /* G over row pairs on one accumulator, row M - 1 zero */
   for (i = 0; i < size; i++)
     for (j = i; j < size; j++) {
       int64_t sum = 0;
-      for (r = 0; r < m - 1; r += 2)
-        sum += pair_dot(z[r][i], reduce_b(z[r][j]), z[r + 1][i], reduce_b(z[r + 1][j]), sat);
+      for (r = 0; r < m - 1; r += 2) {
+        int64_t pair = z[r][i] * reduce_b(z[r][j]) + z[r + 1][i] * reduce_b(z[r + 1][j]);
+        int clamped = 0;
+        sum = ej_sat(r == 0 ? pair : sum + pair, EJ_ACC_W, &clamped);
+        *sat += clamped;
+      }
       g[i][j] = sum;
       g[j][i] = sum;
     }
