@@ -22,6 +22,13 @@ rtl/ej_jac_pass.v
 rtl/ej_jac.v
 rtl/ej_rot.v
 rtl/ej_mdl.v
+rtl/ej_esp_givens.v
+rtl/ej_esp_qr.v
+rtl/ej_esp_ang.v
+rtl/ej_esp_pen_src.v
+rtl/ej_esp_pen.v
+rtl/ej_esp_tls.v
+rtl/ej_esp.v
 rtl/ej_spec_min.v
 rtl/ej_spec_vbuf.v
 rtl/ej_spec_rank.v
