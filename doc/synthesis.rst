@@ -326,9 +326,10 @@ that receives it. The affected ports have these delays in their unit runs
    * - ``ej_res``
      - ``res_prod_o``
      - leaves by 10 % (output delay 2,500 ps)
-   * - ``ej_prep``, ``ej_cov``, ``ej_jac``, ``ej_mdl``, ``ej_spec``
+   * - ``ej_prep``, ``ej_cov``, ``ej_jac``, ``ej_mdl``, ``ej_esp``,
+       ``ej_spec``
      - ``prep_own_o``, ``cov_own_o``, ``jac_own_o``, ``mdl_own_o``,
-       ``spec_own_o``
+       ``esp_own_o``, ``spec_own_o``
      - leave by 10 % (output delay 2,500 ps)
    * - ``ej_jobq``
      - ``reg_enable_i``, ``reg_abort_i``
@@ -624,8 +625,8 @@ or BC.
 
 The units are ``ej_jac``, ``ej_rot``, ``ej_cov`` (with ``ej_cov_scale``, ``ej_cov_ops`` and ``ej_cov_group``),
 ``ej_spec``, ``ej_cordic``, ``ej_mstore``, ``ej_reg``, ``ej_prep``,
-``ej_dma``, ``ej_mdl``, ``ej_jobq`` and ``ej_res``, each with its
-submodules. The wires between units and the glue of ``ej_top`` are not timed
+``ej_dma``, ``ej_mdl``, ``ej_esp``, ``ej_jobq`` and ``ej_res``, each with
+its submodules. ``ej_esp`` has not been laid out yet. The wires between units and the glue of ``ej_top`` are not timed
 after placement. Those paths are timed only in ``make synth``, without wires.
 
 ``ej_rot`` and ``ej_jac`` are above the 40,000 cells at which one layout fits
