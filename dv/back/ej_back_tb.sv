@@ -378,6 +378,7 @@ module ej_back_tb;
       .ms_a_rd_keep_i({EJ_BANKS{1'b0}}),
       .ms_a_rd_off_i(1'b0),
       .ms_v_rd_keep_i({EJ_BANKS{spec_own}} & spec_ms_v_rd_keep),
+      .ms_v_rd_phase_i('0),
       .ms_a_wr_inject_i(1'b0),
       .ms_v_wr_inject_i(1'b0),
       .ms_perr_valid_o(ms_perr_valid),

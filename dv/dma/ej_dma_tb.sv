@@ -670,6 +670,12 @@ module ej_dma_tb;
       r[25+2*n] = peak[15:8];
       r[32+n]   = c[EJ_X_PEAKE_LSB+8*n+:8];
     end
+    r[38] = 8'(c[EJ_X_SWEEPS2_LSB+:EJ_SWEEP_W]);
+    r[39] = 8'(c[EJ_X_QR2_LSB+:EJ_ESP_QR_W]);
+    if (pairs && held && 8'(arm0[EJ_X_SWEEPS2_LSB+:EJ_SWEEP_W]) > r[38])
+      r[38] = 8'(arm0[EJ_X_SWEEPS2_LSB+:EJ_SWEEP_W]);
+    if (pairs && held && 8'(arm0[EJ_X_QR2_LSB+:EJ_ESP_QR_W]) > r[39])
+      r[39] = 8'(arm0[EJ_X_QR2_LSB+:EJ_ESP_QR_W]);
     if (!pairs) begin
       r[6] = 8'(c[EJ_X_SWEEPS_LSB+:4]);
       r[7] = c[EJ_X_EXP_LSB+:8];

@@ -72,6 +72,7 @@ module ej_mstore_prop (
       .ms_a_rd_keep_i  (ms_a_rd_keep_i),
       .ms_a_rd_off_i   (ms_a_rd_off_i),
       .ms_v_rd_keep_i  (ms_v_rd_keep_i),
+      .ms_v_rd_phase_i('0),
       .ms_a_wr_inject_i(ms_a_wr_inject_i),
       .ms_v_wr_inject_i(ms_v_wr_inject_i),
       .ms_perr_valid_o (ms_perr_valid_o),

@@ -385,6 +385,7 @@ module tb_front;
       .ms_a_rd_keep_i(tb_rd_keep_a),
       .ms_a_rd_off_i(1'b0),
       .ms_v_rd_keep_i(tb_rd_keep_v),
+      .ms_v_rd_phase_i('0),
       .ms_a_wr_inject_i(ms_a_wr_inject),
       .ms_v_wr_inject_i(ms_v_wr_inject),
       .ms_perr_valid_o(ms_perr_valid),

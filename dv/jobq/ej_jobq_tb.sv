@@ -423,13 +423,13 @@ module ej_jobq_tb;
     my = int'(d[191:184]);
     step_y = int'(d[255:240]);
     chans = channels_of(d);
-    bad = m < 4 || m > 16 || l < m || l > 32 || k > ((m - 1 < 4) ? m - 1 : 4) || calset > 3 ||
-        count == 0 || count > 512 || (count - 1) * step >= 65536 ||
+    bad = m < 4 || m > 16 || l < m || l > 32 || k > ((m - 1 < 4) ? m - 1 : 4) || (calset & 'hEC) != 0 ||
+        (calset[4] == 0 && (count == 0 || count > 512 || (count - 1) * step >= 65536)) ||
         (my == 0 && d[255:224] != 0) || d[3:0] != 0 || d[63:40] != 0;
     bad = bad || nx > 7 || stride % 16 != 0 || (stride == 0 && nx != 0);
     if (my != 0)
       bad = bad || my < 4 || my > 16 || ly_model < my || l + ly_model - 1 > 32 || k > my - 1 ||
-          (count - 1) * step_y >= 65536;
+          (calset[4] == 0 && (count - 1) * step_y >= 65536);
     for (int n = 0; n <= nx; n++) begin
       longint first;
       first = snap_addr_of(d, n);
@@ -702,7 +702,7 @@ module ej_jobq_tb;
     value[1] = r[ReportW-1];
     value[4:2] = r[ReportW-2-:3];
     value[9:5] = r[EJ_MS_PHASE_W+:EJ_BANK_ADDR_W];
-    value[13:12] = r[EJ_MS_PHASE_W-1:0];
+    value[14:12] = r[EJ_MS_PHASE_W-1:0];
     return value;
   endfunction
 
@@ -830,7 +830,7 @@ module ej_jobq_tb;
     if (errors_in_reset) begin
       @(negedge clk);
       ms_perr_valid = 1'b1;
-      {ms_perr_field, ms_perr_bank, ms_perr_word, ms_perr_phase} = 11'h7FF;
+      {ms_perr_field, ms_perr_bank, ms_perr_word, ms_perr_phase} = '1;
       cov_inject_done = 1'b1;
     end
     rst_n = 1'b0;
