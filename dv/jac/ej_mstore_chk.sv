@@ -42,7 +42,8 @@ module ej_mstore_chk (
     input logic ms_perr_field_o,
     input logic [2:0] ms_perr_bank_o,
     input logic [4:0] ms_perr_word_o,
-    input logic [1:0] ms_perr_phase_o,
+    input logic [2:0] ms_perr_phase_o,
+    input logic [2:0] ms_v_rd_phase_i,
     input logic [8*46-1:0] bank_rd_word,
     input logic [7:0] bank_rd_vpar,
     input logic [7:0] bank_wr_apar,
@@ -256,10 +257,10 @@ module ej_mstore_chk (
 
   // parity reports
   localparam REPORT_LAG = 2;
-  localparam logic [1:0] PHASE_APASS = 2'd0;
-  localparam logic [1:0] PHASE_VPASS = 2'd1;
-  localparam logic [1:0] PHASE_OFF = 2'd2;
-  localparam logic [1:0] PHASE_SPEC = 2'd3;
+  localparam logic [2:0] PHASE_APASS = 3'd0;
+  localparam logic [2:0] PHASE_VPASS = 3'd1;
+  localparam logic [2:0] PHASE_OFF = 3'd2;
+  localparam logic [2:0] PHASE_SPEC = 3'd3;
 
   logic inject_seen_q;
 
@@ -288,6 +289,7 @@ module ej_mstore_chk (
   logic a_read_q[REPORT_LAG];
   logic a_off_q[REPORT_LAG];
   logic v_col_q[REPORT_LAG];
+  logic [2:0] v_phase_q[REPORT_LAG];
 
   always_comb begin
     for (int b = 0; b < 8; b++) begin
@@ -318,12 +320,14 @@ module ej_mstore_chk (
     a_read_q[0] <= ms_a_rd_en_i;
     a_off_q[0]  <= ms_a_rd_off_i;
     v_col_q[0]  <= ms_v_rd_col_i;
+    v_phase_q[0] <= ms_v_rd_phase_i;
     for (int d = 1; d < REPORT_LAG; d++) begin
       a_addr_q[d] <= a_addr_q[d-1];
       v_addr_q[d] <= v_addr_q[d-1];
       a_read_q[d] <= a_read_q[d-1];
       a_off_q[d]  <= a_off_q[d-1];
       v_col_q[d]  <= v_col_q[d-1];
+      v_phase_q[d] <= v_phase_q[d-1];
     end
   end
 
@@ -334,9 +338,15 @@ module ej_mstore_chk (
     return a_read_q[d] ? a_addr_q[d][5*b+:5] : v_addr_q[d][5*b+:5];
   endfunction
 
-  function automatic logic [1:0] a_check_phase(int d);
-    if (a_read_q[d]) return a_off_q[d] ? PHASE_OFF : PHASE_APASS;
+  // a v read of the esprit unit carries its own phase
+  function automatic logic [2:0] v_check_phase(int d);
+    if (v_phase_q[d] != '0) return v_phase_q[d];
     return v_col_q[d] ? PHASE_SPEC : PHASE_VPASS;
+  endfunction
+
+  function automatic logic [2:0] a_check_phase(int d);
+    if (a_read_q[d]) return a_off_q[d] ? PHASE_OFF : PHASE_APASS;
+    return v_check_phase(d);
   endfunction
 
   // The report follows the words that the banks returned, checked against
@@ -393,7 +403,7 @@ module ej_mstore_chk (
       ms_perr_valid_o && ms_perr_field_o |->
       v_kept_q[REPORT_LAG-1][ms_perr_bank_o] &&
       v_addr_q[REPORT_LAG-1][5*ms_perr_bank_o+:5] == ms_perr_word_o &&
-      ms_perr_phase_o == (v_col_q[REPORT_LAG-1] ? PHASE_SPEC : PHASE_VPASS))
+      ms_perr_phase_o == v_check_phase(REPORT_LAG - 1))
   else $error("ej_mstore: V parity report without a kept V read of bank %0d", ms_perr_bank_o);
 
   perr_a_apass :
