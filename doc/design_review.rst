@@ -7,8 +7,10 @@ covers it. Rows 1 to 13 were found by working cases through the requirements
 and the plan, rows 14 and 15 in a second reading, rows 16 to 19 when the
 arrays moved into register-file macros, rows 20 to 24 in the review of
 matrix-store parity and Doppler-neighbour snapshots, and rows 25 to 31 in the
-review of 2-D angle on an L-shaped subarray. Rows 25 and 26 were checked
-with a float64 model of the planned pairing at 20 dB per channel.
+review of 2-D angle on an L-shaped subarray, and rows 32 to 38 in the review
+of TLS-ESPRIT. Rows 25 and 26 were checked with a float64 model of the
+planned pairing at 20 dB per channel, and rows 32 to 38 with float64 models
+of the planned ESPRIT steps.
 
 .. list-table::
    :header-rows: 1
@@ -334,6 +336,66 @@ with a float64 model of the planned pairing at 20 dB per channel.
        ej_prep.
      - ``test-top-two_d_basic`` at every L mod 4 and LY mod 4 against the
        model, and ``test-front``
+   * - 32
+     - Resolution case (M = 16, L = 32, K = 2, 20 dB, 0.1 apart). The first
+       Givens angle of the QR steps has a median of 81°, and 97 % of jobs
+       need a 1 - cos θ above the 0.293 that the lane format assumes. A
+       saturated rotation is not orthogonal and moves the eigenvalues of N.
+     - serious
+     - An angle beyond ±45° is applied as an exact quarter turn (a swap with
+       one negation) and a remainder of at most 45°.
+     - ``make test-esp-qr`` (rotations near 0°, ±45°, ±90° and 180°, every
+       1 - cos operand checked against 0.293 × 2^19), the bound checker of
+       ``ej_esp`` in every testbench, ``make test-top-esprit_basic`` and
+       ``make test-top-esprit_edges``
+   * - 33
+     - Two equal-power sources at u = ±0.2 without noise give
+       N = [[0, b], [c, 0]]. The plain shift makes every step an exact swap,
+       so the block never deflates.
+     - serious
+     - An exceptional shift (last diagonal plus the magnitude of the last
+       subdiagonal) whenever the last subdiagonal did not at least halve. The
+       cap and the budget come from a float64 model of the exact rule at
+       20 dB and at 40 dB with eight snapshots.
+     - ``make test-top-esprit_edges`` (the noise-free pair), ``make
+       test-esp-qr``, ``make esprit-qr-study`` (step counts in the
+       microarchitecture document)
+   * - 34
+     - K = 2 with sources at 0.3 and near u = 1. det(E22) goes to 0, N
+       collapses to rank 1 and the source at 0.3 is reported anywhere.
+     - serious
+     - The pencil is rotated by the φ of K + 1 equally spaced values with the
+       largest |det E22'|, and 2φ/π is added back to each angle.
+     - ``make test-top-esprit_edges`` (u = 1, -1 and 1 - 2^-15 beside 0.3 for
+       K = 2, 3 and 4), ``make test-esp-pen`` (end-fire and d = 0 cases)
+   * - 35
+     - A noise-only cell with the automatic model order gives K = 0, and G
+       would be empty.
+     - minor
+     - K = 0 passes ``ej_esp`` with no angle, no new flag and no request to a
+       shared resource.
+     - ``make test-top-esprit_edges`` (noise-only cells with automatic K)
+   * - 36
+     - M = 4 with K = 3 gives a 6 x 6 G. Keyed on M, rows 4 and 5 would be
+       zeroed and never checked for parity.
+     - minor
+     - The size of the current solve (2K in the context of the second solve)
+       sets the kept, zeroed and checked elements.
+     - ``make test-top-esprit_store`` (flips beyond M at M = 4 to 7) and
+       ``make test-top-esprit_edges``
+   * - 37
+     - An ESPRIT descriptor with COUNT = 0, a field the method does not read,
+       would be MALFORMED.
+     - minor
+     - With METHOD 1 the grid fields are neither used nor checked.
+     - ``make test-top-esprit_malformed``
+   * - 38
+     - Bytes 38 and 39 might overlap EIG in a 1-D ESPRIT record.
+     - none
+     - Bytes 36 to 39 are reserved in the 1-D record and EIG is at 40 to 55,
+       so no change.
+     - Every ESPRIT top-level test, whose records are compared with the
+       model's field by field
 
 Departures from the plan
 ------------------------
