@@ -149,6 +149,7 @@ module ej_esp (
   localparam Q_W = 6;
 
   integer slot;
+  integer rank;
 
   reg [STATE_W-1:0] esp_state_q;
   reg esp_own_q;
@@ -283,9 +284,11 @@ module ej_esp (
   always @(*) begin
     esp_pen_idx = {(EJ_K_MAX * EJ_IDX_W) {1'b0}};
     for (slot = 0; slot < EJ_K_MAX; slot = slot + 1) begin
-      if (slot[EJ_K_W-1:0] < esp_k) begin
-        esp_pen_idx[slot*EJ_IDX_W+:EJ_IDX_W] =
-            jac_eig_idx_i[(esp_k+slot[EJ_K_W-1:0])*EJ_IDX_W+:EJ_IDX_W];
+      for (rank = 0; rank < EJ_M_MAX; rank = rank + 1) begin
+        if (slot[EJ_K_W-1:0] < esp_k &&
+            {1'b0, esp_k} + slot[EJ_IDX_W-1:0] == rank[EJ_IDX_W-1:0]) begin
+          esp_pen_idx[slot*EJ_IDX_W+:EJ_IDX_W] = jac_eig_idx_i[rank*EJ_IDX_W+:EJ_IDX_W];
+        end
       end
     end
   end

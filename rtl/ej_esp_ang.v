@@ -171,12 +171,20 @@ module ej_esp_ang (
   reg [MAG_W-1:0] ang_s1_y_q;
   reg [SHIFT_W-1:0] ang_s1_y_bits_q;
   wire ang_take;
-  wire [EJ_A_W-1:0] ang_nu_pick;
   wire [MAG_W-1:0] ang_y_d;
   wire [SHIFT_W-1:0] ang_y_bits_d;
 
   assign ang_take = ang_issue_q && !ang_stop_i && (ang_next_q != ang_count_q);
-  assign ang_nu_pick = ang_nu_q[ang_next_q[POS_W-1:0]*EJ_A_W+:EJ_A_W];
+  reg [EJ_A_W-1:0] ang_nu_pick;
+  integer pick;
+
+  always @(*) begin
+    ang_nu_pick = {EJ_A_W{1'b0}};
+    for (pick = 0; pick < EJ_K_MAX; pick = pick + 1) begin
+      if (ang_next_q[POS_W-1:0] == pick[POS_W-1:0]) ang_nu_pick = ang_nu_q[pick*EJ_A_W+:EJ_A_W];
+    end
+  end
+
   assign ang_y_d = ang_d_neg ? -{ang_nu_pick[EJ_A_W-1], ang_nu_pick} :
       {ang_nu_pick[EJ_A_W-1], ang_nu_pick};
   assign ang_y_bits_d = (ang_y_d == {MAG_W{1'b0}}) ? {SHIFT_W{1'b0}} :

@@ -134,8 +134,26 @@ module ej_esp_qr (
     input [CELLS*EJ_A_W-1:0] matrix;
     input [POS_W-1:0] row;
     input [POS_W-1:0] col;
+    integer entry;
     begin
-      element = matrix[{row, col}*EJ_A_W+:EJ_A_W];
+      element = {EJ_A_W{1'b0}};
+      for (entry = 0; entry < CELLS; entry = entry + 1) begin
+        if ({row, col} == entry[2*POS_W-1:0]) element = matrix[entry*EJ_A_W+:EJ_A_W];
+      end
+    end
+  endfunction
+
+  function automatic [CELLS*EJ_A_W-1:0] put;
+    input [CELLS*EJ_A_W-1:0] matrix;
+    input [POS_W-1:0] row;
+    input [POS_W-1:0] col;
+    input [EJ_A_W-1:0] value;
+    integer entry;
+    begin
+      put = matrix;
+      for (entry = 0; entry < CELLS; entry = entry + 1) begin
+        if ({row, col} == entry[2*POS_W-1:0]) put[entry*EJ_A_W+:EJ_A_W] = value;
+      end
     end
   endfunction
 
@@ -337,9 +355,29 @@ module ej_esp_qr (
   assign qr_row_issue = (qr_state_q == ST_ANG_WAIT) && giv_done && !giv_identity;
   assign qr_col_skip  = qr_ident_q[qr_p_q];
   assign qr_col_issue = (qr_state_q == ST_COL) && !qr_stop_i && !qr_col_skip;
-  assign qr_pass_turn = qr_row_issue ? giv_turn : qr_turn_q[qr_p_q*TURN_W+:TURN_W];
-  assign qr_pass_omc  = qr_row_issue ? giv_omc : qr_omc_q[qr_p_q*EJ_OMC_W+:EJ_OMC_W];
-  assign qr_pass_sin  = qr_row_issue ? giv_sin : qr_sin_q[qr_p_q*EJ_SIN_W+:EJ_SIN_W];
+
+  // kept rotation of the column pass
+  reg [TURN_W-1:0] qr_slot_turn;
+  reg [EJ_OMC_W-1:0] qr_slot_omc;
+  reg [EJ_SIN_W-1:0] qr_slot_sin;
+  integer step;
+
+  always @(*) begin
+    qr_slot_turn = {TURN_W{1'b0}};
+    qr_slot_omc  = {EJ_OMC_W{1'b0}};
+    qr_slot_sin  = {EJ_SIN_W{1'b0}};
+    for (step = 0; step < SLOTS; step = step + 1) begin
+      if (qr_p_q == step[POS_W-1:0]) begin
+        qr_slot_turn = qr_turn_q[step*TURN_W+:TURN_W];
+        qr_slot_omc  = qr_omc_q[step*EJ_OMC_W+:EJ_OMC_W];
+        qr_slot_sin  = qr_sin_q[step*EJ_SIN_W+:EJ_SIN_W];
+      end
+    end
+  end
+
+  assign qr_pass_turn = qr_row_issue ? giv_turn : qr_slot_turn;
+  assign qr_pass_omc  = qr_row_issue ? giv_omc : qr_slot_omc;
+  assign qr_pass_sin  = qr_row_issue ? giv_sin : qr_slot_sin;
 
   always @(*) begin
     for (lane = 0; lane < EJ_LANES; lane = lane + 1) begin
@@ -450,14 +488,13 @@ module ej_esp_qr (
           qr_put_second_col = qr_p_q + 1'b1;
         end
         if (j[POS_W-1:0] >= qr_range_lo && j[POS_W-1:0] <= qr_range_hi) begin
-          qr_h_d[{qr_put_first_row, qr_put_first_col}*EJ_A_W+:EJ_A_W] = rot_r0_i[j*EJ_A_W+:EJ_A_W];
-          qr_h_d[{qr_put_second_row, qr_put_second_col}*EJ_A_W+:EJ_A_W] =
-              rot_r1_i[j*EJ_A_W+:EJ_A_W];
+          qr_h_d = put(qr_h_d, qr_put_first_row, qr_put_first_col, rot_r0_i[j*EJ_A_W+:EJ_A_W]);
+          qr_h_d = put(qr_h_d, qr_put_second_row, qr_put_second_col, rot_r1_i[j*EJ_A_W+:EJ_A_W]);
         end
       end
     end
     if (qr_row_result) begin
-      qr_h_d[{qr_p_q+1'b1, qr_zc}*EJ_A_W+:EJ_A_W] = {EJ_A_W{1'b0}};
+      qr_h_d = put(qr_h_d, qr_p_q + 1'b1, qr_zc, {EJ_A_W{1'b0}});
     end
     if (qr_shift_now || qr_unshift_now) begin
       for (j = 0; j < DIM; j = j + 1) begin
@@ -679,6 +716,8 @@ module ej_esp_qr (
   end
 
   // rotations of the current step, replayed on the columns
+  integer kept;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       qr_turn_q  <= {(SLOTS * TURN_W) {1'b0}};
@@ -686,14 +725,20 @@ module ej_esp_qr (
       qr_sin_q   <= {(SLOTS * EJ_SIN_W) {1'b0}};
       qr_ident_q <= {SLOTS{1'b1}};
     end else if (qr_state_q == ST_ANG_WAIT && giv_done) begin
-      qr_turn_q[qr_p_q*TURN_W+:TURN_W] <= giv_turn;
-      qr_omc_q[qr_p_q*EJ_OMC_W+:EJ_OMC_W] <= giv_omc;
-      qr_sin_q[qr_p_q*EJ_SIN_W+:EJ_SIN_W] <= giv_sin;
-      qr_ident_q[qr_p_q] <= giv_identity;
+      for (kept = 0; kept < SLOTS; kept = kept + 1) begin
+        if (qr_p_q == kept[POS_W-1:0]) begin
+          qr_turn_q[kept*TURN_W+:TURN_W] <= giv_turn;
+          qr_omc_q[kept*EJ_OMC_W+:EJ_OMC_W] <= giv_omc;
+          qr_sin_q[kept*EJ_SIN_W+:EJ_SIN_W] <= giv_sin;
+          qr_ident_q[kept] <= giv_identity;
+        end
+      end
     end
   end
 
   // matrix and eigenvalues
+  integer found;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       qr_h_q <= {(CELLS * EJ_A_W) {1'b0}};
@@ -706,7 +751,11 @@ module ej_esp_qr (
     end else begin
       qr_h_q <= qr_h_d;
       if (qr_append) begin
-        qr_nu_o[qr_count_o[POS_W-1:0]*EJ_A_W+:EJ_A_W] <= qr_append_value;
+        for (found = 0; found < EJ_K_MAX; found = found + 1) begin
+          if (qr_count_o[POS_W-1:0] == found[POS_W-1:0]) begin
+            qr_nu_o[found*EJ_A_W+:EJ_A_W] <= qr_append_value;
+          end
+        end
         qr_count_o <= qr_count_o + 1'b1;
       end
     end

@@ -165,6 +165,18 @@ module ej_esp_tls (
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic [EJ_ACC_W-1:0] lane_acc;
+    input [EJ_LANES*EJ_ACC_W-1:0] acc;
+    input [1:0] pick;
+    integer index;
+    begin
+      lane_acc = {EJ_ACC_W{1'b0}};
+      for (index = 0; index < EJ_LANES; index = index + 1) begin
+        if (pick == index[1:0]) lane_acc = acc[index*EJ_ACC_W+:EJ_ACC_W];
+      end
+    end
+  endfunction
+
   // leading one of a non-negative trace
   function automatic [LEAD_W-1:0] lead_one;
     input [T_W-1:0] value;
@@ -269,7 +281,12 @@ module ej_esp_tls (
 
   always @(*) begin
     for (column = 0; column < EJ_K_MAX; column = column + 1) begin
-      tls_arr_value[column] = ms_v_rd_data_i[tls_idx_q[column*EJ_IDX_W+:3]*EJ_V_W+:EJ_V_W];
+      tls_arr_value[column] = {EJ_V_W{1'b0}};
+      for (element = 0; element < EJ_BANKS; element = element + 1) begin
+        if (tls_idx_q[column*EJ_IDX_W+:3] == element[2:0]) begin
+          tls_arr_value[column] = ms_v_rd_data_i[element*EJ_V_W+:EJ_V_W];
+        end
+      end
       tls_arr_take[column] = tls_arr_q && (tls_idx_q[column*EJ_IDX_W+3] == tls_arr_half_q) &&
           (column[EJ_K_W-1:0] < tls_k_q);
     end
@@ -421,8 +438,11 @@ module ej_esp_tls (
   reg tls_item_col_q;
   wire [1:0] tls_item_lane = tls_item_q[2:1];
   wire tls_item_acc = tls_item_q[0];
-  wire [EJ_ACC_W-1:0] tls_item_g = tls_item_acc ? rot_acc1_i[tls_item_lane*EJ_ACC_W+:EJ_ACC_W] :
-      rot_acc0_i[tls_item_lane*EJ_ACC_W+:EJ_ACC_W];
+  wire [EJ_ACC_W-1:0] tls_item_g = tls_item_acc ? lane_acc(
+      rot_acc1_i, tls_item_lane
+  ) : lane_acc(
+      rot_acc0_i, tls_item_lane
+  );
 
   reg tls_item_valid;
   reg [2:0] tls_item_row;
@@ -632,9 +652,11 @@ module ej_esp_tls (
         end
         TLS_TRACE: begin
           tls_count_q <= tls_count_q + 3'd1;
-          tls_t_q <= tls_t_q + {{(T_W - EJ_ACC_W) {1'b0}}, tls_pass_own_y ?
-              rot_acc1_i[tls_count_q[1:0]*EJ_ACC_W+:EJ_ACC_W] :
-              rot_acc0_i[tls_count_q[1:0]*EJ_ACC_W+:EJ_ACC_W]};
+          tls_t_q <= tls_t_q + {{(T_W - EJ_ACC_W) {1'b0}}, tls_pass_own_y ? lane_acc(
+              rot_acc1_i, tls_count_q[1:0]
+          ) : lane_acc(
+              rot_acc0_i, tls_count_q[1:0]
+          )};
           if (tls_count_q + 3'd1 == tls_k_q) begin
             if (tls_pass_own_y) begin
               tls_state_q <= TLS_SHIFT;

@@ -1,6 +1,6 @@
 ESP_OUT := $(BUILD)/esp
 ESP_RTL := rtl/ej_ram_1r1w.v rtl/ej_mstore.v rtl/ej_rot.v rtl/ej_cordic.v rtl/ej_esp_tls.v \
-  rtl/ej_esp_pen.v rtl/ej_esp_givens.v rtl/ej_esp_qr.v rtl/ej_esp_ang.v rtl/ej_esp.v
+  rtl/ej_esp_pen_src.v rtl/ej_esp_pen.v rtl/ej_esp_givens.v rtl/ej_esp_qr.v rtl/ej_esp_ang.v rtl/ej_esp.v
 ESP_DV := dv/formal/ej_cordic_tag_chk.sv dv/formal/ej_mstore_map_chk.sv dv/jac/ej_mstore_chk.sv \
   dv/esp/tb_esp.sv
 ESP_MODEL := $(filter-out dv/model/ej_model_cli.c dv/model/ej_model_selftest.c,$(wildcard dv/model/*.c))
