@@ -2,6 +2,7 @@ module ej_mstore_keep_chk (
     input logic clk,
     input logic rst_n,
     input logic jac_own_i,
+    input logic esp_own_i,
     input logic ms_a_rd_en_i,
     input logic ms_a_rd_col_i,
     input logic [3:0] ms_a_rd_line_i,
@@ -35,11 +36,12 @@ module ej_mstore_keep_chk (
 
   // A job starts with the first store write after ej_jac has owned the
   // store. The spectrum reads of a job come after ej_jac and before that
-  // write, so they belong to the same job.
+  // write, so they belong to the same job. The writes of ej_esp between the
+  // two solves of a TLS-ESPRIT job belong to that job too.
   logic jac_seen_q;
   logic job_start;
 
-  assign job_start = jac_seen_q && !jac_own_i && (ms_a_wr_en_i || ms_v_wr_en_i);
+  assign job_start = jac_seen_q && !jac_own_i && !esp_own_i && (ms_a_wr_en_i || ms_v_wr_en_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,7 +116,16 @@ endmodule
 
 // ej_jac is a sibling of the store in every testbench that holds both, and
 // its instance is named u_jac in each, so the upward name finds it
+`ifdef EJ_CHK_ESP
 bind ej_mstore ej_mstore_keep_chk u_mstore_keep_chk (
     .*,
-    .jac_own_i(u_jac.jac_own_o)
+    .jac_own_i(u_jac.jac_own_o),
+    .esp_own_i(u_esp.esp_own_o)
 );
+`else
+bind ej_mstore ej_mstore_keep_chk u_mstore_keep_chk (
+    .*,
+    .jac_own_i(u_jac.jac_own_o),
+    .esp_own_i(1'b0)
+);
+`endif

@@ -48,7 +48,7 @@ TOP_CXX_OPT = 'OPT_FAST=\$$(if $(TOP_HUGE),-O0,-Os)' \
 $(TOP_OUT)/Vtb_top: $(TOP_SV) $(wildcard dv/tb/*.svh) $(RTL_SRC) $(wildcard $(RTL_INC)/*.vh) $(TOP_MODEL_O)
 	@mkdir -p $(TOP_OUT)
 	$(VERILATOR) $(VFLAGS) -fno-inline-funcs-eager -MAKEFLAGS "$(TOP_CXX_OPT)" --top-module tb_top \
-	  -Mdir $(TOP_OUT) -o Vtb_top -Idv/tb --timescale 1ps/1ps -f $(RTL_F) $(TOP_SV) $(abspath $(TOP_MODEL_O))
+	  -Mdir $(TOP_OUT) -o Vtb_top -Idv/tb +define+EJ_CHK_ESP --timescale 1ps/1ps -f $(RTL_F) $(TOP_SV) $(abspath $(TOP_MODEL_O))
 
 top-tb: $(TOP_OUT)/Vtb_top
 
