@@ -774,7 +774,7 @@ task automatic esp_reset_at(input string what, input int when, input int delay, 
   start = cycle;
   forever begin
     @(negedge clk);
-    if (cycle - start > 4_000_000) begin
+    if (cycle - start > 500_000) begin
       fail($sformatf("%s: the reset event never came", what));
       break;
     end
