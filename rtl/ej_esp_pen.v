@@ -34,19 +34,16 @@ module ej_esp_pen (
 );
 
   `include "ej_defs.vh"
+  `include "ej_esp_pen.vh"
 
   // working word, wide enough for every entry of a rotated pencil and its minors
   localparam W = 22;
-  localparam SLOT_W = 6;
   localparam SLOTS = 36;
   localparam SUM_W = 42;
   localparam Q_W = 6;
   localparam CNT_W = 3;
   localparam Y_BASE = 16;
   localparam B_BASE = 32;
-  localparam [SLOT_W-1:0] SLOT_Y = 6'd16;
-  localparam [SLOT_W-1:0] SLOT_B = 6'd32;
-  localparam [SLOT_W-1:0] SLOT_ZERO = 6'd63;
   localparam [EJ_LANE_B_W-1:0] T_MAX = {1'b0, {(EJ_LANE_B_W - 1) {1'b1}}};
   localparam [EJ_ROT_SHIFT_W-1:0] PENCIL_SHIFT = 6'd16;
 
@@ -56,20 +53,6 @@ module ej_esp_pen (
   localparam [STATE_W-1:0] ST_FETCH = 3'd2;
   localparam [STATE_W-1:0] ST_MOVE = 3'd3;
   localparam [STATE_W-1:0] ST_DRAIN = 3'd4;
-
-  localparam GROUP_W = 3;
-  localparam [GROUP_W-1:0] G_CMUL = 3'd0;
-  localparam [GROUP_W-1:0] G_NROW = 3'd1;
-  localparam [GROUP_W-1:0] G_MINOR = 3'd2;
-  localparam [GROUP_W-1:0] G_DET = 3'd3;
-  localparam [GROUP_W-1:0] G_COF = 3'd4;
-  localparam [GROUP_W-1:0] G_COPY = 3'd5;
-  localparam [GROUP_W-1:0] G_SCALE = 3'd6;
-
-  localparam PASS_W = 2;
-  localparam [PASS_W-1:0] P_PICK = 2'd0;
-  localparam [PASS_W-1:0] P_COF = 2'd1;
-  localparam [PASS_W-1:0] P_N = 2'd2;
 
   // lane tag: kind in the top two bits, destination slot below
   localparam [1:0] TAG_PAIR = 2'd0;
@@ -110,81 +93,17 @@ module ej_esp_pen (
   input wire [EJ_LANES*EJ_ACC_W-1:0] rot_acc0_i;
   input wire [EJ_LANES*EJ_ACC_W-1:0] rot_acc1_i;
 
-  integer s;
-  integer c;
-  integer e;
-  integer n;
+  // loop indices
+  integer slot;
+  integer slot_w;
+  integer position;
+  integer lane;
+  integer elem;
+  integer column;
+  integer row;
+  integer keep_elem;
 
-  // other index n (0 .. 2) of 0 .. 3 with skip left out
-  function automatic [1:0] other;
-    input [1:0] skip;
-    input [1:0] index;
-    begin
-      other = (index >= skip) ? index + 2'd1 : index;
-    end
-  endfunction
-
-  // column pairs in the order 01, 02, 03, 12, 13, 23
-  function automatic [2:0] pair_index;
-    input [1:0] low;
-    input [1:0] high;
-    begin
-      if (low == 2'd0) pair_index = {1'b0, high} - 3'd1;
-      else if (low == 2'd1) pair_index = {1'b0, high} + 3'd1;
-      else pair_index = 3'd5;
-    end
-  endfunction
-
-  function automatic [1:0] pair_low;
-    input [2:0] index;
-    begin
-      pair_low = (index < 3'd3) ? 2'd0 : (index < 3'd5) ? 2'd1 : 2'd2;
-    end
-  endfunction
-
-  function automatic [1:0] pair_high;
-    input [2:0] index;
-    begin
-      case (index)
-        3'd0: pair_high = 2'd1;
-        3'd1: pair_high = 2'd2;
-        3'd3: pair_high = 2'd2;
-        default: pair_high = 2'd3;
-      endcase
-    end
-  endfunction
-
-  // minors of rows 0 and 1 sit in B and at the top of X, those of rows 2 and 3 below them
-  function automatic [SLOT_W-1:0] p_slot;
-    input [2:0] index;
-    begin
-      p_slot = (index < 3'd4) ? SLOT_B + {3'd0, index} : 6'd10 + {3'd0, index};
-    end
-  endfunction
-
-  function automatic [SLOT_W-1:0] q_slot;
-    input [2:0] index;
-    begin
-      q_slot = 6'd8 + {3'd0, index};
-    end
-  endfunction
-
-  function automatic [SLOT_W-1:0] x_slot;
-    input [1:0] row;
-    input [1:0] column;
-    begin
-      x_slot = {2'b00, row, column};
-    end
-  endfunction
-
-  function automatic [SLOT_W-1:0] y_slot;
-    input [1:0] row;
-    input [1:0] column;
-    begin
-      y_slot = SLOT_Y + {2'b00, row, column};
-    end
-  endfunction
-
+  // pencil constants
   function automatic [EJ_LANE_B_W-1:0] pencil_cos;
     input [EJ_K_W-1:0] k;
     input [2:0] m;
@@ -225,8 +144,8 @@ module ej_esp_pen (
 
   // control
   reg [STATE_W-1:0] state_q;
-  reg [GROUP_W-1:0] group_q;
-  reg [PASS_W-1:0] pass_q;
+  reg [PEN_GROUP_W-1:0] group_q;
+  reg [PEN_PASS_W-1:0] pass_q;
   reg [EJ_K_W-1:0] k_q;
   reg [EJ_K_MAX*EJ_IDX_W-1:0] idx_q;
   reg [2:0] m_q;
@@ -244,7 +163,9 @@ module ej_esp_pen (
   reg [2:0] best_m_q;
   reg [W-1:0] largest_q;
 
-  // working slots: X 0 .. 15, Y 16 .. 31, B 32 .. 35
+  // working slots: X 0 .. 15, Y 16 .. 31, B 32 .. 35. Y holds E22' of one rotation
+  // only, so the chosen rotation is formed again in a pass of its own before the
+  // cofactors. X then takes the cofactors, Y the rows of N and H, B one E12' row.
   reg [SLOTS*W-1:0] file_q;
 
   wire k_valid = (k_q >= 3'd2) && (k_q <= 3'd4);
@@ -256,7 +177,8 @@ module ej_esp_pen (
   // value and pair sequencing
   wire [1:0] item_row = item_q[3:2];
   wire [1:0] item_col = item_q[1:0];
-  wire square_group = (group_q == G_COF) || (group_q == G_COPY) || (group_q == G_SCALE);
+  wire in_block = k_valid && ({1'b0, item_row} < k_q) && ({1'b0, item_col} < k_q);
+  wire square_group = (group_q == G_COF) || (group_q == G_COPY);
   reg last_value;
   reg [1:0] last_pair;
   reg [3:0] next_value;
@@ -266,6 +188,7 @@ module ej_esp_pen (
       G_CMUL, G_NROW: last_value = (item_q[1:0] == k_last);
       G_MINOR: last_value = (item_q == (k3 ? 4'd2 : 4'd11));
       G_DET: last_value = 1'b1;
+      G_SCALE: last_value = (item_q == 4'd15);
       default: last_value = (item_row == k_last) && (item_col == k_last);
     endcase
     case (group_q)
@@ -278,169 +201,32 @@ module ej_esp_pen (
     else next_value = item_q + 4'd1;
   end
 
+
   // operand source of the current fetch
-  wire nrow_second = ({1'b0, pair_q[0], 1'b1} < k_q);
-  reg [SLOT_W-1:0] src_slot;
-  reg src_neg;
-  reg [SLOT_W-1:0] dst_slot;
-  reg [1:0] row_a;
-  reg [1:0] row_b;
-  reg [1:0] col_a;
-  reg [1:0] col_b;
-  reg [1:0] col_c;
-  reg [2:0] pair_k;
-  reg [2:0] term;
-  reg use_p;
+  wire [SLOT_W-1:0] src_slot;
+  wire src_neg;
+  wire [SLOT_W-1:0] dst_slot;
 
-  always @(*) begin
-    src_slot = SLOT_ZERO;
-    src_neg = 1'b0;
-    dst_slot = SLOT_ZERO;
-    row_a = 2'd0;
-    row_b = 2'd1;
-    col_a = 2'd0;
-    col_b = 2'd1;
-    col_c = 2'd2;
-    pair_k = 3'd0;
-    term = 3'd0;
-    use_p = 1'b0;
-
-    // rows and columns of a 2 x 2 item_col or of a three-term expansion
-    case (group_q)
-      G_MINOR: begin
-        if (k3) begin
-          row_a = 2'd1;
-          row_b = 2'd2;
-          col_a = other(item_q[1:0], 2'd0);
-          col_b = other(item_q[1:0], 2'd1);
-          dst_slot = q_slot(pair_index(col_a, col_b));
-        end else begin
-          pair_k = (item_q < 4'd6) ? item_q[2:0] : item_q[2:0] - 3'd6;
-          row_a = (item_q < 4'd6) ? 2'd0 : 2'd2;
-          row_b = row_a + 2'd1;
-          col_a = pair_low(pair_k);
-          col_b = pair_high(pair_k);
-          dst_slot = (item_q < 4'd6) ? p_slot(pair_k) : q_slot(pair_k);
-        end
-      end
-      G_DET: begin
-        row_a = 2'd0;
-        row_b = 2'd1;
-        col_a = 2'd0;
-        col_b = 2'd1;
-        col_c = 2'd2;
-      end
-      G_COF: begin
-        row_a = k3 ? other(item_row, 2'd0) : item_row ^ 2'd1;
-        row_b = other(item_row, 2'd1);
-        col_a = other(item_col, 2'd0);
-        col_b = other(item_col, 2'd1);
-        col_c = other(item_col, 2'd2);
-        use_p = item_row[1];
-        dst_slot = x_slot(item_row, item_col);
-      end
-      default: ;
-    endcase
-
-    case (group_q)
-      G_CMUL: begin
-        src_slot = (fetch_q == 2'd0) ? y_slot(row_q, item_q[1:0]) : SLOT_B + {4'd0, item_q[1:0]};
-        dst_slot = (pass_q == P_N) ? SLOT_B + {4'd0, item_q[1:0]} : y_slot(row_q, item_q[1:0]);
-      end
-      G_NROW: begin
-        dst_slot = y_slot(row_q, item_q[1:0]);
-        case (fetch_q)
-          2'd0: begin
-            src_slot = SLOT_B + {3'd0, pair_q, 1'b0};
-            src_neg  = 1'b1;
-          end
-          2'd1: begin
-            src_slot = nrow_second ? SLOT_B + {3'd0, pair_q, 1'b1} : SLOT_ZERO;
-            src_neg  = 1'b1;
-          end
-          2'd2: begin
-            src_slot = x_slot(item_q[1:0], {pair_q[0], 1'b0});
-            src_neg  = item_q[0];
-          end
-          default: begin
-            src_slot = nrow_second ? x_slot(item_q[1:0], {pair_q[0], 1'b1}) : SLOT_ZERO;
-            src_neg  = !item_q[0];
-          end
-        endcase
-      end
-      G_DET, G_COF: begin
-        if ((group_q == G_DET) && k4) begin
-          // P(p01, q23; -p02, q13; p03, q12; p12, q03; -p13, q02; p23, q01)
-          term = {pair_q, 1'b0} + {2'd0, fetch_q[0]};
-          case (fetch_q)
-            2'd0, 2'd1: begin
-              src_slot = p_slot(term);
-              src_neg  = (term == 3'd1) || (term == 3'd4);
-            end
-            default: src_slot = q_slot(3'd5 - term);
-          endcase
-        end else if (k2 || ((group_q == G_COF) && k3)) begin
-          // P(x[ra][ca], x[rb][cb]; -x[ra][cb], x[rb][ca])
-          case (fetch_q)
-            2'd0: src_slot = y_slot(row_a, col_a);
-            2'd1: begin
-              src_slot = y_slot(row_a, col_b);
-              src_neg  = 1'b1;
-            end
-            2'd2: src_slot = y_slot(row_b, col_b);
-            default: src_slot = y_slot(row_b, col_a);
-          endcase
-        end else begin
-          // P(u[ca], w[cb cc]; -u[cb], w[ca cc]; u[cc], w[ca cb])
-          case ({
-            pair_q[0], fetch_q
-          })
-            3'd0: src_slot = y_slot(row_a, col_a);
-            3'd1: begin
-              src_slot = y_slot(row_a, col_b);
-              src_neg  = 1'b1;
-            end
-            3'd2: pair_k = pair_index(col_b, col_c);
-            3'd3: pair_k = pair_index(col_a, col_c);
-            3'd4: src_slot = y_slot(row_a, col_c);
-            3'd6: pair_k = pair_index(col_a, col_b);
-            default: ;
-          endcase
-          if ((fetch_q == 2'd2) || ({pair_q[0], fetch_q} == 3'd3)) begin
-            src_slot = use_p ? p_slot(pair_k) : q_slot(pair_k);
-          end
-        end
-      end
-      G_MINOR: begin
-        case (fetch_q)
-          2'd0: src_slot = y_slot(row_a, col_a);
-          2'd1: begin
-            src_slot = y_slot(row_a, col_b);
-            src_neg  = 1'b1;
-          end
-          2'd2: src_slot = y_slot(row_b, col_b);
-          default: src_slot = y_slot(row_b, col_a);
-        endcase
-      end
-      G_COPY: begin
-        src_slot = y_slot(item_row ^ 2'd1, item_col ^ 2'd1);
-        dst_slot = x_slot(item_row, item_col);
-      end
-      G_SCALE: begin
-        src_slot = y_slot(item_row, item_col);
-        dst_slot = src_slot;
-      end
-      default: ;
-    endcase
-  end
+  ej_esp_pen_src u_src (
+      .src_group_i(group_q),
+      .src_pass_i (pass_q),
+      .src_k_i    (k_q),
+      .src_row_i  (row_q),
+      .src_item_i (item_q),
+      .src_pair_i (pair_q),
+      .src_fetch_i(fetch_q),
+      .src_slot_o (src_slot),
+      .src_neg_o  (src_neg),
+      .src_dst_o  (dst_slot)
+  );
 
   // read port
   reg [W-1:0] port_raw;
 
   always @(*) begin
     port_raw = {W{1'b0}};
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      if (src_slot == s[SLOT_W-1:0]) port_raw = file_q[s*W+:W];
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (src_slot == slot[SLOT_W-1:0]) port_raw = file_q[slot*W+:W];
     end
   end
 
@@ -521,8 +307,8 @@ module ej_esp_pen (
 
   always @(*) begin
     lead = 5'd0;
-    for (n = 0; n < W; n = n + 1) begin
-      if (largest_q[n]) lead = n[4:0];
+    for (position = 0; position < W; position = position + 1) begin
+      if (largest_q[position]) lead = position[4:0];
     end
   end
 
@@ -544,12 +330,12 @@ module ej_esp_pen (
   reg [W-1:0] write_word;
 
   always @(*) begin
-    for (c = 0; c < EJ_K_MAX; c = c + 1) begin
-      capture_word[c*W+:W] = {W{1'b0}};
-      for (e = 0; e < EJ_BANKS; e = e + 1) begin
-        if (idx_q[c*EJ_IDX_W+:3] == e[2:0]) begin
-          capture_word[c*W+:W] = {
-            ms_v_rd_data_i[e*EJ_V_W+EJ_V_W-1], ms_v_rd_data_i[e*EJ_V_W+:EJ_V_W]
+    for (lane = 0; lane < EJ_K_MAX; lane = lane + 1) begin
+      capture_word[lane*W+:W] = {W{1'b0}};
+      for (elem = 0; elem < EJ_BANKS; elem = elem + 1) begin
+        if (idx_q[lane*EJ_IDX_W+:3] == elem[2:0]) begin
+          capture_word[lane*W+:W] = {
+            ms_v_rd_data_i[elem*EJ_V_W+EJ_V_W-1], ms_v_rd_data_i[elem*EJ_V_W+:EJ_V_W]
           };
         end
       end
@@ -569,19 +355,19 @@ module ej_esp_pen (
     end else if (state_q == ST_MOVE) begin
       write_en   = 1'b1;
       write_slot = dst_slot;
-      write_word = (group_q == G_SCALE) ? scale_word : port_raw;
+      write_word = (group_q != G_SCALE) ? port_raw : in_block ? scale_word : {W{1'b0}};
     end
   end
 
   always @(posedge clk) begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      if (write_en && (write_slot == s[SLOT_W-1:0])) file_q[s*W+:W] <= write_word;
+    for (slot_w = 0; slot_w < SLOTS; slot_w = slot_w + 1) begin
+      if (write_en && (write_slot == slot_w[SLOT_W-1:0])) file_q[slot_w*W+:W] <= write_word;
     end
-    for (c = 0; c < EJ_K_MAX; c = c + 1) begin
-      if (capture_e12 && (c < k_q)) file_q[(B_BASE+c)*W+:W] <= capture_word[c*W+:W];
-      for (e = 0; e < EJ_K_MAX; e = e + 1) begin
-        if (capture_e22 && (c < k_q) && (row_q == e[1:0])) begin
-          file_q[(Y_BASE+4*e+c)*W+:W] <= capture_word[c*W+:W];
+    for (column = 0; column < EJ_K_MAX; column = column + 1) begin
+      if (capture_e12 && (column < k_q)) file_q[(B_BASE+column)*W+:W] <= capture_word[column*W+:W];
+      for (row = 0; row < EJ_K_MAX; row = row + 1) begin
+        if (capture_e22 && (column < k_q) && (row_q == row[1:0])) begin
+          file_q[(Y_BASE+4*row+column)*W+:W] <= capture_word[column*W+:W];
         end
       end
     end
@@ -598,8 +384,8 @@ module ej_esp_pen (
   wire read_issue = (state_q == ST_READ) && !read_step_q[1];
 
   always @(*) begin
-    for (e = 0; e < EJ_BANKS; e = e + 1) begin
-      read_keep[e] = ({1'b0, e[2:0]} < {k_q, 1'b0});
+    for (keep_elem = 0; keep_elem < EJ_BANKS; keep_elem = keep_elem + 1) begin
+      read_keep[keep_elem] = ({1'b0, keep_elem[2:0]} < {k_q, 1'b0});
     end
     capture_e12 = rd_pipe_q[EJ_MS_LAT] && !rd_e22_pipe_q[EJ_MS_LAT];
     capture_e22 = rd_pipe_q[EJ_MS_LAT] && rd_e22_pipe_q[EJ_MS_LAT];
@@ -631,7 +417,6 @@ module ej_esp_pen (
       group_q <= G_CMUL;
       pass_q <= P_PICK;
       k_q <= {EJ_K_W{1'b0}};
-      idx_q <= {(EJ_K_MAX * EJ_IDX_W) {1'b0}};
       m_q <= 3'd0;
       row_q <= 2'd0;
       item_q <= 4'd0;
@@ -651,7 +436,6 @@ module ej_esp_pen (
         ST_IDLE: begin
           if (pen_start_i) begin
             k_q <= pen_k_i;
-            idx_q <= pen_idx_i;
             pass_q <= P_PICK;
             m_q <= 3'd0;
             row_q <= 2'd0;
@@ -659,9 +443,9 @@ module ej_esp_pen (
             busy_q <= 1'b1;
             state_q <= ST_READ;
             if ((pen_k_i < 3'd2) || (pen_k_i > 3'd4)) begin
-              busy_q  <= 1'b0;
-              done_q  <= 1'b1;
-              state_q <= ST_IDLE;
+              group_q <= G_SCALE;
+              item_q  <= 4'd0;
+              state_q <= ST_MOVE;
             end
           end
         end
@@ -774,29 +558,15 @@ module ej_esp_pen (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= {CNT_W{1'b0}};
-      sum_q <= {SUM_W{1'b0}};
       finish_q <= 1'b0;
-      finish_slot_q <= {SLOT_W{1'b0}};
-      value_q <= {W{1'b0}};
       value_valid_q <= 1'b0;
-      value_slot_q <= {SLOT_W{1'b0}};
       best_q <= {W{1'b0}};
       best_m_q <= 3'd0;
       largest_q <= {W{1'b0}};
     end else begin
       pending_q <= pending_q + {{(CNT_W - 1) {1'b0}}, req_valid_q} - {{(CNT_W - 1) {1'b0}}, result};
       finish_q <= result_dot && (result_kind == TAG_LAST);
-      if (result_dot) begin
-        sum_q <= sum_q + result_acc;
-        finish_slot_q <= result_slot;
-      end else if (finish_q) begin
-        sum_q <= {SUM_W{1'b0}};
-      end
       value_valid_q <= finish_q;
-      if (finish_q) begin
-        value_q <= sum_word;
-        value_slot_q <= finish_slot_q;
-      end
 
       // the largest |d| over the rotations, the smaller m on a tie
       if (value_valid_q && (group_q == G_DET) && ((m_q == 3'd0) || (value_mag > best_mag))) begin
@@ -808,7 +578,6 @@ module ej_esp_pen (
       end
 
       if ((state_q == ST_IDLE) && pen_start_i) begin
-        sum_q <= {SUM_W{1'b0}};
         best_q <= {W{1'b0}};
         best_m_q <= 3'd0;
         largest_q <= {W{1'b0}};
@@ -816,22 +585,33 @@ module ej_esp_pen (
     end
   end
 
-  // outputs
-  reg [16*EJ_A_W-1:0] h_word;
-
-  always @(*) begin
-    for (e = 0; e < 16; e = e + 1) begin
-      h_word[e*EJ_A_W+:EJ_A_W] = {EJ_A_W{1'b0}};
-      if (k_valid && ((e / 4) < k_q) && ((e % 4) < k_q)) begin
-        h_word[e*EJ_A_W+:EJ_A_W] = {
-          {(EJ_A_W - W) {file_q[(Y_BASE+e)*W+W-1]}}, file_q[(Y_BASE+e)*W+:W]
-        };
-      end
+  always @(posedge clk) begin
+    if ((state_q == ST_IDLE) && pen_start_i) begin
+      idx_q <= pen_idx_i;
+      sum_q <= {SUM_W{1'b0}};
+    end else if (result_dot) begin
+      sum_q <= sum_q + result_acc;
+      finish_slot_q <= result_slot;
+    end else if (finish_q) begin
+      sum_q <= {SUM_W{1'b0}};
+    end
+    if (finish_q) begin
+      value_q <= sum_word;
+      value_slot_q <= finish_slot_q;
     end
   end
 
+  // outputs; the scale step clears every entry outside K x K
+  genvar entry;
+  generate
+    for (entry = 0; entry < 16; entry = entry + 1) begin : g_h
+      assign pen_h_o[entry*EJ_A_W+:EJ_A_W] = {
+        {(EJ_A_W - W) {file_q[(Y_BASE+entry)*W+W-1]}}, file_q[(Y_BASE+entry)*W+:W]
+      };
+    end
+  endgenerate
+
   assign pen_done_o = done_q;
-  assign pen_h_o = h_word;
   assign pen_q_o = scale_q;
   assign pen_d_o = {{(EJ_A_W - W) {best_q[W-1]}}, best_q};
   assign pen_m_o = best_m_q;
