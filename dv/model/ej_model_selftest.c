@@ -3168,6 +3168,76 @@ static int esp_ascending(const uint8_t *rec, int count)
   return 1;
 }
 
+/* the stage entry points, chained by hand, give the job's values */
+static int esp_stages_agree(const struct job_view *view, int m, int thresh)
+{
+  int32_t ag[64];
+  int32_t job_ag[64];
+  int32_t a_in[EJ_N * EJ_N];
+  int32_t a_out[EJ_N * EJ_N];
+  int32_t v2[EJ_N * EJ_N];
+  int32_t job_v2[EJ_N * EJ_N];
+  int32_t eig2[EJ_N];
+  int32_t idx2[EJ_N];
+  int32_t job_idx2[EJ_N];
+  int32_t h[16];
+  int32_t job_h[16];
+  int32_t nu[4];
+  int32_t job_nu[4];
+  int32_t angle[4];
+  int32_t angle1;
+  int32_t d;
+  int32_t job_d;
+  uint32_t trace;
+  uint32_t job_trace;
+  int k = view->rec[EJ_R_K];
+  int sweeps2;
+  int job_sweeps2;
+  int flags;
+  int sat;
+  int q;
+  int job_q;
+  int m_sel;
+  int job_m_sel;
+  int count;
+  int job_count;
+  int steps;
+  int job_steps;
+  int cap;
+  int fewer;
+  int nang;
+  int saturated = 0;
+  int ok;
+  int i;
+  int j;
+
+  ej_model_job_esp(0, job_ag, &job_trace, job_v2, job_idx2, &job_sweeps2, job_h, &job_q, &job_d, &job_m_sel, job_nu,
+                   &job_count, &job_steps);
+  ej_esp_tls(m, k, view->idx, view->v_out, ag, &trace, &angle1, &sat);
+  saturated += sat;
+  ok = memcmp(ag, job_ag, sizeof(ag)) == 0 && trace == job_trace;
+  if (k < 2)
+    return ok && angle1 == rec16(view->rec, EJ_R_ANGLE) && saturated == 0;
+
+  memset(a_in, 0, sizeof(a_in));
+  for (i = 0; i < 2 * k; i++)
+    for (j = 0; j < 2 * k; j++)
+      a_in[EJ_AT(i, j)] = ag[8 * i + j];
+  ej_model_jac_run(2 * k, thresh, (int)trace, a_in, a_out, v2, eig2, idx2, &sweeps2, &flags);
+  ok = ok && memcmp(v2, job_v2, sizeof(v2)) == 0 && memcmp(idx2, job_idx2, sizeof(idx2)) == 0 &&
+       sweeps2 == job_sweeps2 && sweeps2 == view->rec[EJ_R_SWEEPS2];
+  ej_esp_pen(k, idx2, v2, h, &q, &d, &m_sel, &sat);
+  saturated += sat;
+  ok = ok && memcmp(h, job_h, sizeof(h)) == 0 && q == job_q && d == job_d && m_sel == job_m_sel;
+  ej_esp_qr(k, h, nu, &count, &steps, &cap, &fewer, &sat);
+  saturated += sat;
+  ok = ok && memcmp(nu, job_nu, sizeof(nu)) == 0 && count == job_count && steps == view->rec[EJ_R_QR2];
+  ej_esp_ang(k, m_sel, q, d, nu, count, angle, &nang);
+  for (i = 0; i < 4; i++)
+    ok = ok && angle[i] == rec16(view->rec, EJ_R_ANGLE + 2 * i);
+  return ok && saturated == 0;
+}
+
 static void test_esp_jobs(void)
 {
   int32_t cfg[EJ_CFG_WORDS];
@@ -3197,6 +3267,10 @@ static void test_esp_jobs(void)
     run_job(cfg, desc, snap, &view);
     check(rec_code(view.rec) == EJ_CODE_OK && view.rec[EJ_R_K] == 2, "esprit resolution job ok");
     check(esp_ascending(view.rec, 2), "esprit angles ascending");
+    if (trial < 20)
+      check(esp_stages_agree(&view, 16, 16), "esprit stage entry points agree with the job");
+    check(view.rec[EJ_R_PEAKM] == 0 && view.rec[EJ_R_PEAKE] == 0 && view.rec[36] == 0 && view.rec[37] == 0,
+          "esprit record peaks and reserved bytes zero");
     error = esp_error(view.rec, esp_flag(view.rec, EJ_FLAG_FEWER_PEAKS) ? 1 : 2, &sc);
     if (error < 0.05 && !esp_flag(view.rec, EJ_FLAG_FEWER_PEAKS))
       found++;
@@ -3212,6 +3286,7 @@ static void test_esp_jobs(void)
 static double esp_job(const int32_t *cfg, int l, int m, int k, int sources, const double *sine, double snr_db,
                       uint8_t *rec)
 {
+  static struct job_view view;
   struct scenario sc;
   uint8_t desc[32];
   uint8_t snap[128];
@@ -3226,7 +3301,10 @@ static double esp_job(const int32_t *cfg, int l, int m, int k, int sources, cons
   sc.snr_db = snr_db;
   make_snapshot(&sc, snap);
   make_esp_desc(desc, l, m, k, 0xe500 + (uint32_t)k);
-  ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+  run_job(cfg, desc, snap, &view);
+  memcpy(rec, view.rec, sizeof(view.rec));
+  if (rec_code(rec) == EJ_CODE_OK && !esp_flag(rec, EJ_FLAG_ZERO_SIGNAL))
+    check(esp_stages_agree(&view, m, cfg[EJ_CFG_THRESH]), "esprit stage entry points agree with the job");
   return esp_error(rec, esp_flag(rec, EJ_FLAG_FEWER_PEAKS) ? k - 1 : k, &sc);
 }
 
@@ -3506,6 +3584,99 @@ static void test_esp_store(void)
         "esprit job with a pending v injection");
 }
 
+/* every m and order, 2k above m included */
+static void test_esp_sizes(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t rec[64];
+  double worst = 0.0;
+  int worst_m = 0;
+  int worst_k = 0;
+  int most_steps = 0;
+  int most_sweeps = 0;
+  int capped = 0;
+  int bad = 0;
+  int m;
+  int k;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_THRESH] = 16;
+  for (m = EJ_M_MIN; m <= EJ_M_MAX; m++)
+    for (k = 1; k <= (m - 1 < EJ_K_MAX ? m - 1 : EJ_K_MAX); k++) {
+      double sine[EJ_K_MAX];
+      double error;
+      int n;
+      for (n = 0; n < k; n++)
+        sine[n] = -0.75 + 1.5 * (n + 0.5) / k + 0.01 * m;
+      error = esp_job(cfg, 32, m, k, k, sine, 40.0, rec);
+      bad += rec_code(rec) != EJ_CODE_OK || rec[EJ_R_K] != k || !esp_ascending(rec, k);
+      capped += esp_flag(rec, EJ_FLAG_SWEEP_CAP) || esp_flag(rec, EJ_FLAG_FEWER_PEAKS);
+      most_steps = rec[EJ_R_QR2] > most_steps ? rec[EJ_R_QR2] : most_steps;
+      most_sweeps = rec[EJ_R_SWEEPS2] > most_sweeps ? rec[EJ_R_SWEEPS2] : most_sweeps;
+      if (error > worst) {
+        worst = error;
+        worst_m = m;
+        worst_k = k;
+      }
+    }
+  printf("esprit sizes: m 4 to 16, k 1 to 4 at 40 dB, worst error %.5f at m %d k %d, most sweeps %d, most qr "
+         "steps %d, %d capped or short\n",
+         worst, worst_m, worst_k, most_sweeps, most_steps, capped);
+  check(bad == 0 && capped == 0, "esprit jobs at every m and order");
+  check(worst < 0.02, "esprit angles at every m and order");
+}
+
+/* qr steps of the resolution case at 20 dB, and at 40 dB with eight snapshots */
+static void test_esp_steps(void)
+{
+  int32_t cfg[EJ_CFG_WORDS];
+  uint8_t desc[32];
+  uint8_t snap[EJ_MODEL_SNAP_BYTES];
+  uint8_t rec[64];
+  int histogram[2][EJ_ESP_QR_CAP + 1];
+  int run;
+  int trial;
+
+  default_cfg(cfg);
+  cfg[EJ_CFG_THRESH] = 16;
+  memset(histogram, 0, sizeof(histogram));
+  for (run = 0; run < 2; run++) {
+    int nx = run ? 7 : 0;
+    int most = 0;
+    int capped = 0;
+    int found = 0;
+    for (trial = 0; trial < 200; trial++) {
+      struct scenario sc;
+      int n;
+      memset(&sc, 0, sizeof(sc));
+      sc.l = 32;
+      sc.m = 16;
+      sc.sources = 2;
+      sc.sine[0] = -0.8 + 1.5 * (rng() / 4294967296.0);
+      sc.sine[1] = sc.sine[0] + 0.1;
+      sc.snr_db = run ? 40.0 : 20.0;
+      memset(snap, 0, sizeof(snap));
+      for (n = 0; n <= nx; n++)
+        make_snapshot(&sc, snap + 128 * n);
+      make_esp_desc(desc, 32, 16, 2, 0xe700 + (uint32_t)trial);
+      desc[EJ_D_NX] = (uint8_t)nx;
+      put32(desc + EJ_D_STRIDE, 128);
+      ej_model_job(cfg, desc, snap, 0, 0, 0, 0, rec);
+      histogram[run][rec[EJ_R_QR2]]++;
+      most = rec[EJ_R_QR2] > most ? rec[EJ_R_QR2] : most;
+      capped += rec[EJ_R_QR2] == EJ_ESP_QR_CAP;
+      found += !esp_flag(rec, EJ_FLAG_FEWER_PEAKS) && esp_error(rec, 2, &sc) < 0.05;
+    }
+    printf("esprit qr steps at %s: most %d, %d of 200 at the cap, both found in %d, steps", run ? "40 dB, nx 7" : "20 dB",
+           most, capped, found);
+    for (trial = 0; trial <= EJ_ESP_QR_CAP; trial++)
+      if (histogram[run][trial])
+        printf(" %d:%d", trial, histogram[run][trial]);
+    printf("\n");
+    check(capped == 0, "esprit resolution case below the qr cap");
+  }
+}
+
 int main(void)
 {
   test_desc();
@@ -3528,6 +3699,8 @@ int main(void)
   test_esp_constants();
   test_esp_jobs();
   test_esp_orders();
+  test_esp_sizes();
+  test_esp_steps();
   test_esp_equal_pair();
   test_esp_zero_d();
   test_esp_desc();
