@@ -13,7 +13,7 @@ module ej_cover_top (
     input logic [2:0] kreq,
     input logic [2:0] k,
     input logic abort_req,
-    input logic [4:0] own,
+    input logic [5:0] own,
     input logic busy,
     input logic rec_done,
     input logic rec_err,
@@ -299,7 +299,7 @@ module ej_cover_mstore (
     input logic rst_n,
     input logic perr_valid,
     input logic perr_field,
-    input logic [1:0] perr_phase,
+    input logic [2:0] perr_phase,
     input logic a_read,
     input logic v_read,
     input logic a_write,
@@ -356,7 +356,7 @@ module ej_cover_misread (
     input logic clk,
     input logic rst_n,
     input logic perr_valid,
-    input logic [1:0] perr_phase,
+    input logic [2:0] perr_phase,
     input logic [8*32-1:0] misread_count
 );
 
@@ -809,7 +809,7 @@ module ej_cover_two_d (
     input logic [2:0] k,
     input logic [2:0] nx,
     input logic abort_req,
-    input logic [4:0] own,
+    input logic [5:0] own,
     input logic cov_take,
     input logic cov_take_two_d,
     input logic cov_take_arm,
