@@ -8,7 +8,7 @@ TOP_CHK := dv/chain/ej_chain_chk.sv dv/dma/ej_dma_chk.sv dv/dma/ej_res_chk.sv \
   dv/jac/ej_jac_chk.sv dv/jac/ej_mstore_chk.sv dv/back/ej_mdl_chk.sv dv/back/ej_spec_chk.sv dv/back/ej_spec_pair_chk.sv \
   dv/rot/ej_rot_chk.sv dv/cordic/ej_cordic_chk.sv dv/formal/ej_cordic_tag_chk.sv \
   dv/formal/ej_mstore_map_chk.sv dv/formal/ej_mstore_keep_chk.sv dv/formal/ej_jac_order_chk.sv \
-  dv/formal/ej_job_flow_chk.sv
+  dv/formal/ej_job_flow_chk.sv dv/esp/ej_esp_chk.sv
 TOP_SV := dv/vip/ej_axi_mem.sv dv/vip/ej_apb_drv.sv dv/vip/ej_bus_chk.sv $(TOP_CHK) \
   dv/tb/ej_tb_pkg.sv dv/tb/tb_top.sv
 TOP_NAMES := smoke_m4 smoke_m4_waits desc_checks bus_errors priority res_full coalesce \
