@@ -293,8 +293,10 @@ module ej_esp (
     end
   end
 
+  // H stays in the pencil registers, and the QR iteration reduces it there
   wire pen_done;
   wire [16*EJ_A_W-1:0] pen_h;
+  wire [16*EJ_A_W-1:0] qr_h;
   wire [Q_W-1:0] pen_q;
   wire [EJ_A_W-1:0] pen_d;
   wire [M_SEL_W-1:0] pen_m;
@@ -322,6 +324,8 @@ module ej_esp (
       .pen_idx_i         (esp_pen_idx),
       .pen_done_o        (pen_done),
       .pen_h_o           (pen_h),
+      .pen_h_load_i      (qr_run),
+      .pen_h_i           (qr_h),
       .pen_q_o           (pen_q),
       .pen_d_o           (pen_d),
       .pen_m_o           (pen_m),
@@ -379,6 +383,7 @@ module ej_esp (
       .qr_stop_i     (esp_stop),
       .qr_k_i        (esp_k),
       .qr_h_i        (pen_h),
+      .qr_h_o        (qr_h),
       .qr_done_o     (qr_done),
       .qr_nu_o       (qr_nu),
       .qr_count_o    (qr_count),

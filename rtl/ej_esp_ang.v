@@ -134,35 +134,34 @@ module ej_esp_ang (
   end
 
   // job operands
+  // The pencil and QR results stay on the inputs until the unit is done, so
+  // none of them is copied here.
   reg ang_busy_q;
   reg ang_prep_q;
   reg ang_issue_q;
-  reg [EJ_K_W-1:0] ang_count_q;
   reg [EJ_K_W-1:0] ang_next_q;
   reg [EJ_K_W-1:0] ang_sent_q;
   reg [EJ_K_W-1:0] ang_back_q;
-  reg [EJ_K_MAX*EJ_A_W-1:0] ang_nu_q;
-  reg [EJ_A_W-1:0] ang_d_q;
-  reg [Q_W-1:0] ang_q_q;
-  reg signed [EJ_ANG_W-1:0] ang_phi_q;
   reg [MAG_W-1:0] ang_x_q;
   reg [SHIFT_W-1:0] ang_x_bits_q;
 
+  wire [EJ_K_W-1:0] ang_count;
   wire ang_d_neg;
   wire [SHIFT_W-1:0] ang_q_wide;
   wire [SHIFT_W-1:0] ang_q_left;
   wire [SHIFT_W-1:0] ang_q_right;
 
-  assign ang_d_neg   = ang_d_q[EJ_A_W-1];
-  assign ang_q_wide  = {{(SHIFT_W - Q_W) {ang_q_q[Q_W-1]}}, ang_q_q};
-  assign ang_q_left  = ang_q_q[Q_W-1] ? {SHIFT_W{1'b0}} : ang_q_wide;
-  assign ang_q_right = ang_q_q[Q_W-1] ? -ang_q_wide : {SHIFT_W{1'b0}};
+  assign ang_count   = (ang_count_i > EJ_K_MAX) ? EJ_K_MAX : ang_count_i;
+  assign ang_d_neg   = ang_d_i[EJ_A_W-1];
+  assign ang_q_wide  = {{(SHIFT_W - Q_W) {ang_q_i[Q_W-1]}}, ang_q_i};
+  assign ang_q_left  = ang_q_i[Q_W-1] ? {SHIFT_W{1'b0}} : ang_q_wide;
+  assign ang_q_right = ang_q_i[Q_W-1] ? -ang_q_wide : {SHIFT_W{1'b0}};
 
   // |d| and its bits after the shift of H, once per job
   wire [ MAG_W-1:0] ang_x_d;
   wire [LEAD_W-1:0] ang_x_width;
 
-  assign ang_x_d = ang_d_neg ? -{1'b1, ang_d_q} : {1'b0, ang_d_q};
+  assign ang_x_d = ang_d_neg ? -{1'b1, ang_d_i} : {1'b0, ang_d_i};
   assign ang_x_width = width_of(ang_x_d);
 
   // issue stage 1: sgn(d) nu and its bits after the shift of H
@@ -174,14 +173,14 @@ module ej_esp_ang (
   wire [MAG_W-1:0] ang_y_d;
   wire [SHIFT_W-1:0] ang_y_bits_d;
 
-  assign ang_take = ang_issue_q && !ang_stop_i && (ang_next_q != ang_count_q);
+  assign ang_take = ang_issue_q && !ang_stop_i && (ang_next_q != ang_count);
   reg [EJ_A_W-1:0] ang_nu_pick;
   integer pick;
 
   always @(*) begin
     ang_nu_pick = {EJ_A_W{1'b0}};
     for (pick = 0; pick < EJ_K_MAX; pick = pick + 1) begin
-      if (ang_next_q[POS_W-1:0] == pick[POS_W-1:0]) ang_nu_pick = ang_nu_q[pick*EJ_A_W+:EJ_A_W];
+      if (ang_next_q[POS_W-1:0] == pick[POS_W-1:0]) ang_nu_pick = ang_nu_i[pick*EJ_A_W+:EJ_A_W];
     end
   end
 
@@ -251,7 +250,7 @@ module ej_esp_ang (
   assign ang_sum = $signed(
       {cor_z_i[EJ_ANG_W-1], cor_z_i}
   ) + $signed(
-      {ang_phi_q[EJ_ANG_W-1], ang_phi_q}
+      {ang_phi[EJ_ANG_W-1], ang_phi}
   );
   assign ang_sum_round = ang_sum + (1 <<< (ROUND_BITS - 1)) - {{(SUM_W - 1) {1'b0}}, ang_sum[SUM_W-1]};
 
@@ -302,33 +301,23 @@ module ej_esp_ang (
       ang_prep_q <= 1'b0;
       ang_issue_q <= 1'b0;
       ang_done_o <= 1'b0;
-      ang_count_q <= {EJ_K_W{1'b0}};
       ang_next_q <= {EJ_K_W{1'b0}};
       ang_sent_q <= {EJ_K_W{1'b0}};
       ang_back_q <= {EJ_K_W{1'b0}};
-      ang_nu_q <= {(EJ_K_MAX * EJ_A_W) {1'b0}};
-      ang_d_q <= {EJ_A_W{1'b0}};
-      ang_q_q <= {Q_W{1'b0}};
-      ang_phi_q <= {EJ_ANG_W{1'b0}};
       ang_x_q <= {MAG_W{1'b0}};
       ang_x_bits_q <= {SHIFT_W{1'b0}};
       ang_angle_o <= {(EJ_K_MAX * EJ_Q15_W) {1'b0}};
       ang_nang_o <= {EJ_K_W{1'b0}};
     end else if (ang_start_i) begin
-      ang_busy_q <= 1'b1;
-      ang_prep_q <= 1'b1;
+      ang_busy_q  <= 1'b1;
+      ang_prep_q  <= 1'b1;
       ang_issue_q <= 1'b0;
-      ang_done_o <= 1'b0;
-      ang_count_q <= (ang_count_i > EJ_K_MAX) ? EJ_K_MAX : ang_count_i;
-      ang_next_q <= {EJ_K_W{1'b0}};
-      ang_sent_q <= {EJ_K_W{1'b0}};
-      ang_back_q <= {EJ_K_W{1'b0}};
-      ang_nu_q <= ang_nu_i;
-      ang_d_q <= ang_d_i;
-      ang_q_q <= ang_q_i;
-      ang_phi_q <= ang_phi;
+      ang_done_o  <= 1'b0;
+      ang_next_q  <= {EJ_K_W{1'b0}};
+      ang_sent_q  <= {EJ_K_W{1'b0}};
+      ang_back_q  <= {EJ_K_W{1'b0}};
       ang_angle_o <= {(EJ_K_MAX * EJ_Q15_W) {1'b0}};
-      ang_nang_o <= {EJ_K_W{1'b0}};
+      ang_nang_o  <= {EJ_K_W{1'b0}};
     end else begin
       ang_done_o <= 1'b0;
       if (ang_prep_q) begin
@@ -351,7 +340,7 @@ module ej_esp_ang (
         ang_angle_o <= ang_angle_d;
         ang_nang_o  <= ang_nang_o + 1'b1;
       end
-      if (ang_busy_q && ang_issue_q && ang_drained && (ang_stop_i || ang_next_q == ang_count_q)) begin
+      if (ang_busy_q && ang_issue_q && ang_drained && (ang_stop_i || ang_next_q == ang_count)) begin
         ang_busy_q  <= 1'b0;
         ang_issue_q <= 1'b0;
         ang_done_o  <= 1'b1;

@@ -7,6 +7,8 @@ module ej_esp_pen (
     pen_idx_i,
     pen_done_o,
     pen_h_o,
+    pen_h_load_i,
+    pen_h_i,
     pen_q_o,
     pen_d_o,
     pen_m_o,
@@ -68,6 +70,8 @@ module ej_esp_pen (
   input wire [EJ_K_MAX*EJ_IDX_W-1:0] pen_idx_i;
   output wire pen_done_o;
   output wire [16*EJ_A_W-1:0] pen_h_o;
+  input wire pen_h_load_i;
+  input wire [16*EJ_A_W-1:0] pen_h_i;
   output wire [Q_W-1:0] pen_q_o;
   output wire [EJ_A_W-1:0] pen_d_o;
   output wire [2:0] pen_m_o;
@@ -142,6 +146,13 @@ module ej_esp_pen (
     end
   endfunction
 
+  function automatic [EJ_A_W-1:0] widen;
+    input [W-1:0] value;
+    begin
+      widen = {{(EJ_A_W - W) {value[W-1]}}, value};
+    end
+  endfunction
+
   // control
   reg [STATE_W-1:0] state_q;
   reg [PEN_GROUP_W-1:0] group_q;
@@ -166,7 +177,10 @@ module ej_esp_pen (
   // working slots: X 0 .. 15, Y 16 .. 31, B 32 .. 35. Y holds E22' of one rotation
   // only, so the chosen rotation is formed again in a pass of its own before the
   // cofactors. X then takes the cofactors, Y the rows of N and H, B one E12' row.
-  reg [SLOTS*W-1:0] file_q;
+  // Y is kept at the full width of H, because ej_esp_qr reduces H in place there.
+  reg [16*W-1:0] file_x_q;
+  reg [16*EJ_A_W-1:0] file_y_q;
+  reg [(SLOTS-B_BASE)*W-1:0] file_b_q;
 
   wire k_valid = (k_q >= 3'd2) && (k_q <= 3'd4);
   wire k2 = (k_q == 3'd2);
@@ -225,8 +239,14 @@ module ej_esp_pen (
 
   always @(*) begin
     port_raw = {W{1'b0}};
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (src_slot == slot[SLOT_W-1:0]) port_raw = file_q[slot*W+:W];
+    for (slot = 0; slot < Y_BASE; slot = slot + 1) begin
+      if (src_slot == slot[SLOT_W-1:0]) port_raw = file_x_q[slot*W+:W];
+    end
+    for (slot = Y_BASE; slot < B_BASE; slot = slot + 1) begin
+      if (src_slot == slot[SLOT_W-1:0]) port_raw = file_y_q[(slot-Y_BASE)*EJ_A_W+:W];
+    end
+    for (slot = B_BASE; slot < SLOTS; slot = slot + 1) begin
+      if (src_slot == slot[SLOT_W-1:0]) port_raw = file_b_q[(slot-B_BASE)*W+:W];
     end
   end
 
@@ -360,17 +380,28 @@ module ej_esp_pen (
   end
 
   always @(posedge clk) begin
-    for (slot_w = 0; slot_w < SLOTS; slot_w = slot_w + 1) begin
-      if (write_en && (write_slot == slot_w[SLOT_W-1:0])) file_q[slot_w*W+:W] <= write_word;
+    for (slot_w = 0; slot_w < Y_BASE; slot_w = slot_w + 1) begin
+      if (write_en && (write_slot == slot_w[SLOT_W-1:0])) file_x_q[slot_w*W+:W] <= write_word;
+    end
+    for (slot_w = Y_BASE; slot_w < B_BASE; slot_w = slot_w + 1) begin
+      if (write_en && (write_slot == slot_w[SLOT_W-1:0])) begin
+        file_y_q[(slot_w-Y_BASE)*EJ_A_W+:EJ_A_W] <= widen(write_word);
+      end
+    end
+    for (slot_w = B_BASE; slot_w < SLOTS; slot_w = slot_w + 1) begin
+      if (write_en && (write_slot == slot_w[SLOT_W-1:0])) begin
+        file_b_q[(slot_w-B_BASE)*W+:W] <= write_word;
+      end
     end
     for (column = 0; column < EJ_K_MAX; column = column + 1) begin
-      if (capture_e12 && (column < k_q)) file_q[(B_BASE+column)*W+:W] <= capture_word[column*W+:W];
+      if (capture_e12 && (column < k_q)) file_b_q[column*W+:W] <= capture_word[column*W+:W];
       for (row = 0; row < EJ_K_MAX; row = row + 1) begin
         if (capture_e22 && (column < k_q) && (row_q == row[1:0])) begin
-          file_q[(Y_BASE+4*row+column)*W+:W] <= capture_word[column*W+:W];
+          file_y_q[(4*row+column)*EJ_A_W+:EJ_A_W] <= widen(capture_word[column*W+:W]);
         end
       end
     end
+    if (pen_h_load_i) file_y_q <= pen_h_i;
   end
 
   // store reads: row i then row K + i, half 0
@@ -602,14 +633,7 @@ module ej_esp_pen (
   end
 
   // outputs; the scale step clears every entry outside K x K
-  genvar entry;
-  generate
-    for (entry = 0; entry < 16; entry = entry + 1) begin : g_h
-      assign pen_h_o[entry*EJ_A_W+:EJ_A_W] = {
-        {(EJ_A_W - W) {file_q[(Y_BASE+entry)*W+W-1]}}, file_q[(Y_BASE+entry)*W+:W]
-      };
-    end
-  endgenerate
+  assign pen_h_o = file_y_q;
 
   assign pen_done_o = done_q;
   assign pen_q_o = scale_q;

@@ -5,6 +5,7 @@ module ej_esp_qr (
     qr_stop_i,
     qr_k_i,
     qr_h_i,
+    qr_h_o,
     qr_done_o,
     qr_nu_o,
     qr_count_o,
@@ -82,6 +83,7 @@ module ej_esp_qr (
   input wire qr_stop_i;
   input wire [EJ_K_W-1:0] qr_k_i;
   input wire [CELLS*EJ_A_W-1:0] qr_h_i;
+  output wire [CELLS*EJ_A_W-1:0] qr_h_o;
   output reg qr_done_o;
   output reg [EJ_K_MAX*EJ_A_W-1:0] qr_nu_o;
   output reg [EJ_K_W-1:0] qr_count_o;
@@ -198,7 +200,6 @@ module ej_esp_qr (
 
   // state
   reg [STATE_W-1:0] qr_state_q;
-  reg [CELLS*EJ_A_W-1:0] qr_h_q;
   reg [EJ_K_W-1:0] qr_k_q;
   reg [EJ_K_W-1:0] qr_size_q;
   reg [POS_W-1:0] qr_lo_q;
@@ -241,11 +242,11 @@ module ej_esp_qr (
 
   // the first rotation of a step starts with the shifted diagonal element as it is written
   assign giv_start = (qr_state_q == ST_ANG || qr_shift_now) && !qr_stop_i && !qr_start_i;
-  assign giv_x = qr_shift_now ? element(qr_h_d, qr_lo_q, qr_lo_q) : element(qr_h_q, qr_p_q, qr_zc);
+  assign giv_x = qr_shift_now ? element(qr_h_d, qr_lo_q, qr_lo_q) : element(qr_h_i, qr_p_q, qr_zc);
   assign giv_y = qr_shift_now ? element(
-      qr_h_q, qr_lo_q + 1'b1, qr_lo_q
+      qr_h_i, qr_lo_q + 1'b1, qr_lo_q
   ) : element(
-      qr_h_q, qr_p_q + 1'b1, qr_zc
+      qr_h_i, qr_p_q + 1'b1, qr_zc
   );
 
   ej_esp_givens u_givens (
@@ -281,7 +282,7 @@ module ej_esp_qr (
   always @(*) begin
     qr_sub_big = {DIM{1'b0}};
     for (i = 1; i < DIM; i = i + 1) begin
-      qr_sub_big[i] = magnitude(element(qr_h_q, i[POS_W-1:0], i[POS_W-1:0] - 1'b1)) > DEFLATE;
+      qr_sub_big[i] = magnitude(element(qr_h_i, i[POS_W-1:0], i[POS_W-1:0] - 1'b1)) > DEFLATE;
     end
     qr_lo = qr_hi;
     for (i = DIM - 1; i > 0; i = i - 1) begin
@@ -296,8 +297,8 @@ module ej_esp_qr (
   wire [MAG_W-1:0] qr_last_sub;
   wire signed [MAG_W-1:0] qr_mu_d;
 
-  assign qr_last_diag = element(qr_h_q, qr_hi, qr_hi);
-  assign qr_last_sub = magnitude(element(qr_h_q, qr_hi, qr_hi - 1'b1));
+  assign qr_last_diag = element(qr_h_i, qr_hi, qr_hi);
+  assign qr_last_sub = magnitude(element(qr_h_i, qr_hi, qr_hi - 1'b1));
   assign qr_mu_d = $signed(
       {qr_last_diag[EJ_A_W-1], qr_last_diag}
   ) + $signed(
@@ -315,9 +316,9 @@ module ej_esp_qr (
   wire qr_complex;
 
   assign qr_hi_less = qr_hi - 1'b1;
-  assign qr_pair_a = element(qr_h_q, qr_hi_less, qr_hi_less);
-  assign qr_pair_b = element(qr_h_q, qr_hi_less, qr_hi);
-  assign qr_pair_c = element(qr_h_q, qr_hi, qr_hi_less);
+  assign qr_pair_a = element(qr_h_i, qr_hi_less, qr_hi_less);
+  assign qr_pair_b = element(qr_h_i, qr_hi_less, qr_hi);
+  assign qr_pair_c = element(qr_h_i, qr_hi, qr_hi_less);
   assign qr_pair_d = sat_a(widen(qr_pair_a) - widen(qr_last_diag));
   assign qr_pair_mean = (widen(qr_pair_a) + widen(qr_last_diag)) >> 1;
   assign qr_pair_sum = $signed(
@@ -382,11 +383,11 @@ module ej_esp_qr (
   always @(*) begin
     for (lane = 0; lane < EJ_LANES; lane = lane + 1) begin
       if (qr_row_issue) begin
-        qr_first  = element(qr_h_q, qr_p_q, lane[POS_W-1:0]);
-        qr_second = element(qr_h_q, qr_p_q + 1'b1, lane[POS_W-1:0]);
+        qr_first  = element(qr_h_i, qr_p_q, lane[POS_W-1:0]);
+        qr_second = element(qr_h_i, qr_p_q + 1'b1, lane[POS_W-1:0]);
       end else begin
-        qr_first  = element(qr_h_q, lane[POS_W-1:0], qr_p_q);
-        qr_second = element(qr_h_q, lane[POS_W-1:0], qr_p_q + 1'b1);
+        qr_first  = element(qr_h_i, lane[POS_W-1:0], qr_p_q);
+        qr_second = element(qr_h_i, lane[POS_W-1:0], qr_p_q + 1'b1);
       end
       qr_in_range = lane[POS_W-1:0] >= qr_range_lo && lane[POS_W-1:0] <= qr_range_hi;
       if (!qr_in_range) begin
@@ -459,7 +460,9 @@ module ej_esp_qr (
       ((qr_state_q == ST_COL && !qr_stop_i && qr_col_skip) || qr_col_result);
   assign qr_next_sub = magnitude(element(qr_h_d, qr_hi, qr_hi - 1'b1));
 
-  // matrix updates
+  // matrix updates, written back to the registers that hold H
+  assign qr_h_o = qr_h_d;
+
   reg [EJ_A_W-1:0] qr_diag;
   reg [POS_W-1:0] qr_put_first_row;
   reg [POS_W-1:0] qr_put_first_col;
@@ -468,7 +471,7 @@ module ej_esp_qr (
   integer j;
 
   always @(*) begin
-    qr_h_d = qr_h_q;
+    qr_h_d = qr_h_i;
     qr_diag = {EJ_A_W{1'b0}};
     qr_put_first_row = {POS_W{1'b0}};
     qr_put_first_col = {POS_W{1'b0}};
@@ -525,7 +528,7 @@ module ej_esp_qr (
       end
       ST_CAP: begin
         qr_append = 1'b1;
-        qr_append_value = element(qr_h_q, qr_p_q, qr_p_q);
+        qr_append_value = element(qr_h_i, qr_p_q, qr_p_q);
       end
       default: begin
         qr_append = 1'b0;
@@ -717,39 +720,41 @@ module ej_esp_qr (
 
   // rotations of the current step, replayed on the columns
   integer kept;
+  integer replay;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qr_turn_q  <= {(SLOTS * TURN_W) {1'b0}};
-      qr_omc_q   <= {(SLOTS * EJ_OMC_W) {1'b0}};
-      qr_sin_q   <= {(SLOTS * EJ_SIN_W) {1'b0}};
       qr_ident_q <= {SLOTS{1'b1}};
     end else if (qr_state_q == ST_ANG_WAIT && giv_done) begin
       for (kept = 0; kept < SLOTS; kept = kept + 1) begin
-        if (qr_p_q == kept[POS_W-1:0]) begin
-          qr_turn_q[kept*TURN_W+:TURN_W] <= giv_turn;
-          qr_omc_q[kept*EJ_OMC_W+:EJ_OMC_W] <= giv_omc;
-          qr_sin_q[kept*EJ_SIN_W+:EJ_SIN_W] <= giv_sin;
-          qr_ident_q[kept] <= giv_identity;
+        if (qr_p_q == kept[POS_W-1:0]) qr_ident_q[kept] <= giv_identity;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (qr_state_q == ST_ANG_WAIT && giv_done) begin
+      for (replay = 0; replay < SLOTS; replay = replay + 1) begin
+        if (qr_p_q == replay[POS_W-1:0]) begin
+          qr_turn_q[replay*TURN_W+:TURN_W] <= giv_turn;
+          qr_omc_q[replay*EJ_OMC_W+:EJ_OMC_W] <= giv_omc;
+          qr_sin_q[replay*EJ_SIN_W+:EJ_SIN_W] <= giv_sin;
         end
       end
     end
   end
 
-  // matrix and eigenvalues
+  // eigenvalues
   integer found;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qr_h_q <= {(CELLS * EJ_A_W) {1'b0}};
       qr_nu_o <= {(EJ_K_MAX * EJ_A_W) {1'b0}};
       qr_count_o <= {EJ_K_W{1'b0}};
     end else if (qr_start_i) begin
-      qr_h_q <= qr_h_i;
       qr_nu_o <= {(EJ_K_MAX * EJ_A_W) {1'b0}};
       qr_count_o <= {EJ_K_W{1'b0}};
     end else begin
-      qr_h_q <= qr_h_d;
       if (qr_append) begin
         for (found = 0; found < EJ_K_MAX; found = found + 1) begin
           if (qr_count_o[POS_W-1:0] == found[POS_W-1:0]) begin

@@ -175,12 +175,6 @@ module tb_esp_ang;
     running   = 1'b1;
     @(negedge clk);
     ang_start = 1'b0;
-    ang_k = '0;
-    ang_m = '0;
-    ang_q = '0;
-    ang_d = '0;
-    ang_nu = '0;
-    ang_count = '0;
     cycles = 1;
     seen_stop = 1'b0;
     stop_cycle = 0;
@@ -195,6 +189,12 @@ module tb_esp_ang;
     end
     running  = 1'b0;
     ang_stop = 1'b0;
+    ang_k = '0;
+    ang_m = '0;
+    ang_q = '0;
+    ang_d = '0;
+    ang_nu = '0;
+    ang_count = '0;
     if (!ang_done) begin
       fail($sformatf("%s: no done within %0d cycles", name, JOB_TIMEOUT));
     end else if (seen_stop) begin

@@ -80,6 +80,8 @@ module tb_esp_pen;
       .pen_idx_i         (pen_idx),
       .pen_done_o        (pen_done),
       .pen_h_o           (pen_h),
+      .pen_h_load_i      (1'b0),
+      .pen_h_i           ('0),
       .pen_q_o           (pen_q),
       .pen_d_o           (pen_d),
       .pen_m_o           (pen_m),

@@ -33,6 +33,11 @@ module tb_esp_qr;
   logic qr_stop;
   logic [EJ_K_W-1:0] qr_k;
   logic [16*EJ_A_W-1:0] qr_h;
+
+  // registers of H, held by ej_esp_pen in the block
+  logic [16*EJ_A_W-1:0] qr_matrix;
+  logic [16*EJ_A_W-1:0] qr_matrix_next;
+
   logic qr_done;
   logic [EJ_K_MAX*EJ_A_W-1:0] qr_nu;
   logic [EJ_K_W-1:0] qr_count;
@@ -80,13 +85,16 @@ module tb_esp_qr;
   logic [EJ_ANG_W-1:0] cor_z;
   logic [EJ_COR_SHIFT_W-1:0] cor_shift;
 
+  always @(posedge clk) qr_matrix <= qr_start ? qr_h : qr_matrix_next;
+
   ej_esp_qr u_qr (
       .clk(clk),
       .rst_n(rst_n),
       .qr_start_i(qr_start),
       .qr_stop_i(qr_stop),
       .qr_k_i(qr_k),
-      .qr_h_i(qr_h),
+      .qr_h_i(qr_matrix),
+      .qr_h_o(qr_matrix_next),
       .qr_done_o(qr_done),
       .qr_nu_o(qr_nu),
       .qr_count_o(qr_count),
