@@ -1286,12 +1286,16 @@ active module drives them:
        again for that rotation to form the cofactors, then forms N and the
        scaled H
    * - ``ej_esp_qr``
-     - Holds H in flip-flops and runs the Hessenberg reduction, the QR
-       steps, the deflation and the complex-pair test, one Givens rotation
-       (VECTOR, ROTATE, row pass, column pass) at a time
+     - Reduces H in place in the pencil registers of ``ej_esp_pen`` and runs
+       the Hessenberg reduction, the QR steps, the deflation and the
+       complex-pair test, one Givens rotation (VECTOR, ROTATE, row pass,
+       column pass) at a time. Its submodule ``ej_esp_givens`` issues the
+       VECTOR and ROTATE operations of one rotation and rounds the
+       coefficients.
    * - ``ej_esp_ang``
      - Aligns each eigenvalue with d, takes its angle from one VECTOR
-       operation, adds PHI_m and sorts the angles
+       operation, adds PHI_m and sorts the angles. It reads K, m, q, d and
+       the eigenvalues where ``ej_esp`` holds them until it is done.
 
 .. list-table:: Ports of ej_esp beyond those every chain unit has
    :header-rows: 1
