@@ -61,6 +61,9 @@ UNITS = [
     ("mdl", ["rtl/ej_mdl.v"], 2, "test-back"),
     ("res", ["rtl/ej_res.v"], 2, "test-dma"),
     ("mstore", ["rtl/ej_mstore.v"], 2, "test-jac"),
+    # drawn only from added lines
+    ("esp", ["rtl/ej_esp.v", "rtl/ej_esp_tls.v", "rtl/ej_esp_pen.v", "rtl/ej_esp_pen_src.v",
+             "rtl/ej_esp_qr.v", "rtl/ej_esp_givens.v", "rtl/ej_esp_ang.v"], 0, "test-esp"),
 ]
 
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status", "note"]
