@@ -27,10 +27,12 @@ path_cover: mode cover
 path_cover: depth 40
 chain: mode prove
 chain_progress: mode prove
+chain_progress: timeout 900
 chain_cover: mode cover
 chain_cover: depth 50
 chain_progress_cover: mode cover
 chain_progress_cover: depth 100
+chain_progress_cover: timeout 900
 
 [engines]
 prove: abc pdr
