@@ -1069,7 +1069,7 @@ bind ej_reg ej_cover_reg u_cover (
     .pending(pending_count),
     .error_clear(apb_access && pwrite_i && hit_irq_status && pwdata_i[EJ_IRQ_ERROR]),
     .wr_err(res_wr_err_i),
-    .map_walk(walk_q),
+    .map_walk(u_map.walk_q),
     .enable_write(apb_access && pwrite_i && hit_ctrl && pwdata_i[EJ_CTRL_ENABLE]),
     .abort(abort_q),
     .busy(jobq_busy_i)
@@ -1083,7 +1083,7 @@ bind ej_jobq ej_cover_jobq u_cover (
     .m_bad(m_bad),
     .l_bad(l_bad),
     .k_bad(k_bad),
-    .calset_bad(calset_bad),
+    .calset_bad(byte15_bad),
     .count_bad(count_bad),
     .span_bad(span_bad),
     .span_near((span_acc_q < 25'h10000 + {9'd0, step_q}) &&
