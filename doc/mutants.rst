@@ -12,7 +12,10 @@ Doppler-neighbour snapshots added m37 and m38 in the same way from the lines
 added for that feature, and m39 replaced m33, whose line went with the
 feature, so 34 rows are live. 2-D angle added m40 and m41 over the lines
 added for it, one of them in control logic, and m42 and m43 replaced m23 and
-m39, whose lines went with the feature, so 36 rows are live. The table
+m39, whose lines went with the feature, so 36 rows are live. TLS-ESPRIT
+added m44 and m45 over the lines added for it (``draw.py --added``, with the
+modules of ``ej_esp`` as a unit drawn only in this way), one of them in
+control logic, so 38 rows are live. The table
 in ``dv/mutants/mutants.tsv`` keeps
 every row with its old text, new text, the test that must catch it, its status
 and a note.
@@ -392,6 +395,20 @@ table and was run on the RTL of its draw.
      - ``prep_chan_q <= prep_chan_q + 1'b0;``
      - ``test-front``
      - Killed
+   * - m44
+     - esp
+     - control
+     - ``qr_steps_o <= qr_steps_o + 1'b1;``
+     - ``qr_steps_o <= qr_steps_o - 1'b1;``
+     - ``test-esp``
+     - Killed
+   * - m45
+     - esp
+     - data
+     - ``else if ($signed(port_t_wide) < -$signed(t_high)) port_t = -T_MAX;``
+     - ``else if ($signed(port_t_wide) <= -$signed(t_high)) port_t = -T_MAX;``
+     - ``test-esp``
+     - Proved equivalent by eqy (``mutant-eqy-m45``)
 
 Removed rows
 ------------
@@ -458,6 +475,10 @@ leaves them out.
 
 The others cannot be seen at the unit's ports, or only as timing:
 
+* m45 makes the lower clamp of the t() reduction of ``ej_esp_pen`` act also
+  when the value equals the clamp limit, where the unclamped branch gives the
+  same value, so the logic is unchanged. eqy proves it
+  (``make mutant-eqy-m45``).
 * m08 widens a sign extension whose result is truncated to the same width,
   so the logic is unchanged. eqy proves it (``make mutant-eqy-m08``).
 * m13 is waived because it only lets a job aborted during its first
