@@ -7,7 +7,10 @@ snapshots of the same range cell in neighbouring Doppler bins, forms a
 spatially smoothed, forward-backward averaged real covariance through the
 unitary transform, summed over the snapshots, diagonalizes it with a cyclic
 Jacobi eigensolver whose angles come from a shared hybrid CORDIC, picks the
-model order, scans the MUSIC pseudo-spectrum and writes one 64-byte record per job. A 2-D job runs
+model order, scans the MUSIC pseudo-spectrum and writes one 64-byte record per job. A job can
+ask for TLS-ESPRIT instead of the scan, which takes the angles from the
+rotational invariance of the signal subspace with a second solve on the same
+eigensolver and no grid. A 2-D job runs
 this chain once on each arm of an L-shaped subarray and pairs the two arms'
 angles into (u, v) sines from the snapshots. The block runs on one
 clock (360 MHz in the reference flow) with an APB4 register port and a 128-bit
@@ -23,7 +26,12 @@ gives its record bit for bit on release 1.2. A descriptor of release 1.0
 whose reserved bytes are zero gives the same record bit for bit, unless its
 snapshot runs past the top of the 40-bit address space. A configuration whose
 ring runs past that top, which release 1.0 wrapped round to address 0, is
-refused when `ENABLE` is written. The known issues at the end list every target that is not met
+refused when `ENABLE` is written. The tree after release 1.2 adds
+TLS-ESPRIT (`METHOD` 1 in bits 5:4 of descriptor byte 15). It is not yet a
+release, and the ID register still reads 0x454A0102. A descriptor of release
+1.2 has `METHOD` 0 and gives its record bit for bit, except one with byte 15
+of 16 to 19, which release 1.2 found malformed and which is now an ESPRIT
+job. The known issues at the end list every target that is not met
 and every check that fails.
 
 ```
@@ -39,11 +47,12 @@ and every check that fails.
              |        +---------+                          |                |
              |            | job context                    |                |
              |            v                                |                |
-             |   +---------+  +--------+  +--------+  +--------+  +---------+  +--------+
-             |   | ej_prep |->| ej_cov |->| ej_jac |->| ej_mdl |->| ej_spec |->| ej_res |
-             |   +---------+  +--------+  +--------+  +--------+  +---------+  +--------+
-             |        |           |        |  |  |        |         |  |
-             |   =====+===========+========+==|==+========+=========+==+====  owner mux
+             |   +---------+  +--------+  +--------+  +--------+  +--------+  +---------+  +--------+
+             |   | ej_prep |->| ej_cov |->| ej_jac |->| ej_mdl |->| ej_esp |->| ej_spec |->| ej_res |
+             |   +---------+  +--------+  +--------+  +--------+  +--------+  +---------+  +--------+
+             |        |           |        | ^|  |        |        | |  second   |  |
+             |        |           |        | +|--|--------|--------+ |  solve    |  |
+             |   =====+===========+========+==|==+========+==========+===========+==+====  owner mux
              |        |           |           |  |                     |
              |   +---------+   +-----------+  |  +------------------+  |
              |   | ej_rot  |   | ej_mstore |<-+  |    ej_cordic     |<-+
@@ -86,6 +95,18 @@ and every check that fails.
 - MUSIC scan of up to 512 bins with a phase accumulator, streaming minima,
   parabolic refinement, reciprocal peaks, wrap-around handling of a
   full-circle grid.
+- TLS-ESPRIT (`METHOD` 1), 1-D and 2-D, in `ej_esp` between the model
+  order and the scan: the invariance products of the K signal eigenvectors
+  in the unitary element order, the 2K x 2K total-least-squares matrix
+  accumulated on the lanes and solved on `ej_jac` (closed form for K = 1), a
+  pencil rotation that keeps end-fire sources away from a singular pencil,
+  the pencil matrix without a division, its eigenvalues by Hessenberg
+  reduction and shifted QR steps of Givens rotations (quarter turn for
+  angles beyond 45°, exceptional shift, complex-pair test, a cap of 16
+  steps) and one CORDIC VECTOR per angle. The grid fields are not read. The
+  record gives the angles in ascending order, the sweeps of the second solve
+  and the QR steps (bytes 38 and 39). Every product runs on the lanes, so no
+  multiplier is added.
 - Bus errors turned into record status, abort with drain, result ring full
   stall, write-error stop, interrupt coalescing by count and timeout.
 - Parity on every element of A and V in the matrix store over its data and
@@ -143,6 +164,8 @@ and SciPy, and the OpenROAD flow with the ASAP7 platform.
 | `make pnr`, `make pnr UNIT=<unit>` | layout of the units one at a time, one result line per unit (outside CI) |
 | `make gls`, `make gls-rtl` | the M = 4 job, a job of two snapshots and a 2-D job on the synthesized netlist, or on the RTL, in Icarus Verilog (outside CI) |
 | `make mdl-rate`, `make resolution-auto`, `make resolution-doppler` | model-order figure with one and four snapshots, resolution with automatic K, and resolution with four snapshots (outside CI) |
+| `make test-esp`, `make test-esp-tls`, `make test-esp-pen`, `make test-esp-qr`, `make test-esp-ang` | unit testbenches of `ej_esp` and its modules against the model's ESPRIT stages (in `make test`) |
+| `make resolution-esprit`, `make resolution-esprit-auto`, `make esprit-qr-study` | TLS-ESPRIT resolution figure with K given and automatic against a float64 unitary TLS-ESPRIT, and the float64 study of the QR step counts (outside CI) |
 | `make resolution-2d`, `make resolution-2d-auto`, `make resolution-2d-same-u`, `make resolution-2d-same-u-auto` | 2-D figures: two sources 0.1 apart in u and v, and two sources at one u, with K given and automatic (outside CI) |
 
 ## Measured results
