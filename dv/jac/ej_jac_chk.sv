@@ -3,6 +3,8 @@ module ej_jac_chk (
     input logic rst_n,
     input logic jac_ctx_valid_o,
     input logic mdl_ctx_ready_i,
+    input logic jac_esp_valid_o,
+    input logic esp_jac_ready_i,
     input logic [511:0] jac_ctx_o,
     input logic jac_own_o,
     input logic jac_rot_valid_o,
@@ -45,7 +47,7 @@ module ej_jac_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       jac_own_o
   ) |-> $past(
-      jac_ctx_valid_o && mdl_ctx_ready_i
+      jac_ctx_valid_o && mdl_ctx_ready_i || jac_esp_valid_o && esp_jac_ready_i
   ));
 
   // pairs of each step as it starts; a sweep covers every pair once
@@ -133,6 +135,8 @@ bind ej_jac ej_jac_chk u_jac_chk (
     .rst_n           (rst_n),
     .jac_ctx_valid_o (jac_ctx_valid_o),
     .mdl_ctx_ready_i (mdl_ctx_ready_i),
+    .jac_esp_valid_o (jac_esp_valid_o),
+    .esp_jac_ready_i (esp_jac_ready_i),
     .jac_ctx_o       (512'(jac_ctx_o)),
     .jac_own_o       (jac_own_o),
     .jac_rot_valid_o (jac_rot_valid_o),
