@@ -253,6 +253,45 @@ whose line is shown (known issues).
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`, so
 that they run in CI without failing it.
 
+- The standard-cell area with TLS-ESPRIT is 39,841 um^2 after synthesis
+  (`make synth`), above the target of at most 35,000 um^2, a miss after two
+  attempts. The first synthesis of `ej_esp` gave 40,116 um^2. A second pass
+  removed the multiply cells that index arithmetic had left (72 multipliers
+  in the flow's count, now 19), let the QR steps work in the pencil
+  registers and dropped input copies of the angle unit. `ej_esp` takes 5,110
+  um^2 (`ej_esp_tls` 1,545, `ej_esp_qr` 1,448 with `ej_esp_givens` 101,
+  `ej_esp_pen` 1,124, `ej_esp_ang` 385, the unit's own registers 507),
+  against about 800 um^2 in the plan. The working values are held in
+  flip-flops (the four-row window of V, 36 pencil slots of 22 to 24 bits, the
+  lane operands of the QR passes). Moving them into A of the matrix store is
+  the plan's way to recover the area and was not done. The tree without
+  TLS-ESPRIT was 34,496 um^2.
+- `ej_esp` has no layout, and the units whose RTL changed for TLS-ESPRIT
+  (`ej_jac`, `ej_mstore`, `ej_jobq`, `ej_spec`, `ej_res`, `ej_reg`) were not
+  laid out again. The operands that `ej_esp_tls` forms for the lanes are
+  combinational from its window through the owner multiplexer into the first
+  lane stage; `make synth` times this path with +612 ps at WC before
+  placement.
+- `formal-chain-progress` fails: the abort bound of the six-unit chain model
+  is left undecided, and CI stops each of its two tasks after 15 minutes
+  (`dv/known_failures.txt`). The chain task itself (`formal-chain`) proves
+  that the loop through `ej_jac` loses, duplicates and reorders no context on
+  a model of the unit handshakes, which the chain checker asserts on the RTL
+  in every simulation.
+- Mutant m45 is proved equivalent (`make mutant-eqy-m45`) and survives its
+  test, so it is listed as a known failure.
+- With K = 3 and 4 the QR iteration can reach its cap of 16 steps: in a
+  float64 study of the exact rule, 1 of 20,000 trials at K = 3 and 4 of
+  20,000 at K = 4 (40 dB, eight snapshots), and such a job reports the
+  diagonal with SWEEP_CAP set, which put two angles off by about 0.1 in two
+  of three capped trials. No K = 2 trial reached the cap (at most 14 steps).
+- The saturation count of the accumulation passes of G is defined only when
+  no lane accumulator clamps (`doc/arithmetic.rst`). With orthonormal
+  columns of V none clamps, and no test drives a clamp.
+- The float64 TLS-ESPRIT reference fails for a noise-free source exactly at
+  u = 1, because its E22 is singular, so the directed end-fire tests compare
+  the model and the RTL with each other and the true angles, not with it.
+
 - The `.ci/run` time of release 1.2 was not measured on a quiet machine. The
   run on commit cd092f6 took 95 minutes, because three layouts shared the
   machine and the job-queue testbench, whose new directed tasks had grown one
