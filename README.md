@@ -202,11 +202,11 @@ RTL with the macro models unless it says model.
 | line and branch coverage | 99.8 % of lines (4,714 of 4,725) and 99.5 % of branches (2,306 of 2,318), 211 of 211 plan cover points | at least 90 %, every plan point | `make coverage` (in `make ci`) |
 | formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, a V read that a bank serves from another word flagged through A's parity bit, Jacobi ordering at M = 4, 5, 6 and 16, job path for 1-D and 2-D jobs with one record a job and the held arm 0 of a 2-D job reaching only its own record, every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, and bounded response) | all proved, unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 29 cycles and an abort completes within 20 | proved | `make formal` |
 | mutants, 36 live (`doc/mutants.rst`) | 32 killed, 2 proved equivalent (m08, m14), 2 waived (m13, m36) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14` |
-| standard-cell area, ASAP7, after synthesis, macros excluded | 34,473 um^2 (1-D tree before 2-D angle: 33,616 um^2) | at most 35,000 um^2 | `make synth` |
+| standard-cell area, ASAP7, after synthesis, macros excluded | 39,841 um^2 with TLS-ESPRIT, of which `ej_esp` 5,110 um^2, a miss (known issues); release 1.2 without it 34,473 um^2 | at most 35,000 um^2 | `make synth` |
 | register-file macros | 21 (9 of 32x46, 10 of 64x64, 2 of 128x64), 3,585 um^2 | | `make synth` |
-| cells | 290,587 standard cells and 21 macros | | `make synth` |
+| cells | 337,111 standard cells and 21 macros | | `make synth` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
-| worst setup slack at 2,778 ps, WC corner, before placement | +295 ps, no failing endpoint | at least 0 | `make synth` |
+| worst setup slack at 2,778 ps, WC corner, before placement | +289 ps, no failing endpoint | at least 0 | `make synth` |
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level check from unknown state, the M = 4 job, a job of two snapshots and a 2-D job (L = LY = 8, M = MY = 6, two sources), RTL with macro models in Icarus | the three records equal to the model, written in cycles 781, 1,750 and 5,191 | | `make gls-rtl` |
 | the same on the synthesized netlist of release 1.2 | the three records equal to the model, written in cycles 781, 1,750 and 5,191, no control output unknown after reset | records equal to the model | `make gls` |
