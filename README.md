@@ -180,6 +180,8 @@ RTL with the macro models unless it says model.
 | mean cycles per job with eight snapshots, M = 16, L = 32, K = 2, 256 bins, zero-wait memory, 200 jobs | 13,929 (worst 16,222) | at most 20,000 | `make test-top-speed_n8` |
 | cycles per job with eight snapshots at the 10-sweep cap (convergence forced false), 12 jobs | worst 23,590 | at most 28,000 | `make test-top-speed_n8_cap_forced` |
 | mean cycles per 2-D job, L = LY = 16, M = MY = 12, K = 2, 256 bins, zero-wait memory, 200 jobs | one snapshot: 14,547 (worst 16,702); eight snapshots: 16,175 (worst 17,636); the 1-D figures above are unchanged | figure only | `make test-top-speed_2d`, `make test-top-speed_2d_n8` |
+| TLS-ESPRIT: two sources 0.1 apart, 20 dB, L = 32, M = 16, K given as 2, 500 trials through the top level, against a float64 unitary TLS-ESPRIT on the same snapshots | both found in 100 % (float64 100 %), RMS error 0.999 times float64 | at least 90 %, at most 1.25 times (plan) | `make resolution-esprit` |
+| the same with automatic K | both found in 100 %, RMS error 0.998 times float64 | figure only | `make resolution-esprit-auto` |
 | TLS-ESPRIT: mean cycles per job, M = 16, L = 32, K = 2, two sources 0.1 apart at 20 dB, zero-wait memory, 200 jobs | 10,999 (worst 12,989), every record equal to the model | at most 20,000 (plan) | `make test-top-speed_esprit` |
 | TLS-ESPRIT with both solves at their 10-sweep caps (convergence forced false), 12 jobs | worst 21,645 | at most 28,000 (plan) | `make test-top-speed_esprit_cap_forced` |
 | TLS-ESPRIT at K = 4, M = 16, L = 32, 50 jobs | mean 15,501 (worst 17,096) | figure only | `make test-top-speed_esprit_k4` |
