@@ -278,6 +278,11 @@ that they run in CI without failing it.
   combinational from its window through the owner multiplexer into the first
   lane stage; `make synth` times this path with +612 ps at WC before
   placement.
+- `test-top-random-4` fails on a stimulus goal of its own draw (no computed
+  record with a later snapshot split at 4 KB), because the random test now
+  draws three jobs in ten as TLS-ESPRIT jobs, which changed the draws of
+  seed 4. Its 217 records all match the model and no checker fired. Seeds 1
+  to 3 pass. The seed was not changed, and the goals were not widened.
 - `test-top-esprit_abort` fails on a check of the testbench, not of the
   design: it compares the records of each landing under memory waits with
   those of the same landing at zero wait, and the tags it gives the two runs
