@@ -205,7 +205,7 @@ RTL with the macro models unless it says model.
 | ring placed to end exactly at 2^40 - 1 and one slot beyond, for each ring | jobs run through the top slot and back to slot 0; `ENABLE` refused with PSLVERR beyond | | `make test-top-ring_reach` |
 | `STORE_INJECT` with computed jobs back to back | only the first computed job takes the injection; the shortest gap from its handoff to the next job taken by cov was 20 cycles | | `make test-top-store_inject_back` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
-| line and branch coverage | 99.8 % of lines (4,714 of 4,725) and 99.5 % of branches (2,306 of 2,318), 211 of 211 plan cover points | at least 90 %, every plan point | `make coverage` (in `make ci`) |
+| line and branch coverage | release 1.2: 99.8 % of lines (4,714 of 4,725) and 99.5 % of branches (2,306 of 2,318), 211 of 211 plan cover points; with TLS-ESPRIT not measured to the end (known issues) | at least 90 %, every plan point | `make coverage` (in `make ci`) |
 | formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, a V read that a bank serves from another word flagged through A's parity bit, Jacobi ordering at M = 4, 5, 6 and 16, job path for 1-D and 2-D jobs with one record a job and the held arm 0 of a 2-D job reaching only its own record, every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, bounded response, and on a model of the unit handshakes the chain of six units with the loop through `ej_jac`, which loses, duplicates and reorders no context) | all proved except the progress bounds of the six-unit chain (known issues), unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 29 cycles and an abort completes within 20 | proved | `make formal` |
 | mutants, 36 live (`doc/mutants.rst`) | 32 killed, 2 proved equivalent (m08, m14), 2 waived (m13, m36) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14` |
 | standard-cell area, ASAP7, after synthesis, macros excluded | 39,841 um^2 with TLS-ESPRIT, of which `ej_esp` 5,110 um^2, a miss (known issues); release 1.2 without it 34,473 um^2 | at most 35,000 um^2 | `make synth` |
@@ -283,6 +283,11 @@ that they run in CI without failing it.
   draws three jobs in ten as TLS-ESPRIT jobs, which changed the draws of
   seed 4. Its 217 records all match the model and no checker fired. Seeds 1
   to 3 pass. The seed was not changed, and the goals were not widened.
+- `cover-report` fails: four plan cover points are hit only by runs that are
+  listed as known failures and therefore left out of the coverage runs
+  (`cp_esp_abort_g` and `cp_esp_abort_subspace` by `test-top-esprit_abort`,
+  two pair counts by `test-top-random-4`), so the coverage of the tree with
+  TLS-ESPRIT has no figure.
 - `test-top-esprit_abort` fails on a check of the testbench, not of the
   design: it compares the records of each landing under memory waits with
   those of the same landing at zero wait, and the tags it gives the two runs
