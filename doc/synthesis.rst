@@ -855,9 +855,10 @@ overflow of 6 with the platform's 25 % capacity reduction, which
 write-data bit of its macros missed hold by 6 ps at BC with a repair margin
 of 20 ps, so its margin is 40 ps.
 
-The worst setup path of ``ej_jobq`` (+3 ps at WC) runs from
-``dma_snap_req_ready_i``, which arrives at 90 % of the period, into the
-snapshot request address ``jobq_snap_req_addr_o``.
+The worst setup path of ``ej_jobq`` (+18 ps at WC, +157 ps at BC) runs from
+``dma_snap_req_ready_i``, which arrives at 90 % of the period, through its
+input buffer and five gates into the count of issued snapshot requests
+``issued_q``.
 
 The two snapshot buffers of ``ej_dma`` are ``fakeregfile_128x64`` macros.
 With them its global routing at 55 % ended with an overflow of 1 on M6 at the
@@ -976,12 +977,7 @@ counted from time zero.
      - 575 s
      - ``make gls``
 
-The record of the 2-D job is written 3,443 cycles after the second. The
-netlist of release 1.2 passed with every record equal to the model, 781, 1,750
-and 5,191 cycles from time zero, one cycle earlier for each job than this
-tree, whose MUSIC contexts pass one register stage of ``ej_esp``. The
-netlist of commit a76751f shows the same two unknown digits. Their cause is
-not known.
+The record of the 2-D job is written 3,443 cycles after the second.
 
 The netlist is run with the RVT cell models and ``empty.v`` of the platform
 and the project's macro models.

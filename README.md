@@ -215,7 +215,7 @@ RTL with the macro models unless it says model.
 | worst setup slack at 2,778 ps, WC corner, before placement | +42 ps (`paddr` to `pslverr`), no failing endpoint | at least 0 | `make synth` |
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level check from unknown state, the M = 4 job, a job of two snapshots and a 2-D job (L = LY = 8, M = MY = 6, two sources), RTL with macro models in Icarus | the three records equal to the model, written in cycles 782, 1,752 and 5,195 | | `make gls-rtl` |
-| the same on the synthesized netlist of release 1.2 | the three records equal to the model, written in cycles 781, 1,750 and 5,191, no control output unknown after reset | records equal to the model | `make gls` |
+| the same on the synthesized netlist of this tree | fails: record 0 with two unknown digits in its first angle (known issues) | records equal to the model | `make gls` |
 | `.ci/run` wall-clock time, 8 cores, clean clone | 3,516 s (59 minutes), 278 passed, 0 failed, the 11 known failures run and not counted, on commit 97a68d4 with no layout on the machine | about 30 minutes (aim) | `.ci/run` |
 
 ### Place and route
@@ -268,11 +268,9 @@ fails CI (`doc/test_plan.rst`).
 
 - `make gls` fails on the netlist of this tree. Records 1 and 2 equal the
   model, and record 0 has two unknown hexadecimal digits in the low half of
-  its first angle (X91X against 0x9919), while the same testbench on the RTL
-  from unknown state passes (`make gls-rtl`, `make gls-rtl-flops`). The
-  netlist of release 1.2 passed, and that of commit a76751f, before the
-  present changes of `ej_jobq`, fails with the same two digits. The cause
-  was not found.
+  its first angle (X91X against 0x9919). The same testbench on the RTL from
+  unknown state passes (`make gls-rtl`, `make gls-rtl-flops`). The cause was
+  not found.
 - The hold slack of `ej_spec` at BC is +2.2 ps after its hold repair
   (`make eco-hold`), below the repair's margin of 10 ps, because the repair
   times the nets it changes on global-route estimates (`doc/synthesis.rst`).
@@ -375,9 +373,6 @@ fails CI (`doc/test_plan.rst`).
   placement, because the units are laid out one at a time. The new path
   from the context of `ej_spec` to the ready of `ej_res` leaves `ej_res` no
   glue share on the wire back to `ej_spec` (`doc/synthesis.rst`).
-- The worst setup slack of `ej_jobq` is +3 ps at WC, on the path from
-  `dma_snap_req_ready_i` (arriving at 90 % of the period) into the snapshot
-  request address.
 - Automatic model order over-estimates or under-estimates K for some single
   smoothed snapshots (figure above), because MDL counts the overlapping
   subarrays as independent observations. With L = M + 1 the criterion picks
