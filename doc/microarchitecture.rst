@@ -187,7 +187,10 @@ record and needs a free slot. An arm 0 that ends the job (code not OK or
 ZERO_SIGNAL) gives the record of the job, and arm 1 gives the 2-D record
 from its own fields and the fields held from arm 0. The held fields are
 cleared when that record is formed, so nothing of a 2-D job reaches a later
-record.
+record. ``ej_spec`` decodes an arm 0 to hold from the registers of its
+outgoing context and offers it with the context as ``spec_ctx_hold_o``, so
+the ready of ``ej_res`` has one gate after its input port instead of the
+decode of four context fields.
 
 ``ej_jobq`` holds one job context, because it fetches one job ahead. A
 snapshot buffer is released once per job. ``ej_prep`` pulses

@@ -294,12 +294,12 @@ as shares of the period from the clock at the reference flop.
      - Freed result slots are seen from the cycle after the ``RES_CONS``
        write.
    * - ``ej_res``
-     - ``spec_ctx_i``
+     - ``spec_ctx_hold_i``
      - ``res_ctx_ready_o``
      - arrive at 60 %, leave by 70 %
      - The held arm 0 of a 2-D job is taken without ring space and while a
-       record write is in progress, so ready depends on the code, the arm,
-       the y-arm size and the ZERO_SIGNAL flag of the context offered.
+       record write is in progress, so ready depends on the hold flag that
+       ``ej_spec`` offers with the context.
    * - ``ej_prep``
      - ``own_i``
      - ``prep_ctx_ready_o``
@@ -379,10 +379,12 @@ that receives it. The affected ports have these delays in their unit runs
 
 ``res_ctx_ready_o`` leaves by 70 %, the arrival that ``ej_spec`` gives
 ``res_ctx_ready_i``, because the two ports meet on a plain wire of ``ej_top``
-with no glue. The context from ``ej_spec`` keeps the usual arrival at 60 %,
-so the decode of a held arm 0 in ``ej_res`` has 10 % of the period. With the
-earlier departure of 50 % this path failed the layout of ``ej_res`` by
--546 ps.
+with no glue. The hold flag from ``ej_spec`` keeps the usual arrival at
+60 %, so ``ej_res`` has 10 % of the period from the flag to its ready.
+``ej_spec`` decodes the flag from the code, the arm, the y-arm size and the
+ZERO_SIGNAL flag in the registers of its outgoing context. When ``ej_res``
+decoded these fields itself, the path missed setup by 15 ps at WC in its
+layout, with five gates and the input and output buffers in 293 ps.
 
 The accumulators of ``ej_rot`` and the sorted eigenvalues of ``ej_jac`` leave
 their flops with no logic after them and reach ``ej_cov`` and ``ej_mdl``

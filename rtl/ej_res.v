@@ -4,6 +4,7 @@ module ej_res (
     spec_ctx_valid_i,
     res_ctx_ready_o,
     spec_ctx_i,
+    spec_ctx_hold_i,
     reg_res_base_i,
     reg_res_size_i,
     reg_res_cons_i,
@@ -32,6 +33,7 @@ module ej_res (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [EJ_CTX_W-1:0] spec_ctx_i;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire spec_ctx_hold_i;
   // the ring base ignores its low six bits
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [EJ_ADDR_W-1:0] reg_res_base_i;
@@ -104,7 +106,9 @@ module ej_res (
   reg [EJ_ESP_QR_W-1:0] held_qr2_q;
 
   assign rec_ok = ctx_code == EJ_CODE_OK;
-  assign ctx_hold = ctx_two_d & ~ctx_arm & rec_ok & ~ctx_flag[EJ_FLAG_ZERO_SIGNAL];
+  // ej_spec decodes the hold from its flops, which leaves one gate between
+  // this port and the ready
+  assign ctx_hold = spec_ctx_hold_i;
   assign ctx_pairs = ctx_two_d & ctx_arm & rec_ok;
 
   wire [EJ_SWEEP_W-1:0] arm0_sweeps = held_q ? held_sweeps_q : {EJ_SWEEP_W{1'b0}};

@@ -7,6 +7,7 @@ module ej_spec (
     spec_ctx_valid_o,
     res_ctx_ready_i,
     spec_ctx_o,
+    spec_ctx_hold_o,
     spec_own_o,
     jobq_abort_i,
     rot_sat_count_i,
@@ -68,6 +69,7 @@ module ej_spec (
   output wire spec_ctx_valid_o;
   input wire res_ctx_ready_i;
   output wire [EJ_CTX_W-1:0] spec_ctx_o;
+  output wire spec_ctx_hold_o;
   output wire spec_own_o;
   input wire jobq_abort_i;
   input wire [EJ_SAT_W-1:0] rot_sat_count_i;
@@ -706,6 +708,12 @@ module ej_spec (
 
   assign spec_ctx_ready_o = (spec_state_q == SPEC_IDLE);
   assign spec_ctx_valid_o = (spec_state_q == SPEC_OUT);
+
+  // arm 0 of a 2-D job that ends well, which ej_res holds for arm 1. The
+  // pairing changes none of these fields.
+  assign spec_ctx_hold_o = (spec_code_q == EJ_CODE_OK) &&
+      (spec_ctx_q[EJ_X_ALT_M_LSB+:EJ_M_W] != {EJ_M_W{1'b0}}) && !spec_ctx_q[EJ_X_ARM_LSB] &&
+      !spec_ctx_q[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL];
   assign spec_own_o = spec_own_q;
 
   assign spec_rot_vsat_o = 1'b0;

@@ -355,6 +355,7 @@ module ej_top (
   wire [EJ_CTX_W-1:0] spec_ctx;
   wire spec_ctx_ready;
   wire spec_ctx_valid;
+  wire spec_ctx_hold;
   wire spec_ms_v_rd_col;
   wire spec_ms_v_rd_en;
   wire spec_ms_v_rd_half;
@@ -1072,6 +1073,7 @@ module ej_top (
       .spec_ctx_valid_o(spec_ctx_valid),
       .res_ctx_ready_i(res_ctx_ready),
       .spec_ctx_o(spec_ctx),
+      .spec_ctx_hold_o(spec_ctx_hold),
       .spec_own_o(spec_own),
       .jobq_abort_i(jobq_abort),
       .rot_sat_count_i(rot_sat_count),
@@ -1125,6 +1127,7 @@ module ej_top (
       .spec_ctx_valid_i(spec_ctx_valid),
       .res_ctx_ready_o(res_ctx_ready),
       .spec_ctx_i(spec_ctx),
+      .spec_ctx_hold_i(spec_ctx_hold),
       .reg_res_base_i(reg_res_base),
       .reg_res_size_i(reg_res_size),
       .reg_res_cons_i(reg_res_cons),

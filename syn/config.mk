@@ -72,6 +72,26 @@ ifneq ($(filter ej_mdl ej_res ej_prep,$(EJ_UNIT)),)
 export CORE_UTILIZATION = 20
 endif
 
+# The owner multiplexers of ej_top are a few gates per port bit, so their
+# dies are sized by the pins (ej_top_rot_mux: 3,492, ej_top_ms_mux: 1,662,
+# ej_top_cor_mux: 344). The synchronizer is three cells and gets a die of its
+# own size, because a core sized by utilization is too small for the power
+# grid.
+ifeq ($(EJ_UNIT),ej_top_rot_mux)
+export CORE_UTILIZATION = 4
+endif
+ifeq ($(EJ_UNIT),ej_top_ms_mux)
+export CORE_UTILIZATION = 6
+endif
+ifeq ($(EJ_UNIT),ej_top_cor_mux)
+export CORE_UTILIZATION = 30
+endif
+ifeq ($(EJ_UNIT),ej_rst_sync)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 12 12
+export CORE_AREA = 2 2 10 10
+endif
+
 # The write data of the covariance group buffer needs about 130 ps of hold
 # buffers per bit at BC, and at 55 % the detailed placement found no room for
 # some of them beside the macros.
@@ -82,7 +102,7 @@ endif
 # The detailed routing of ej_rot at 55 % still had thousands of violations
 # after three iterations and 50 minutes, so the other units built around wide
 # multipliers and adders are placed at 40 %.
-ifneq ($(filter ej_jac ej_spec ej_cordic,$(EJ_UNIT)),)
+ifneq ($(filter ej_jac ej_spec ej_cordic ej_esp,$(EJ_UNIT)),)
 export CORE_UTILIZATION = 40
 endif
 
@@ -94,7 +114,7 @@ endif
 # its clock tree synthesis passed (1,206 hold buffers). At 0.50 it needed
 # 2,396 hold buffers with the free sites and 2,617 without, and the detailed
 # placement found no room for some of them beside the macros.
-ifneq ($(filter ej_jac ej_spec ej_cordic,$(EJ_UNIT)),)
+ifneq ($(filter ej_jac ej_spec ej_cordic ej_esp,$(EJ_UNIT)),)
 export PLACE_DENSITY = 0.50
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
@@ -118,7 +138,9 @@ export PLACE_DENSITY ?= 0.60
 # ej_prep writes lane results straight into its macros, whose clock arrives
 # about 65 ps after that of the sending flops, and after routing one such bit
 # missed hold by 6 ps at BC with a 20 ps margin.
-ifeq ($(EJ_UNIT),ej_prep)
+# ej_spec writes its pairing macros from flops through one gate, and with a
+# 20 ps margin one such bit missed hold by 8 ps at BC after routing.
+ifneq ($(filter ej_prep ej_spec,$(EJ_UNIT)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 export HOLD_SLACK_MARGIN ?= 20

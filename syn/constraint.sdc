@@ -1,7 +1,14 @@
 set clk_period 2778
-create_clock -name core_clock -period $clk_period [get_ports clk]
 
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports clk]]
+# the owner multiplexers of ej_top have no clock port, so their layouts are
+# timed against a virtual clock
+if { [llength [get_ports -quiet clk]] > 0 } {
+  create_clock -name core_clock -period $clk_period [get_ports clk]
+  set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports clk]]
+} else {
+  create_clock -name core_clock -period $clk_period
+  set data_inputs [all_inputs]
+}
 set data_outputs [all_outputs]
 
 # In a unit layout every port delay is taken from the clock at one of the
@@ -29,7 +36,7 @@ if { $::env(DESIGN_NAME) == "ej_top" } {
   set bus_outputs $data_outputs
 } else {
   # the APB ports by name, because a pattern such as p*_i also takes every prep_ port
-  set bus_inputs [get_ports -quiet {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i axi_*_i}]
+  set bus_inputs [get_ports -quiet {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i axi_*_i rst_n_i}]
   set bus_outputs [get_ports -quiet {prdata_o pready_o pslverr_o irq_o axi_*_o}]
 }
 if { [llength $bus_inputs] > 0 } {
@@ -58,6 +65,15 @@ if { [llength $unit_outputs] > 0 } {
   set_output_delay -min -20 {*}$port_reference $unit_outputs
 }
 
+# The owner multiplexers of ej_top are laid out like a unit, with the glue
+# share as their own. Their inputs arrive at 40 percent from the sending
+# units, and their outputs leave by 60 percent to the receiving units.
+if { [lsearch -exact {ej_top_rot_mux ej_top_ms_mux ej_top_cor_mux} $::env(DESIGN_NAME)] >= 0 } {
+  set_input_delay -max [expr $clk_period * $send_share] {*}$port_reference $unit_inputs
+  set_output_delay -max [expr $clk_period * (1 - $send_share - $glue_share)] \
+    {*}$port_reference $unit_outputs
+}
+
 # Feed-through paths. Each path below runs from an input port to an output port
 # of a unit without a flop, because its same-cycle behaviour is specified, so
 # the period is split along the whole path. make feedthrough lists every such
@@ -79,11 +95,12 @@ if { [llength $unit_outputs] > 0 } {
 #     already be refused.
 #   reg_res_cons_i, reg_res_size_i to res_ctx_ready_o: freed result slots are
 #     seen from the cycle after the RES_CONS write.
-#   spec_ctx_i to res_ctx_ready_o: the held arm 0 of a 2-D job is taken
+#   spec_ctx_hold_i to res_ctx_ready_o: the held arm 0 of a 2-D job is taken
 #     without ring space and past a record write in progress, so ready depends
-#     on the context offered. The context keeps its usual arrival, and ready
-#     leaves by 70 percent, the arrival that ej_spec gives res_ctx_ready_i,
-#     because the two ports meet on a plain wire of ej_top with no glue.
+#     on the hold flag offered with the context. The flag keeps the usual
+#     arrival, and ready leaves by 70 percent, the arrival that ej_spec gives
+#     res_ctx_ready_i, because the two ports meet on a plain wire of ej_top
+#     with no glue.
 #   own_i to prep_ctx_ready_o: prep takes a job in the cycle in which the chain
 #     becomes free, and the fetch timing of later descriptors follows from it.
 #   rst_live_i to pready_o, pslverr_o, prdata_o: the APB response is held at 0
@@ -106,6 +123,9 @@ set feed_arrivals {
   ej_spec {res_ctx_ready_i 0.7}
   ej_cov {rot_acc0_i 0.3 rot_acc1_i 0.3}
   ej_mdl {jac_eig_i 0.3}
+  ej_top_rot_mux {own_i 0.1}
+  ej_top_ms_mux {own_i 0.1}
+  ej_top_cor_mux {own_i 0.1}
 }
 set feed_departures {
   ej_reg {reg_enable_o 0.1 reg_abort_o 0.1 reg_res_cons_o 0.1 reg_res_size_o 0.1}
@@ -119,6 +139,7 @@ set feed_departures {
   ej_mdl {mdl_own_o 0.1}
   ej_spec {spec_own_o 0.1}
   ej_esp {esp_own_o 0.1}
+  ej_rst_sync {live_o 0.3}
 }
 if { [dict exists $feed_arrivals $::env(DESIGN_NAME)] } {
   dict for {port share} [dict get $feed_arrivals $::env(DESIGN_NAME)] {

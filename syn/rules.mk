@@ -1,6 +1,6 @@
 # synthesis, layout and gate-level check in the OpenROAD flow, outside continuous integration
 FLOW_HOME ?= /opt/orfs/flow
-NUM_CORES ?= 4
+NUM_CORES ?= $(shell nproc)
 FLOW = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   EJ_ROOT=$(abspath .) NUM_CORES=$(NUM_CORES)
 
@@ -8,10 +8,11 @@ SYN_WORK = $(abspath $(BUILD)/flow)
 SYN_REPORTS = $(SYN_WORK)/reports/asap7/ej_top/base
 SYN_NETLIST = $(SYN_WORK)/results/asap7/ej_top/base/1_2_yosys.v
 
-# largest first; ej_rst_sync, two flops, is not laid out alone, and ej_jac and
-# ej_rot are laid out at the reduced sizes that syn/config.mk sets
-PNR_UNITS := ej_jac ej_rot ej_cov ej_spec ej_cordic ej_mstore ej_reg ej_prep ej_dma ej_mdl \
-  ej_esp ej_jobq ej_res
+# largest first, then the owner multiplexers and the reset synchronizer of
+# ej_top; ej_jac and ej_rot are laid out at the reduced sizes that
+# syn/config.mk sets
+PNR_UNITS := ej_jac ej_esp ej_spec ej_cov ej_rot ej_cordic ej_prep ej_mstore ej_mdl ej_reg \
+  ej_jobq ej_dma ej_res ej_top_rot_mux ej_top_ms_mux ej_top_cor_mux ej_rst_sync
 UNIT ?= $(PNR_UNITS)
 
 .PHONY: synth pnr pnr-report eco-hold gls gls-rtl gls-rtl-flops gls-job feedthrough
@@ -31,7 +32,8 @@ pnr:
 	  rm -rf $(BUILD)/pnr/$$unit; mkdir -p $(BUILD)/pnr/$$unit; \
 	  $(FLOW) EJ_UNIT=$$unit WORK_HOME=$(abspath $(BUILD)/pnr)/$$unit > $(BUILD)/pnr/$$unit/flow.log 2>&1 && \
 	  $(FLOW) EJ_UNIT=$$unit WORK_HOME=$(abspath $(BUILD)/pnr)/$$unit run \
-	    RUN_SCRIPT=$(abspath syn/sta_route.tcl) RUN_LOG_NAME_STEM=6_3_sta >> $(BUILD)/pnr/$$unit/flow.log 2>&1; \
+	    RUN_SCRIPT=$(abspath syn/sta_route.tcl) RUN_LOG_NAME_STEM=6_3_sta >> $(BUILD)/pnr/$$unit/flow.log 2>&1 || \
+	    echo "the flow of $$unit stopped, see $(BUILD)/pnr/$$unit/flow.log"; \
 	done
 	syn/pnr_report.py $(BUILD)/pnr $(UNIT)
 

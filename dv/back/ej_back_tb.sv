@@ -74,6 +74,7 @@ module ej_back_tb;
   logic spec_ctx_ready;
   logic spec_ctx_valid;
   logic [EJ_CTX_W-1:0] spec_ctx;
+  logic spec_ctx_hold;
   logic spec_own;
 
   // lane requests
@@ -203,6 +204,7 @@ module ej_back_tb;
       .spec_ctx_valid_o(spec_ctx_valid),
       .res_ctx_ready_i(res_ctx_ready & res_ready),
       .spec_ctx_o(spec_ctx),
+      .spec_ctx_hold_o(spec_ctx_hold),
       .spec_own_o(spec_own),
       .jobq_abort_i(jobq_abort),
       .rot_sat_count_i(rot_sat_count),
@@ -278,6 +280,7 @@ module ej_back_tb;
       .spec_ctx_valid_i(spec_ctx_valid & res_ctx_ready),
       .res_ctx_ready_o(res_ready),
       .spec_ctx_i(spec_ctx),
+      .spec_ctx_hold_i(spec_ctx_hold),
       .reg_res_base_i(40'h00_0001_0000),
       .reg_res_size_i(11'd16),
       .reg_res_cons_i(res_prod),

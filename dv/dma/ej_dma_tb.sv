@@ -170,6 +170,7 @@ module ej_dma_tb;
       .spec_ctx_valid_i(ctx_valid),
       .res_ctx_ready_o(ctx_ready),
       .spec_ctx_i(ctx),
+      .spec_ctx_hold_i(arm0_held(ctx)),
       .reg_res_base_i(res_base),
       .reg_res_size_i(res_size),
       .reg_res_cons_i(res_cons),

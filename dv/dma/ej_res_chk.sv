@@ -21,6 +21,7 @@ module ej_res_chk (
     input logic ctx_two_d,
     input logic ctx_arm,
     input logic ctx_zero_signal,
+    input logic ctx_hold_flag,
     input logic [3:0] ctx_sweeps,
     input logic [7:0] ctx_exp,
     input logic [23:0] ctx_noise
@@ -80,6 +81,11 @@ module ej_res_chk (
   a_take_one_at_a_time :
   assert property (disable iff (!rst_n) res_ctx_ready_o && !ctx_hold |-> !res_rec_valid_o)
   else $error("ej_res_chk: context taken while a record waits for dma");
+
+  // the hold flag of ej_spec matches the fields of the context it qualifies
+  a_hold_flag :
+  assert property (disable iff (!rst_n) spec_ctx_valid_i |-> ctx_hold_flag == ctx_hold)
+  else $error("ej_res_chk: hold flag %0b for a context whose fields give %0b", ctx_hold_flag, ctx_hold);
 
   a_hold_only_when_empty :
   assert property (disable iff (!rst_n) res_ctx_ready_o && ctx_hold |-> !held_q)
@@ -183,6 +189,7 @@ bind ej_res ej_res_chk u_res_chk (
     .ctx_two_d(spec_ctx_i[EJ_X_ALT_M_LSB+:EJ_M_W] != 0),
     .ctx_arm(spec_ctx_i[EJ_X_ARM_LSB]),
     .ctx_zero_signal(spec_ctx_i[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL]),
+    .ctx_hold_flag(spec_ctx_hold_i),
     .ctx_sweeps(spec_ctx_i[EJ_X_SWEEPS_LSB+:EJ_SWEEP_W]),
     .ctx_exp(spec_ctx_i[EJ_X_EXP_LSB+:EJ_EXP_W]),
     .ctx_noise(spec_ctx_i[EJ_X_NOISE_LSB+:EJ_NOISE_W])

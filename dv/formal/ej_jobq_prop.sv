@@ -108,6 +108,10 @@ module ej_jobq_prop #(
   logic spec_ctx_valid_i;
   logic res_ctx_ready_o;
   logic [EJ_CTX_W-1:0] spec_ctx_i;
+  // the hold flag that ej_spec decodes from the same fields
+  wire spec_ctx_hold_i = (spec_ctx_i[EJ_X_CODE_LSB+:EJ_CODE_W] == EJ_CODE_OK) &&
+      (spec_ctx_i[EJ_X_ALT_M_LSB+:EJ_M_W] != 0) && !spec_ctx_i[EJ_X_ARM_LSB] &&
+      !spec_ctx_i[EJ_X_FLAG_LSB+EJ_FLAG_ZERO_SIGNAL];
   logic [EJ_RING_IDX_W-1:0] res_prod_o;
   logic res_rec_valid_o;
   logic [EJ_ADDR_W-1:0] res_rec_addr_o;
@@ -167,6 +171,7 @@ module ej_jobq_prop #(
       .spec_ctx_valid_i    (spec_ctx_valid_i),
       .res_ctx_ready_o     (res_ctx_ready_o),
       .spec_ctx_i          (spec_ctx_i),
+      .spec_ctx_hold_i     (spec_ctx_hold_i),
       .reg_res_base_i      (RES_BASE),
       .reg_res_size_i      (RING_SIZE),
       .reg_res_cons_i      (reg_res_cons_i),
