@@ -196,6 +196,7 @@ module ej_esp_tls (
   reg [EJ_K_W-1:0] tls_k_q;
   reg [EJ_K_MAX*EJ_IDX_W-1:0] tls_idx_q;
   reg [PASS_W-1:0] tls_pass_q;
+  reg [2:0] tls_count_q;
 
   wire tls_two_halves = tls_m_q > 5'd8;
   wire tls_odd = tls_m_q[0];
@@ -357,6 +358,36 @@ module ej_esp_tls (
     end
   end
 
+  // lane request stage
+  // The z sums of the pair are registered and the request leaves one cycle
+  // after the pair is in the window, so that the lane ports see only the b
+  // rounding and the lane select. The sums are zero in every other cycle.
+  reg tls_req_q;
+  reg [EJ_ROT_OP_W-1:0] tls_req_op_q;
+  reg [Z_W-1:0] tls_cx0_q[0:EJ_K_MAX-1];
+  reg [Z_W-1:0] tls_cx1_q[0:EJ_K_MAX-1];
+  reg [Z_W-1:0] tls_cy0_q[0:EJ_K_MAX-1];
+  reg [Z_W-1:0] tls_cy1_q[0:EJ_K_MAX-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tls_req_q <= 1'b0;
+      tls_req_op_q <= {EJ_ROT_OP_W{1'b0}};
+    end else begin
+      tls_req_q <= tls_issue_q;
+      tls_req_op_q <= tls_issue_op_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (column = 0; column < EJ_K_MAX; column = column + 1) begin
+      tls_cx0_q[column] <= tls_issue_q ? tls_cx0[column] : {Z_W{1'b0}};
+      tls_cx1_q[column] <= tls_issue_q ? tls_cx1[column] : {Z_W{1'b0}};
+      tls_cy0_q[column] <= tls_issue_q ? tls_cy0[column] : {Z_W{1'b0}};
+      tls_cy1_q[column] <= tls_issue_q ? tls_cy1[column] : {Z_W{1'b0}};
+    end
+  end
+
   // lane operands: lane l holds columns l and k + l of z as b, and as a either
   // its own column (diagonal passes) or the row column of the pass
   wire tls_pass_own = tls_pass_q < 4'd2;
@@ -366,8 +397,8 @@ module ej_esp_tls (
   wire [PASS_W-1:0] tls_row_col = tls_row_y ? tls_pass_q - {1'b0, tls_k_q} - 4'd2 : tls_pass_q - 4'd2;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] tls_row_sel = tls_row_col[1:0];
-  wire [Z_W-1:0] tls_row_z0 = tls_row_y ? tls_cy0[tls_row_sel] : tls_cx0[tls_row_sel];
-  wire [Z_W-1:0] tls_row_z1 = tls_row_y ? tls_cy1[tls_row_sel] : tls_cx1[tls_row_sel];
+  wire [Z_W-1:0] tls_row_z0 = tls_row_y ? tls_cy0_q[tls_row_sel] : tls_cx0_q[tls_row_sel];
+  wire [Z_W-1:0] tls_row_z1 = tls_row_y ? tls_cy1_q[tls_row_sel] : tls_cx1_q[tls_row_sel];
 
   reg [EJ_LANES*EJ_LANE_A_W-1:0] tls_a0;
   reg [EJ_LANES*EJ_LANE_A_W-1:0] tls_a1;
@@ -384,24 +415,25 @@ module ej_esp_tls (
         tls_lane_z0 = tls_row_z0;
         tls_lane_z1 = tls_row_z1;
       end else if (tls_pass_own_y) begin
-        tls_lane_z0 = tls_cy0[lane];
-        tls_lane_z1 = tls_cy1[lane];
+        tls_lane_z0 = tls_cy0_q[lane];
+        tls_lane_z1 = tls_cy1_q[lane];
       end else begin
-        tls_lane_z0 = tls_cx0[lane];
-        tls_lane_z1 = tls_cx1[lane];
+        tls_lane_z0 = tls_cx0_q[lane];
+        tls_lane_z1 = tls_cx1_q[lane];
       end
       tls_a0[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = {tls_lane_z0[Z_W-1], tls_lane_z0};
       tls_a1[lane*EJ_LANE_A_W+:EJ_LANE_A_W] = {tls_lane_z1[Z_W-1], tls_lane_z1};
-      tls_b0[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = b_round(tls_cx0[lane]);
-      tls_b1[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = b_round(tls_cx1[lane]);
-      tls_b2[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = b_round(tls_cy0[lane]);
-      tls_b3[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = b_round(tls_cy1[lane]);
+      tls_b0[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = b_round(tls_cx0_q[lane]);
+      tls_b1[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = b_round(tls_cx1_q[lane]);
+      tls_b2[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = b_round(tls_cy0_q[lane]);
+      tls_b3[lane*EJ_LANE_B_W+:EJ_LANE_B_W] = b_round(tls_cy1_q[lane]);
     end
   end
 
   // pair requests and results in flight
   // A running dotacc sum clamps at 40 bits, where the g of the arithmetic adds
-  // clamped pairs, and the two differ only when an accumulator clamps.
+  // clamped pairs, and the two differ only when an accumulator clamps. The
+  // count rises with tls_issue_q, so it includes the request stage.
   reg [PEND_W-1:0] tls_pend_q;
   reg tls_first_q;
 
@@ -438,11 +470,6 @@ module ej_esp_tls (
   reg tls_item_col_q;
   wire [1:0] tls_item_lane = tls_item_q[2:1];
   wire tls_item_acc = tls_item_q[0];
-  wire [EJ_ACC_W-1:0] tls_item_g = tls_item_acc ? lane_acc(
-      rot_acc1_i, tls_item_lane
-  ) : lane_acc(
-      rot_acc0_i, tls_item_lane
-  );
 
   reg tls_item_valid;
   reg [2:0] tls_item_row;
@@ -465,8 +492,41 @@ module ej_esp_tls (
   end
 
   wire tls_item_diag = tls_item_row == tls_item_col;
+  wire tls_item_mirror = tls_item_valid && !tls_item_diag && !tls_item_col_q && !tls_single;
   wire [PASS_W-1:0] tls_item_last = tls_last_pass - 4'd1;
   wire tls_item_end = {1'b0, tls_item_q} == tls_item_last;
+
+  // accumulator of the next trace or write step
+  // The lane results arrive late in the cycle, so the accumulator that the
+  // next step uses is selected a cycle ahead into tls_g_q. The accumulators
+  // hold still from the end of a pass until the next pass issues.
+  reg [1:0] tls_g_lane;
+  reg tls_g_acc;
+  reg [EJ_ACC_W-1:0] tls_g_q;
+
+  always @(*) begin
+    tls_g_lane = 2'd0;
+    tls_g_acc  = 1'b0;
+    case (tls_state_q)
+      TLS_WAIT: begin
+        tls_g_acc = tls_pass_own && tls_pass_own_y;
+      end
+      TLS_TRACE: begin
+        tls_g_lane = tls_count_q[1:0] + 2'd1;
+        tls_g_acc  = tls_pass_own_y;
+      end
+      TLS_WRITE: begin
+        {tls_g_lane, tls_g_acc} = tls_item_mirror ? tls_item_q :
+            tls_item_q + {{(ITEM_W - 1) {1'b0}}, 1'b1};
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    tls_g_q <= lane_acc(tls_g_acc ? rot_acc1_i : rot_acc0_i, tls_g_lane);
+  end
 
   // trace of g and the scale
   reg [T_W-1:0] tls_t_q;
@@ -480,14 +540,14 @@ module ej_esp_tls (
   reg [EJ_A_W-1:0] tls_ag;
 
   always @(*) begin
-    tls_scale_sum = {tls_item_g[EJ_ACC_W-1], tls_item_g};
+    tls_scale_sum = {tls_g_q[EJ_ACC_W-1], tls_g_q};
     tls_scale_shifted = tls_scale_sum;
     tls_ag = tls_scale_sum[EJ_A_W-1:0];
     if (tls_sh_q[SH_W-1]) begin
       tls_ag = tls_scale_sum[EJ_A_W-1:0] << (~tls_sh_q + 7'd1);
     end else if (tls_sh_q != {SH_W{1'b0}}) begin
       tls_scale_sum = tls_scale_sum + ({{(SCALE_W - 1) {1'b0}}, 1'b1} << (tls_sh_q - 7'd1)) -
-          {{(SCALE_W - 1) {1'b0}}, tls_item_g[EJ_ACC_W-1]};
+          {{(SCALE_W - 1) {1'b0}}, tls_g_q[EJ_ACC_W-1]};
       tls_scale_shifted = $signed(tls_scale_sum) >>> tls_sh_q;
       tls_ag = tls_scale_shifted[EJ_A_W-1:0];
     end
@@ -586,8 +646,6 @@ module ej_esp_tls (
   end
 
   // control
-  reg [2:0] tls_count_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tls_state_q <= TLS_IDLE;
@@ -652,11 +710,7 @@ module ej_esp_tls (
         end
         TLS_TRACE: begin
           tls_count_q <= tls_count_q + 3'd1;
-          tls_t_q <= tls_t_q + {{(T_W - EJ_ACC_W) {1'b0}}, tls_pass_own_y ? lane_acc(
-              rot_acc1_i, tls_count_q[1:0]
-          ) : lane_acc(
-              rot_acc0_i, tls_count_q[1:0]
-          )};
+          tls_t_q <= tls_t_q + {{(T_W - EJ_ACC_W) {1'b0}}, tls_g_q};
           if (tls_count_q + 3'd1 == tls_k_q) begin
             if (tls_pass_own_y) begin
               tls_state_q <= TLS_SHIFT;
@@ -673,7 +727,7 @@ module ej_esp_tls (
           tls_state_q <= TLS_WRITE;
         end
         TLS_WRITE: begin
-          if (tls_item_valid && !tls_item_diag && !tls_item_col_q && !tls_single) begin
+          if (tls_item_mirror) begin
             tls_item_col_q <= 1'b1;
           end else begin
             tls_item_col_q <= 1'b0;
@@ -746,8 +800,8 @@ module ej_esp_tls (
   assign tls_ms_v_wr_mask_o = tls_v_wr_q ? tls_identity_mask : {EJ_BANKS{1'b0}};
   assign tls_ms_v_wr_data_o = tls_v_data;
 
-  assign tls_rot_valid_o = tls_issue_q;
-  assign tls_rot_op_o = tls_issue_op_q;
+  assign tls_rot_valid_o = tls_req_q;
+  assign tls_rot_op_o = tls_req_op_q;
   assign tls_rot_tag_o = {EJ_ROT_TAG_W{1'b0}};
   assign tls_rot_shift_o = {EJ_ROT_SHIFT_W{1'b0}};
   assign tls_rot_a0_o = tls_a0;
