@@ -76,6 +76,7 @@ module ej_esp_qr (
   localparam [STATE_W-1:0] ST_CAP = 4'd8;
   localparam [STATE_W-1:0] ST_SHIFT = 4'd9;
   localparam [STATE_W-1:0] ST_FINISH = 4'd10;
+  localparam [STATE_W-1:0] ST_UNSHIFT = 4'd11;
 
   input wire clk;
   input wire rst_n;
@@ -145,20 +146,6 @@ module ej_esp_qr (
     end
   endfunction
 
-  function automatic [CELLS*EJ_A_W-1:0] put;
-    input [CELLS*EJ_A_W-1:0] matrix;
-    input [POS_W-1:0] row;
-    input [POS_W-1:0] col;
-    input [EJ_A_W-1:0] value;
-    integer entry;
-    begin
-      put = matrix;
-      for (entry = 0; entry < CELLS; entry = entry + 1) begin
-        if ({row, col} == entry[2*POS_W-1:0]) put[entry*EJ_A_W+:EJ_A_W] = value;
-      end
-    end
-  endfunction
-
   function automatic [MAG_W-1:0] magnitude;
     input [EJ_A_W-1:0] value;
     begin
@@ -214,7 +201,7 @@ module ej_esp_qr (
   reg [SLOTS*EJ_SIN_W-1:0] qr_sin_q;
   reg [SLOTS-1:0] qr_ident_q;
 
-  reg [CELLS*EJ_A_W-1:0] qr_h_d;
+  reg [CELLS*EJ_A_W-1:0] qr_h_step;
   wire qr_shift_now;
   wire qr_p_last;
   wire [POS_W-1:0] qr_hi;
@@ -242,7 +229,11 @@ module ej_esp_qr (
 
   // the first rotation of a step starts with the shifted diagonal element as it is written
   assign giv_start = (qr_state_q == ST_ANG || qr_shift_now) && !qr_stop_i && !qr_start_i;
-  assign giv_x = qr_shift_now ? element(qr_h_d, qr_lo_q, qr_lo_q) : element(qr_h_i, qr_p_q, qr_zc);
+  assign giv_x = qr_shift_now ? element(
+      qr_h_step, qr_lo_q, qr_lo_q
+  ) : element(
+      qr_h_i, qr_p_q, qr_zc
+  );
   assign giv_y = qr_shift_now ? element(
       qr_h_i, qr_lo_q + 1'b1, qr_lo_q
   ) : element(
@@ -449,67 +440,74 @@ module ej_esp_qr (
     end
   end
 
-  // a real 2 x 2 block is shifted as its test result returns, and every block is shifted
-  // back as its last column pass is written
+  // the shift and the shift back take cycles of their own, after the pair test result and
+  // after the last column pass is written, because a lane result arrives too late in the
+  // cycle for the diagonal arithmetic and the givens operands
   wire qr_unshift_now;
-  wire [MAG_W-1:0] qr_next_sub;
 
-  assign qr_shift_now = (qr_state_q == ST_SHIFT) ||
-      (qr_pair_result && !qr_complex && qr_steps_o != QR_CAP);
-  assign qr_unshift_now = !qr_hess_q && qr_p_last &&
-      ((qr_state_q == ST_COL && !qr_stop_i && qr_col_skip) || qr_col_result);
-  assign qr_next_sub = magnitude(element(qr_h_d, qr_hi, qr_hi - 1'b1));
-
-  // matrix updates, written back to the registers that hold H
-  assign qr_h_o = qr_h_d;
+  assign qr_shift_now   = (qr_state_q == ST_SHIFT);
+  assign qr_unshift_now = (qr_state_q == ST_UNSHIFT);
 
   reg [EJ_A_W-1:0] qr_diag;
-  reg [POS_W-1:0] qr_put_first_row;
-  reg [POS_W-1:0] qr_put_first_col;
-  reg [POS_W-1:0] qr_put_second_row;
-  reg [POS_W-1:0] qr_put_second_col;
   integer j;
 
   always @(*) begin
-    qr_h_d = qr_h_i;
-    qr_diag = {EJ_A_W{1'b0}};
-    qr_put_first_row = {POS_W{1'b0}};
-    qr_put_first_col = {POS_W{1'b0}};
-    qr_put_second_row = {POS_W{1'b0}};
-    qr_put_second_col = {POS_W{1'b0}};
-    if (qr_row_result || qr_col_result) begin
-      for (j = 0; j < EJ_LANES; j = j + 1) begin
-        if (qr_row_result) begin
-          qr_put_first_row  = qr_p_q;
-          qr_put_first_col  = j[POS_W-1:0];
-          qr_put_second_row = qr_p_q + 1'b1;
-          qr_put_second_col = j[POS_W-1:0];
-        end else begin
-          qr_put_first_row  = j[POS_W-1:0];
-          qr_put_first_col  = qr_p_q;
-          qr_put_second_row = j[POS_W-1:0];
-          qr_put_second_col = qr_p_q + 1'b1;
-        end
-        if (j[POS_W-1:0] >= qr_range_lo && j[POS_W-1:0] <= qr_range_hi) begin
-          qr_h_d = put(qr_h_d, qr_put_first_row, qr_put_first_col, rot_r0_i[j*EJ_A_W+:EJ_A_W]);
-          qr_h_d = put(qr_h_d, qr_put_second_row, qr_put_second_col, rot_r1_i[j*EJ_A_W+:EJ_A_W]);
-        end
-      end
-    end
-    if (qr_row_result) begin
-      qr_h_d = put(qr_h_d, qr_p_q + 1'b1, qr_zc, {EJ_A_W{1'b0}});
-    end
+    qr_h_step = qr_h_i;
+    qr_diag   = {EJ_A_W{1'b0}};
     if (qr_shift_now || qr_unshift_now) begin
       for (j = 0; j < DIM; j = j + 1) begin
         if (j[POS_W-1:0] >= qr_lo_q && j[POS_W-1:0] <= qr_hi) begin
-          qr_diag = element(qr_h_d, j[POS_W-1:0], j[POS_W-1:0]);
-          qr_h_d[(DIM*j+j)*EJ_A_W+:EJ_A_W] = qr_shift_now ?
+          qr_diag = qr_h_i[(DIM*j+j)*EJ_A_W+:EJ_A_W];
+          qr_h_step[(DIM*j+j)*EJ_A_W+:EJ_A_W] = qr_shift_now ?
               sat_a(widen(qr_diag) - {qr_mu_q[MAG_W-1], qr_mu_q}) :
               sat_a(widen(qr_diag) + {qr_mu_q[MAG_W-1], qr_mu_q});
         end
       end
     end
   end
+
+  // pass results as they would be written, lane l holding column l of a row pass or row l
+  // of a column pass
+  reg [CELLS*EJ_A_W-1:0] qr_h_pass;
+  wire qr_row_wait;
+  wire [POS_W-1:0] qr_p_next;
+  integer cell_row;
+  integer cell_col;
+
+  assign qr_row_wait = (qr_state_q == ST_ROW_WAIT);
+  assign qr_p_next   = qr_p_q + 1'b1;
+
+  always @(*) begin
+    qr_h_pass = qr_h_i;
+    for (cell_row = 0; cell_row < DIM; cell_row = cell_row + 1) begin
+      for (cell_col = 0; cell_col < DIM; cell_col = cell_col + 1) begin
+        if (qr_row_wait) begin
+          if (cell_col[POS_W-1:0] >= qr_range_lo && cell_col[POS_W-1:0] <= qr_range_hi) begin
+            if (cell_row[POS_W-1:0] == qr_p_q) begin
+              qr_h_pass[(DIM*cell_row+cell_col)*EJ_A_W+:EJ_A_W] = rot_r0_i[cell_col*EJ_A_W+:EJ_A_W];
+            end
+            if (cell_row[POS_W-1:0] == qr_p_next) begin
+              qr_h_pass[(DIM*cell_row+cell_col)*EJ_A_W+:EJ_A_W] = rot_r1_i[cell_col*EJ_A_W+:EJ_A_W];
+            end
+          end
+          if (cell_row[POS_W-1:0] == qr_p_next && cell_col[POS_W-1:0] == qr_zc) begin
+            qr_h_pass[(DIM*cell_row+cell_col)*EJ_A_W+:EJ_A_W] = {EJ_A_W{1'b0}};
+          end
+        end else if (cell_row[POS_W-1:0] >= qr_range_lo && cell_row[POS_W-1:0] <= qr_range_hi) begin
+          if (cell_col[POS_W-1:0] == qr_p_q) begin
+            qr_h_pass[(DIM*cell_row+cell_col)*EJ_A_W+:EJ_A_W] = rot_r0_i[cell_row*EJ_A_W+:EJ_A_W];
+          end
+          if (cell_col[POS_W-1:0] == qr_p_next) begin
+            qr_h_pass[(DIM*cell_row+cell_col)*EJ_A_W+:EJ_A_W] = rot_r1_i[cell_row*EJ_A_W+:EJ_A_W];
+          end
+        end
+      end
+    end
+  end
+
+  // matrix updates, written back to the registers that hold H; the late lane result only
+  // selects the written pass
+  assign qr_h_o = (qr_row_result || qr_col_result) ? qr_h_pass : qr_h_step;
 
   // eigenvalue list
   reg qr_append;
@@ -569,14 +567,14 @@ module ej_esp_qr (
         end else if (qr_hess_q) begin
           qr_state_d = (qr_p_q == qr_c_q + 1'b1 && !qr_hess_next_col) ? ST_DRIVE : ST_ANG;
         end else begin
-          qr_state_d = qr_p_last ? ST_DRIVE : ST_COL;
+          qr_state_d = qr_p_last ? ST_UNSHIFT : ST_COL;
         end
       end
       ST_COL_WAIT: begin
         if (qr_col_result && qr_hess_q) begin
           qr_state_d = (qr_p_q == qr_c_q + 1'b1 && !qr_hess_next_col) ? ST_DRIVE : ST_ANG;
         end else if (qr_col_result) begin
-          qr_state_d = qr_p_last ? ST_DRIVE : ST_COL;
+          qr_state_d = qr_p_last ? ST_UNSHIFT : ST_COL;
         end
       end
       ST_DRIVE: begin
@@ -596,7 +594,7 @@ module ej_esp_qr (
         end else if (qr_pair_result && qr_steps_o == QR_CAP) begin
           qr_state_d = ST_CAP;
         end else if (qr_pair_result) begin
-          qr_state_d = qr_stop_i ? ST_FINISH : ST_ANG_WAIT;
+          qr_state_d = qr_stop_i ? ST_FINISH : ST_SHIFT;
         end
       end
       ST_CAP: begin
@@ -604,6 +602,9 @@ module ej_esp_qr (
       end
       ST_SHIFT: begin
         qr_state_d = qr_stop_i ? ST_FINISH : ST_ANG_WAIT;
+      end
+      ST_UNSHIFT: begin
+        qr_state_d = ST_DRIVE;
       end
       ST_FINISH: begin
         qr_state_d = ST_IDLE;
@@ -672,10 +673,10 @@ module ej_esp_qr (
               qr_hess_q <= 1'b0;
             end
           end
-          if (qr_unshift_now) begin
-            qr_steps_o <= qr_steps_o + 1'b1;
-            qr_mark_q  <= {qr_next_sub, 1'b0} > {1'b0, qr_sb_q};
-          end
+        end
+        ST_UNSHIFT: begin
+          qr_steps_o <= qr_steps_o + 1'b1;
+          qr_mark_q  <= {qr_last_sub, 1'b0} > {1'b0, qr_sb_q};
         end
         ST_DRIVE: begin
           qr_lo_q <= qr_lo;
@@ -690,8 +691,6 @@ module ej_esp_qr (
             qr_size_q  <= qr_size_q - 3'd2;
             qr_mark_q  <= 1'b0;
             qr_fewer_o <= 1'b1;
-          end else if (qr_shift_now) begin
-            qr_p_q <= qr_lo_q;
           end
         end
         ST_CAP: begin
