@@ -1305,6 +1305,21 @@ active module drives them:
        operation, adds PHI_m and sorts the angles. It reads K, m, q, d and
        the eigenvalues where ``ej_esp`` holds them until it is done.
 
+Lane results arrive at ``ej_esp`` late in the cycle, and its lane requests
+must leave early, so that every path through its ports fits the share of a
+unit. ``ej_esp_tls`` registers the z sums of a pair (cx and cy of each signal
+column) in the cycle in which the pair is in the window, so a lane request
+leaves one cycle after its pair is complete, and it selects the lane
+accumulator of the next trace or write step one cycle ahead into a register.
+The lane accumulators hold still during those steps, because every result has
+returned and nothing is issued until the next pass. A TLS job takes 2K + 1
+cycles more, one for each pass. ``ej_esp_qr`` shifts H after a 2 x 2 test and
+shifts it back after the last column pass of a step in states of its own,
+from registers, and a row or column result only selects between the written
+pass and the unchanged H. A QR step takes two cycles more. No module counts on
+a fixed lane latency: each waits for its tagged results or for its count of
+pending requests.
+
 .. list-table:: Ports of ej_esp beyond those every chain unit has
    :header-rows: 1
    :widths: 34 10 56

@@ -54,12 +54,14 @@ Running
      - the gate-level testbench on the netlist of ``make synth``
 
 ``BUILD`` selects the output folder (``build``), ``NUM_CORES`` the threads
-given to the flow (4) and ``FLOW_HOME`` the flow (``/opt/orfs/flow``).
-Synthesis took about 20 minutes in the last run on 2 cores, most of it in ABC on one core. A unit
-layout of 5,000 cells takes about 40 minutes on 4 cores, and one of 30,000 to
-38,000 cells about an hour on 8 cores. The detailed routing of such a unit
-takes 9 to 13 GB, so at most one large layout should run at a time. None of these targets is part of continuous
-integration.
+given to the flow (every core of the machine, as ``nproc`` counts them) and
+``FLOW_HOME`` the flow (``/opt/orfs/flow``). Synthesis takes about 20
+minutes, most of it in ABC on one core. A unit layout of 5,000 cells takes
+10 to 20 minutes, and one of 40,000 to 48,000 cells one to two hours. The
+detailed routing of ``ej_spec`` took 13.4 GB, and a second large layout or a
+build of the top-level testbench beside it exhausts a machine of 24 GB, so
+``make pnr`` lays out one unit at a time. None of these targets is part of
+continuous integration.
 
 The reports of ``make synth`` are placed in
 ``$(BUILD)/flow/reports/asap7/ej_top/base`` and those of a unit layout in
@@ -142,17 +144,19 @@ The flow settings are in ``syn/config.mk``:
      - 55 %, 0.60 by default
      - layout only. ``ej_mdl``, ``ej_res`` and ``ej_prep`` are placed at 20 %
        because they have more ports than a die at 55 % has pin positions.
-       ``ej_jac``, ``ej_spec`` and ``ej_cordic`` are placed at 40 % with a
-       density of 0.50 and one free site on each side of a cell
+       ``ej_jac``, ``ej_esp``, ``ej_spec`` and ``ej_cordic`` are placed at
+       40 % with a density of 0.50 and one free site on each side of a cell
        (``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``), to ease detailed routing.
-       ``ej_cov`` is placed at 40 % with a density of 0.60
+       ``ej_cov`` is placed at 40 % with a density of 0.60. The owner
+       multiplexers of ``ej_top`` are placed at 4 % to 30 % for their pins,
+       and ``ej_rst_sync`` has a fixed die (``DIE_AREA``, ``CORE_AREA``)
    * - ``ROUTING_LAYER_ADJUSTMENT``, ``FASTROUTE_TCL``
      - 0.20 and ``syn/fastroute.tcl`` for ``ej_prep`` and ``ej_dma``
      - layout only. The platform reduces every routing layer by a fixed 25 %,
        at which the global routing of ``ej_prep`` ended with an overflow of 6
        and that of ``ej_dma`` with an overflow of 1
    * - ``HOLD_SLACK_MARGIN``
-     - 20 ps
+     - 20 ps, 40 ps for ``ej_prep`` and ``ej_spec``
      - layout only, see below
 
 Constraints
@@ -217,12 +221,14 @@ layout and with the macros as cells without contents, maps it to single-bit
 gates, and follows the output cone of every input port through combinational
 cells only, so that a flop or a macro ends it. It prints one line per unit and
 group of inputs that reach the same outputs, or ``none``, and leaves the lines
-in ``$(BUILD)/feedthrough/<unit>.txt``. The twelve units take about 12 s one
-after the other (``make feedthrough``). The list is structural, like static
-timing, so a path that logic never sensitizes is still listed.
+in ``$(BUILD)/feedthrough/<unit>.txt``. The thirteen units take about 12 s one
+after the other (``make feedthrough``). The owner multiplexers of ``ej_top``
+are left out, because every path through them is combinational by design. The
+list is structural, like static timing, so a path that logic never sensitizes
+is still listed.
 
-``ej_jac``, ``ej_rot``, ``ej_cov``, ``ej_spec``, ``ej_cordic``, ``ej_mstore``
-and ``ej_mdl`` have no such path. Every remaining path is specified to act in
+``ej_jac``, ``ej_esp``, ``ej_rot``, ``ej_cov``, ``ej_spec``, ``ej_cordic``,
+``ej_mstore`` and ``ej_mdl`` have no such path. Every remaining path is specified to act in
 the cycle of its input and has a budget in ``syn/constraint.sdc``. The budget
 gives the latest arrival of the input and the latest departure of the output,
 as shares of the period from the clock at the reference flop.
@@ -631,11 +637,28 @@ unit, with ``DESIGN_NAME`` set to the unit, and then ``syn/sta_route.tcl``.
 router reports no DRC violation, and no setup or hold slack is negative at WC
 or BC.
 
-The units are ``ej_jac``, ``ej_rot``, ``ej_cov`` (with ``ej_cov_scale``, ``ej_cov_ops`` and ``ej_cov_group``),
-``ej_spec``, ``ej_cordic``, ``ej_mstore``, ``ej_reg``, ``ej_prep``,
-``ej_dma``, ``ej_mdl``, ``ej_esp``, ``ej_jobq`` and ``ej_res``, each with
-its submodules. ``ej_esp`` has not been laid out yet. The wires between units and the glue of ``ej_top`` are not timed
-after placement. Those paths are timed only in ``make synth``, without wires.
+The units are ``ej_jac``, ``ej_esp``, ``ej_spec``, ``ej_cov``, ``ej_rot``,
+``ej_cordic``, ``ej_prep``, ``ej_mstore``, ``ej_mdl``, ``ej_reg``,
+``ej_jobq``, ``ej_dma`` and ``ej_res``, each with its submodules, and the
+modules of ``ej_top`` itself: the owner multiplexers ``ej_top_rot_mux``,
+``ej_top_ms_mux`` and ``ej_top_cor_mux`` and the reset synchronizer
+``ej_rst_sync``. ``ej_top`` holds nothing else but instances and wires, so
+every cell of the design is in one of these layouts. The wires between them
+are not timed after placement. Those paths are timed only in ``make synth``,
+without wires.
+
+A multiplexer run takes its inputs at 40 % of the period, the departure of a
+sending unit, and its outputs leave by 60 %, the arrival at a receiving unit,
+so that it is held to the glue's share. The owner bits arrive at 10 %, as the
+units send them. Two of the multiplexers have no clock, so their runs are
+timed against a virtual clock of the same period. ``ej_rst_sync`` takes the
+reset of the block as a bus input, and its copy of the last synchronizer
+stage (``live_o``) leaves by 30 %, the arrival that ``ej_reg`` gives
+``rst_live_i``. The multiplexers are a few gates per port bit, so their dies
+are sized by their pins (3,492 on ``ej_top_rot_mux``, 1,662 on
+``ej_top_ms_mux``) at a utilization of 4 % and 6 %, and ``ej_rst_sync`` gets
+a die of 12 µm by 12 µm because a core sized by utilization is too small for
+the power grid.
 
 ``ej_rot`` and ``ej_jac`` are above the 40,000 cells at which one layout fits
 the machine (63,992 and 62,335 cells when synthesized alone at full size).
@@ -844,9 +867,10 @@ of this tree unless they name a release.
      - pass
      - release 1.2
 
-The units built around wide arithmetic (``ej_jac``, ``ej_spec`` and
-``ej_cordic``) are placed at 40 % with a density of 0.50 and a free site on
-each side of a cell. At 0.60 the detailed routing of ``ej_jac`` still had
+The units built around wide arithmetic (``ej_jac``, ``ej_esp``, ``ej_spec``
+and ``ej_cordic``) are placed at 40 % with a density of 0.50 and a free site
+on each side of a cell. ``ej_esp`` also needs the larger die for its 4,223
+ports, which did not fit the perimeter of a die at 55 %. At 0.60 the detailed routing of ``ej_jac`` still had
 about 3,500 violations after two iterations, most of them end-of-line
 keep-outs on M2 between the pins of neighbouring cells. With the wider
 spacing its detailed routing ended with no violation. ``ej_prep`` has 3,318
@@ -855,7 +879,9 @@ so it is placed at 20 %. There its global routing first ended with an
 overflow of 6 with the platform's 25 % capacity reduction, which
 ``syn/fastroute.tcl`` lowers to 20 % for this unit, and after routing one
 write-data bit of its macros missed hold by 6 ps at BC with a repair margin
-of 20 ps, so its margin is 40 ps.
+of 20 ps, so its margin is 40 ps. ``ej_spec`` writes its pairing macros from
+flops through one gate, and with the margin of 20 ps one such bit missed hold
+by 8 ps at BC after routing. With 40 ps its hold slack at BC is +34.8 ps.
 
 The worst setup path of ``ej_jobq`` (+18 ps at WC, +157 ps at BC) runs from
 ``dma_snap_req_ready_i``, which arrives at 90 % of the period, through its

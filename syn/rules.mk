@@ -15,7 +15,7 @@ PNR_UNITS := ej_jac ej_esp ej_spec ej_cov ej_rot ej_cordic ej_prep ej_mstore ej_
   ej_jobq ej_dma ej_res ej_top_rot_mux ej_top_ms_mux ej_top_cor_mux ej_rst_sync
 UNIT ?= $(PNR_UNITS)
 
-.PHONY: synth pnr pnr-report eco-hold gls gls-rtl gls-rtl-flops gls-job feedthrough
+.PHONY: synth pnr pnr-report gls gls-rtl gls-rtl-flops gls-job feedthrough
 synth:
 	$(FLOW) WORK_HOME=$(SYN_WORK) synth
 	$(FLOW) WORK_HOME=$(SYN_WORK) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=1_3_sta
@@ -40,40 +40,15 @@ pnr:
 pnr-report:
 	syn/pnr_report.py $(BUILD)/pnr $(UNIT)
 
-# Hold repair of units already laid out in $(PNR_DIR), in place. The routed
-# design is repaired and routed again where it changed, then the flow's fill,
-# final report and GDS steps and the sign-off run on it. The repair writes
-# the route metrics that the summary reads, and the old slack file is removed
-# so that a unit whose repair stops fails in the summary. The repair times the
-# nets it changes, and those it restores after a rejected buffer, on
-# global-route estimates. These can load a net more than its extracted wires,
-# so the signed-off hold slack can end below the margin.
-PNR_DIR ?= $(BUILD)/pnr
-ECO_HOLD_MARGIN ?= 10
-
-eco-hold:
-	@for unit in $(UNIT); do \
-	  work=$(abspath $(PNR_DIR))/$$unit; \
-	  echo "hold repair of $$unit in $$work"; \
-	  rm -f $$work/reports/asap7/$$unit/base/route_slack.txt; \
-	  { ECO_HOLD_MARGIN=$(ECO_HOLD_MARGIN) $(FLOW) EJ_UNIT=$$unit WORK_HOME=$$work run \
-	      RUN_SCRIPT=$(abspath syn/eco_hold.tcl) RUN_LOG_NAME_STEM=5_4_eco_hold \
-	      OR_ARGS="-metrics $$work/logs/asap7/$$unit/base/5_2_route.json" && \
-	    $(FLOW) EJ_UNIT=$$unit WORK_HOME=$$work do-5_3_fillcell do-5_route do-5_route.sdc \
-	      do-finish do-gds && \
-	    $(FLOW) EJ_UNIT=$$unit WORK_HOME=$$work run \
-	      RUN_SCRIPT=$(abspath syn/sta_route.tcl) RUN_LOG_NAME_STEM=6_3_sta; \
-	  } >> $$work/flow.log 2>&1; \
-	done
-	syn/pnr_report.py $(PNR_DIR) $(UNIT)
-
 # input ports joined to output ports of a unit by logic alone, at the size of
 # its layout, one line per group of inputs that reach the same outputs
 FEEDTHROUGH_OUT := $(BUILD)/feedthrough
 FEEDTHROUGH_PARAMS_ej_jac = M_MAX $(JAC_LAYOUT_M_MAX)
 FEEDTHROUGH_PARAMS_ej_rot = LANES $(ROT_LAYOUT_LANES)
 
-feedthrough: $(addprefix $(FEEDTHROUGH_OUT)/,$(addsuffix .txt,$(UNIT)))
+# the owner multiplexers of ej_top are left out, because every path through
+# them is one by design and has the glue's budget
+feedthrough: $(addprefix $(FEEDTHROUGH_OUT)/,$(addsuffix .txt,$(filter-out ej_top_% ej_rst_sync,$(UNIT))))
 	@cat $^
 
 $(FEEDTHROUGH_OUT)/%.txt: syn/feedthrough.tcl $(RTL_SRC) $(wildcard $(RTL_INC)/*.vh) $(MACRO_MODELS)

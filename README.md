@@ -161,7 +161,7 @@ and SciPy, and the OpenROAD flow with the ASAP7 platform.
 | `make formal` | the SymbiYosys proofs |
 | `make coverage` | line, branch and cover-point coverage over the tests |
 | `make synth` | ASAP7 synthesis and timing of the whole design in the OpenROAD flow (outside CI) |
-| `make pnr`, `make pnr UNIT=<unit>` | layout of the units one at a time, one result line per unit (outside CI) |
+| `make pnr`, `make pnr UNIT=<unit>` | layout of every unit and of the owner multiplexers and reset synchronizer of `ej_top`, one at a time, one result line each, failing if any misses (outside CI) |
 | `make gls`, `make gls-rtl` | the M = 4 job, a job of two snapshots and a 2-D job on the synthesized netlist, or on the RTL, in Icarus Verilog (outside CI) |
 | `make mdl-rate`, `make resolution-auto`, `make resolution-doppler` | model-order figure with one and four snapshots, resolution with automatic K, and resolution with four snapshots (outside CI) |
 | `make test-esp`, `make test-esp-tls`, `make test-esp-pen`, `make test-esp-qr`, `make test-esp-ang` | unit testbenches of `ej_esp` and its modules against the model's ESPRIT stages (in `make test`) |
@@ -182,10 +182,10 @@ RTL with the macro models unless it says model.
 | mean cycles per 2-D job, L = LY = 16, M = MY = 12, K = 2, 256 bins, zero-wait memory, 200 jobs | one snapshot: 14,547 (worst 16,702); eight snapshots: 16,175 (worst 17,636); the 1-D figures above are unchanged | figure only | `make test-top-speed_2d`, `make test-top-speed_2d_n8` |
 | TLS-ESPRIT: two sources 0.1 apart, 20 dB, L = 32, M = 16, K given as 2, 500 trials through the top level, against a float64 unitary TLS-ESPRIT on the same snapshots | both found in 100 % (float64 100 %), RMS error 0.999 times float64 | at least 90 %, at most 1.25 times (plan) | `make resolution-esprit` |
 | the same with automatic K | both found in 100 %, RMS error 0.998 times float64 | figure only | `make resolution-esprit-auto` |
-| TLS-ESPRIT: mean cycles per job, M = 16, L = 32, K = 2, two sources 0.1 apart at 20 dB, zero-wait memory, 200 jobs | 10,999 (worst 12,989), every record equal to the model | at most 20,000 (plan) | `make test-top-speed_esprit` |
-| TLS-ESPRIT with both solves at their 10-sweep caps (convergence forced false), 12 jobs | worst 21,645 | at most 28,000 (plan) | `make test-top-speed_esprit_cap_forced` |
-| TLS-ESPRIT at K = 4, M = 16, L = 32, 50 jobs | mean 15,501 (worst 17,096) | figure only | `make test-top-speed_esprit_k4` |
-| TLS-ESPRIT abort latency, landings in every phase of `ej_esp` and in the second solve | worst 233 cycles (the pencil at K = 4), 99 in the second solve | at most 512 | `make test-top-esprit_abort` |
+| TLS-ESPRIT: mean cycles per job, M = 16, L = 32, K = 2, two sources 0.1 apart at 20 dB, zero-wait memory, 200 jobs | 11,012 (worst 13,006), every record equal to the model | at most 20,000 (plan) | `make test-top-speed_esprit` |
+| TLS-ESPRIT with both solves at their 10-sweep caps (convergence forced false), 12 jobs | worst 21,662 | at most 28,000 (plan) | `make test-top-speed_esprit_cap_forced` |
+| TLS-ESPRIT at K = 4, M = 16, L = 32, 50 jobs | mean 15,519 (worst 17,115) | figure only | `make test-top-speed_esprit_k4` |
+| TLS-ESPRIT abort latency, landings in every phase of `ej_esp` and in the second solve | worst 230 cycles (the pencil at K = 4), 99 in the second solve | at most 512 | `make test-top-esprit_abort` |
 | cycles per Jacobi step, M = 16 | mean 122.9, worst 162 | 110 to 127 (plan budget) | `make test-jac` |
 | eigenvalue error against `numpy.linalg.eigh`, 200 jobs, RTL of the eigensolver cluster | worst 2^-15.64, median 2^-17.62 of lambda_max | at most 2^-13 | `make test-jac-accuracy` |
 | max abs(V^T V - I), 200 jobs, RTL of the eigensolver cluster | worst 2^-15.05, median 2^-16.43 | at most 2^-14 | `make test-jac-accuracy` |
@@ -220,44 +220,35 @@ RTL with the macro models unless it says model.
 
 ### Place and route
 
-`make pnr` lays out the units one at a time from `syn/config.mk` and
-`syn/constraint.sdc` (`doc/synthesis.rst`), each with its submodules and
-macros. `ej_rot` and `ej_jac` are above the 40,000 cells that one layout can
-hold on the project's machines, so they are laid out at reduced size through
-their module parameters. The wires between units and the glue of `ej_top` are
-not timed after placement; those paths are timed only in `make synth`. Each
-line below was printed by `syn/pnr_report.py` after `make pnr UNIT=<unit>`
-(slack in ps at 2,778 ps).
+`make pnr` lays out, one after the other, the thirteen units and the four
+modules of `ej_top` itself (the owner multiplexers `ej_top_rot_mux`,
+`ej_top_ms_mux` and `ej_top_cor_mux` and the reset synchronizer
+`ej_rst_sync`), each alone with its submodules and macros, from
+`syn/config.mk` and `syn/constraint.sdc` (`doc/synthesis.rst`). `ej_top`
+holds only these instances and wires, so every cell of the design is in one
+of the layouts. The design is above the 40,000 cells that one layout can hold
+on the project's machines, so it is laid out unit by unit, and `ej_rot` and
+`ej_jac`, which are above that size alone, at reduced size through their
+module parameters. The port budgets split the period between a sending unit,
+the glue and a receiving unit. The wires between the layouts are not timed
+after placement; those paths are timed only in `make synth`. `make pnr`
+fails when a layout has an unrouted net, a router DRC violation or a negative
+setup or hold slack at WC or BC, or when its flow stops. It uses every core
+(`NUM_CORES`), and the detailed routing of the large units takes up to
+13.4 GB, so nothing large should run beside it. Each line below was printed
+by `syn/pnr_report.py` for a layout of `make pnr` (slack in ps at 2,778 ps).
 
-| unit | size | cells | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | routed | result | RTL |
+| unit | size | cells | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | routed | result | run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ej_jac` | M up to 8 | 42,805 | 5,038 | 44 % | +40 / +173 | +24 / +18 | 0 | yes | pass | release 1.2 |
-| `ej_rot` | 2 lanes | 31,189 | 3,699 | 56 % | +55 / +178 | +26 / +19 | 0 | yes | pass | release 1.2 |
-| `ej_spec` | full | 46,515 | 5,417 | 42 % | +61 / +186 | +22 / +2 | 0 | yes | pass | this tree, with a hold repair (below) |
-| `ej_cov` | full | 42,194 | 4,610 | 42 % | +97 / +197 | +46 / +22 | 0 | yes | pass | this tree |
-| `ej_cordic` | full | 26,078 | 3,165 | 41 % | +33 / +619 | +33 / +21 | 0 | yes | pass | release 1.2 |
-| `ej_prep` | full | 23,677 | 2,514 | 23 % | +14 / +156 | +64 / +20 | 0 | yes | pass | this tree |
-| `ej_mstore` | full | 10,998 | 1,151 | 56 % | +88 / +587 | +31 / +21 | 0 | yes | pass | release 1.2 |
-| `ej_reg` | full | 9,489 | 1,051 | 61 % | +80 / +188 | +35 / +17 | 0 | yes | pass | this tree |
-| `ej_mdl` | full | 10,174 | 1,096 | 24 % | +102 / +200 | +18 / +20 | 0 | yes | pass | release 1.2 |
-| `ej_jobq` | full | 6,568 | 696 | 60 % | +18 / +157 | +32 / +25 | 0 | yes | pass | this tree |
-| `ej_dma` | full | 5,772 | 601 | 63 % | +164 / +225 | +22 / +14 | 0 | yes | pass | this tree |
-| `ej_res` | full | 4,175 | 439 | 26 % | +9 / +156 | +34 / +23 | 0 | yes | pass | release 1.2 |
+@@ROWS@@
 
-The lines marked "this tree" were laid out with the present RTL and
-constraints, in which `syn/constraint.sdc` selects the APB ports of a unit
-by name. The other units were laid out with the RTL and settings of release
-1.2, each alone in its own folder. The layout of `ej_spec` missed hold at
-BC by 8 ps, into the write data of a pairing macro from a flop through one
-gate, and was repaired in place with `make eco-hold UNIT=ej_spec`
-(`syn/eco_hold.tcl`, commit c2eef22), which adds hold buffers with a margin
-of 10 ps at both corners, routes the new and moved nets and signs off with
-the same scripts as `make pnr`. Two runs added 34 buffers. The repair times
-the nets it changes on global-route estimates, so the signed-off hold slack
-at BC is +2.2 ps, below the margin. `ej_res` failed its
-first layout by -546 ps on the new path from `spec_ctx_i` to
-`res_ctx_ready_o` and passed after that path got its budget in
-`syn/constraint.sdc` (`doc/synthesis.rst`, Feed-through paths).
+The lines marked "this tree" were laid out from the present sources. The
+units `ej_rot`, `ej_cov`, `ej_cordic` and `ej_prep` were laid out by
+`make pnr` on commit a7929b0, whose RTL, configuration and constraints give
+these four units the same flow inputs as this tree. The flow is
+deterministic: `ej_jobq`, `ej_dma`, `ej_reg` and `ej_mdl`, whose inputs
+are also unchanged, gave the same lines digit for digit on this tree as on
+that commit.
 
 ## Known issues
 
@@ -271,9 +262,6 @@ fails CI (`doc/test_plan.rst`).
   its first angle (X91X against 0x9919). The same testbench on the RTL from
   unknown state passes (`make gls-rtl`, `make gls-rtl-flops`). The cause was
   not found.
-- The hold slack of `ej_spec` at BC is +2.2 ps after its hold repair
-  (`make eco-hold`), below the repair's margin of 10 ps, because the repair
-  times the nets it changes on global-route estimates (`doc/synthesis.rst`).
 - The standard-cell area with TLS-ESPRIT is 39,940 um^2 after synthesis
   (`make synth`), above the target of at most 35,000 um^2, a miss after two
   attempts. The first synthesis of `ej_esp` gave 40,116 um^2. A second pass
@@ -287,11 +275,6 @@ fails CI (`doc/test_plan.rst`).
   lane operands of the QR passes). Moving them into A of the matrix store is
   the plan's way to recover the area and was not done. The tree without
   TLS-ESPRIT was 34,496 um^2.
-- `ej_esp` has no layout, and of the units whose RTL changed for TLS-ESPRIT,
-  `ej_jac`, `ej_mstore` and `ej_res` were not laid out again. The operands that `ej_esp_tls` forms for the lanes are
-  combinational from its window through the owner multiplexer into the first
-  lane stage; `make synth` times this path with +612 ps at WC before
-  placement.
 - `cover-report` fails on two plan cover points, the 2-D pair counts
   `cg_pair.counts.x_2_y_3` and `x_3_y_1`, which no run hits. Coverage takes
   the data of every run, failed runs of listed tests included: 99.4 % of
@@ -369,9 +352,9 @@ fails CI (`doc/test_plan.rst`).
   unit. The reduced sizes are simulated by `test-rot-layout` and
   `test-jac-layout`, and `make lint` also checks `ej_jac` at M_MAX = 8 and
   `ej_rot` at two lanes.
-- The wires between units and the glue of `ej_top` are not timed after
-  placement, because the units are laid out one at a time. The new path
-  from the context of `ej_spec` to the ready of `ej_res` leaves `ej_res` no
+- The wires between the layouts are not timed after placement, because the
+  units and the modules of `ej_top` are laid out one at a time. The path
+  from the hold flag of `ej_spec` to the ready of `ej_res` leaves `ej_res` no
   glue share on the wire back to `ej_spec` (`doc/synthesis.rst`).
 - Automatic model order over-estimates or under-estimates K for some single
   smoothed snapshots (figure above), because MDL counts the overlapping
