@@ -434,7 +434,7 @@ arrays stay in flip-flops.
      - target
      - measured by
    * - standard-cell area, macros excluded
-     - 34,473 µm²
+     - 40,055 µm², a miss (README, Known issues)
      - at most 35,000 µm²
      - ``make synth``
    * - macros
@@ -444,7 +444,7 @@ arrays stay in flip-flops.
      -
      - ``make synth``
    * - cells
-     - 290,587 standard cells and 21 macros
+     - 338,541 standard cells and 21 macros
      -
      - ``make synth``
    * - multipliers
@@ -456,7 +456,7 @@ arrays stay in flip-flops.
      - 0
      - ``make synth``
    * - worst setup slack, WC, 2,778 ps, data pins
-     - +295 ps (``pwdata`` to ``pslverr`` through ``ej_reg``)
+     - +269 ps (``pwdata`` to ``pslverr`` through ``ej_reg``)
      - at least 0
      - ``make synth``
    * - failing setup endpoints, WC
@@ -475,7 +475,10 @@ Area and cells by unit
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Each unit includes its submodules. The area is that of the standard cells,
-without the macros (``make synth``, ``synth_stat.txt``).
+without the macros (``make synth``, ``synth_stat.txt``). This table and the
+table of worst paths below were measured on release 1.2, which had no
+``ej_esp``, and were not measured again. In this tree ``ej_esp`` takes
+5,131 µm².
 
 .. list-table::
    :header-rows: 1
@@ -625,7 +628,7 @@ the matrix store, which now include the word address, add levels to the path
 from the Jacobi sequencer into the store macros, which keeps 714 ps of slack.
 The worst path of the design is the range check of an APB write, from
 ``pwdata`` through ``ej_reg`` to ``pslverr`` in the same cycle, with 295 ps
-of slack.
+of slack in release 1.2 and 269 ps in this tree.
 
 Layout
 ------
@@ -703,22 +706,25 @@ them.
 The cell counts are from ``synth_stat.txt`` of the flow's synthesis step, run
 on its own with ``EJ_UNIT`` set to the unit.
 
-The table gives the line that ``syn/pnr_report.py`` printed for each unit
-after ``make pnr UNIT=<unit>``. The cells include the buffers, tap and filler
-cells of the layout. The units marked "this tree" were laid out with the
-present RTL and constraints, the others with the RTL and settings of release
-1.2, each alone in its own folder. The layout of ``ej_spec`` missed hold at
-BC by 8 ps on the write data of a pairing macro, which a flop drives through
-one gate, and was repaired in place with ``make eco-hold UNIT=ej_spec``. The
-repair (``syn/eco_hold.tcl``) adds hold buffers with a margin of 10 ps at
-both corners, legalizes them, routes the new and moved nets and signs off
-with the scripts of ``make pnr``. Two runs added 34 buffers. It times the
-nets it changes on global-route estimates, which load a net more than its
-extracted wires, so the signed-off hold slack at BC is +2.2 ps.
-``ej_res`` failed its first layout by -546 ps on the path from ``spec_ctx_i``
-to ``res_ctx_ready_o`` and passed with the budget of that path given above.
-The figures of ``make synth`` and ``make gls`` in this document are
-of this tree unless they name a release.
+The table gives the line that ``syn/pnr_report.py`` printed for each layout
+of ``make pnr``. The cells include the buffers, tap and filler cells of the
+layout. The lines marked "this tree" were laid out from the present sources.
+``ej_rot``, ``ej_cov``, ``ej_cordic``, ``ej_prep`` and ``ej_mstore`` were
+laid out by ``make pnr`` on commit a7929b0, whose RTL, configuration and
+constraints give these units the same flow inputs as this tree. The flow is
+deterministic for the same inputs: ``ej_jobq``, ``ej_dma``, ``ej_reg`` and
+``ej_mdl`` gave the same lines digit for digit on both trees.
+
+The layout of ``ej_esp`` first stopped at pin placement, because its 4,223
+ports did not fit the perimeter of a die at 55 %, and then failed setup by up
+to -648 ps at WC after placement: the lane operands were formed from the
+window through two adders in the cycle of the request, and lane results and
+accumulators went through deep logic in the cycle of their arrival. The
+pipeline registers of ``ej_esp_tls`` and the states of ``ej_esp_qr`` that
+``doc/microarchitecture.rst`` describes cut these paths. ``ej_res`` failed
+setup by -15 ps on its ready while it decoded the context of ``ej_spec``
+itself, and ``ej_spec`` missed hold by 8 ps at BC with the margin of 20 ps
+(see below).
 
 .. list-table::
    :header-rows: 1
@@ -733,139 +739,8 @@ of this tree unless they name a release.
      - DRC
      - routed
      - result
-     - RTL
-   * - ``ej_jac``
-     - M up to 8
-     - 42,805
-     - 5,038
-     - 44 %
-     - +40 / +173
-     - +24 / +18
-     - 0
-     - yes
-     - pass
-     - release 1.2
-   * - ``ej_rot``
-     - 2 lanes
-     - 31,189
-     - 3,699
-     - 56 %
-     - +55 / +178
-     - +26 / +19
-     - 0
-     - yes
-     - pass
-     - release 1.2
-   * - ``ej_spec``
-     - full
-     - 46,515
-     - 5,417
-     - 42 %
-     - +61 / +186
-     - +22 / +2
-     - 0
-     - yes
-     - pass
-     - this tree, with a hold repair
-   * - ``ej_cov``
-     - full
-     - 42,194
-     - 4,610
-     - 42 %
-     - +97 / +197
-     - +46 / +22
-     - 0
-     - yes
-     - pass
-     - this tree
-   * - ``ej_cordic``
-     - full
-     - 26,078
-     - 3,165
-     - 41 %
-     - +33 / +619
-     - +33 / +21
-     - 0
-     - yes
-     - pass
-     - release 1.2
-   * - ``ej_prep``
-     - full
-     - 23,677
-     - 2,514
-     - 23 %
-     - +14 / +156
-     - +64 / +20
-     - 0
-     - yes
-     - pass
-     - this tree
-   * - ``ej_mstore``
-     - full
-     - 10,998
-     - 1,151
-     - 56 %
-     - +88 / +587
-     - +31 / +21
-     - 0
-     - yes
-     - pass
-     - release 1.2
-   * - ``ej_reg``
-     - full
-     - 9,489
-     - 1,051
-     - 61 %
-     - +80 / +188
-     - +35 / +17
-     - 0
-     - yes
-     - pass
-     - this tree
-   * - ``ej_mdl``
-     - full
-     - 10,174
-     - 1,096
-     - 24 %
-     - +102 / +200
-     - +18 / +20
-     - 0
-     - yes
-     - pass
-     - release 1.2
-   * - ``ej_jobq``
-     - full
-     - 6,568
-     - 696
-     - 60 %
-     - +18 / +157
-     - +32 / +25
-     - 0
-     - yes
-     - pass
-     - this tree
-   * - ``ej_dma``
-     - full
-     - 5,772
-     - 601
-     - 63 %
-     - +164 / +225
-     - +22 / +14
-     - 0
-     - yes
-     - pass
-     - this tree
-   * - ``ej_res``
-     - full
-     - 4,175
-     - 439
-     - 26 %
-     - +9 / +156
-     - +34 / +23
-     - 0
-     - yes
-     - pass
-     - release 1.2
+     - run
+@@RST@@
 
 The units built around wide arithmetic (``ej_jac``, ``ej_esp``, ``ej_spec``
 and ``ej_cordic``) are placed at 40 % with a density of 0.50 and a free site
@@ -1002,7 +877,7 @@ counted from time zero.
        cycles after the doorbell, records 1 and 2 equal to the model, record
        0 with two unknown digits in the low half of its first angle (X91X
        against 0x9919)
-     - 575 s
+     - 790 s
      - ``make gls``
 
 The record of the 2-D job is written 3,443 cycles after the second.

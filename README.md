@@ -208,11 +208,11 @@ RTL with the macro models unless it says model.
 | line and branch coverage | 99.4 % of lines (6,095 of 6,131) and 98.9 % of branches (3,018 of 3,053), 248 of 250 plan cover points, a miss on two points (known issues) | at least 90 %, every plan point | `make coverage` (in `make ci`) |
 | formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, a V read that a bank serves from another word flagged through A's parity bit, Jacobi ordering at M = 4, 5, 6 and 16, job path for 1-D and 2-D jobs with one record a job and the held arm 0 of a 2-D job reaching only its own record, every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, bounded response, and on a model of the unit handshakes the chain of six units with the loop through `ej_jac`, which loses, duplicates and reorders no context) | all proved except the progress bounds of the six-unit chain (known issues), unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 29 cycles and an abort completes within 20 | proved | `make formal` |
 | mutants, 38 live (`doc/mutants.rst`) | 33 killed, 3 proved equivalent (m08, m14, m45), 2 waived (m13, m36) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14`, `make mutant-eqy-m45` |
-| standard-cell area, ASAP7, after synthesis, macros excluded | 39,940 um^2 with TLS-ESPRIT, of which `ej_esp` 5,099 um^2, a miss (known issues); release 1.2 without it 34,473 um^2 | at most 35,000 um^2 | `make synth` |
+| standard-cell area, ASAP7, after synthesis, macros excluded | 40,055 um^2 with TLS-ESPRIT, of which `ej_esp` 5,131 um^2, a miss (known issues); release 1.2 without it 34,473 um^2 | at most 35,000 um^2 | `make synth` |
 | register-file macros | 21 (9 of 32x46, 10 of 64x64, 2 of 128x64), 3,585 um^2 | | `make synth` |
-| cells | 338,177 standard cells and 21 macros | | `make synth` |
+| cells | 338,541 standard cells and 21 macros | | `make synth` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
-| worst setup slack at 2,778 ps, WC corner, before placement | +42 ps (`paddr` to `pslverr`), no failing endpoint | at least 0 | `make synth` |
+| worst setup slack at 2,778 ps, WC corner, before placement | +269 ps (`pwdata` to `pslverr`), no failing endpoint | at least 0 | `make synth` |
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level check from unknown state, the M = 4 job, a job of two snapshots and a 2-D job (L = LY = 8, M = MY = 6, two sources), RTL with macro models in Icarus | the three records equal to the model, written in cycles 782, 1,752 and 5,195 | | `make gls-rtl` |
 | the same on the synthesized netlist of this tree | fails: record 0 with two unknown digits in its first angle (known issues) | records equal to the model | `make gls` |
@@ -243,9 +243,9 @@ by `syn/pnr_report.py` for a layout of `make pnr` (slack in ps at 2,778 ps).
 @@ROWS@@
 
 The lines marked "this tree" were laid out from the present sources. The
-units `ej_rot`, `ej_cov`, `ej_cordic` and `ej_prep` were laid out by
-`make pnr` on commit a7929b0, whose RTL, configuration and constraints give
-these four units the same flow inputs as this tree. The flow is
+units `ej_rot`, `ej_cov`, `ej_cordic`, `ej_prep` and `ej_mstore` were laid
+out by `make pnr` on commit a7929b0, whose RTL, configuration and
+constraints give these units the same flow inputs as this tree. The flow is
 deterministic: `ej_jobq`, `ej_dma`, `ej_reg` and `ej_mdl`, whose inputs
 are also unchanged, gave the same lines digit for digit on this tree as on
 that commit.
@@ -257,19 +257,27 @@ with the failure that each one shows. A listed check counts as a known
 failure only when its log shows that failure and no other, and otherwise
 fails CI (`doc/test_plan.rst`).
 
+- The layouts of `ej_rot`, `ej_cov`, `ej_cordic`, `ej_prep` and `ej_mstore`
+  in the place-and-route table are those of `make pnr` on commit a7929b0 and
+  were not run again on this tree, whose flow inputs for these units are the
+  same. The lines of the four units rerun with unchanged inputs were
+  reproduced digit for digit.
 - `make gls` fails on the netlist of this tree. Records 1 and 2 equal the
   model, and record 0 has two unknown hexadecimal digits in the low half of
   its first angle (X91X against 0x9919). The same testbench on the RTL from
   unknown state passes (`make gls-rtl`, `make gls-rtl-flops`). The cause was
   not found.
-- The standard-cell area with TLS-ESPRIT is 39,940 um^2 after synthesis
+- The standard-cell area with TLS-ESPRIT is 40,055 um^2 after synthesis
   (`make synth`), above the target of at most 35,000 um^2, a miss after two
   attempts. The first synthesis of `ej_esp` gave 40,116 um^2. A second pass
   removed the multiply cells that index arithmetic had left (72 multipliers
   in the flow's count, now 19), let the QR steps work in the pencil
-  registers and dropped input copies of the angle unit. `ej_esp` takes 5,099
-  um^2 (`ej_esp_tls` 1,545, `ej_esp_qr` 1,448 with `ej_esp_givens` 101,
-  `ej_esp_pen` 1,120, `ej_esp_ang` 377, the unit's own registers 507),
+  registers and dropped input copies of the angle unit. That tree gave
+  39,940 um^2. The pipeline registers that the layout of `ej_esp` needs
+  (the z sums and the selected accumulator of `ej_esp_tls`) and the hold flag
+  of `ej_spec` then added 115 um^2. `ej_esp` takes 5,131 um^2 (`ej_esp_tls`
+  1,607, `ej_esp_qr` 1,398 with `ej_esp_givens` 101, `ej_esp_pen` 1,140 with
+  `ej_esp_pen_src`, `ej_esp_ang` 377, the unit's own registers 507),
   against about 800 um^2 in the plan. The working values are held in
   flip-flops (the four-row window of V, 36 pencil slots of 22 to 24 bits, the
   lane operands of the QR passes). Moving them into A of the matrix store is
