@@ -240,15 +240,31 @@ by `syn/pnr_report.py` for a layout of `make pnr` (slack in ps at 2,778 ps).
 
 | unit | size | cells | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | routed | result | run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-@@ROWS@@
+| `ej_jac` | M up to 8 | 42,577 | 5,043 | 43 % | +45 / +172 | +21 / +17 | 0 | yes | pass | this tree |
+| `ej_esp` | full | 48,437 | 5,404 | 42 % | +40 / +174 | +35 / +22 | 0 | yes | pass | this tree |
+| `ej_spec` | full | 48,273 | 5,536 | 43 % | +54 / +182 | +59 / +35 | 0 | yes | pass | this tree |
+| `ej_cov` | full | 42,194 | 4,610 | 42 % | +97 / +196 | +46 / +22 | 0 | yes | pass | a7929b0 |
+| `ej_rot` | 2 lanes | 31,189 | 3,699 | 56 % | +55 / +178 | +26 / +19 | 0 | yes | pass | a7929b0 |
+| `ej_cordic` | full | 26,078 | 3,165 | 41 % | +33 / +619 | +33 / +21 | 0 | yes | pass | a7929b0 |
+| `ej_prep` | full | 23,677 | 2,514 | 23 % | +14 / +156 | +64 / +20 | 0 | yes | pass | a7929b0 |
+| `ej_mstore` | full | 11,538 | 1,185 | 57 % | +106 / +589 | +33 / +22 | 0 | yes | pass | this tree |
+| `ej_mdl` | full | 10,337 | 1,123 | 23 % | +66 / +185 | +32 / +20 | 0 | yes | pass | this tree |
+| `ej_reg` | full | 9,489 | 1,051 | 61 % | +80 / +188 | +35 / +17 | 0 | yes | pass | this tree |
+| `ej_jobq` | full | 6,568 | 696 | 60 % | +18 / +157 | +32 / +25 | 0 | yes | pass | this tree |
+| `ej_dma` | full | 5,772 | 601 | 63 % | +164 / +225 | +22 / +14 | 0 | yes | pass | this tree |
+| `ej_res` | full | 4,139 | 422 | 25 % | +87 / +192 | +23 / +22 | 0 | yes | pass | this tree |
+| `ej_top_rot_mux` | full | 6,620 | 533 | 8 % | +239 / +402 | +90 / +44 | 0 | yes | pass | this tree |
+| `ej_top_ms_mux` | full | 2,460 | 206 | 14 % | +411 / +488 | +66 / +33 | 0 | yes | pass | this tree |
+| `ej_top_cor_mux` | full | 716 | 74 | 47 % | +1529 / +1606 | +35 / +27 | 0 | yes | pass | this tree |
+| `ej_rst_sync` | full | 77 | 4 | 6 % | +681 / +765 | +30 / +22 | 0 | yes | pass | this tree |
 
 The lines marked "this tree" were laid out from the present sources. The
-units `ej_rot`, `ej_cov`, `ej_cordic`, `ej_prep` and `ej_mstore` were laid
-out by `make pnr` on commit a7929b0, whose RTL, configuration and
-constraints give these units the same flow inputs as this tree. The flow is
-deterministic: `ej_jobq`, `ej_dma`, `ej_reg` and `ej_mdl`, whose inputs
-are also unchanged, gave the same lines digit for digit on this tree as on
-that commit.
+units `ej_rot`, `ej_cov`, `ej_cordic` and `ej_prep` were laid out by
+`make pnr` on commit a7929b0, whose RTL, configuration and constraints give
+these units the same flow inputs as this tree. The flow is deterministic:
+`ej_jobq`, `ej_dma`, `ej_reg`, `ej_mdl` and `ej_mstore`, whose inputs are
+also unchanged, gave the same lines digit for digit on this tree as on that
+commit.
 
 ## Known issues
 
@@ -257,11 +273,11 @@ with the failure that each one shows. A listed check counts as a known
 failure only when its log shows that failure and no other, and otherwise
 fails CI (`doc/test_plan.rst`).
 
-- The layouts of `ej_rot`, `ej_cov`, `ej_cordic`, `ej_prep` and `ej_mstore`
-  in the place-and-route table are those of `make pnr` on commit a7929b0 and
-  were not run again on this tree, whose flow inputs for these units are the
-  same. The lines of the four units rerun with unchanged inputs were
-  reproduced digit for digit.
+- The layouts of `ej_rot`, `ej_cov`, `ej_cordic` and `ej_prep` in the
+  place-and-route table are those of `make pnr` on commit a7929b0 and were
+  not run again on this tree, whose flow inputs for these units are the
+  same. The five units rerun with unchanged inputs reproduced their lines
+  digit for digit.
 - `make gls` fails on the netlist of this tree. Records 1 and 2 equal the
   model, and record 0 has two unknown hexadecimal digits in the low half of
   its first angle (X91X against 0x9919). The same testbench on the RTL from
