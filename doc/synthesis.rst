@@ -740,7 +740,7 @@ itself, and ``ej_spec`` missed hold by 8 ps at BC with the margin of 20 ps
      - routed
      - result
      - run
-* - ``ej_jac``
+   * - ``ej_jac``
      - M up to 8
      - 42,577
      - 5,043
