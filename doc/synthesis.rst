@@ -11,9 +11,7 @@ register-file macros ``fakeregfile_32x46``, ``fakeregfile_64x64`` and
 the ASAP7 standard cells and times the netlist with OpenSTA. ``DFFHQx4`` is on
 the list of cells not used (``DONT_USE_CELLS`` in ``syn/config.mk``), because
 Yosys otherwise maps every flip-flop without reset to it (0.365 um²), while
-``DFFHQNx1`` with an inverter takes 0.335 um². On the tree that first carried
-2-D jobs this took 1,722 um² off the standard-cell area and the worst setup
-slack rose from +332 ps to +369 ps. The whole design
+``DFFHQNx1`` with an inverter takes 0.335 um². The whole design
 is too large for one layout on the project's machines, so ``make pnr`` lays
 out the units one at a time from the same configuration and constraints.
 ``make gls`` runs three jobs, two 1-D jobs and one 2-D job, on the
@@ -55,7 +53,7 @@ Running
 
 ``BUILD`` selects the output folder (``build``), ``NUM_CORES`` the threads
 given to the flow (every core of the machine, as ``nproc`` counts them) and
-``FLOW_HOME`` the flow (``/opt/orfs/flow``). Synthesis takes about 20
+``FLOW_HOME`` the flow (``/opt/orfs/flow``). Synthesis takes about 10
 minutes, most of it in ABC on one core. A unit layout of 5,000 cells takes
 10 to 20 minutes, and one of 40,000 to 48,000 cells one to two hours. The
 detailed routing of ``ej_spec`` took 13.4 GB, and a second large layout or a
@@ -475,10 +473,7 @@ Area and cells by unit
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Each unit includes its submodules. The area is that of the standard cells,
-without the macros (``make synth``, ``synth_stat.txt``). This table and the
-table of worst paths below were measured on release 1.2, which had no
-``ej_esp``, and were not measured again. In this tree ``ej_esp`` takes
-5,131 µm².
+without the macros (``make synth``, ``synth_stat.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -488,56 +483,60 @@ table of worst paths below were measured on release 1.2, which had no
      - area (µm²)
      - macros
    * - ``ej_jac``
-     - 65,247
-     - 7,972
+     - 65,700
+     - 7,968
      -
    * - ``ej_rot``
-     - 60,228
-     - 7,123
+     - 60,469
+     - 7,180
      -
    * - ``ej_spec``
-     - 44,160
-     - 5,148
+     - 44,617
+     - 5,226
      - 1 x 32x46
+   * - ``ej_esp``
+     - 44,150
+     - 5,131
+     -
    * - ``ej_cov``
-     - 37,656
-     - 4,262
+     - 37,751
+     - 4,276
      - 6 x 64x64
    * - ``ej_cordic``
-     - 25,283
-     - 3,090
+     - 25,634
+     - 3,136
      -
    * - ``ej_prep``
-     - 18,229
-     - 2,124
+     - 18,245
+     - 2,128
      - 3 x 64x64
    * - ``ej_mstore``
-     - 10,322
-     - 1,111
+     - 10,353
+     - 1,119
      - 8 x 32x46
    * - ``ej_reg``
-     - 7,958
-     - 966
+     - 8,065
+     - 1,013
      - 1 x 64x64
    * - ``ej_mdl``
-     - 7,674
-     - 948
+     - 7,818
+     - 972
      -
    * - ``ej_jobq``
-     - 5,451
-     - 633
+     - 5,688
+     - 656
      -
    * - ``ej_dma``
-     - 3,815
-     - 462
+     - 3,912
+     - 472
      - 2 x 128x64
    * - ``ej_top`` glue with its owner multiplexers, ``ej_res`` and ``ej_rst_sync``
-     - 4,564
-     - 634
+     - 6,139
+     - 779
      -
    * - total
-     - 290,587
-     - 34,473
+     - 338,541
+     - 40,055
      - 21
 
 The units add up to the totals that ``make synth`` prints, within the
@@ -559,76 +558,78 @@ point. Paths from an input port start 833 ps into the cycle.
      - levels
      - start point
      - end point
-   * - 295
-     - 18
-     - ``pwdata[3]``
+   * - 269
+     - 20
+     - ``pwdata[0]``
      - ``pslverr`` (output)
-   * - 699
+   * - 661
+     - 20
+     - ``u_jac/jac_state_q[2]``
+     - ``u_mstore/g_bank[0].u_ram/g_small.u_rf`` (macro)
+   * - 700
      - 14
      - ``paddr[2]``
-     - ``u_reg/prdata_q[4]``
-   * - 714
-     - 20
-     - ``u_jac/jac_state_q[0]``
-     - ``u_mstore/g_bank[6].u_ram/g_small.u_rf`` (macro)
-   * - 1,034
+     - ``u_reg/prdata_q[1]``
+   * - 741
+     - 40
+     - ``u_esp/u_tls/tls_sh_q[0]``
+     - ``u_esp/u_tls/tls_x_q[23]``
+   * - 1,079
      - 35
-     - ``u_rot/g_lane[2].is_cmul_s2``
-     - ``u_rot/g_lane[0].sum0_s3[45]``
-   * - 1,162
-     - 33
-     - ``u_cov/cov_ctx_o[41]``
-     - ``u_cov/u_scale/scale_high_s1[39]``
-   * - 1,249
-     - 31
-     - ``u_cordic/cor_mb_s14[1]``
-     - ``u_cordic/cor_prod_x_s15[39]``
-   * - 1,364
+     - ``u_rot/g_lane[2].nshift_s3[1]``
+     - ``u_rot/g_lane[2].r1_s4[0]``
+   * - 1,190
+     - 30
+     - ``u_cov/u_group/u_group_buf/g_wide.g_tile[0].u_rf`` (macro)
+     - ``u_cov/u_scale/scale_wb_val_q[45]``
+   * - 1,351
      - 28
-     - ``u_jac/u_rows/aw_pair_q[0]``
-     - ``u_jac/u_rows/row_piv_apq_o[143]``
-   * - 1,480
-     - 26
-     - ``u_spec/spec_ctx_q[37]``
-     - ``u_spec/u_pair/u_map/map_expo_o[21]``
-   * - 1,484
-     - 23
-     - ``u_mdl/mdl_index_q[0]``
-     - ``u_mdl/mdl_noise_sum_q[22]``
-   * - 1,609
+     - ``u_cordic/cor_mb_s14[5]``
+     - ``u_cordic/cor_prod_x_s15[40]``
+   * - 1,353
+     - 31
+     - ``u_jac/u_rows/aw_pair_q[1]``
+     - ``u_jac/u_rows/row_piv_apq_o[185]``
+   * - 1,487
+     - 22
+     - ``u_spec/u_pair/u_map/u_sums/g_small.u_rf`` (macro)
+     - ``u_spec/u_pair/u_map/u_sums/g_small.u_rf`` (macro)
+   * - 1,533
+     - 24
+     - ``u_mdl/mdl_index_q[1]``
+     - ``u_mdl/mdl_noise_sum_q[16]``
+   * - 1,618
      - 8
      - ``rvalid``
      - ``u_dma/u_trk_ram.rd_data_o[5]``
-   * - 1,760
-     - 21
-     - ``u_spec/u_min/min_used_q[0]``
-     - ``u_res/res_rec_data_o[153]``
-   * - 1,805
+   * - 1,635
+     - 20
+     - ``u_jobq/check_step_q[2]``
+     - ``u_jobq/reach_q[37]``
+   * - 1,676
+     - 24
+     - ``u_spec/u_min/min_used_q[1]``
+     - ``u_res/res_rec_data_o[160]``
+   * - 1,793
      - 17
-     - ``u_jac/jac_state_q[0]``
+     - ``u_jac/jac_state_q[2]``
      - ``u_prep/u_fill/fill_step_last_q[3]``
-   * - 1,889
-     - 16
-     - ``u_jobq/starve_count_q[1]``
-     - ``u_jobq/jobq_desc_req_addr_o[39]``
-   * - 2,306
-     - 7
-     - ``u_jac/jac_state_q[0]``
-     - ``u_cor_mux.cor_req_y_o[11]``
+   * - 2,271
+     - 6
+     - ``u_jac/jac_state_q[1]``
+     - ``u_cor_mux.cor_req_z_o[0]``
    * - 2,625
      - 1
      - ``u_rst_sync.sync_q[0]``
      - ``u_rst_sync.live_o``
 
 The CORDIC request is registered after its owner multiplexer
-(``ej_top_cor_mux``), so the path from the Jacobi sequencer into the CORDIC
-input fold, 1,734 ps over 34 levels before that register was added, now ends
-at the register with 2,306 ps of slack. The parity trees on the write data of
-the matrix store, which now include the word address, add levels to the path
-from the Jacobi sequencer into the store macros, which keeps 714 ps of slack.
-The worst path of the design is the range check of an APB write, from
-``pwdata`` through ``ej_reg`` to ``pslverr`` in the same cycle, with 295 ps
-of slack in release 1.2 and 269 ps in this tree.
+(``ej_top_cor_mux``), so the path from the Jacobi sequencer ends at that
+register with 2,271 ps of slack. The parity trees on the write data of the
+matrix store, which include the word address, add levels to the path from
+the Jacobi sequencer into the store macros, which keeps 661 ps of slack. The
+worst path of the design is the range check of an APB write, from ``pwdata``
+through ``ej_reg`` to ``pslverr`` in the same cycle.
 
 Layout
 ------
@@ -708,23 +709,8 @@ on its own with ``EJ_UNIT`` set to the unit.
 
 The table gives the line that ``syn/pnr_report.py`` printed for each layout
 of ``make pnr``. The cells include the buffers, tap and filler cells of the
-layout. The lines marked "this tree" were laid out from the present sources.
-``ej_rot``, ``ej_cov``, ``ej_cordic`` and ``ej_prep`` were laid out by
-``make pnr`` on commit a7929b0, whose RTL, configuration and constraints give
-these units the same flow inputs as this tree. The flow is deterministic for
-the same inputs: ``ej_jobq``, ``ej_dma``, ``ej_reg``, ``ej_mdl`` and
-``ej_mstore`` gave the same lines digit for digit on both trees.
-
-The layout of ``ej_esp`` first stopped at pin placement, because its 4,223
-ports did not fit the perimeter of a die at 55 %, and then failed setup by up
-to -648 ps at WC after placement: the lane operands were formed from the
-window through two adders in the cycle of the request, and lane results and
-accumulators went through deep logic in the cycle of their arrival. The
-pipeline registers of ``ej_esp_tls`` and the states of ``ej_esp_qr`` that
-``doc/microarchitecture.rst`` describes cut these paths. ``ej_res`` failed
-setup by -15 ps on its ready while it decoded the context of ``ej_spec``
-itself, and ``ej_spec`` missed hold by 8 ps at BC with the margin of 20 ps
-(see below).
+layout. The lines marked "this tree" were laid out from the present sources,
+and the others at the release or commit that the last column names.
 
 .. list-table::
    :header-rows: 1
@@ -778,12 +764,12 @@ itself, and ``ej_spec`` missed hold by 8 ps at BC with the margin of 20 ps
      - 42,194
      - 4,610
      - 42 %
-     - +97 / +196
+     - +97 / +197
      - +46 / +22
      - 0
      - yes
      - pass
-     - a7929b0
+     - 97a68d4
    * - ``ej_rot``
      - 2 lanes
      - 31,189
@@ -794,7 +780,7 @@ itself, and ``ej_spec`` missed hold by 8 ps at BC with the margin of 20 ps
      - 0
      - yes
      - pass
-     - a7929b0
+     - release 1.2
    * - ``ej_cordic``
      - full
      - 26,078
@@ -805,7 +791,7 @@ itself, and ``ej_spec`` missed hold by 8 ps at BC with the margin of 20 ps
      - 0
      - yes
      - pass
-     - a7929b0
+     - release 1.2
    * - ``ej_prep``
      - full
      - 23,677
@@ -816,7 +802,7 @@ itself, and ``ej_spec`` missed hold by 8 ps at BC with the margin of 20 ps
      - 0
      - yes
      - pass
-     - a7929b0
+     - f081df9
    * - ``ej_mstore``
      - full
      - 11,538
@@ -983,7 +969,7 @@ which needed 1,206 hold buffers, found room for them beside the macros.
 The path from ``jac_ctx_ready_i`` through ``ej_cov`` to ``cov_inject_done_o``,
 which failed the layout of release 1.1 with -674 ps after global routing, is
 now registered, and ``make feedthrough`` finds no path through ``ej_cov``. In
-the layout of this tree clock tree synthesis inserted 628 hold buffers, and
+the layout of commit 97a68d4 clock tree synthesis inserted 628 hold buffers, and
 the detailed routing took 60 minutes with a peak of 13.6 GB alone on the
 machine.
 

@@ -205,10 +205,10 @@ RTL with the macro models unless it says model.
 | ring placed to end exactly at 2^40 - 1 and one slot beyond, for each ring | jobs run through the top slot and back to slot 0; `ENABLE` refused with PSLVERR beyond | | `make test-top-ring_reach` |
 | `STORE_INJECT` with computed jobs back to back | only the first computed job takes the injection; the shortest gap from its handoff to the next job taken by cov was 20 cycles | | `make test-top-store_inject_back` |
 | CORDIC error against double precision | ROTATE 1.24 LSB, VECTOR 0.61 LSB, RECIP 2^-17.9 | limits of `doc/arithmetic.rst` | `make test-cordic` |
-| line and branch coverage | 99.4 % of lines (6,095 of 6,131) and 98.9 % of branches (3,018 of 3,053), 248 of 250 plan cover points, a miss on two points (known issues) | at least 90 %, every plan point | `make coverage` (in `make ci`) |
+| line and branch coverage, on commit c7b6678 | 99.4 % of lines (6,113 of 6,149) and 98.9 % of branches (3,038 of 3,073), 249 of 250 plan cover points (known issues) | at least 90 %, every plan point | `make coverage` (in `make ci`) |
 | formal proofs (CORDIC tags and latency, bank mapping, the store schedule with its pass and step bounds at M = 4, 5 and 6 and every parity-checked element written in the job before it is read, a V read that a bank serves from another word flagged through A's parity bit, Jacobi ordering at M = 4, 5, 6 and 16, job path for 1-D and 2-D jobs with one record a job and the held arm 0 of a 2-D job reaching only its own record, every snapshot requested once and in order at `ADDR` + n × `STRIDE`, 4 KB splits and beat words of `ej_dma`, bounded response, and on a model of the unit handshakes the chain of six units with the loop through `ej_jac`, which loses, duplicates and reorders no context) | all proved except the progress bounds of the six-unit chain (known issues), unbounded or by k-induction at the stated depth; with bus and chain waits of two cycles and at most two snapshots a job, a record is reported at least every 29 cycles and an abort completes within 20 | proved | `make formal` |
-| mutants, 38 live (`doc/mutants.rst`) | 33 killed, 3 proved equivalent (m08, m14, m45), 2 waived (m13, m36) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14`, `make mutant-eqy-m45` |
-| standard-cell area, ASAP7, after synthesis, macros excluded | 40,055 um^2 with TLS-ESPRIT, of which `ej_esp` 5,131 um^2, a miss (known issues); release 1.2 without it 34,473 um^2 | at most 35,000 um^2 | `make synth` |
+| mutants, 38 live (`doc/mutants.rst`), on commit c7b6678 | 33 killed, 3 proved equivalent, 2 waived (known issues) | every one killed or proved, at most two waived | `make ci`, `make mutant-eqy-m08`, `make mutant-eqy-m14`, `make mutant-eqy-m45` |
+| standard-cell area, ASAP7, after synthesis, macros excluded | 40,055 um^2, a miss (known issues) | at most 35,000 um^2 | `make synth` |
 | register-file macros | 21 (9 of 32x46, 10 of 64x64, 2 of 128x64), 3,585 um^2 | | `make synth` |
 | cells | 338,541 standard cells and 21 macros | | `make synth` |
 | multipliers | 19 (16 lanes, 3 CORDIC) | at most 20 | `make synth` |
@@ -216,7 +216,7 @@ RTL with the macro models unless it says model.
 | worst hold slack, BC corner, ideal clock, before placement | -30 ps | none before placement | `make synth` |
 | gate-level check from unknown state, the M = 4 job, a job of two snapshots and a 2-D job (L = LY = 8, M = MY = 6, two sources), RTL with macro models in Icarus | the three records equal to the model, written in cycles 782, 1,752 and 5,195 | | `make gls-rtl` |
 | the same on the synthesized netlist of this tree | fails: record 0 with two unknown digits in its first angle (known issues) | records equal to the model | `make gls` |
-| `.ci/run` wall-clock time, 8 cores, clean clone | 3,516 s (59 minutes), 278 passed, 0 failed, the 11 known failures run and not counted, on commit 97a68d4 with no layout on the machine | about 30 minutes (aim) | `.ci/run` |
+| `.ci/run` wall-clock time, 8 cores, clean clone, empty HOME, no other build on the machine | 1,736 s (29 minutes), 278 passed, 0 failed, the 11 known failures run and not counted, on commit c7b6678 | about 30 minutes (aim) | `.ci/run` |
 
 ### Place and route
 
@@ -235,7 +235,7 @@ after placement; those paths are timed only in `make synth`. `make pnr`
 fails when a layout has an unrouted net, a router DRC violation or a negative
 setup or hold slack at WC or BC, or when its flow stops. It uses every core
 (`NUM_CORES`), and the detailed routing of the large units takes up to
-13.4 GB, so nothing large should run beside it. Each line below was printed
+13.6 GB, so nothing large should run beside it. Each line below was printed
 by `syn/pnr_report.py` for a layout of `make pnr` (slack in ps at 2,778 ps).
 
 | unit | size | cells | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | routed | result | run |
@@ -243,10 +243,10 @@ by `syn/pnr_report.py` for a layout of `make pnr` (slack in ps at 2,778 ps).
 | `ej_jac` | M up to 8 | 42,577 | 5,043 | 43 % | +45 / +172 | +21 / +17 | 0 | yes | pass | this tree |
 | `ej_esp` | full | 48,437 | 5,404 | 42 % | +40 / +174 | +35 / +22 | 0 | yes | pass | this tree |
 | `ej_spec` | full | 48,273 | 5,536 | 43 % | +54 / +182 | +59 / +35 | 0 | yes | pass | this tree |
-| `ej_cov` | full | 42,194 | 4,610 | 42 % | +97 / +196 | +46 / +22 | 0 | yes | pass | a7929b0 |
-| `ej_rot` | 2 lanes | 31,189 | 3,699 | 56 % | +55 / +178 | +26 / +19 | 0 | yes | pass | a7929b0 |
-| `ej_cordic` | full | 26,078 | 3,165 | 41 % | +33 / +619 | +33 / +21 | 0 | yes | pass | a7929b0 |
-| `ej_prep` | full | 23,677 | 2,514 | 23 % | +14 / +156 | +64 / +20 | 0 | yes | pass | a7929b0 |
+| `ej_cov` | full | 42,194 | 4,610 | 42 % | +97 / +197 | +46 / +22 | 0 | yes | pass | 97a68d4 |
+| `ej_rot` | 2 lanes | 31,189 | 3,699 | 56 % | +55 / +178 | +26 / +19 | 0 | yes | pass | release 1.2 |
+| `ej_cordic` | full | 26,078 | 3,165 | 41 % | +33 / +619 | +33 / +21 | 0 | yes | pass | release 1.2 |
+| `ej_prep` | full | 23,677 | 2,514 | 23 % | +14 / +156 | +64 / +20 | 0 | yes | pass | f081df9 |
 | `ej_mstore` | full | 11,538 | 1,185 | 57 % | +106 / +589 | +33 / +22 | 0 | yes | pass | this tree |
 | `ej_mdl` | full | 10,337 | 1,123 | 23 % | +66 / +185 | +32 / +20 | 0 | yes | pass | this tree |
 | `ej_reg` | full | 9,489 | 1,051 | 61 % | +80 / +188 | +35 / +17 | 0 | yes | pass | this tree |
@@ -259,12 +259,17 @@ by `syn/pnr_report.py` for a layout of `make pnr` (slack in ps at 2,778 ps).
 | `ej_rst_sync` | full | 77 | 4 | 6 % | +681 / +765 | +30 / +22 | 0 | yes | pass | this tree |
 
 The lines marked "this tree" were laid out from the present sources. The
-units `ej_rot`, `ej_cov`, `ej_cordic` and `ej_prep` were laid out by
-`make pnr` on commit a7929b0, whose RTL, configuration and constraints give
-these units the same flow inputs as this tree. The flow is deterministic:
-`ej_jobq`, `ej_dma`, `ej_reg`, `ej_mdl` and `ej_mstore`, whose inputs are
-also unchanged, gave the same lines digit for digit on this tree as on that
-commit.
+other four units were not laid out again, because their RTL, configuration
+and constraints have not changed since the release or commit in the last
+column. Those layouts were run while `NUM_CORES` was 4 by default, and
+whether a run on every core gives the same lines for these units was not
+checked. `ej_jobq`, `ej_dma` and `ej_reg`, whose inputs have not changed
+either, gave on this tree with every core the lines that the table held at
+commit a7929b0.
+
+`syn/eco_hold.tcl`, which repairs hold in a routed layout in place with hold
+buffers and incremental routing of the changed nets, is run by
+`make eco-hold UNIT=ej_spec` at commit a7929b0 and by no target of this tree.
 
 ## Known issues
 
@@ -273,37 +278,22 @@ with the failure that each one shows. A listed check counts as a known
 failure only when its log shows that failure and no other, and otherwise
 fails CI (`doc/test_plan.rst`).
 
-- The layouts of `ej_rot`, `ej_cov`, `ej_cordic` and `ej_prep` in the
-  place-and-route table are those of `make pnr` on commit a7929b0 and were
-  not run again on this tree, whose flow inputs for these units are the
-  same. The five units rerun with unchanged inputs reproduced their lines
-  digit for digit.
 - `make gls` fails on the netlist of this tree. Records 1 and 2 equal the
   model, and record 0 has two unknown hexadecimal digits in the low half of
   its first angle (X91X against 0x9919). The same testbench on the RTL from
   unknown state passes (`make gls-rtl`, `make gls-rtl-flops`). The cause was
   not found.
-- The standard-cell area with TLS-ESPRIT is 40,055 um^2 after synthesis
-  (`make synth`), above the target of at most 35,000 um^2, a miss after two
-  attempts. The first synthesis of `ej_esp` gave 40,116 um^2. A second pass
-  removed the multiply cells that index arithmetic had left (72 multipliers
-  in the flow's count, now 19), let the QR steps work in the pencil
-  registers and dropped input copies of the angle unit. That tree gave
-  39,940 um^2. The pipeline registers that the layout of `ej_esp` needs
-  (the z sums and the selected accumulator of `ej_esp_tls`) and the hold flag
-  of `ej_spec` then added 115 um^2. `ej_esp` takes 5,131 um^2 (`ej_esp_tls`
-  1,607, `ej_esp_qr` 1,398 with `ej_esp_givens` 101, `ej_esp_pen` 1,140 with
-  `ej_esp_pen_src`, `ej_esp_ang` 377, the unit's own registers 507),
-  against about 800 um^2 in the plan. The working values are held in
-  flip-flops (the four-row window of V, 36 pencil slots of 22 to 24 bits, the
-  lane operands of the QR passes). Moving them into A of the matrix store is
-  the plan's way to recover the area and was not done. The tree without
-  TLS-ESPRIT was 34,496 um^2.
-- `cover-report` fails on two plan cover points, the 2-D pair counts
-  `cg_pair.counts.x_2_y_3` and `x_3_y_1`, which no run hits. Coverage takes
-  the data of every run, failed runs of listed tests included: 99.4 % of
-  lines (6,095 of 6,131), 98.9 % of branches (3,018 of 3,053) and 248 of 250
-  plan cover points (`make coverage`).
+- The standard-cell area after synthesis is 40,055 um^2 (`make synth`),
+  above the target of at most 35,000 um^2. `ej_esp` takes 5,131 um^2 of it,
+  against about 800 um^2 in the plan, because its working values are held
+  in flip-flops (the four-row window of V, 36 pencil slots of 22 to 24 bits
+  and the lane operands of the QR passes). Of that, `ej_esp_tls` takes
+  1,607 um^2, `ej_esp_qr` 1,499 (101 in `ej_esp_givens`), `ej_esp_pen`
+  1,140 (24 in `ej_esp_pen_src`), `ej_esp_ang` 377 and the logic of
+  `ej_esp` outside its modules 507. Moving the working values into A of the
+  matrix store is the plan's way to recover the area and was not done.
+- `cover-report` fails because no run hits the plan cover point
+  `cg_pair.counts.x_3_y_1` (coverage row of the measured results).
 - The MUSIC and 2-D cycle figures above were measured on release 1.2 and not
   again with `ej_esp` in the chain, which a MUSIC context passes through one
   register stage (`test-top-compat12` took 493,196 cycles against 493,071
@@ -314,8 +304,6 @@ fails CI (`doc/test_plan.rst`).
   that the loop through `ej_jac` loses, duplicates and reorders no context on
   a model of the unit handshakes, which the chain checker asserts on the RTL
   in every simulation.
-- Mutant m45 is proved equivalent (`make mutant-eqy-m45`) and survives its
-  test, so it is listed as a known failure.
 - With K = 3 and 4 the QR iteration can reach its cap of 16 steps: in a
   float64 study of the exact rule, 1 of 20,000 trials at K = 3 and 4 of
   20,000 at K = 4 (40 dB, eight snapshots), and such a job reports the
@@ -327,12 +315,6 @@ fails CI (`doc/test_plan.rst`).
 - The float64 TLS-ESPRIT reference fails for a noise-free source exactly at
   u = 1, because its E22 is singular, so the directed end-fire tests compare
   the model and the RTL with each other and the true angles, not with it.
-
-- `.ci/run` takes 59 minutes on 8 cores (3,516 s on commit 97a68d4, alone on
-  the machine), about twice the aim of 30 minutes. The two builds of the
-  top-level testbench, a plain one (2,663 s) and one with coverage (3,111 s),
-  start at once and run beside the unit, mutant and formal stages, and the
-  top-level tests and coverage runs take 399 s after them.
 - `test-top-sweep_cap` and `test-top-speed_cap` fail: no input is known that
   stops at the 10-sweep cap unless the convergence test is forced false. A
   search on the model (400,000 random jobs over every M, hill-climbing on
@@ -342,13 +324,10 @@ fails CI (`doc/test_plan.rst`).
   timing are tested with the convergence test forced false
   (`test-top-sweep_cap_forced`, `test-top-speed_cap_forced`, and the cluster
   test).
-- The pairing modules take 1,829 um^2 of standard cells in `make synth`
-  (`ej_spec_pair` 938, `ej_spec_pair_map` 809 and 82 around the macro of
-  their sums), against about 1,200 um^2 that the plan gave all new 2-D
-  state. The design stays within 35,000 um^2
-  because flip-flops without reset now map to `DFFHQNx1` with an inverter
-  (`doc/synthesis.rst`), which took 1,722 um^2 off the whole design. The
-  beams and steering values of one snapshot (432 flip-flops) and the 32 to 1
+- The pairing modules take 1,727 um^2 of standard cells (`ej_spec_pair`
+  959, `ej_spec_pair_map` 767, `make synth`) beside the macro of their sums,
+  against about 1,200 um^2 that the plan gave all new 2-D state. The beams
+  and steering values of one snapshot (432 flip-flops) and the 32 to 1
   window multiplexer of the pairing could move into an array or narrow, and
   were not changed.
 - Two sources at one u and different v, (0, 0) and (0, 0.3), are both found
@@ -359,7 +338,7 @@ fails CI (`doc/test_plan.rst`).
   x arm's MDL over-estimates the single direction it sees, or the two
   sources cancel on the x arm (`make resolution-2d-same-u`).
 - The hold buffers of `ej_cov` (1,206 in the layout of release 1.0) were
-  649 in release 1.1 and 628 in the layout of this tree. Of
+  649 in release 1.1 and 628 in the layout of commit 97a68d4. Of
   the 898 that its clock tree synthesis inserted with the
   platform's macro liberty, 431 delayed the group buffer write data, because
   clock tree synthesis balances the macro clock pins against the average
@@ -405,7 +384,7 @@ fails CI (`doc/test_plan.rst`).
   TLS-ESPRIT record), and every record of both runs matched the model. Such a
   run prints `FAIL random` like a real failure, so the log of a run on
   another seed must be read.
-- The parity trees with the word address keep 714 ps of setup slack on the
+- The parity trees with the word address keep 661 ps of setup slack on the
   path from `ej_jac` into the store macros in `make synth`.
 - A descriptor whose snapshot runs past the top of the 40-bit address space
   is now MALFORMED, also with one snapshot. Release 1.0 read such a snapshot
@@ -447,11 +426,13 @@ fails CI (`doc/test_plan.rst`).
   is not in the repository, and the split of `ej_jac` was compared output by
   output in lockstep with the unsplit unit in a testbench that is not in the
   repository either.
-- Mutant m36 is waived: it changes only the report word of the matrix store
-  in the second cycle after reset, while the report's valid is low, which no
-  port shows, and no miter proof of it was written (`doc/mutants.rst`).
-- Mutant m13 is waived and m08 and m14 are proved equivalent
-  (`doc/mutants.rst`).
+- Mutants m08, m14 and m45 survive their tests and are proved equivalent
+  (`make mutant-eqy-m08`, `make mutant-eqy-m14`, `make mutant-eqy-m45`).
+  Mutant m13 is waived because it only lets a job aborted in its first
+  subarray groups leave `ej_cov` up to two cycles earlier, a latency that
+  the specification leaves free. Mutant m36 is waived because it changes the
+  report word of the matrix store only in the second cycle after reset,
+  while the report's valid is low, so no port shows it (`doc/mutants.rst`).
 - V is held with 21 bits (Q1.20), one more than the 20 bits of the
   requirements, because 20 bits missed the orthogonality target
   (max|V^T V - I| at most 2^-14) in about one job in 400
